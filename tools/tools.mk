@@ -1,0 +1,11 @@
+# Tool bindings. Everything outside tools/ refers to these variables only.
+
+SIM          ?= poppy sim
+SIM_VERILATE ?= poppy verilate
+VERILATOR    ?= verilator
+SLANG        ?= slang
+SYNTH        ?= gatesyn
+SYNTH_LINT   ?= gatesyn lint --rules chip --no-latches
+PNR          ?= laypnr
+EQCHECK      ?= eqcheck
+RUMUR        ?= rumur
