@@ -1,0 +1,35 @@
+rtl/pkg/lhn_pkg.sv
+rtl/common/lhn_secded_pkg.sv
+rtl/common/lhn_secded_enc.sv
+rtl/common/lhn_secded_dec.sv
+rtl/common/lhn_ffs.sv
+rtl/common/lhn_rr_arb.sv
+rtl/common/lhn_fifo.sv
+rtl/common/lhn_ram_1p.sv
+rtl/common/lhn_ram_1r1w.sv
+rtl/common/lhn_reset_sync.sv
+rtl/ingress/lhn_ingress_credit.sv
+rtl/ingress/lhn_ingress.sv
+rtl/hazard/lhn_hazard.sv
+rtl/tracker/lhn_tracker_pkg.sv
+rtl/tracker/lhn_tracker_read_fsm.sv
+rtl/tracker/lhn_tracker_write_fsm.sv
+rtl/tracker/lhn_tracker_entry.sv
+rtl/tracker/lhn_tracker_issue.sv
+rtl/tracker/lhn_tracker.sv
+rtl/dir/lhn_dir_pkg.sv
+rtl/dir/lhn_dir_presence.sv
+rtl/dir/lhn_dir_plru.sv
+rtl/dir/lhn_dir_ecc.sv
+rtl/dir/lhn_dir_decide.sv
+rtl/dir/lhn_dir.sv
+rtl/snoop/lhn_snoop.sv
+rtl/linebuf/lhn_linebuf_pkg.sv
+rtl/linebuf/lhn_linebuf_bank.sv
+rtl/linebuf/lhn_linebuf.sv
+rtl/axi/lhn_axi_read.sv
+rtl/axi/lhn_axi_write.sv
+rtl/axi/lhn_axi.sv
+rtl/egress/lhn_egress_channel.sv
+rtl/egress/lhn_egress.sv
+rtl/lhn_top.sv

@@ -1,0 +1,453 @@
+// latacunga-hn home node slice.
+// Requests enter through ingress, are serialized per line by the hazard unit and
+// run in the tracker table, which drives the directory pipeline, the snoop unit,
+// the memory port and the line buffers. Egress arbitrates the three fabric output
+// channels under credits. The victim engine, the atomic ALU and line cache, and the
+// RAS unit are not built yet, so their outputs are tied to idle values here.
+module lhn_top
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // request channel
+    input  logic     req_valid,
+    output logic     req_ready,
+    input  req_msg_t req_msg,
+
+    // snoop-response channel
+    input  logic      srsp_valid,
+    output logic      srsp_ready,
+    input  srsp_msg_t srsp_msg,
+
+    // data-in channel
+    input  logic     din_valid,
+    output logic     din_ready,
+    input  din_msg_t din_msg,
+
+    // response channel
+    output logic     rsp_valid,
+    output rsp_msg_t rsp_msg,
+    input  logic     rsp_credit_return,
+
+    // snoop channel
+    output logic     snp_valid,
+    output snp_msg_t snp_msg,
+    input  logic     snp_credit_return,
+
+    // data-out channel
+    output logic      dout_valid,
+    output dout_msg_t dout_msg,
+    input  logic      dout_credit_return,
+
+    // AXI4 memory master
+    output logic [AXI_ID_W-1:0]   m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [7:0]            m_axi_awlen,
+    output logic [2:0]            m_axi_awsize,
+    output logic [1:0]            m_axi_awburst,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wuser,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    input  logic [AXI_ID_W-1:0]   m_axi_bid,
+    input  logic [1:0]            m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    output logic [AXI_ID_W-1:0]   m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [7:0]            m_axi_arlen,
+    output logic [2:0]            m_axi_arsize,
+    output logic [1:0]            m_axi_arburst,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    input  logic [AXI_ID_W-1:0]   m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [1:0]            m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_ruser,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+
+    // APB4 register slave
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [3:0]            apb_pstrb,
+    input  logic [2:0]            apb_pprot,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pready,
+    output logic                  apb_pslverr,
+
+    output logic irq
+);
+
+  logic rst_n_sync;
+
+  // ingress
+  logic ing_alloc_valid;
+  trk_t ing_alloc_id;
+  req_t ing_alloc_req;
+  logic ing_egr_rsp_valid;
+  logic egr_ing_rsp_ready;
+  rsp_t ing_egr_rsp;
+  logic ing_ras_evt_valid;
+  evt_t ing_ras_evt;
+
+  // hazard
+  trk_vec_t haz_trk_head;
+
+  // tracker
+  trk_vec_t trk_retire;
+  logic trk_dir_lookup_valid;
+  dir_lookup_t trk_dir_lookup;
+  way_vec_t trk_dir_busy_ways;
+  logic trk_lb_din_accept;
+  logic trk_axi_rd_valid;
+  axi_req_t trk_axi_rd;
+  logic trk_axi_wr_valid;
+  axi_req_t trk_axi_wr;
+  logic trk_lb_send_valid;
+  lb_send_t trk_lb_send;
+  logic trk_egr_rsp_valid;
+  rsp_t trk_egr_rsp;
+  logic trk_ras_evt_valid;
+  evt_t trk_ras_evt;
+
+  // directory
+  logic dir_init_done;
+  logic dir_trk_lookup_ready;
+  logic [BANKS-1:0] dir_trk_bank_free;
+  set_t dir_trk_busy_set;
+  logic dir_trk_result_valid;
+  dir_result_t dir_trk_result;
+  logic dir_snp_job_valid;
+  snp_job_t dir_snp_job;
+  logic dir_ras_evt_valid;
+  evt_t dir_ras_evt;
+
+  // snoop unit
+  logic snp_egr_snp_valid;
+  snp_t snp_egr_snp;
+  logic snp_lb_din_accept;
+  logic snp_trk_done_valid;
+  snp_done_t snp_trk_done;
+  logic snp_trk_compack_valid;
+  owner_t snp_trk_compack_owner;
+  agent_t snp_trk_compack_agent;
+  logic snp_ras_evt_valid;
+  evt_t snp_ras_evt;
+
+  // line buffers
+  logic lb_trk_send_ready;
+  logic lb_trk_send_done_valid;
+  owner_t lb_trk_send_done_owner;
+  logic lb_egr_dout_valid;
+  dout_t lb_egr_dout;
+  logic lb_axi_rbeat_ready;
+  logic lb_axi_wread_ready;
+  logic lb_axi_wdata_valid;
+  lb_wdata_t lb_axi_wdata;
+  logic lb_ras_evt_valid;
+  evt_t lb_ras_evt;
+
+  // memory port
+  logic axi_trk_rd_ready;
+  logic axi_trk_wr_ready;
+  logic axi_trk_rd_done_valid;
+  owner_t axi_trk_rd_done_owner;
+  logic axi_trk_rd_done_error;
+  logic axi_trk_wr_taken_valid;
+  owner_t axi_trk_wr_taken_owner;
+  logic axi_lb_rbeat_valid;
+  lb_rbeat_t axi_lb_rbeat;
+  logic axi_lb_wread_valid;
+  lb_wread_t axi_lb_wread;
+  logic axi_ras_evt_valid;
+  evt_t axi_ras_evt;
+
+  // egress
+  logic [RSP_SOURCES-1:0] src_egr_rsp_valid;
+  logic [RSP_SOURCES-1:0] egr_src_rsp_ready;
+  rsp_t [RSP_SOURCES-1:0] src_egr_rsp;
+  logic egr_trk_rsp_ready;
+  logic egr_snp_snp_ready;
+  logic egr_lb_dout_ready;
+
+  // units not built yet: RAS quarantine mask
+  agent_vec_t ras_quarantine;
+
+  // input channel fires
+  logic srsp_fire;
+  logic din_fire;
+
+  lhn_reset_sync u_reset_sync (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst_n_sync (rst_n_sync)
+  );
+
+  // Snoop answers and data are always sinkable once the directory is initialised.
+  assign srsp_ready = dir_init_done;
+  assign din_ready  = dir_init_done;
+  assign srsp_fire  = srsp_valid & srsp_ready;
+  assign din_fire   = din_valid & din_ready;
+
+  lhn_ingress u_ingress (
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .req_valid        (req_valid),
+      .req_ready        (req_ready),
+      .req_msg          (req_msg),
+      .dir_ing_init_done(dir_init_done),
+      .ras_ing_quarantine(ras_quarantine),
+      .trk_ing_free     (trk_retire),
+      .ing_alloc_valid  (ing_alloc_valid),
+      .ing_alloc_id     (ing_alloc_id),
+      .ing_alloc_req    (ing_alloc_req),
+      .ing_egr_rsp_valid(ing_egr_rsp_valid),
+      .egr_ing_rsp_ready(egr_ing_rsp_ready),
+      .ing_egr_rsp      (ing_egr_rsp),
+      .ing_ras_evt_valid(ing_ras_evt_valid),
+      .ing_ras_evt      (ing_ras_evt)
+  );
+
+  lhn_hazard u_hazard (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .ing_alloc_valid(ing_alloc_valid),
+      .ing_alloc_id   (ing_alloc_id),
+      .ing_alloc_req  (ing_alloc_req),
+      .trk_haz_retire (trk_retire),
+      .haz_trk_head   (haz_trk_head)
+  );
+
+  lhn_tracker u_tracker (
+      .clk                   (clk),
+      .rst_n                 (rst_n_sync),
+      .ing_alloc_valid       (ing_alloc_valid),
+      .ing_alloc_id          (ing_alloc_id),
+      .ing_alloc_req         (ing_alloc_req),
+      .haz_trk_head          (haz_trk_head),
+      .trk_retire            (trk_retire),
+      .trk_dir_lookup_valid  (trk_dir_lookup_valid),
+      .dir_trk_lookup_ready  (dir_trk_lookup_ready),
+      .trk_dir_lookup        (trk_dir_lookup),
+      .dir_trk_bank_free     (dir_trk_bank_free),
+      .dir_trk_busy_set      (dir_trk_busy_set),
+      .trk_dir_busy_ways     (trk_dir_busy_ways),
+      .dir_trk_result_valid  (dir_trk_result_valid),
+      .dir_trk_result        (dir_trk_result),
+      .snp_trk_done_valid    (snp_trk_done_valid),
+      .snp_trk_done          (snp_trk_done),
+      .snp_trk_compack_valid (snp_trk_compack_valid),
+      .snp_trk_compack_owner (snp_trk_compack_owner),
+      .snp_trk_compack_agent (snp_trk_compack_agent),
+      .din_fire              (din_fire),
+      .din_msg               (din_msg),
+      .trk_lb_din_accept     (trk_lb_din_accept),
+      .trk_axi_rd_valid      (trk_axi_rd_valid),
+      .axi_trk_rd_ready      (axi_trk_rd_ready),
+      .trk_axi_rd            (trk_axi_rd),
+      .axi_trk_rd_done_valid (axi_trk_rd_done_valid),
+      .axi_trk_rd_done_owner (axi_trk_rd_done_owner),
+      .axi_trk_rd_done_error (axi_trk_rd_done_error),
+      .trk_axi_wr_valid      (trk_axi_wr_valid),
+      .axi_trk_wr_ready      (axi_trk_wr_ready),
+      .trk_axi_wr            (trk_axi_wr),
+      .axi_trk_wr_taken_valid(axi_trk_wr_taken_valid),
+      .axi_trk_wr_taken_owner(axi_trk_wr_taken_owner),
+      .trk_lb_send_valid     (trk_lb_send_valid),
+      .lb_trk_send_ready     (lb_trk_send_ready),
+      .trk_lb_send           (trk_lb_send),
+      .lb_trk_send_done_valid(lb_trk_send_done_valid),
+      .lb_trk_send_done_owner(lb_trk_send_done_owner),
+      .trk_egr_rsp_valid     (trk_egr_rsp_valid),
+      .egr_trk_rsp_ready     (egr_trk_rsp_ready),
+      .trk_egr_rsp           (trk_egr_rsp),
+      .trk_ras_evt_valid     (trk_ras_evt_valid),
+      .trk_ras_evt           (trk_ras_evt)
+  );
+
+  lhn_dir u_dir (
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      .dir_init_done       (dir_init_done),
+      .trk_dir_lookup_valid(trk_dir_lookup_valid),
+      .dir_trk_lookup_ready(dir_trk_lookup_ready),
+      .trk_dir_lookup      (trk_dir_lookup),
+      .dir_trk_bank_free   (dir_trk_bank_free),
+      .dir_trk_busy_set    (dir_trk_busy_set),
+      .trk_dir_busy_ways   (trk_dir_busy_ways),
+      .dir_trk_result_valid(dir_trk_result_valid),
+      .dir_trk_result      (dir_trk_result),
+      .dir_snp_job_valid   (dir_snp_job_valid),
+      .dir_snp_job         (dir_snp_job),
+      .ras_dir_quarantine  (ras_quarantine),
+      .dir_ras_evt_valid   (dir_ras_evt_valid),
+      .dir_ras_evt         (dir_ras_evt)
+  );
+
+  lhn_snoop u_snoop (
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .dir_snp_job_valid    (dir_snp_job_valid),
+      .dir_snp_job          (dir_snp_job),
+      .snp_egr_snp_valid    (snp_egr_snp_valid),
+      .egr_snp_snp_ready    (egr_snp_snp_ready),
+      .snp_egr_snp          (snp_egr_snp),
+      .srsp_fire            (srsp_fire),
+      .srsp_msg             (srsp_msg),
+      .din_fire             (din_fire),
+      .din_msg              (din_msg),
+      .snp_lb_din_accept    (snp_lb_din_accept),
+      .snp_trk_done_valid   (snp_trk_done_valid),
+      .snp_trk_done         (snp_trk_done),
+      .snp_trk_compack_valid(snp_trk_compack_valid),
+      .snp_trk_compack_owner(snp_trk_compack_owner),
+      .snp_trk_compack_agent(snp_trk_compack_agent),
+      .snp_ras_evt_valid    (snp_ras_evt_valid),
+      .snp_ras_evt          (snp_ras_evt)
+  );
+
+  lhn_linebuf u_linebuf (
+      .clk                   (clk),
+      .rst_n                 (rst_n_sync),
+      .ing_alloc_valid       (ing_alloc_valid),
+      .ing_alloc_id          (ing_alloc_id),
+      .din_fire              (din_fire),
+      .din_msg               (din_msg),
+      .snp_lb_din_accept     (snp_lb_din_accept),
+      .trk_lb_din_accept     (trk_lb_din_accept),
+      .axi_lb_rbeat_valid    (axi_lb_rbeat_valid),
+      .lb_axi_rbeat_ready    (lb_axi_rbeat_ready),
+      .axi_lb_rbeat          (axi_lb_rbeat),
+      .trk_lb_send_valid     (trk_lb_send_valid),
+      .lb_trk_send_ready     (lb_trk_send_ready),
+      .trk_lb_send           (trk_lb_send),
+      .lb_trk_send_done_valid(lb_trk_send_done_valid),
+      .lb_trk_send_done_owner(lb_trk_send_done_owner),
+      .lb_egr_dout_valid     (lb_egr_dout_valid),
+      .egr_lb_dout_ready     (egr_lb_dout_ready),
+      .lb_egr_dout           (lb_egr_dout),
+      .axi_lb_wread_valid    (axi_lb_wread_valid),
+      .lb_axi_wread_ready    (lb_axi_wread_ready),
+      .axi_lb_wread          (axi_lb_wread),
+      .lb_axi_wdata_valid    (lb_axi_wdata_valid),
+      .lb_axi_wdata          (lb_axi_wdata),
+      .lb_ras_evt_valid      (lb_ras_evt_valid),
+      .lb_ras_evt            (lb_ras_evt)
+  );
+
+  lhn_axi u_axi (
+      .clk                   (clk),
+      .rst_n                 (rst_n_sync),
+      .trk_axi_rd_valid      (trk_axi_rd_valid),
+      .axi_trk_rd_ready      (axi_trk_rd_ready),
+      .trk_axi_rd            (trk_axi_rd),
+      .trk_axi_wr_valid      (trk_axi_wr_valid),
+      .axi_trk_wr_ready      (axi_trk_wr_ready),
+      .trk_axi_wr            (trk_axi_wr),
+      .axi_trk_rd_done_valid (axi_trk_rd_done_valid),
+      .axi_trk_rd_done_owner (axi_trk_rd_done_owner),
+      .axi_trk_rd_done_error (axi_trk_rd_done_error),
+      .axi_trk_wr_taken_valid(axi_trk_wr_taken_valid),
+      .axi_trk_wr_taken_owner(axi_trk_wr_taken_owner),
+      .axi_lb_rbeat_valid    (axi_lb_rbeat_valid),
+      .lb_axi_rbeat_ready    (lb_axi_rbeat_ready),
+      .axi_lb_rbeat          (axi_lb_rbeat),
+      .axi_lb_wread_valid    (axi_lb_wread_valid),
+      .lb_axi_wread_ready    (lb_axi_wread_ready),
+      .axi_lb_wread          (axi_lb_wread),
+      .lb_axi_wdata_valid    (lb_axi_wdata_valid),
+      .lb_axi_wdata          (lb_axi_wdata),
+      .m_axi_awid            (m_axi_awid),
+      .m_axi_awaddr          (m_axi_awaddr),
+      .m_axi_awlen           (m_axi_awlen),
+      .m_axi_awsize          (m_axi_awsize),
+      .m_axi_awburst         (m_axi_awburst),
+      .m_axi_awvalid         (m_axi_awvalid),
+      .m_axi_awready         (m_axi_awready),
+      .m_axi_wdata           (m_axi_wdata),
+      .m_axi_wstrb           (m_axi_wstrb),
+      .m_axi_wlast           (m_axi_wlast),
+      .m_axi_wuser           (m_axi_wuser),
+      .m_axi_wvalid          (m_axi_wvalid),
+      .m_axi_wready          (m_axi_wready),
+      .m_axi_bid             (m_axi_bid),
+      .m_axi_bresp           (m_axi_bresp),
+      .m_axi_bvalid          (m_axi_bvalid),
+      .m_axi_bready          (m_axi_bready),
+      .m_axi_arid            (m_axi_arid),
+      .m_axi_araddr          (m_axi_araddr),
+      .m_axi_arlen           (m_axi_arlen),
+      .m_axi_arsize          (m_axi_arsize),
+      .m_axi_arburst         (m_axi_arburst),
+      .m_axi_arvalid         (m_axi_arvalid),
+      .m_axi_arready         (m_axi_arready),
+      .m_axi_rid             (m_axi_rid),
+      .m_axi_rdata           (m_axi_rdata),
+      .m_axi_rresp           (m_axi_rresp),
+      .m_axi_rlast           (m_axi_rlast),
+      .m_axi_ruser           (m_axi_ruser),
+      .m_axi_rvalid          (m_axi_rvalid),
+      .m_axi_rready          (m_axi_rready),
+      .axi_ras_evt_valid     (axi_ras_evt_valid),
+      .axi_ras_evt           (axi_ras_evt)
+  );
+
+  // response sources
+  assign src_egr_rsp_valid[RSP_SRC_INGRESS] = ing_egr_rsp_valid;
+  assign src_egr_rsp[RSP_SRC_INGRESS]       = ing_egr_rsp;
+  assign egr_ing_rsp_ready                  = egr_src_rsp_ready[RSP_SRC_INGRESS];
+  assign src_egr_rsp_valid[RSP_SRC_TRACKER] = trk_egr_rsp_valid;
+  assign src_egr_rsp[RSP_SRC_TRACKER]       = trk_egr_rsp;
+  assign egr_trk_rsp_ready                  = egr_src_rsp_ready[RSP_SRC_TRACKER];
+
+  lhn_egress u_egress (
+      .clk               (clk),
+      .rst_n             (rst_n_sync),
+      .src_egr_rsp_valid (src_egr_rsp_valid),
+      .egr_src_rsp_ready (egr_src_rsp_ready),
+      .src_egr_rsp       (src_egr_rsp),
+      .src_egr_snp_valid (snp_egr_snp_valid),
+      .egr_src_snp_ready (egr_snp_snp_ready),
+      .src_egr_snp       (snp_egr_snp),
+      .src_egr_dout_valid(lb_egr_dout_valid),
+      .egr_src_dout_ready(egr_lb_dout_ready),
+      .src_egr_dout      (lb_egr_dout),
+      .rsp_valid         (rsp_valid),
+      .rsp_msg           (rsp_msg),
+      .rsp_credit_return (rsp_credit_return),
+      .snp_valid         (snp_valid),
+      .snp_msg           (snp_msg),
+      .snp_credit_return (snp_credit_return),
+      .dout_valid        (dout_valid),
+      .dout_msg          (dout_msg),
+      .dout_credit_return(dout_credit_return)
+  );
+
+  // RAS unit not built yet: no quarantine, registers read as zero, no interrupt
+  assign ras_quarantine = '0;
+  assign apb_prdata     = '0;
+  assign apb_pready     = 1'b1;
+  assign apb_pslverr    = 1'b0;
+  assign irq            = 1'b0;
+
+  // Error events are consumed by the RAS logs, which are not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_evt;
+  assign unused_evt = ^{ing_ras_evt_valid, ing_ras_evt, trk_ras_evt_valid, trk_ras_evt,
+                        dir_ras_evt_valid, dir_ras_evt, snp_ras_evt_valid, snp_ras_evt,
+                        lb_ras_evt_valid, lb_ras_evt, axi_ras_evt_valid, axi_ras_evt,
+                        apb_paddr, apb_psel, apb_penable, apb_pwrite, apb_pwdata,
+                        apb_pstrb, apb_pprot};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

@@ -1,0 +1,433 @@
+// Message formats, internal transfers and shared widths
+package lhn_pkg;
+
+  import lhn_cfg_pkg::*;
+
+  // addresses and lines
+  localparam int ADDR_W = 48;
+  localparam int LINE_OFFSET_W = 6;
+  localparam int LINE_W = ADDR_W - LINE_OFFSET_W;
+  localparam int SET_LSB = 10;
+  localparam int INTERLEAVE_LSB = 6;
+  localparam int INTERLEAVE_W = 4;
+
+  // directory geometry
+  localparam int WAYS = 16;
+  localparam int WAY_W = 4;
+  localparam int BANKS = 4;
+  localparam int BANK_W = 2;
+  localparam int ROWS_PER_BANK = SETS / BANKS;
+  localparam int TAG_HIGH_W = ADDR_W - SET_LSB - SET_W;
+  localparam int TAG_W = TAG_HIGH_W + INTERLEAVE_W;
+  localparam int PLRU_W = WAYS - 1;
+
+  // data
+  localparam int BEATS = 2;
+  localparam int BEAT_W = 256;
+  localparam int BEAT_BYTES = BEAT_W / 8;
+  localparam int AMO_OPERAND_W = 128;
+  localparam int AMO_RESULT_W = 64;
+
+  // owners: trackers first, then victim entries
+  localparam int OWNERS = TRACKERS + VICTIMS;
+  localparam int ATTEMPT_W = 2;
+
+  // memory port
+  localparam int AXI_ID_W = 6;
+  localparam int AXI_ADDR_W = ADDR_W;
+  localparam int AXI_DATA_W = BEAT_W;
+  localparam int AXI_STRB_W = BEAT_BYTES;
+  localparam int AXI_READS = 32;
+  localparam int AXI_WRITES = 16;
+
+  // register port
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+
+  // RAM instance IDs for the bit-flip hook
+  localparam int RAM_ID_DIR_BANK0 = 0;
+  localparam int RAM_ID_LB_BEAT0 = 4;
+
+  // egress sources
+  localparam int RSP_SOURCES = 2;
+  localparam int RSP_SRC_INGRESS = 0;
+  localparam int RSP_SRC_TRACKER = 1;
+  localparam int SNP_SOURCES = 1;
+  localparam int DOUT_SOURCES = 1;
+
+  typedef logic [AGENT_W-1:0] agent_t;
+  typedef logic [AGENTS-1:0] agent_vec_t;
+  typedef logic [TXN_W-1:0] txn_t;
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [LINE_W-1:0] line_t;
+  typedef logic [OWNER_W-1:0] owner_t;
+  typedef logic [TRK_W-1:0] trk_t;
+  typedef logic [TRACKERS-1:0] trk_vec_t;
+  typedef logic [SET_W-1:0] set_t;
+  typedef logic [WAY_W-1:0] way_t;
+  typedef logic [WAYS-1:0] way_vec_t;
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [ATTEMPT_W-1:0] attempt_t;
+  typedef logic [PRESENCE_W-1:0] presence_t;
+  typedef logic [BEAT_W-1:0] beat_data_t;
+  typedef logic [BEAT_BYTES-1:0] beat_mask_t;
+
+  // request opcodes
+  typedef enum logic [3:0] {
+    REQ_READ_SHARED       = 4'd0,
+    REQ_READ_UNIQUE       = 4'd1,
+    REQ_CLEAN_UNIQUE      = 4'd2,
+    REQ_WRITEBACK_FULL    = 4'd3,
+    REQ_WRITEBACK_PARTIAL = 4'd4,
+    REQ_EVICT             = 4'd5,
+    REQ_READ_NOSNP        = 4'd6,
+    REQ_WRITE_NOSNP       = 4'd7,
+    REQ_ATOMIC            = 4'd8
+  } req_op_e;
+
+  typedef enum logic [3:0] {
+    AMO_ADD  = 4'd0,
+    AMO_AND  = 4'd1,
+    AMO_OR   = 4'd2,
+    AMO_XOR  = 4'd3,
+    AMO_SWAP = 4'd4,
+    AMO_SMIN = 4'd5,
+    AMO_SMAX = 4'd6,
+    AMO_UMIN = 4'd7,
+    AMO_UMAX = 4'd8,
+    AMO_CAS  = 4'd9,
+    AMO_FADD = 4'd10,
+    AMO_FMIN = 4'd11,
+    AMO_FMAX = 4'd12
+  } amo_op_e;
+
+  typedef enum logic {
+    CLASS_READ      = 1'b0,
+    CLASS_WRITEBACK = 1'b1
+  } credit_class_e;
+
+  typedef enum logic [2:0] {
+    RSP_COMP         = 3'd0,
+    RSP_COMP_DBID    = 3'd1,
+    RSP_DBID         = 3'd2,
+    RSP_RETRY        = 3'd3,
+    RSP_CREDIT_GRANT = 3'd4,
+    RSP_AMO_RESULT   = 3'd5
+  } rsp_op_e;
+
+  typedef enum logic [1:0] {
+    STATUS_OK     = 2'd0,
+    STATUS_ERROR  = 2'd1,
+    STATUS_POISON = 2'd2
+  } status_e;
+
+  typedef enum logic [1:0] {
+    GRANT_I = 2'd0,
+    GRANT_S = 2'd1,
+    GRANT_E = 2'd2
+  } grant_e;
+
+  typedef enum logic [1:0] {
+    SNP_FWD_SHARED = 2'd0,
+    SNP_FWD_UNIQUE = 2'd1,
+    SNP_RECALL     = 2'd2,
+    SNP_INVALIDATE = 2'd3
+  } snp_op_e;
+
+  typedef enum logic [1:0] {
+    SRSP_COMP_ACK = 2'd0,
+    SRSP_INV_ACK  = 2'd1,
+    SRSP_NO_COPY  = 2'd2,
+    SRSP_FWD_DONE = 2'd3
+  } srsp_op_e;
+
+  typedef enum logic [1:0] {
+    DIN_WRITE    = 2'd0,
+    DIN_SNOOP    = 2'd1,
+    DIN_SNOOP_FWD = 2'd2
+  } din_kind_e;
+
+  typedef enum logic [1:0] {
+    DIR_I = 2'd0,
+    DIR_S = 2'd1,
+    DIR_O = 2'd2
+  } dir_state_e;
+
+  // request channel
+  typedef struct packed {
+    req_op_e op;
+    agent_t src;
+    txn_t txn;
+    logic credit_used;
+    addr_t addr;
+    amo_op_e amo_op;
+    logic amo_size64;
+    logic amo_posted;
+    logic [AMO_OPERAND_W-1:0] amo_operand;
+  } req_t;
+
+  typedef struct packed {
+    logic header_parity;
+    logic payload_parity;
+    req_t req;
+  } req_msg_t;
+
+  // response channel
+  typedef struct packed {
+    rsp_op_e op;
+    agent_t dest;
+    txn_t txn;
+    owner_t home_id;
+    status_e status;
+    credit_class_e credit_class;
+    grant_e grant;
+    logic [AMO_RESULT_W-1:0] result;
+  } rsp_t;
+
+  typedef struct packed {
+    logic parity;
+    rsp_t rsp;
+  } rsp_msg_t;
+
+  // snoop channel
+  typedef struct packed {
+    snp_op_e op;
+    agent_t dest;
+    owner_t owner;
+    attempt_t attempt;
+    line_t line;
+    agent_t fwd_agent;
+    txn_t fwd_txn;
+  } snp_t;
+
+  typedef struct packed {
+    logic parity;
+    snp_t snp;
+  } snp_msg_t;
+
+  // snoop-response channel
+  typedef struct packed {
+    srsp_op_e op;
+    agent_t src;
+    owner_t owner;
+    attempt_t attempt;
+  } srsp_t;
+
+  typedef struct packed {
+    logic parity;
+    srsp_t srsp;
+  } srsp_msg_t;
+
+  // data-in channel
+  typedef struct packed {
+    din_kind_e kind;
+    agent_t src;
+    owner_t owner;
+    attempt_t attempt;
+    logic beat;
+    logic poison;
+    beat_mask_t mask;
+    beat_data_t data;
+  } din_t;
+
+  typedef struct packed {
+    logic header_parity;
+    logic payload_parity;
+    din_t din;
+  } din_msg_t;
+
+  // data-out channel
+  typedef struct packed {
+    agent_t dest;
+    txn_t txn;
+    owner_t home_id;
+    grant_e grant;
+    logic beat;
+    logic poison;
+    beat_data_t data;
+  } dout_t;
+
+  typedef struct packed {
+    logic header_parity;
+    logic payload_parity;
+    dout_t dout;
+  } dout_msg_t;
+
+  // directory lookup, tracker to directory
+  typedef struct packed {
+    owner_t owner;
+    req_op_e op;
+    agent_t src;
+    txn_t txn;
+    line_t line;
+  } dir_lookup_t;
+
+  typedef enum logic [1:0] {
+    REPLAY_NONE        = 2'd0,
+    REPLAY_BUSY_WAYS   = 2'd1,
+    REPLAY_VICTIM_FULL = 2'd2
+  } replay_cause_e;
+
+  // directory result at D4, directory to tracker
+  typedef struct packed {
+    owner_t owner;
+    logic replay;
+    replay_cause_e replay_cause;
+    set_t set;
+    way_t way;
+    logic way_valid;
+    dir_state_e state_before;
+    agent_t owner_agent;
+    logic requester_present;
+    logic snoop;
+    snp_op_e snoop_op;
+    logic mem_read;
+    logic send_data;
+    grant_e grant;
+    logic stale;
+    logic lost_line;
+  } dir_result_t;
+
+  // snoop job, directory (or victim engine) to snoop unit
+  typedef struct packed {
+    owner_t owner;
+    snp_op_e op;
+    agent_vec_t targets;
+    agent_t fwd_agent;
+    txn_t fwd_txn;
+    line_t line;
+  } snp_job_t;
+
+  // snoop job summary, snoop unit to owner
+  typedef struct packed {
+    owner_t owner;
+    logic got_data;
+    logic fwd_done;
+    logic no_copy;
+  } snp_done_t;
+
+  // line send, tracker to line buffers
+  typedef struct packed {
+    owner_t line_index;
+    agent_t dest;
+    txn_t txn;
+    owner_t home_id;
+    grant_e grant;
+    logic poison;
+  } lb_send_t;
+
+  // memory requests, tracker to memory port
+  typedef struct packed {
+    owner_t owner;
+    line_t line;
+  } axi_req_t;
+
+  // memory read beat, memory port to line buffers
+  typedef struct packed {
+    owner_t owner;
+    logic beat;
+    logic poison;
+    beat_data_t data;
+  } lb_rbeat_t;
+
+  // write-data read, memory port to line buffers
+  typedef struct packed {
+    owner_t owner;
+    logic beat;
+  } lb_wread_t;
+
+  typedef struct packed {
+    beat_data_t data;
+    beat_mask_t strb;
+    logic poison;
+  } lb_wdata_t;
+
+  // error events toward the RAS logs
+  typedef enum logic [4:0] {
+    EVT_REQ_HEADER_PARITY  = 5'd0,
+    EVT_REQ_PAYLOAD_PARITY = 5'd1,
+    EVT_CREDIT_MISUSE      = 5'd2,
+    EVT_SRSP_PARITY        = 5'd3,
+    EVT_DIN_HEADER_PARITY  = 5'd4,
+    EVT_DIN_PAYLOAD_PARITY = 5'd5,
+    EVT_SNOOP_UNEXPECTED   = 5'd6,
+    EVT_DIN_UNEXPECTED     = 5'd7,
+    EVT_COMPACK_UNEXPECTED = 5'd8,
+    EVT_DIR_CORRECTABLE    = 5'd9,
+    EVT_DIR_UNCORRECTABLE  = 5'd10,
+    EVT_LB_CORRECTABLE     = 5'd11,
+    EVT_LB_UNCORRECTABLE   = 5'd12,
+    EVT_AXI_READ_ERROR     = 5'd13,
+    EVT_AXI_WRITE_ERROR    = 5'd14,
+    EVT_LOST_LINE          = 5'd15
+  } evt_kind_e;
+
+  typedef struct packed {
+    evt_kind_e kind;
+    agent_t agent;
+    owner_t owner;
+    set_t set;
+    way_t way;
+    logic [7:0] syndrome;
+    logic [1:0] detail;
+    line_t line;
+  } evt_t;
+
+  // parity helpers, even parity over the covered fields
+  // Each helper takes the whole message and covers part of it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic req_header_parity(req_t req);
+    return ^{req.op, req.src, req.txn, req.credit_used};
+  endfunction
+
+  function automatic logic req_payload_parity(req_t req);
+    return ^{req.addr, req.amo_op, req.amo_size64, req.amo_posted, req.amo_operand};
+  endfunction
+
+  function automatic logic din_header_parity(din_t din);
+    return ^{din.kind, din.src, din.owner, din.attempt, din.beat};
+  endfunction
+
+  function automatic logic din_payload_parity(din_t din);
+    return ^{din.poison, din.mask, din.data};
+  endfunction
+
+  function automatic logic dout_header_parity(dout_t dout);
+    return ^{dout.dest, dout.txn, dout.home_id, dout.grant, dout.beat};
+  endfunction
+
+  function automatic logic dout_payload_parity(dout_t dout);
+    return ^{dout.poison, dout.data};
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // request decode
+  function automatic credit_class_e req_class(req_op_e op);
+    return (op inside {REQ_WRITEBACK_FULL, REQ_WRITEBACK_PARTIAL, REQ_EVICT}) ? CLASS_WRITEBACK
+                                                                              : CLASS_READ;
+  endfunction
+
+  function automatic logic req_op_known(req_op_e op);
+    return op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_WRITEBACK_FULL,
+                      REQ_WRITEBACK_PARTIAL, REQ_EVICT, REQ_READ_NOSNP, REQ_WRITE_NOSNP,
+                      REQ_ATOMIC};
+  endfunction
+
+  // address fields, each taking part of its argument
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic set_t line_set(line_t line);
+    return line[SET_LSB-LINE_OFFSET_W+:SET_W];
+  endfunction
+
+  function automatic tag_t line_tag(line_t line);
+    return {line[LINE_W-1-:TAG_HIGH_W], line[INTERLEAVE_LSB-LINE_OFFSET_W+:INTERLEAVE_W]};
+  endfunction
+
+  function automatic bank_t set_bank(set_t set);
+    return set[BANK_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
