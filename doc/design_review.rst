@@ -1,0 +1,155 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who saw only the
+requirements and the plan. They worked concrete cases through it and reported faults
+they could show. A second review of the plan added the cases marked R. Each fault
+below was fixed in the plan or in the specification, and the last column names the
+test or run that covers it, or says plainly that none is written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 36 8 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - A posted atomic completed at acceptance, before the invalidation acks of a
+       flag line, so a consumer could read its stale copy after seeing the next flag.
+       A posted atomic on a poisoned word also reported OK.
+     - high
+     - A posted atomic completes after its last ack and its execution, with status.
+     - not yet written (atomic units not built)
+   * - DR-02
+     - A ReadShared woken behind an installing atomic was only checked against the
+       atomic line cache on arrival, so it read stale memory and got E while the
+       cache held the line.
+     - high
+     - The cache check is made on arrival and on every wake-up.
+     - not yet written (atomic units not built)
+   * - DR-03
+     - A lookup one cycle behind a same-set miss that evicted its line missed both
+       the victim buffer check and the bypassed row, and allocated the line again
+       while the recall was in flight.
+     - high
+     - The bypassed row carries the victim's tag and state.
+     - directory pipeline model; top-level test not yet written (victim engine not
+       built)
+   * - DR-04
+     - A forward that crossed the owner's Evict was answered with no copy and
+       nothing read memory, so the line hung.
+     - high
+     - A no-copy answer to a forward makes the home read memory and send the data.
+     - message model; ``dr04_evict_crosses_forward``
+   * - DR-05
+     - Two writes to one line on different AXI IDs could land out of order.
+     - medium
+     - A write to a line with a write in flight reuses its AXI ID.
+     - ``dr05_write_after_write``
+   * - DR-06
+     - A replay for a full victim buffer waited for its own set, which never
+       freed.
+     - high
+     - The replay records its cause, and a full-buffer replay wakes on any victim
+       entry freeing, the entry held for the oldest such replay.
+     - directory pipeline model; top-level test not yet written (victim engine not
+       built)
+   * - DR-07
+     - Credit grants handed every freed writeback tracker to owed reads until
+       writebacks were retried.
+     - medium
+     - Held trackers count as taken, and a freed tracker goes to owed writebacks
+       first.
+     - ``dr07_reserve`` in the ingress testbench and at the top level, and the
+       ingress checker's reserve assertion
+   * - DR-08
+     - A quarantined owner's dirty line was later returned from memory as good, and
+       a writeback whose data never came hung its tracker.
+     - high
+     - A line owned by a quarantined agent is a lost line, returned and written with
+       poison. A tracker waiting for a quarantined agent's data writes poison and
+       retires.
+     - not yet written (RAS unit not built)
+   * - DR-09
+     - A forward resent as a recall let the owner's late forward and the home both
+       send the line.
+     - high
+     - Attempt numbers on snoops and answers, a forward resent as a forward, and a
+       late no-copy answer held until earlier attempts settle.
+     - message model; top-level test not yet written (timeouts not built)
+   * - DR-10
+     - The write slot halved same-set bursts and capped random issue near 0.67 per
+       cycle.
+     - high
+     - Four banks, a same-set read skip with the bypassed row, and a D0 arbiter that
+       offers only free banks.
+     - ``dir_same_set_burst``, ``random_throughput``
+   * - DR-11
+     - The compare stage held the bypass mux, tag compares, state update and the
+       entry encode in series.
+     - high
+     - The encode moves to D4 and the bypass select comes from flops.
+     - ``make synth``
+   * - DR-12
+     - Hot-line atomics serialized on the wait chain.
+     - high
+     - Queued operations count as retired from the chain.
+     - not yet written (atomic units not built)
+   * - DR-13
+     - The atomic's result came 8 cycles after its last beat against a budget of 5.
+     - high
+     - The operand register loads from the beat registers, and the first snoop goes
+       from D4 to the snoop unit.
+     - not yet written (atomic units not built)
+   * - DR-14
+     - A partial recall beat after memory data needed a read-modify-write with no
+       read port free.
+     - medium
+     - Merge reads take priority in their bank and data-in has a skid buffer.
+     - ``dr14_partial_recall_merge``
+   * - R-1
+     - An owner's writeback waited behind a ReadUnique. The owner answered the
+       forward with no copy, the home served memory data, and the stale writeback
+       then discarded the only dirty copy.
+     - high
+     - An agent answers every snoop with its dirty data until its writeback
+       completes. No-copy is allowed only without dirty data.
+     - message model; ``review_writeback_crosses_forward``
+   * - R-2
+     - The requester's CompAck arrived before the owner's dirty copy and settled the
+       forward, so the copy was dropped as a duplicate and memory kept old data.
+     - high
+     - Only the owner's answer settles a forward. The tracker waits for both.
+     - message model; ``review_compack_before_dirty_copy``
+   * - R-3
+     - In lhn128 a coarse group bit made a requester whose copy had been invalidated
+       look like a sharer, so its CleanUnique got ownership without data.
+     - high
+     - CleanUnique on a coarse entry is served as ReadUnique, and an Evict leaves the
+       group bit set.
+     - not yet written (lhn128 top-level tests not built)
+   * - R-4
+     - In a broadcast set the requester's own dirty line was left out of the
+       broadcast, so its writeback was treated as stale and an atomic ran on stale
+       memory.
+     - high
+     - Writebacks, atomics and non-coherent requests include the requester in the
+       broadcast and merge its dirty data.
+     - not yet written (victim engine and broadcast sets not built)
+   * - R-5
+     - After a resend, a late answer to a retired tracker's snoop was counted by the
+       next user of the same home ID.
+     - high
+     - A home ID that resent a snoop is not reused until every attempt is answered
+       or the last timeout expires.
+     - not yet written (timeouts not built)
+   * - R-6
+     - A failed atomic on a poisoned line dropped the recalled dirty data, so a later
+       read returned old memory data as good.
+     - high
+     - A line with a poisoned beat is never installed, and its merged bytes are
+       written to memory with their poison before the tracker retires.
+     - not yet written (atomic units not built)

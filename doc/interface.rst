@@ -1,0 +1,1184 @@
+latacunga-hn interface specification
+====================================
+
+latacunga-hn is the home node of one address-interleaved slice of a 32-core server
+die. Every coherent request for a line of the slice is ordered here. The snoop-filter
+directory decides which caches must be snooped, the trackers run each request to its
+end, and memory is reached over AXI4. This document gives what is seen at the ports
+and registers, fully enough to verify the block without its RTL. Where a rule here
+and the RTL disagree, this document decides.
+
+The block has one clock and one active-low asynchronous reset. It runs at 360 MHz.
+
+Builds
+------
+
+Three builds share the RTL. Each is picked by its file list, which names one
+configuration package.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - lhn36
+     - lhn128
+     - layout
+   * - Requester agents
+     - 36
+     - 128
+     - 36
+   * - Agent ID width
+     - 6
+     - 7
+     - 6
+   * - Presence format
+     - 36-bit vector
+     - four 7-bit pointers, coarse overflow
+     - 36-bit vector
+   * - Directory sets x ways
+     - 2,048 x 16
+     - 2,048 x 16
+     - 256 x 16
+   * - Trackers
+     - 64
+     - 64
+     - 16
+   * - Trackers reserved for writebacks and evicts
+     - 8
+     - 8
+     - 8
+   * - Victim entries
+     - 8
+     - 8
+     - 8
+   * - Home ID width (trackers, then victim entries)
+     - 7
+     - 7
+     - 5
+   * - Transaction ID width
+     - 8
+     - 8
+     - 8
+   * - File list
+     - ``rtl/lhn36.f``
+     - ``rtl/lhn128.f``
+     - ``rtl/lhn_layout.f``
+
+Addresses are 48 bits and lines are 64 bytes, so a line address is address bits 47 to
+6. The directory set is address bits 20 to 10 (17 to 10 in the layout build). A home ID
+names a tracker (0 to trackers-1) or a victim entry (trackers to trackers+7). The
+agent that receives a home ID echoes it, so the home can find the transaction.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Signals
+     - Direction
+     - Flow control
+   * - Clock and reset
+     - ``clk``, ``rst_n``
+     - in
+     - ``rst_n`` asynchronous, active low
+   * - Request
+     - ``req_valid``, ``req_ready``, ``req_msg``
+     - in
+     - valid/ready
+   * - Snoop response
+     - ``srsp_valid``, ``srsp_ready``, ``srsp_msg``
+     - in
+     - valid/ready, always ready after initialization
+   * - Data in
+     - ``din_valid``, ``din_ready``, ``din_msg``
+     - in
+     - valid/ready, always ready after initialization
+   * - Response
+     - ``rsp_valid``, ``rsp_msg``, ``rsp_credit_return``
+     - out
+     - fabric credits
+   * - Snoop
+     - ``snp_valid``, ``snp_msg``, ``snp_credit_return``
+     - out
+     - fabric credits
+   * - Data out
+     - ``dout_valid``, ``dout_msg``, ``dout_credit_return``
+     - out
+     - fabric credits
+   * - Memory
+     - ``m_axi_*``
+     - master
+     - AXI4
+   * - Registers
+     - ``apb_*``
+     - slave
+     - APB4
+   * - Interrupt
+     - ``irq``
+     - out
+     - level, active high
+
+Every message port is a packed structure. Its fields are packed most significant first
+in the order of the tables below, so the first field holds the top bits. Widths that
+differ between builds are given as lhn36 / lhn128 / layout.
+
+Request message (``req_msg``, 203 / 204 / 203 bits)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - lhn36 bits
+     - Meaning
+   * - ``header_parity``
+     - 1
+     - 202
+     - even parity over ``op``, ``src``, ``txn``, ``credit_used``
+   * - ``payload_parity``
+     - 1
+     - 201
+     - even parity over ``addr`` and the atomic fields
+   * - ``op``
+     - 4
+     - 200:197
+     - opcode (table below)
+   * - ``src``
+     - 6 / 7 / 6
+     - 196:191
+     - requesting agent
+   * - ``txn``
+     - 8
+     - 190:183
+     - requester's transaction ID, returned in every answer to the request
+   * - ``credit_used``
+     - 1
+     - 182
+     - the request spends a granted credit of its class
+   * - ``addr``
+     - 48
+     - 181:134
+     - byte address (line requests use bits 47:6)
+   * - ``amo_op``
+     - 4
+     - 133:130
+     - atomic operation
+   * - ``amo_size64``
+     - 1
+     - 129
+     - atomic operand size, 1 for 64 bits, 0 for 32 bits
+   * - ``amo_posted``
+     - 1
+     - 128
+     - posted atomic (completion instead of a result)
+   * - ``amo_operand``
+     - 128
+     - 127:0
+     - bits 63:0 the operand or swap value, bits 127:64 the compare value of a
+       compare-and-swap
+
+Even parity means that the parity bit equals the XOR of the covered fields.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``op``
+     - Request
+     - Class
+   * - 0
+     - ReadShared
+     - read
+   * - 1
+     - ReadUnique
+     - read
+   * - 2
+     - CleanUnique
+     - read
+   * - 3
+     - WriteBackFull
+     - writeback
+   * - 4
+     - WriteBackPartial
+     - writeback
+   * - 5
+     - Evict
+     - writeback
+   * - 6
+     - ReadNoSnp (non-coherent read)
+     - read
+   * - 7
+     - WriteNoSnp (non-coherent write)
+     - read
+   * - 8
+     - Atomic
+     - read
+   * - 9 to 15
+     - reserved, treated as a header error
+     -
+
+``amo_op`` codes are 0 add, 1 and, 2 or, 3 xor, 4 swap, 5 signed min, 6 signed max,
+7 unsigned min, 8 unsigned max, 9 compare-and-swap, 10 FP add, 11 FP min, 12 FP max.
+For an atomic, ``addr`` is the byte address of the operand, aligned to its size.
+
+Response message (``rsp_msg``, 94 / 95 / 92 bits)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - lhn36 bits
+     - Meaning
+   * - ``parity``
+     - 1
+     - 93
+     - even parity over every other field
+   * - ``op``
+     - 3
+     - 92:90
+     - 0 Comp, 1 CompDBID, 2 DBID, 3 Retry, 4 CreditGrant, 5 AtomicResult
+   * - ``dest``
+     - 6 / 7 / 6
+     - 89:84
+     - receiving agent
+   * - ``txn``
+     - 8
+     - 83:76
+     - the request's transaction ID (0 in a CreditGrant)
+   * - ``home_id``
+     - 7 / 7 / 5
+     - 75:69
+     - tracker that serves the request, for CompAck and write data
+   * - ``status``
+     - 2
+     - 68:67
+     - 0 OK, 1 error, 2 poisoned
+   * - ``credit_class``
+     - 1
+     - 66
+     - 0 read, 1 writeback (Retry and CreditGrant)
+   * - ``grant``
+     - 2
+     - 65:64
+     - state granted by a dataless Comp: 0 none, 2 unique (E)
+   * - ``result``
+     - 64
+     - 63:0
+     - atomic result (the old value), zero otherwise
+
+Snoop message (``snp_msg``, 74 / 76 / 72 bits)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - lhn36 bits
+     - Meaning
+   * - ``parity``
+     - 1
+     - 73
+     - even parity over every other field
+   * - ``op``
+     - 2
+     - 72:71
+     - 0 forward-shared, 1 forward-unique, 2 recall, 3 invalidate
+   * - ``dest``
+     - 6 / 7 / 6
+     - 70:65
+     - snooped agent
+   * - ``owner``
+     - 7 / 7 / 5
+     - 64:58
+     - home ID of the tracker or victim entry, returned in the answer
+   * - ``attempt``
+     - 2
+     - 57:56
+     - attempt number, 0 for the first send, returned in the answer
+   * - ``line``
+     - 42
+     - 55:14
+     - line address (address bits 47:6)
+   * - ``fwd_agent``
+     - 6 / 7 / 6
+     - 13:8
+     - forwards only: the requester that receives the line
+   * - ``fwd_txn``
+     - 8
+     - 7:0
+     - forwards only: the requester's transaction ID
+
+Snoop-response message (``srsp_msg``, 18 / 19 / 16 bits)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - lhn36 bits
+     - Meaning
+   * - ``parity``
+     - 1
+     - 17
+     - even parity over every other field
+   * - ``op``
+     - 2
+     - 16:15
+     - 0 CompAck, 1 InvAck (copy dropped, it was clean), 2 NoCopy, 3 FwdDone
+       (forward served, the copy was clean)
+   * - ``src``
+     - 6 / 7 / 6
+     - 14:9
+     - answering agent
+   * - ``owner``
+     - 7 / 7 / 5
+     - 8:2
+     - home ID from the snoop, or from the data or Comp for a CompAck
+   * - ``attempt``
+     - 2
+     - 1:0
+     - attempt number of the snoop answered (0 for CompAck)
+
+Data-in message (``din_msg``, 309 / 310 / 307 bits)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - lhn36 bits
+     - Meaning
+   * - ``header_parity``
+     - 1
+     - 308
+     - even parity over ``kind``, ``src``, ``owner``, ``attempt``, ``beat``
+   * - ``payload_parity``
+     - 1
+     - 307
+     - even parity over ``poison``, ``mask``, ``data``
+   * - ``kind``
+     - 2
+     - 306:305
+     - 0 write data, 1 snoop data (recall or invalidate answered with dirty data),
+       2 snoop-forward data (forward served, dirty copy home), 3 reserved
+   * - ``src``
+     - 6 / 7 / 6
+     - 304:299
+     - sending agent
+   * - ``owner``
+     - 7 / 7 / 5
+     - 298:292
+     - home ID from the DBID or the snoop
+   * - ``attempt``
+     - 2
+     - 291:290
+     - snoop data: the attempt answered; write data: 0
+   * - ``beat``
+     - 1
+     - 289
+     - 0 for bytes 31:0 of the line, 1 for bytes 63:32
+   * - ``poison``
+     - 1
+     - 288
+     - the beat's data is poisoned
+   * - ``mask``
+     - 32
+     - 287:256
+     - byte enables; bit i covers data bits 8i+7:8i
+   * - ``data``
+     - 256
+     - 255:0
+     - beat data
+
+Every data message is two beats, beat 0 first. Beats of different messages may
+interleave. A beat whose mask is zero is still sent.
+
+Data-out message (``dout_msg``, 283 / 284 / 281 bits)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - lhn36 bits
+     - Meaning
+   * - ``header_parity``
+     - 1
+     - 282
+     - even parity over ``dest``, ``txn``, ``home_id``, ``grant``, ``beat``
+   * - ``payload_parity``
+     - 1
+     - 281
+     - even parity over ``poison``, ``data``
+   * - ``dest``
+     - 6 / 7 / 6
+     - 280:275
+     - receiving agent
+   * - ``txn``
+     - 8
+     - 274:267
+     - the request's transaction ID
+   * - ``home_id``
+     - 7 / 7 / 5
+     - 266:260
+     - tracker, for the CompAck
+   * - ``grant``
+     - 2
+     - 259:258
+     - 0 none (non-coherent read), 1 shared, 2 exclusive
+   * - ``beat``
+     - 1
+     - 257
+     - beat number
+   * - ``poison``
+     - 1
+     - 256
+     - the beat's data is poisoned and must not be consumed as good
+   * - ``data``
+     - 256
+     - 255:0
+     - beat data
+
+A data-out line is two beats in consecutive cycles, beat 0 then beat 1. Lines sent by
+the home are always clean: the home never hands out a dirty line.
+
+Memory port
+^^^^^^^^^^^
+
+The AXI4 master has a 6-bit ID, 48-bit addresses and 256-bit data. Every transfer is
+one full line: ``ARLEN``/``AWLEN`` 1, ``ARSIZE``/``AWSIZE`` 5, ``INCR`` bursts, the
+address aligned to 64 bytes. ``WSTRB`` carries the bytes to write, which may be none
+in a beat. ``WUSER`` (one bit) marks a poisoned beat, and ``RUSER`` (one bit) returns
+it. At most 32 reads and 16 writes are outstanding. ``RRESP`` or ``BRESP`` of
+``SLVERR`` or ``DECERR`` is an error (see Errors). Responses with different IDs may
+come back in any order.
+
+Register port
+^^^^^^^^^^^^^
+
+APB4 with 12-bit addresses and 32-bit data. ``PSTRB`` and ``PPROT`` are ignored.
+Accesses complete without wait states. See Registers.
+
+Flow control
+------------
+
+The request, snoop-response and data-in channels use valid and ready. A transfer
+happens in a cycle with both high. The sender must hold the message stable while
+valid waits for ready.
+
+Snoop answers and data are always sinkable. ``srsp_ready`` and ``din_ready`` are low
+only during reset and the directory initialization, and the home never waits on
+anything else before taking them. ``req_ready`` is also low during reset and
+initialization, and otherwise drops only while the queue of retries and credit grants
+toward the response channel is full. The home never back-pressures a request because
+its trackers are busy. It answers Retry instead.
+
+The response, snoop and data-out channels have no ready. Each has a credit counter
+that is loaded at reset (8 credits on each channel in every build) and counts one
+credit per response message, one per snoop message and one per data-out beat. The
+home sends only while it holds a credit. The receiver returns one credit with a
+one-cycle pulse on the channel's credit-return input, and it may return a credit in
+any cycle, including the one in which it receives a message. A data-out line starts
+only when the home holds two credits, so its two beats go out back to back. Returning
+more credits than were used is a protocol error of the receiver and is not checked.
+
+Output arbitration is round robin over the sources of each channel. A source that
+holds a message is served before any other source of the channel is served twice.
+
+Parity
+------
+
+Every message carries even parity as given in its table. The home checks the request,
+snoop-response and data-in channels and generates parity on its outputs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Home action
+   * - Request header parity, or a reserved opcode
+     - The request is dropped. No answer is sent, because its source, transaction ID
+       or opcode cannot be trusted. The event is logged and counted.
+   * - Request payload parity
+     - The request is answered with Retry of its class and counts as a retried
+       request (an owed credit). It is never applied. The event is logged and counted.
+   * - Snoop-response parity
+     - The answer is dropped, logged and counted. The snoop it answered is recovered
+       by the timeout and resend.
+   * - Data-in header parity
+     - The beat is dropped, logged and counted. A lost snoop-data answer is recovered
+       by the timeout and resend; lost write data by the tracker watchdog.
+   * - Data-in payload parity
+     - The beat is taken and marked poisoned. The event is logged and counted.
+
+Request classes, retry and credits
+----------------------------------
+
+Requests belong to two classes. WriteBackFull, WriteBackPartial and Evict are the
+writeback class. Every other request is the read class. Each accepted request takes
+one tracker, and its line buffer has the same index.
+
+Eight trackers are reserved for the writeback class. A writeback-class request may
+take any free tracker that is not held for a granted credit. A read-class request may
+take a free tracker only while at least eight minus the writeback-class trackers in
+flight would still be free afterwards. Trackers held for granted credits count as
+taken. For example, with 64 trackers, 56 reads in flight and no writebacks, the next
+read is retried while a writeback is still accepted.
+
+A request that cannot take a tracker is answered with Retry carrying its class and its
+transaction ID, and one owed credit is added for its requester and class. When a
+tracker frees and a requester is owed a credit, the tracker is held for the next owed
+requester in round-robin order and a CreditGrant with the class is sent to it. A freed
+tracker goes first to an owed writeback-class credit, and to a read-class credit only
+while the reserve rule still holds after holding it. A requester that receives a
+CreditGrant resends one retried request of that class with ``credit_used`` set. That
+request consumes the held tracker and is never retried. A request that sets
+``credit_used`` without holding a credit of its class is logged and counted as credit
+misuse, and is then handled as an uncredited request.
+
+A retried request must wait for a CreditGrant of its class and is then resent with
+``credit_used`` set. Resending it without a credit would leave its owed credit
+behind, and the tracker later held for that credit would stay idle. The round robin
+over owed credits visits every requester with an owed credit before any requester is
+granted twice.
+
+A request from a quarantined agent is answered with Comp of status error and is not
+applied.
+
+Agent protocol
+--------------
+
+Directory states are I (no entry), S (shared, the presence set holds every agent that
+may have a copy) and O (owned, one agent holds the line exclusive or modified). The
+presence set is a superset of the cached copies. R is the requester, O the recorded
+owner and P the presence set.
+
+An agent has at most one request outstanding per line. It may drop a shared line
+silently, but it sends Evict for a clean exclusive line and a writeback for a dirty
+one. Requests that grant a cache state (ReadShared, ReadUnique, CleanUnique) end with
+data or a dataless Comp, and the requester answers with CompAck, whose ``owner`` is
+the ``home_id`` it received. The tracker holds the line until the CompAck arrives, so
+a later snoop can never overtake the data at the requester. ReadNoSnp, WriteNoSnp,
+writebacks, Evicts and atomics have no CompAck.
+
+Writebacks and WriteNoSnp send their data only after the home returns a data-buffer
+ID (CompDBID or DBID). The data is two beats, kind write data, ``owner`` set to the
+``home_id`` received. A retried write therefore never has data in flight.
+
+Request table
+^^^^^^^^^^^^^
+
+The lookup writes the state the line will have when the transaction ends, in the
+same pass. The table gives every pair of request and directory state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 18 36 16 16
+
+   * - Request
+     - Directory at lookup
+     - Home action
+     - Requester receives
+     - Directory after
+   * - ReadShared
+     - I
+     - memory read
+     - data, E
+     - O by R
+   * - ReadShared
+     - S, R in P or not
+     - memory read
+     - data, S
+     - S, P plus R
+   * - ReadShared
+     - O by another agent
+     - forward-shared to O; O sends the line to R and its dirty copy home, which
+       is written to memory
+     - data from O, S
+     - S, O and R
+   * - ReadShared
+     - O by R
+     - memory read (R has lost its copy)
+     - data, E
+     - O by R
+   * - ReadUnique
+     - I
+     - memory read
+     - data, E
+     - O by R
+   * - ReadUnique
+     - S, P holds agents other than R
+     - invalidate P minus R, memory read in parallel, data sent after the last ack
+     - data, E
+     - O by R
+   * - ReadUnique
+     - S, P is R alone
+     - memory read
+     - data, E
+     - O by R
+   * - ReadUnique
+     - O by another agent
+     - forward-unique to O, dirty copy home and written to memory
+     - data from O, E
+     - O by R
+   * - ReadUnique
+     - O by R
+     - memory read
+     - data, E
+     - O by R
+   * - CleanUnique
+     - S, R in P
+     - invalidate P minus R, Comp after the last ack
+     - Comp, grant E
+     - O by R
+   * - CleanUnique
+     - S, R not in P
+     - served as ReadUnique
+     - data, E
+     - O by R
+   * - CleanUnique
+     - I
+     - served as ReadUnique
+     - data, E
+     - O by R
+   * - CleanUnique
+     - O by another agent
+     - served as ReadUnique (forward-unique)
+     - data from O, E
+     - O by R
+   * - CleanUnique
+     - O by R
+     - Comp
+     - Comp, grant E
+     - O by R
+   * - WriteBack (full or partial)
+     - O by R
+     - CompDBID, data written to memory with byte strobes
+     - CompDBID
+     - I
+   * - WriteBack
+     - I, S, or O by another agent (the line was taken by a snoop first)
+     - Comp without DBID; R discards its data
+     - Comp
+     - unchanged
+   * - Evict
+     - R in P
+     - R removed from P
+     - Comp
+     - P minus R, I when P is empty
+   * - Evict
+     - R not in P
+     - none
+     - Comp
+     - unchanged
+   * - ReadNoSnp
+     - I or S
+     - memory read
+     - data, grant none
+     - unchanged (no entry is made)
+   * - ReadNoSnp
+     - O (R included)
+     - recall to O and memory read in parallel, dirty bytes merged over memory
+       data, dirty bytes written to memory
+     - data, grant none
+     - I
+   * - WriteNoSnp
+     - I
+     - DBID, write data to memory with strobes, Comp once the data has arrived
+     - DBID, then Comp
+     - I
+   * - WriteNoSnp
+     - S
+     - DBID, invalidate every sharer (R included), write, Comp after the data and
+       the last ack
+     - DBID, then Comp
+     - I
+   * - WriteNoSnp
+     - O
+     - DBID, recall O, written bytes win over recalled dirty bytes, memory write
+       with strobes for both, Comp after the data and the answer
+     - DBID, then Comp
+     - I
+   * - Atomic
+     - line not in the atomic line cache
+     - invalidate or recall every copy (R included), memory read in parallel,
+       merge, execute, install the line in the atomic line cache
+     - result or Comp with status, after the last ack and the execution
+     - I, line in the atomic line cache
+   * - Atomic
+     - line in the atomic line cache
+     - executed by the atomic line cache
+     - result or Comp with status, when the operation leaves the ALU
+     - unchanged
+
+A forward that the owner answers with NoCopy makes the home read memory and send the
+line itself, in the state the forward would have granted. The directory is written as
+for the forward. This happens when the owner's Evict crossed the forward.
+
+A ReadShared or ReadUnique from an agent already in P is served as the table says for
+the state, and R is simply kept in P. The home keeps no record of which sharers still
+hold their copy.
+
+Snoop answers
+^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Snoop
+     - Agent holds
+     - Agent answers
+     - Agent state after
+   * - invalidate
+     - S or nothing
+     - InvAck or NoCopy
+     - I
+   * - recall
+     - M (dirty)
+     - snoop data, both beats, mask giving the dirty bytes
+     - I
+   * - recall
+     - E or S (clean)
+     - InvAck
+     - I
+   * - recall
+     - nothing
+     - NoCopy
+     - I
+   * - forward-shared
+     - M
+     - line to R (grant S), snoop-forward data home
+     - S
+   * - forward-shared
+     - E
+     - line to R (grant S), FwdDone home
+     - S
+   * - forward-unique
+     - M
+     - line to R (grant E), snoop-forward data home
+     - I
+   * - forward-unique
+     - E
+     - line to R (grant E), FwdDone home
+     - I
+   * - any forward
+     - nothing
+     - NoCopy, nothing to R
+     - I
+
+The line that the owner sends to R travels outside the home. It carries R's
+transaction ID (``fwd_txn``), the snoop's ``owner`` as home ID and the granted state.
+
+An agent answers every snoop that finds dirty data with that data, also while its own
+writeback of the line waits for its data-buffer ID. NoCopy is allowed only when the
+agent holds no dirty data, which happens when its Evict crossed the snoop or it dropped
+a shared copy. When such a writeback then gets Comp without DBID, the agent discards
+its data. Without this rule the dirty data would be lost when a writeback crosses a
+forward: the home would read stale memory for R and then tell the former owner to
+discard.
+
+A forward is settled only by the owner's answer. The requester's CompAck never settles
+it, so the tracker waits for both. If a CompAck could settle the forward, a dirty copy
+delayed in the mesh behind the CompAck would be dropped as a duplicate and never
+written to memory.
+
+Completion rules
+^^^^^^^^^^^^^^^^
+
+* ReadShared and ReadUnique data is sent after the memory data and, where sharers are
+  invalidated, after the last ack. Data from an owner is sent by the owner.
+* CleanUnique Comp is sent after the last ack.
+* WriteBack CompDBID is sent at once. The tracker retires when both write beats have
+  arrived and the memory port has taken the write.
+* WriteNoSnp DBID is sent at once. Comp follows the data and the last answer of the
+  invalidations or recall.
+* Evict Comp is sent at once.
+* A posted atomic completes like a value-returning one, after its last ack and its
+  execution, and its Comp carries the status.
+* A tracker retires when its completion or data has been sent, its CompAck has arrived
+  where one is required, every snoop has been answered, and its memory write has been
+  taken by the memory port.
+
+Ordering
+--------
+
+The order in which the home accepts requests (without Retry) is the home's order for
+each line, and every read returns the last write or atomic result in that order. A
+write, CleanUnique or atomic completes only after every invalidation ack, so a
+payload-then-flag handoff between cores is safe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests meet on
+     - Outcome
+   * - the same line
+     - Served one at a time in acceptance order. A request that finds an active
+       tracker on its line waits behind the line's last tracker and starts when its
+       predecessor retires. Because a state-granting request retires only after its
+       CompAck, a later snoop never reaches the requester before its data.
+   * - the same set, different lines
+     - Order free. Lookups run back to back at one per cycle, and a lookup that
+       follows another of its set within four cycles takes the newer row. A miss in a
+       set whose ways are all valid needs a victim (see Victim buffer); a miss whose
+       only candidate ways are held by active trackers is replayed and retried when a
+       tracker of that set retires.
+   * - different lines
+     - Order free.
+   * - the victim buffer
+     - A request for a line in the victim buffer waits until the victim entry has
+       finished its back-invalidation and memory write, then looks up again.
+   * - a line in the atomic line cache
+     - An atomic goes to the cache's operation queue once everything ahead of it on
+       the line is queued. A non-atomic request makes the cache drain the line's
+       queued operations, write the line to memory and drop it, and then proceeds.
+   * - memory IDs
+     - A read of a line with a write in flight waits for that write's response. A
+       write of a line with a write in flight uses the same AXI ID, so memory applies
+       them in order. Everything else is order free.
+   * - credits
+     - A freed tracker goes to owed credits in round-robin order, writeback class
+       first. Uncredited requests that arrive while trackers are held for grants see
+       those trackers as taken.
+   * - a snoop and a writeback or Evict of the same agent
+     - See Snoop answers. A writeback that finds its agent no longer the owner is
+       stale and completes without DBID.
+
+Snoops, timeouts and quarantine
+-------------------------------
+
+A snoop goes to one agent per message, with the home ID of its tracker or victim
+entry and an attempt number that starts at 0. Every answer returns both. An answer
+from an agent that is not pending for that home ID, or for an attempt already
+settled, is unexpected or duplicate. It is logged with its agent and type, counted and
+dropped, and data in it is never written. A CompAck that no tracker is waiting for is
+logged and dropped the same way.
+
+A programmable timeout per home ID starts when the job's last snoop leaves. When it
+expires, the snoop is resent as the same type to the agents still pending, with the
+next attempt number, up to three times. A home ID that has resent a snoop is not
+reused until every attempt has been answered or the last timeout has expired, so a
+late answer can never reach the next user of the ID. A NoCopy answer to the first
+attempt makes the home read memory and send the data. A NoCopy answer to a later
+attempt is held until every earlier attempt is answered or the last timeout expires,
+and the home sends data only if no forward answer came.
+
+After the third resend the silent agents are quarantined. They are dropped from
+presence vectors and get no more snoops, and their requests complete with an error
+without being applied. Their snoop answers and data beats are dropped and counted, and
+their owed and granted credits are reclaimed. Every waiter on a quarantined agent
+completes with poison. A tracker that waits for write data from a quarantined agent
+writes its line to memory with poison and retires. A directory entry owned by a
+quarantined agent is a lost line: its transaction returns poisoned data and writes the
+line to memory with poison. Software releases an agent through the quarantine
+registers.
+
+The timeout, resend and quarantine logic belongs to the RAS unit, which is not built
+yet. Until it is, every snoop is sent once with attempt 0 and the home waits for its
+answer.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Home action
+   * - Unexpected or duplicate snoop answer or snoop data
+     - Dropped, logged (agent, type, home ID), counted. Never applied.
+   * - Write data from an agent that no tracker expects
+     - Dropped, logged, counted.
+   * - Credit misuse
+     - Logged, counted, request handled as uncredited.
+   * - Directory correctable error (one bit in an entry or the pLRU field)
+     - Corrected in flight, the row written back, logged (set, way, syndrome),
+       counted. No effect on the transaction.
+   * - Directory uncorrectable error in an entry
+     - Logged (set, way, syndrome), counted, interrupt. The way is not matched, not
+       allocated and not updated. With the victim engine, the way is disabled and the
+       set enters the broadcast-set table.
+   * - Directory uncorrectable error in the pLRU field
+     - The field is rewritten to its reset value, logged, counted.
+   * - Line-buffer correctable error
+     - Corrected on read, counted.
+   * - Line-buffer uncorrectable error
+     - The beat is poisoned on its way out (data-out or memory), logged, counted.
+   * - AXI read ``SLVERR`` or ``DECERR``
+     - Both beats are poisoned. Data sent to the requester carries the poison, and
+       the event is logged.
+   * - AXI write ``SLVERR`` or ``DECERR``
+     - Logged (line address) and counted, interrupt. The transaction is not retried.
+   * - Poisoned write data, snoop data or memory data
+     - Kept per beat through the line buffer, written to memory with ``WUSER`` set,
+       returned with ``poison`` set. A beat's poison is the OR of every source that
+       wrote at least one of its bytes.
+   * - Atomic on poisoned data
+     - Returns status error and writes nothing. A line with a poisoned beat is never
+       installed in the atomic line cache; its merged bytes are written to memory with
+       their poison before the tracker retires, whether or not the atomic succeeded.
+   * - Snoop timeout after three resends
+     - Quarantine, see above. Logged, interrupt.
+
+Poison is never dropped: poisoned or uncorrectable data is never returned as good.
+
+Broadcast sets
+^^^^^^^^^^^^^^
+
+An uncorrectable error in an entry disables its way. The set is entered in the
+eight-entry broadcast-set table with the disabled-way mask, and an interrupt is raised.
+A lookup in a broadcast set that misses the enabled ways snoops every agent with
+recall or invalidate and merges any dirty data over memory before it proceeds as a
+miss. For writebacks, atomics and non-coherent requests the requester is included in
+that broadcast, because the requester's own dirty copy may be the only current one:
+a writeback that finds no entry returns the data-buffer ID and writes the data, and
+an atomic recalls the requester's copy before it executes. Updates aimed at a disabled
+way are dropped. A ninth broadcast set puts the whole directory in broadcast mode until
+software clears it. Software clears a table entry after flushing the caches, and the
+home then rewrites the way as invalid. This needs the victim engine, which is not
+built yet.
+
+Victim buffer
+^^^^^^^^^^^^^
+
+A miss allocates an invalid way first, then the pseudo-LRU choice among ways that no
+active tracker or older lookup in flight holds. The victim's entry moves to the
+eight-entry victim buffer in the same write, and the victim engine invalidates its
+sharers or recalls its owner and writes dirty data to memory. Until that finishes the
+victim entry counts as the line's head, so requests for the line wait. The victim
+engine is not built yet. Until it is, a miss in a set with no invalid way is replayed
+and retried when a tracker of that set retires, which frees a way only if an Evict,
+writeback or non-coherent request left an entry invalid. Tests keep at most 16 lines
+per set for this reason.
+
+lhn128 presence format
+^^^^^^^^^^^^^^^^^^^^^^
+
+An lhn128 entry holds up to four 7-bit agent pointers. A fifth sharer switches the
+entry to a coarse vector of sixteen eight-agent groups. A snoop to a coarse entry goes
+to every agent of every set group, except the requester where the table leaves R out.
+Because a group bit cannot tell whether the requester itself still holds a copy,
+CleanUnique on a coarse entry is always served as ReadUnique, with data. An Evict
+leaves the group bit set, because other agents of the group may hold copies.
+
+Atomics
+-------
+
+Atomics run at home. A head atomic recalls the owner or invalidates the sharers and
+reads memory in parallel. The operand is taken from the dirty and memory beats as
+they arrive, dirty bytes winning. The line is then installed in the atomic line cache
+(16 lines), and later atomics on the line are executed there in order. Integer
+operations and FP min and max take one ALU stage, FP32 and FP64 add three, with the
+result forwarded to the next operation on the same word. FP adds round to nearest even
+and keep subnormals. A value-returning atomic gets AtomicResult with the old value. A
+posted atomic gets Comp. Both carry the status.
+
+The atomic ALU and the atomic line cache are not built yet. Until they are, an atomic
+completes with Comp of status error, without being applied and without touching the
+directory.
+
+Reset
+-----
+
+``rst_n`` is asynchronous and active low. It is synchronized inside (two flops), so
+the block leaves reset two cycles after the pin rises. Reset clears every tracker,
+queue, credit counter and log, loads the output credit counters, and starts the
+directory initialization, which writes every row invalid with good check bits (one
+row per bank per cycle, SETS/4 cycles plus a few). Memory contents are not touched.
+
+No port accepts a transfer while the logic behind it is in reset or in the
+initialization. In the first cycle after reset ends, ``req_ready``, ``srsp_ready``
+and ``din_ready`` are low, the output valids are low, the AXI valids are low, and the
+APB port is usable at once (``PREADY`` high, registers at their reset values).
+``req_ready``, ``srsp_ready`` and ``din_ready`` rise together in the cycle after the
+initialization ends. An agent or memory model that is reset with the home must drop
+its outstanding transactions, because the home keeps none across reset.
+
+The block has one clock domain, so there is no partial reset. Resetting it in
+mid-traffic loses every transaction in flight. The AXI slave must be reset with it,
+because outstanding bursts are abandoned.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Unused bits read 0. RW1C bits clear
+when written with 1. The RAS unit that holds them is not built yet. In the current
+build every register reads 0 and writes are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 15:0 agents, 23:16 trackers, 31:24 block revision (1)
+   * - 0x004
+     - ``GEOMETRY``
+     - RO
+     - 15:0 directory sets, 23:16 ways
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - 0 patrol scrub enable (reset 0), 1 whole-directory broadcast mode (set by
+       the ninth broadcast set, software writes 0 after a flush)
+   * - 0x014
+     - ``SNOOP_TIMEOUT``
+     - RW
+     - 15:0 snoop timeout in cycles (reset 1024), 0 disables timeouts
+   * - 0x018
+     - ``SCRUB_INTERVAL``
+     - RW
+     - 23:0 cycles between patrol lookups (reset 4096)
+   * - 0x01C
+     - ``WATCHDOG``
+     - RW
+     - 23:0 tracker watchdog bound in cycles (reset 65535), 0 disables
+   * - 0x020
+     - ``IRQ_STATUS``
+     - RW1C
+     - 0 directory correctable, 1 directory uncorrectable, 2 line-buffer
+       correctable, 3 line-buffer uncorrectable, 4 AXI read error, 5 AXI write
+       error, 6 request parity, 7 snoop-response or data-in parity, 8 unexpected
+       answer, 9 credit misuse, 10 quarantine, 11 watchdog, 12 broadcast overflow,
+       13 lost line, 14 atomic line cache error
+   * - 0x024
+     - ``IRQ_ENABLE``
+     - RW
+     - same bits as ``IRQ_STATUS`` (reset: bits 1, 3, 5, 10, 11, 12, 13, 14).
+       ``irq`` is high while any enabled status bit is set
+   * - 0x030
+     - ``DIR_CE_COUNT``
+     - RW
+     - 31:0 directory correctable errors, saturating, any write clears
+   * - 0x034
+     - ``DIR_UE_COUNT``
+     - RW
+     - 31:0 directory uncorrectable errors
+   * - 0x038
+     - ``LB_CE_COUNT``
+     - RW
+     - 31:0 line-buffer and atomic line cache correctable errors
+   * - 0x03C
+     - ``LB_UE_COUNT``
+     - RW
+     - 31:0 line-buffer and atomic line cache uncorrectable errors
+   * - 0x040
+     - ``PARITY_COUNT``
+     - RW
+     - 31:0 parity errors on the three input channels
+   * - 0x044
+     - ``UNEXPECTED_COUNT``
+     - RW
+     - 31:0 unexpected or duplicate answers, CompAcks and write data
+   * - 0x048
+     - ``RETRY_COUNT``
+     - RW
+     - 31:0 requests answered with Retry
+   * - 0x04C
+     - ``CREDIT_MISUSE_COUNT``
+     - RW
+     - 31:0 credit misuse
+   * - 0x050
+     - ``AXI_ERROR_COUNT``
+     - RW
+     - 31:0 AXI error responses
+   * - 0x054
+     - ``QUARANTINE_DROP_COUNT``
+     - RW
+     - 31:0 messages dropped from quarantined agents
+   * - 0x060
+     - ``DIR_ERR_LOG``
+     - RW1C
+     - 0 valid (write 1 to clear and re-arm), 1 uncorrectable, 7:4 way,
+       15:8 syndrome, 26:16 set. Holds the first error after it was cleared
+   * - 0x068
+     - ``REQ_ERR_LOG``
+     - RW1C
+     - 0 valid, 2:1 kind (0 header parity, 1 payload parity, 2 credit misuse,
+       3 quarantined requester), 14:8 agent, 23:16 transaction ID
+   * - 0x06C
+     - ``ANSWER_ERR_LOG``
+     - RW1C
+     - 0 valid, 3:1 type (0 snoop response, 1 snoop data, 2 write data, 3 CompAck,
+       4 parity), 14:8 agent, 22:16 home ID, 25:24 attempt
+   * - 0x070
+     - ``AXI_ERR_LOG``
+     - RW1C
+     - 0 valid, 1 write, 3:2 response
+   * - 0x074
+     - ``AXI_ERR_LINE_LO``
+     - RO
+     - 31:0 line address bits 31:0 (address bits 37:6)
+   * - 0x078
+     - ``AXI_ERR_LINE_HI``
+     - RO
+     - 9:0 line address bits 41:32
+   * - 0x080 to 0x08C
+     - ``QUARANTINE0`` to ``QUARANTINE3``
+     - RW1C
+     - one bit per agent (agent 32i+b in bit b of register i). Reads give the
+       quarantined agents, writing 1 releases an agent
+   * - 0x0A0 + 4i, i = 0 to 7
+     - ``BCAST_SET0`` to ``BCAST_SET7``
+     - RW
+     - 15:0 disabled-way mask, 26:16 set, 31 valid. Software writes 0 to
+       bit 31 after flushing the caches, and the home rewrites the disabled ways as
+       invalid
+   * - 0x0C0
+     - ``SCRUB_STATUS``
+     - RO
+     - 10:0 next set to scrub, 31 one full pass completed since reset
+
+The C header ``sw/lhn_regs.h`` gives these offsets and fields.
+
+Targets
+-------
+
+Targets come from the requirements. Each figure is measured by a test named below.
+The README gives the measured values with the make target that ran them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured by
+   * - Random traffic, 32 requesters, 40-cycle memory
+     - at least 0.45 line requests per cycle
+     - ``random_throughput`` in ``make test``
+   * - Same-set burst of hits
+     - one lookup per cycle
+     - ``dir_same_set_burst`` in the directory testbench, ``make test``
+   * - 32 requesters on one fetch-add line
+     - an integer atomic every two cycles, an FP64 add every four
+     - not measured: the atomic units are not built
+   * - Atomic on a line owned dirty elsewhere
+     - at most 14 cycles of home time
+     - not measured: the atomic units are not built
+   * - Single-bit SRAM flips at one per 1,000 accesses
+     - no scoreboard mismatch, under 5% throughput loss
+     - ``random_flips`` in ``make test``
+   * - Clock
+     - 360 MHz at the slow corner
+     - ``make synth``
+
+Protocol models
+---------------
+
+The message protocol and the directory pipeline are model-checked with Murphi models
+(``make model``). What they check, what they leave out, the decisions their writing
+settled and the directed tests taken from their counterexamples are given in the
+protocol models document.
