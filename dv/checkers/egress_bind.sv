@@ -1,0 +1,33 @@
+// Egress checker
+
+bind lhn_egress lhn_egress_chk egress_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .src_egr_rsp_valid (src_egr_rsp_valid),
+    .egr_src_rsp_ready (egr_src_rsp_ready),
+    .src_egr_rsp       (src_egr_rsp),
+    .src_egr_snp_valid (src_egr_snp_valid),
+    .egr_src_snp_ready (egr_src_snp_ready),
+    .src_egr_snp       (src_egr_snp),
+    .src_egr_dout_valid(src_egr_dout_valid),
+    .egr_src_dout_ready(egr_src_dout_ready),
+    .src_egr_dout      (src_egr_dout),
+    .rsp_valid         (rsp_valid),
+    .rsp_msg           (rsp_msg),
+    .rsp_credit_return (rsp_credit_return),
+    .snp_valid         (snp_valid),
+    .snp_msg           (snp_msg),
+    .snp_credit_return (snp_credit_return),
+    .dout_valid        (dout_valid),
+    .dout_msg          (dout_msg),
+    .dout_credit_return(dout_credit_return),
+    .rsp_candidate     (u_rsp.candidate_valid),
+    .rsp_grant         (u_rsp.grant),
+    .rsp_locked        (u_rsp.locked),
+    .snp_candidate     (u_snp.candidate_valid),
+    .snp_grant         (u_snp.grant),
+    .snp_locked        (u_snp.locked),
+    .dout_candidate    (u_dout.candidate_valid),
+    .dout_grant        (u_dout.grant),
+    .dout_locked       (u_dout.locked)
+);

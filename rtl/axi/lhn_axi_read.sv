@@ -1,0 +1,400 @@
+// Read side of the memory port. A read first learns how many writes to its line
+// are in flight, then takes the lowest free read ID as its slot and counts down
+// those B responses before it joins a round-robin AR issue. R beats find their
+// slot by RID and go to the line buffers with the slot's owner, and the second
+// beat frees the slot with a read-done pulse.
+
+module lhn_axi_read
+  import lhn_pkg::*;
+#(
+    localparam int READ_ID_W     = $clog2(AXI_READS),
+    localparam int WRITE_ID_W    = $clog2(AXI_WRITES),
+    localparam int WRITE_COUNT_W = $clog2(AXI_WRITES + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic port_enable,
+
+    // tracker requests
+    input  logic     trk_axi_rd_valid,
+    output logic     axi_trk_rd_ready,
+    input  axi_req_t trk_axi_rd,
+
+    output logic   axi_trk_rd_done_valid,
+    output owner_t axi_trk_rd_done_owner,
+    output logic   axi_trk_rd_done_error,
+
+    // beats to the line buffers
+    output logic      axi_lb_rbeat_valid,
+    input  logic      lb_axi_rbeat_ready,
+    output lb_rbeat_t axi_lb_rbeat,
+
+    // ordering check against the write side
+    output line_t                     read_check_line,
+    input  logic                      read_check_stall,
+    input  logic  [   WRITE_ID_W-1:0] read_check_id,
+    input  logic  [WRITE_COUNT_W-1:0] read_check_count,
+    input  logic                      write_retire_valid,
+    input  logic  [   WRITE_ID_W-1:0] write_retire_id,
+
+    // AXI read channels
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_ruser,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+
+    // read error event, held until taken
+    output logic evt_valid,
+    output evt_t evt,
+    input  logic evt_taken
+);
+
+  localparam int QUEUE_DEPTH = 2;
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  typedef logic [READ_ID_W-1:0] read_id_t;
+  typedef logic [WRITE_ID_W-1:0] write_id_t;
+  typedef logic [WRITE_COUNT_W-1:0] write_count_t;
+
+  // R beat with its slot looked up. Its resp field merges the errors seen so far.
+  typedef struct packed {
+    read_id_t   slot;
+    owner_t     owner;
+    logic       last;
+    logic [1:0] resp;
+    logic       user;
+    beat_data_t data;
+  } r_entry_t;
+
+  // request queue
+  logic                             request_valid;
+  axi_req_t                         request;
+  logic                             request_take;
+  logic                             push_ready;
+
+  // check register
+  logic                             check_valid_q;
+  axi_req_t                         check_request_q;
+  write_id_t                        check_wait_id_q;
+  write_count_t                     check_count_q;
+  logic                             check_take;
+  logic                             check_retire_seen;
+  write_count_t                     check_count_now;
+
+  // slots
+  logic         [    AXI_READS-1:0] slot_busy_q;
+  logic         [    AXI_READS-1:0] slot_issue_q;
+  logic         [    AXI_READS-1:0] slot_wait_q;
+  logic         [    AXI_READS-1:0] slot_beat_q;
+  logic         [              1:0] slot_resp_q       [AXI_READS];
+  owner_t                           slot_owner_q      [AXI_READS];
+  line_t                            slot_line_q       [AXI_READS];
+  write_id_t                        slot_wait_id_q    [AXI_READS];
+  write_count_t                     slot_wait_count_q [AXI_READS];
+  logic                             slot_free_found;
+  logic         [    AXI_READS-1:0] slot_free_onehot;
+
+  // AR
+  logic         [    AXI_READS-1:0] ar_grant;
+  read_id_t                         ar_grant_index;
+  logic                             ar_grant_valid;
+  logic                             ar_load;
+  line_t                            ar_grant_line;
+  logic                             ar_valid_q;
+  read_id_t                         ar_id_q;
+  line_t                            ar_line_q;
+
+  // R
+  read_id_t                         r_in_slot;
+  logic                             r_in_known;
+  logic                             r_in_fire;
+  logic         [              1:0] r_in_resp;
+  r_entry_t                         r_push_entry;
+  logic                             r_push_ready;
+  logic                             r_valid;
+  r_entry_t                         r_entry;
+  logic                             r_error;
+  logic                             r_take;
+  logic                             r_last_take;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Queue counts and the free-slot index are not needed here.
+  logic         [QUEUE_COUNT_W-1:0] request_count;
+  logic         [QUEUE_COUNT_W-1:0] r_count;
+  read_id_t                         slot_free_index;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Request queue
+  lhn_fifo #(
+      .WIDTH($bits(axi_req_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_request_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(trk_axi_rd_valid && port_enable),
+      .push_ready(push_ready),
+      .push_data (trk_axi_rd),
+      .pop_valid (request_valid),
+      .pop_ready (request_take),
+      .pop_data  (request),
+      .count     (request_count)
+  );
+
+  assign axi_trk_rd_ready = port_enable && push_ready;
+
+  // Write check
+  // The write side answers for the queue head, and the answer is registered with
+  // the read before it reaches the slots. While the read waits here it counts B
+  // responses in the same way as a slot.
+  assign read_check_line = request.line;
+  assign check_take = check_valid_q && slot_free_found;
+  assign request_take = request_valid && !read_check_stall && (!check_valid_q || check_take);
+
+  assign check_retire_seen = check_valid_q && (check_count_q != '0) && write_retire_valid &&
+      (check_wait_id_q == write_retire_id);
+  assign check_count_now = check_count_q - write_count_t'(check_retire_seen);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_valid_q <= 1'b0;
+    end else if (request_take || check_take) begin
+      check_valid_q <= request_take;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_count_q <= '0;
+    end else if (request_take) begin
+      check_count_q <= read_check_count;
+    end else if (check_retire_seen) begin
+      check_count_q <= check_count_now;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_take) begin
+      check_request_q <= request;
+      check_wait_id_q <= read_check_id;
+    end
+  end
+
+  // Slot allocation
+  lhn_ffs #(
+      .N(AXI_READS)
+  ) u_free_ffs (
+      .in    (~slot_busy_q),
+      .found (slot_free_found),
+      .onehot(slot_free_onehot),
+      .index (slot_free_index)
+  );
+
+  // AR issue
+  lhn_rr_arb #(
+      .N(AXI_READS)
+  ) u_ar_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (slot_issue_q & ~slot_wait_q),
+      .advance    (ar_load),
+      .grant      (ar_grant),
+      .grant_index(ar_grant_index),
+      .grant_valid(ar_grant_valid)
+  );
+
+  assign ar_load = ar_grant_valid && (!ar_valid_q || m_axi_arready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_load || m_axi_arready) begin
+      ar_valid_q <= ar_load;
+    end
+  end
+
+  // The line is picked with the one-hot grant, which keeps the index encoder off
+  // this path.
+  always_comb begin
+    ar_grant_line = '0;
+    for (int slot = 0; slot < AXI_READS; slot++) begin
+      ar_grant_line |= ar_grant[slot] ? slot_line_q[slot] : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ar_load) begin
+      ar_id_q   <= ar_grant_index;
+      ar_line_q <= ar_grant_line;
+    end
+  end
+
+  assign m_axi_arvalid = ar_valid_q;
+  assign m_axi_arid = AXI_ID_W'(ar_id_q);
+  assign m_axi_araddr = {ar_line_q, LINE_OFFSET_W'(0)};
+
+  // R beats, looked up by RID on the way into the queue
+  // A beat for a slot with no read issued is taken and dropped here, and flagged
+  // by the bound checker. Beat number and error state move on at the push, so
+  // the line buffers see queue storage only.
+  assign r_in_slot = m_axi_rid[READ_ID_W-1:0];
+  assign r_in_known = (m_axi_rid >> READ_ID_W) == '0 && slot_busy_q[r_in_slot] &&
+      !slot_issue_q[r_in_slot];
+  assign r_in_fire = m_axi_rvalid && m_axi_rready && r_in_known;
+
+  // Error responses of both beats are merged, so DECERR wins over SLVERR.
+  assign r_in_resp = slot_resp_q[r_in_slot] | (m_axi_rresp[1] ? m_axi_rresp : 2'b00);
+
+  assign r_push_entry = '{
+          slot: r_in_slot,
+          owner: slot_owner_q[r_in_slot],
+          last: slot_beat_q[r_in_slot],
+          resp: r_in_resp,
+          user: m_axi_ruser,
+          data: m_axi_rdata
+      };
+
+  lhn_fifo #(
+      .WIDTH($bits(r_entry_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_r_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(m_axi_rvalid && port_enable && r_in_known),
+      .push_ready(r_push_ready),
+      .push_data (r_push_entry),
+      .pop_valid (r_valid),
+      .pop_ready (r_take),
+      .pop_data  (r_entry),
+      .count     (r_count)
+  );
+
+  assign m_axi_rready = port_enable && r_push_ready;
+
+  // Beats to the line buffers
+  // No beat is offered while a read error event waits, to avoid a second error
+  // overwriting it.
+  assign r_error = r_entry.resp[1];
+  assign axi_lb_rbeat_valid = r_valid && !evt_valid;
+  assign axi_lb_rbeat = '{
+          owner: r_entry.owner,
+          beat: r_entry.last,
+          poison: r_entry.user || r_error,
+          data: r_entry.data
+      };
+
+  assign r_take = axi_lb_rbeat_valid && lb_axi_rbeat_ready;
+  assign r_last_take = r_take && r_entry.last;
+
+  // Slot state
+  for (genvar slot = 0; slot < AXI_READS; slot++) begin : gen_slot
+    logic slot_alloc;
+    logic slot_issued;
+    logic slot_push;
+    logic slot_done;
+    logic slot_retire_seen;
+
+    assign slot_alloc = check_take && slot_free_onehot[slot];
+    assign slot_issued = ar_load && ar_grant[slot];
+    assign slot_push = r_in_fire && (r_in_slot == read_id_t'(slot));
+    assign slot_done = r_last_take && (r_entry.slot == read_id_t'(slot));
+    assign slot_retire_seen = slot_wait_q[slot] && write_retire_valid &&
+        (slot_wait_id_q[slot] == write_retire_id);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_busy_q[slot] <= 1'b0;
+      end else if (slot_alloc || slot_done) begin
+        slot_busy_q[slot] <= slot_alloc;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_issue_q[slot] <= 1'b0;
+      end else if (slot_alloc || slot_issued) begin
+        slot_issue_q[slot] <= slot_alloc;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_wait_q[slot]       <= 1'b0;
+        slot_wait_count_q[slot] <= '0;
+      end else if (slot_alloc) begin
+        slot_wait_q[slot]       <= check_count_now != '0;
+        slot_wait_count_q[slot] <= check_count_now;
+      end else if (slot_retire_seen) begin
+        slot_wait_q[slot]       <= slot_wait_count_q[slot] != write_count_t'(1);
+        slot_wait_count_q[slot] <= slot_wait_count_q[slot] - write_count_t'(1);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slot_beat_q[slot] <= 1'b0;
+        slot_resp_q[slot] <= 2'b00;
+      end else if (slot_alloc) begin
+        slot_beat_q[slot] <= 1'b0;
+        slot_resp_q[slot] <= 2'b00;
+      end else if (slot_push) begin
+        slot_beat_q[slot] <= 1'b1;
+        slot_resp_q[slot] <= r_in_resp;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (slot_alloc) begin
+        slot_owner_q[slot]   <= check_request_q.owner;
+        slot_line_q[slot]    <= check_request_q.line;
+        slot_wait_id_q[slot] <= check_wait_id_q;
+      end
+    end
+  end
+
+  // Read done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_trk_rd_done_valid <= 1'b0;
+    end else begin
+      axi_trk_rd_done_valid <= r_last_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_last_take) begin
+      axi_trk_rd_done_owner <= r_entry.owner;
+      axi_trk_rd_done_error <= r_error;
+    end
+  end
+
+  // Read error event
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_valid <= 1'b0;
+    end else if (r_last_take || evt_taken) begin
+      evt_valid <= r_last_take && r_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_last_take) begin
+      evt <= '{
+          kind: EVT_AXI_READ_ERROR,
+          agent: '0,
+          owner: r_entry.owner,
+          set: '0,
+          way: '0,
+          syndrome: '0,
+          detail: r_entry.resp,
+          line: slot_line_q[r_entry.slot]
+      };
+    end
+  end
+
+endmodule
