@@ -1,0 +1,7 @@
+../../rtl/common/lhn_ffs.sv
+../../rtl/common/lhn_fifo.sv
+../../rtl/common/lhn_rr_arb.sv
+../checkers/lhn_handshake_chk.sv
+../checkers/lhn_fifo_chk.sv
+../checkers/lhn_rr_arb_chk.sv
+tb_checkers.sv

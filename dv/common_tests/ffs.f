@@ -1,0 +1,3 @@
+../../rtl/common/lhn_ffs.sv
+ffs_test.sv
+tb_ffs.sv

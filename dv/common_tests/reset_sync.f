@@ -1,0 +1,2 @@
+../../rtl/common/lhn_reset_sync.sv
+tb_reset_sync.sv

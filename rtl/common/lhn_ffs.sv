@@ -1,0 +1,36 @@
+// Lowest set bit, as one-hot and as index
+
+module lhn_ffs #(
+    parameter  int N     = 8,
+    localparam int IDX_W = (N > 1) ? $clog2(N) : 1
+) (
+    input  logic [    N-1:0] in,
+    output logic             found,
+    output logic [    N-1:0] onehot,
+    output logic [IDX_W-1:0] index
+);
+
+  function automatic logic [N-1:0] index_mask(int index_bit);
+    logic [N-1:0] mask;
+    mask = '0;
+    for (int position = 0; position < N; position++) begin
+      mask[position] = ((unsigned'(position) >> index_bit) & 1) != 0;
+    end
+    return mask;
+  endfunction
+
+  assign found = |in;
+
+  // One-hot, each bit against an OR tree of the bits below it
+  for (genvar position = 0; position < N; position++) begin : gen_onehot
+    localparam logic [N-1:0] BELOW = (N'(1) << position) - N'(1);
+    assign onehot[position] = in[position] && !(|(in & BELOW));
+  end
+
+  // Index encoder
+  for (genvar index_bit = 0; index_bit < IDX_W; index_bit++) begin : gen_index
+    localparam logic [N-1:0] MASK = index_mask(index_bit);
+    assign index[index_bit] = |(onehot & MASK);
+  end
+
+endmodule

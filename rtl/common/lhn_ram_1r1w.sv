@@ -1,0 +1,75 @@
+// RAM wrapper with one read and one write port. Read data appears the cycle
+// after rd_en and holds until the next read, and a read of the address being
+// written returns the old word. Simulation uses the model below, which the
+// testbench can corrupt through the lhn_ram_flip hook. Under LHN_RAM_MACROS,
+// arrays over 4,096 bits belong in platform macros, and as no macro is mapped
+// here yet such a build stops at elaboration.
+
+module lhn_ram_1r1w #(
+    parameter  int WIDTH  = 32,
+    parameter  int DEPTH  = 64,
+    // verilator lint_off UNUSEDPARAM
+    // RAM_ID is read only by the flip hook
+    parameter  int RAM_ID = 0,
+    // verilator lint_on UNUSEDPARAM
+    localparam int ADDR_W = $clog2(DEPTH)
+) (
+    input  logic              clk,
+    input  logic              rd_en,
+    input  logic [ADDR_W-1:0] rd_addr,
+    output logic [ WIDTH-1:0] rd_data,
+    input  logic              wr_en,
+    input  logic [ADDR_W-1:0] wr_addr,
+    input  logic [ WIDTH-1:0] wr_data
+);
+
+`ifdef LHN_RAM_MACROS
+  localparam int MACRO_THRESHOLD_BITS = 4096;
+  localparam bit USE_MACRO = WIDTH * DEPTH > MACRO_THRESHOLD_BITS;
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+`ifdef LHN_RAM_FLIP_HOOK
+  import "DPI-C" function int lhn_ram_flip(
+    input int ram_id,
+    input int addr,
+    input int width
+  );
+`endif
+
+  if (DEPTH < 2) begin : gen_depth_check
+    $fatal(1, "lhn_ram_1r1w needs DEPTH of at least 2");
+  end
+
+  if (USE_MACRO) begin : gen_macro
+    // We stop here rather than fall back to flops, because a quiet fallback
+    // would pass synthesis with the wrong area and timing.
+    $fatal(1, "lhn_ram_1r1w has no macro mapping for %0d x %0d", DEPTH, WIDTH);
+  end else begin : gen_model
+    logic [WIDTH-1:0] memory[DEPTH];
+
+    // A flipped bit is written back, so later reads see it until the word is
+    // rewritten, as they would after a real upset. The write port is handled
+    // last, so a write in the same cycle wins over the flip.
+    always_ff @(posedge clk) begin
+      if (rd_en) begin : read
+`ifdef LHN_RAM_FLIP_HOOK
+        automatic int flip_bit = lhn_ram_flip(RAM_ID, int'(rd_addr), WIDTH);
+        automatic logic [WIDTH-1:0] word = memory[rd_addr];
+        if (flip_bit >= 0 && flip_bit < WIDTH) begin
+          word[flip_bit] = !word[flip_bit];
+          memory[rd_addr] <= word;
+        end
+        rd_data <= word;
+`else
+        rd_data <= memory[rd_addr];
+`endif
+      end
+      if (wr_en) begin
+        memory[wr_addr] <= wr_data;
+      end
+    end
+  end
+
+endmodule

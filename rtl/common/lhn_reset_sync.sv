@@ -1,0 +1,25 @@
+// Reset synchronizer, asserted at once and released after two flops
+
+module lhn_reset_sync (
+    input  logic clk,
+    input  logic rst_n_async,
+    output logic rst_n_sync
+);
+
+  // two separate flops, so the first stage is never seen as an async reset net
+  logic meta_q;
+  logic sync_q;
+
+  always_ff @(posedge clk or negedge rst_n_async) begin
+    if (!rst_n_async) begin
+      meta_q <= 1'b0;
+      sync_q <= 1'b0;
+    end else begin
+      meta_q <= 1'b1;
+      sync_q <= meta_q;
+    end
+  end
+
+  assign rst_n_sync = sync_q;
+
+endmodule
