@@ -1,0 +1,150 @@
+// Directory pipeline checker
+
+// verilator lint_off UNUSEDSIGNAL
+// the checker looks at a few fields of each struct
+module lhn_dir_chk
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic                    dir_init_done,
+    input logic                    trk_dir_lookup_valid,
+    input logic                    dir_trk_lookup_ready,
+    input dir_lookup_t             trk_dir_lookup,
+    input logic        [BANKS-1:0] dir_trk_bank_free,
+    input logic                    dir_trk_result_valid,
+    input dir_result_t             dir_trk_result,
+    input logic                    dir_snp_job_valid,
+    input snp_job_t                dir_snp_job,
+    input logic                    dir_ras_evt_valid,
+
+    // internals
+    input logic       fire_d0,
+    input logic       read_d0,
+    input logic [3:0] ahead_d0,
+    input logic       valid_d1,
+    input logic       valid_d2,
+    input logic       valid_d3,
+    input logic       valid_d4,
+    input logic       write_d4,
+    input logic       superseded_d4,
+    input set_t       set_d1,
+    input set_t       set_d2,
+    input set_t       set_d3,
+    input set_t       set_d4
+);
+
+  // verilator lint_off SYNCASYNCNET
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  bank_t lookup_bank;
+
+  assign lookup_bank = set_bank(line_set(trk_dir_lookup.line));
+
+  // Nothing moves before the init walk ends, and it ends once
+  idle_in_init :
+  assert property (!dir_init_done |-> dir_trk_bank_free == '0 && !dir_trk_result_valid &&
+                   !dir_snp_job_valid && !dir_ras_evt_valid)
+  else $error("dir: activity before the init walk ended");
+
+  init_done_stays :
+  assert property (dir_init_done |=> dir_init_done)
+  else $error("dir: dir_init_done fell");
+
+  // The tracker offers only lookups of a free bank, and those are always taken
+  lookup_bank_free :
+  assert property (trk_dir_lookup_valid |-> dir_trk_bank_free[lookup_bank] && dir_trk_lookup_ready)
+  else $error("dir: lookup offered for a busy bank");
+
+  ready_only_free :
+  assert property (dir_trk_lookup_ready |-> dir_trk_bank_free[lookup_bank])
+  else $error("dir: ready for a busy bank");
+
+  // Fixed latency, in order
+  result_after_lookup :
+  assert property (fire_d0 |-> ##4 dir_trk_result_valid && dir_trk_result.owner == $past(
+      trk_dir_lookup.owner, 4
+  ) && dir_trk_result.set == $past(
+      line_set(trk_dir_lookup.line), 4
+  ))
+  else $error("dir: result missing or out of order");
+
+  result_from_lookup :
+  assert property (dir_trk_result_valid |-> $past(fire_d0, 4))
+  else $error("dir: result without a lookup");
+
+  // Result fields
+  replay_has_cause :
+  assert property (dir_trk_result_valid |->
+                   dir_trk_result.replay == (dir_trk_result.replay_cause != REPLAY_NONE))
+  else $error("dir: replay and cause disagree");
+
+  replay_does_nothing :
+  assert property (dir_trk_result_valid && dir_trk_result.replay |->
+                   !dir_trk_result.way_valid && !dir_trk_result.snoop &&
+                   !dir_trk_result.mem_read && !dir_trk_result.send_data &&
+                   !dir_trk_result.stale)
+  else $error("dir: replay with an action");
+
+  // Snoop jobs come with their result
+  job_with_result :
+  assert property (dir_snp_job_valid |-> dir_trk_result_valid && dir_trk_result.snoop &&
+                   dir_snp_job.owner == dir_trk_result.owner && dir_snp_job.op == dir_trk_result.snoop_op)
+  else $error("dir: snoop job without its result");
+
+  result_with_job :
+  assert property (dir_trk_result_valid && dir_trk_result.snoop |-> dir_snp_job_valid)
+  else $error("dir: snoop result without a job");
+
+  job_has_targets :
+  assert property (dir_snp_job_valid |-> dir_snp_job.targets != '0)
+  else $error("dir: snoop job without targets");
+
+  forward_one_target :
+  assert property (dir_snp_job_valid && dir_snp_job.op inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE} |->
+                   $onehot(
+      dir_snp_job.targets
+  ) && !dir_snp_job.targets[dir_snp_job.fwd_agent])
+  else $error("dir: forward to other than one owner");
+
+  event_with_result :
+  assert property (dir_ras_evt_valid |-> dir_trk_result_valid)
+  else $error("dir: event without a lookup");
+
+  // RAM port: a read never meets the write slot of its bank, and a row is never
+  // read while a newer version of it waits to be written
+  read_not_stale :
+  assert property (read_d0 && ahead_d0[3] |-> !write_d4)
+  else $error("dir: read of a row with a pending write");
+
+  read_without_ahead :
+  assert property (read_d0 |-> ahead_d0[2:0] == '0)
+  else $error("dir: read of a set that is in flight");
+
+  // A lookup that leaves its write has a younger one of its set behind it
+  superseded_has_successor :
+  assert property (valid_d4 && superseded_d4 |-> (valid_d3 && set_d3 == set_d4) ||
+                   (valid_d2 && set_d2 == set_d4) || (valid_d1 && set_d1 == set_d4))
+  else $error("dir: row write dropped without a successor");
+
+  pipeline_known :
+  assert property (!$isunknown(
+      {
+        valid_d1,
+        valid_d2,
+        valid_d3,
+        valid_d4,
+        dir_trk_result_valid,
+        dir_snp_job_valid,
+        dir_ras_evt_valid,
+        dir_trk_lookup_ready
+      }
+  ))
+  else $error("dir: control unknown");
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL

@@ -1,0 +1,396 @@
+// Snoop-filter directory pipeline, one lookup per cycle over full set rows in four
+// one-port banks: D0 reads, D1 takes the RAM word, D2 corrects it, D3 decides and
+// D4 encodes, writes the row back and hands out the result and snoop job. A lookup
+// whose set matches one of the three lookups ahead skips the read and takes the
+// newest of their new rows, and each older lookup then leaves its write to the
+// younger one, so a same-set burst never blocks its own bank. After reset an init
+// walk writes every row invalid in all banks at once.
+
+module lhn_dir
+  import lhn_pkg::*;
+  import lhn_dir_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    output logic dir_init_done,
+
+    // lookups from the tracker
+    input  logic                    trk_dir_lookup_valid,
+    output logic                    dir_trk_lookup_ready,
+    input  dir_lookup_t             trk_dir_lookup,
+    output logic        [BANKS-1:0] dir_trk_bank_free,
+    output set_t                    dir_trk_busy_set,
+    input  way_vec_t                trk_dir_busy_ways,
+
+    // results at D4
+    output logic        dir_trk_result_valid,
+    output dir_result_t dir_trk_result,
+    output logic        dir_snp_job_valid,
+    output snp_job_t    dir_snp_job,
+
+    input agent_vec_t ras_dir_quarantine,
+
+    output logic dir_ras_evt_valid,
+    output evt_t dir_ras_evt
+);
+
+  localparam int AHEAD = 4;
+  localparam row_addr_t LAST_ROW = row_addr_t'(ROWS_PER_BANK - 1);
+
+  // Pipeline registers
+  logic                  valid_d1;
+  dir_lookup_t           lookup_d1;
+  row_source_e           source_d1;
+  logic            [2:0] ahead_d1;
+  way_vec_t              touched_d1;
+
+  logic                  valid_d2;
+  dir_lookup_t           lookup_d2;
+  row_source_e           source_d2;
+  logic            [1:0] ahead_d2;
+  way_vec_t              busy_d2;
+  logic                  superseded_d2;
+  dir_ram_row_t          ram_row_d2;
+
+  logic                  valid_d3;
+  dir_lookup_t           lookup_d3;
+  row_source_e           source_d3;
+  logic                  ahead_d3;
+  way_vec_t              busy_d3;
+  logic                  superseded_d3;
+  dir_row_t              row_d3;
+  logic                  fixed_d3;
+  dir_ecc_report_t       report_d3;
+
+  logic                  valid_d4;
+  dir_result_t           result_d4;
+  logic                  job_valid_d4;
+  snp_job_t              job_d4;
+  dir_row_t              row_d4;
+  logic                  write_d4;
+  logic                  superseded_d4;
+  way_vec_t              touched_d4;
+  logic                  evt_valid_d4;
+  evt_t                  evt_d4;
+
+  logic                  init_active;
+  row_addr_t             init_row_q;
+
+  // D4 write slot
+  bank_t                 bank_d4;
+  row_addr_t             row_addr_d4;
+  logic                  write_now_d4;
+
+  assign bank_d4      = set_bank(result_d4.set);
+  assign row_addr_d4  = set_row(result_d4.set);
+  assign write_now_d4 = valid_d4 && write_d4 && !superseded_d4;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_free
+    assign dir_trk_bank_free[bank] = dir_init_done && !(write_now_d4 && (bank_d4 == bank_t'(bank)));
+  end
+
+  // D0 set compare and read
+  set_t                    lookup_set_d0;
+  bank_t                   lookup_bank_d0;
+  logic                    fire_d0;
+  logic        [AHEAD-1:0] ahead_d0;
+  row_source_e             source_d0;
+  logic                    read_d0;
+  way_vec_t                touched_d0;
+
+  assign lookup_set_d0 = line_set(trk_dir_lookup.line);
+  assign lookup_bank_d0 = set_bank(lookup_set_d0);
+  assign dir_trk_busy_set = lookup_set_d0;
+  assign dir_trk_lookup_ready = trk_dir_lookup_valid &&
+      |(dir_trk_bank_free & (BANKS'(1) << lookup_bank_d0));
+  assign fire_d0 = trk_dir_lookup_valid && dir_trk_lookup_ready;
+
+  // Set compare against the four lookups ahead
+  assign ahead_d0[0] = valid_d1 && (line_set(lookup_d1.line) == lookup_set_d0);
+  assign ahead_d0[1] = valid_d2 && (line_set(lookup_d2.line) == lookup_set_d0);
+  assign ahead_d0[2] = valid_d3 && (line_set(lookup_d3.line) == lookup_set_d0);
+  assign ahead_d0[3] = valid_d4 && (result_d4.set == lookup_set_d0);
+
+  // The lookup four ahead is in D4 and needs no bypass: either it writes its bank
+  // in this cycle, and then no lookup of that bank is offered, or it leaves the
+  // RAM row exactly as it read it.
+  // No entry is moved to the victim buffer yet, so the row taken from a lookup
+  // ahead carries no victim tag. The victim engine adds the tag and state of the
+  // entry it evicts, and a lookup that matches them waits as for a victim entry.
+  always_comb begin
+    if (ahead_d0[0]) begin
+      source_d0 = ROW_FROM_AHEAD1;
+    end else if (ahead_d0[1]) begin
+      source_d0 = ROW_FROM_AHEAD2;
+    end else if (ahead_d0[2]) begin
+      source_d0 = ROW_FROM_AHEAD3;
+    end else begin
+      source_d0 = ROW_FROM_RAM;
+    end
+  end
+
+  assign read_d0 = fire_d0 && (source_d0 == ROW_FROM_RAM);
+
+  // Ways recorded by older lookups of the set reach the tracker's busy mask only
+  // after their result, so each stage adds the way of a matching lookup in D4.
+  assign touched_d0 = ahead_d0[3] ? touched_d4 : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d1 <= 1'b0;
+    end else begin
+      valid_d1 <= fire_d0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire_d0) begin
+      lookup_d1  <= trk_dir_lookup;
+      source_d1  <= source_d0;
+      ahead_d1   <= ahead_d0[2:0];
+      touched_d1 <= touched_d0;
+    end
+  end
+
+  // RAM banks
+  dir_row_t     encode_row;
+  dir_ram_row_t ram_wdata;
+  dir_ram_row_t ram_rdata  [BANKS];
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
+    logic      write_here;
+    logic      read_here;
+    logic      ram_en;
+    logic      ram_we;
+    row_addr_t ram_addr;
+
+    assign write_here = write_now_d4 && (bank_d4 == bank_t'(bank));
+    assign read_here  = read_d0 && (lookup_bank_d0 == bank_t'(bank));
+    assign ram_en     = init_active || write_here || read_here;
+    assign ram_we     = init_active || write_here;
+
+    always_comb begin
+      if (init_active) begin
+        ram_addr = init_row_q;
+      end else if (write_here) begin
+        ram_addr = row_addr_d4;
+      end else begin
+        ram_addr = set_row(lookup_set_d0);
+      end
+    end
+
+    lhn_ram_1p #(
+        .WIDTH (RAM_ROW_W),
+        .DEPTH (ROWS_PER_BANK),
+        .RAM_ID(RAM_ID_DIR_BANK0 + bank)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_en),
+        .we   (ram_we),
+        .addr (ram_addr),
+        .wdata(ram_wdata),
+        .rdata(ram_rdata[bank])
+    );
+  end
+
+  // D1 RAM word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d2      <= 1'b0;
+      superseded_d2 <= 1'b0;
+    end else begin
+      valid_d2      <= valid_d1;
+      superseded_d2 <= fire_d0 && ahead_d0[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d1) begin
+      lookup_d2 <= lookup_d1;
+      source_d2 <= source_d1;
+      ahead_d2  <= ahead_d1[1:0];
+      busy_d2   <= trk_dir_busy_ways | touched_d1 | (ahead_d1[2] ? touched_d4 : '0);
+      if (source_d1 == ROW_FROM_AHEAD3) begin
+        ram_row_d2 <= pack_ahead_row(row_d4);
+      end else begin
+        ram_row_d2 <= ram_rdata[set_bank(line_set(lookup_d1.line))];
+      end
+    end
+  end
+
+  // D2 correction
+  dir_row_t        ecc_row_d2;
+  logic            ecc_fixed_d2;
+  dir_ecc_report_t ecc_report_d2;
+  logic            from_ram_d2;
+
+  lhn_dir_ecc u_ecc (
+      .ram_row(ram_row_d2),
+      .row    (ecc_row_d2),
+      .fixed  (ecc_fixed_d2),
+      .report (ecc_report_d2)
+  );
+
+  assign from_ram_d2 = source_d2 == ROW_FROM_RAM;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d3      <= 1'b0;
+      superseded_d3 <= 1'b0;
+    end else begin
+      valid_d3      <= valid_d2;
+      superseded_d3 <= superseded_d2 || (fire_d0 && ahead_d0[1]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_d2) begin
+      lookup_d3 <= lookup_d2;
+      source_d3 <= source_d2;
+      ahead_d3  <= ahead_d2[0];
+      busy_d3   <= busy_d2 | (ahead_d2[1] ? touched_d4 : '0);
+      fixed_d3  <= from_ram_d2 && ecc_fixed_d2;
+      report_d3 <= from_ram_d2 ? ecc_report_d2 : '0;
+      unique case (source_d2)
+        ROW_FROM_AHEAD2: row_d3 <= row_d4;
+        ROW_FROM_AHEAD3: row_d3 <= unpack_ahead_row(ram_row_d2);
+        default:         row_d3 <= ecc_row_d2;
+      endcase
+    end
+  end
+
+  // D3 decision
+  dir_row_t    row_in_d3;
+  way_vec_t    busy_in_d3;
+  dir_result_t result_d3;
+  logic        job_valid_d3;
+  snp_job_t    job_d3;
+  dir_row_t    row_new_d3;
+  way_vec_t    touched_d3;
+  logic        evt_valid_d3;
+  evt_t        evt_d3;
+
+  assign row_in_d3  = (source_d3 == ROW_FROM_AHEAD1) ? row_d4 : row_d3;
+  assign busy_in_d3 = busy_d3 | (ahead_d3 ? touched_d4 : '0);
+
+  lhn_dir_decide u_decide (
+      .lookup    (lookup_d3),
+      .row       (row_in_d3),
+      .busy      (busy_in_d3),
+      .quarantine(ras_dir_quarantine),
+      .result    (result_d3),
+      .job_valid (job_valid_d3),
+      .job       (job_d3),
+      .row_new   (row_new_d3),
+      .touched   (touched_d3)
+  );
+
+  // One event per lookup. When a lookup has two, the more severe is kept: an
+  // uncorrectable error, then a lost line, then a correctable error.
+  always_comb begin
+    evt_valid_d3 = 1'b0;
+    evt_d3       = '0;
+    evt_d3.owner = lookup_d3.owner;
+    evt_d3.set   = result_d3.set;
+    evt_d3.line  = lookup_d3.line;
+    evt_d3.agent = lookup_d3.src;
+    if (report_d3.valid && report_d3.uncorrectable) begin
+      evt_valid_d3 = 1'b1;
+      evt_d3.kind  = EVT_DIR_UNCORRECTABLE;
+    end else if (result_d3.lost_line) begin
+      evt_valid_d3 = 1'b1;
+      evt_d3.kind  = EVT_LOST_LINE;
+      evt_d3.agent = result_d3.owner_agent;
+      evt_d3.way   = result_d3.way;
+    end else if (report_d3.valid) begin
+      evt_valid_d3 = 1'b1;
+      evt_d3.kind  = EVT_DIR_CORRECTABLE;
+    end
+    if (evt_d3.kind != EVT_LOST_LINE) begin
+      evt_d3.way      = report_d3.way;
+      evt_d3.syndrome = report_d3.syndrome;
+      evt_d3.detail   = {1'b0, report_d3.plru};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_d4      <= 1'b0;
+      job_valid_d4  <= 1'b0;
+      evt_valid_d4  <= 1'b0;
+      superseded_d4 <= 1'b0;
+    end else begin
+      valid_d4      <= valid_d3;
+      job_valid_d4  <= valid_d3 && job_valid_d3;
+      evt_valid_d4  <= valid_d3 && evt_valid_d3;
+      superseded_d4 <= valid_d3 && (superseded_d3 || (fire_d0 && ahead_d0[2]));
+    end
+  end
+
+  // A row taken from a lookup ahead must be written, because that lookup left
+  // its write to this one.
+  always_ff @(posedge clk) begin
+    if (valid_d3) begin
+      result_d4  <= result_d3;
+      job_d4     <= job_d3;
+      row_d4     <= row_new_d3;
+      touched_d4 <= touched_d3;
+      write_d4   <= (source_d3 != ROW_FROM_RAM) || fixed_d3 || (|touched_d3);
+      evt_d4     <= evt_d3;
+    end
+  end
+
+  // D4 encode and write
+  assign encode_row = init_active ? '0 : row_d4;
+
+  for (genvar way = 0; way < WAYS; way++) begin : gen_encode
+    logic [ENTRY_CHECK_W-1:0] check;
+
+    lhn_secded_enc #(
+        .DATA_W(ENTRY_W)
+    ) u_enc (
+        .data (encode_row.ways[way]),
+        .check(check)
+    );
+
+    assign ram_wdata.ways[way].entry = encode_row.ways[way];
+    assign ram_wdata.ways[way].check = encode_row.bad[way] ? (check ^ CHECK_POISON) : check;
+  end
+
+  lhn_secded_enc #(
+      .DATA_W(PLRU_W)
+  ) u_plru_enc (
+      .data (encode_row.plru),
+      .check(ram_wdata.plru_check)
+  );
+
+  assign ram_wdata.plru       = encode_row.plru;
+
+  assign dir_trk_result_valid = valid_d4;
+  assign dir_trk_result       = result_d4;
+  assign dir_snp_job_valid    = job_valid_d4;
+  assign dir_snp_job          = job_d4;
+  assign dir_ras_evt_valid    = evt_valid_d4;
+  assign dir_ras_evt          = evt_d4;
+
+  // Init walk
+  assign init_active          = !dir_init_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_row_q <= '0;
+    end else if (init_active) begin
+      init_row_q <= init_row_q + row_addr_t'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dir_init_done <= 1'b0;
+    end else if (init_active && (init_row_q == LAST_ROW)) begin
+      dir_init_done <= 1'b1;
+    end
+  end
+
+endmodule
