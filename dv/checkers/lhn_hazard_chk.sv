@@ -1,0 +1,145 @@
+// Wait-chain invariants of lhn_hazard. We number allocations in the order they are
+// accepted and check every chain link against that order.
+
+module lhn_hazard_chk
+  import lhn_pkg::*;
+  import lhn_cfg_pkg::*;
+(
+    input logic     clk,
+    input logic     rst_n,
+    input logic     ing_alloc_valid,
+    input trk_t     ing_alloc_id,
+    input trk_vec_t trk_haz_retire,
+    input trk_vec_t haz_trk_head,
+    input trk_vec_t active_q,
+    input trk_vec_t tail_q,
+    input trk_vec_t waiting_q,
+    input line_t    line_q         [TRACKERS],
+    input trk_t     prev_q         [TRACKERS]
+);
+
+  // Assertions are disabled by the asynchronous reset on purpose
+  // verilator lint_off SYNCASYNCNET
+
+  trk_vec_t heads;
+  trk_vec_t alloc_onehot;
+
+  assign heads        = active_q & ~waiting_q;
+  assign alloc_onehot = ing_alloc_valid ? trk_vec_t'(1) << ing_alloc_id : '0;
+
+  // Acceptance numbers
+  longint unsigned sequence_q;
+  longint unsigned accepted_q   [TRACKERS];
+  trk_vec_t        head_given_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sequence_q <= 0;
+    end else if (ing_alloc_valid) begin
+      sequence_q <= sequence_q + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_alloc_valid) begin
+      accepted_q[ing_alloc_id] <= sequence_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_given_q <= '0;
+    end else begin
+      head_given_q <= (head_given_q | haz_trk_head) & ~alloc_onehot;
+    end
+  end
+
+  // Line checks, one pass over the trackers
+  logic two_heads;
+  logic two_tails;
+  logic two_successors;
+  logic bad_link;
+
+  function automatic logic [3:0] chain_faults();
+    int   heads_on_line        [  line_t];
+    int   tails_on_line        [  line_t];
+    int   successors           [TRACKERS];
+    logic found_two_heads;
+    logic found_two_tails;
+    logic found_two_successors;
+    logic found_bad_link;
+    found_two_heads      = 1'b0;
+    found_two_tails      = 1'b0;
+    found_two_successors = 1'b0;
+    found_bad_link       = 1'b0;
+    for (int entry = 0; entry < TRACKERS; entry++) successors[entry] = 0;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      if (heads[entry]) begin
+        if (heads_on_line.exists(line_q[entry])) found_two_heads = 1'b1;
+        heads_on_line[line_q[entry]] = 1;
+      end
+      if (active_q[entry] && tail_q[entry]) begin
+        if (tails_on_line.exists(line_q[entry])) found_two_tails = 1'b1;
+        tails_on_line[line_q[entry]] = 1;
+      end
+      if (active_q[entry] && waiting_q[entry]) begin
+        if (!active_q[prev_q[entry]] || line_q[prev_q[entry]] != line_q[entry] ||
+            accepted_q[prev_q[entry]] >= accepted_q[entry]) begin
+          found_bad_link = 1'b1;
+        end
+        if (successors[prev_q[entry]] != 0) found_two_successors = 1'b1;
+        successors[prev_q[entry]] = 1;
+      end
+    end
+    return {found_two_heads, found_two_tails, found_two_successors, found_bad_link};
+  endfunction
+
+  always_comb begin
+    {two_heads, two_tails, two_successors, bad_link} = chain_faults();
+  end
+
+  one_head_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_heads)
+  else $error("hazard: two heads on one line");
+
+  one_tail_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_tails)
+  else $error("hazard: two tails on one line");
+
+  one_successor :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_successors)
+  else $error("hazard: two trackers linked behind one predecessor");
+
+  chain_in_acceptance_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !bad_link)
+  else $error("hazard: a waiting tracker has no older active predecessor on its line");
+
+  // Retire and allocation
+  retire_of_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_haz_retire & ~heads) == '0)
+  else $error("hazard: retire %0h of a tracker that is not a head", trk_haz_retire & ~heads);
+
+  retire_after_head_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_haz_retire & ~head_given_q) == '0)
+  else $error("hazard: retire before the head pulse");
+
+  alloc_of_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_alloc_valid |-> !active_q[ing_alloc_id] && !trk_haz_retire[ing_alloc_id])
+  else $error("hazard: allocation of active tracker %0d", ing_alloc_id);
+
+  // Head pulses
+  head_pulse_to_head :
+  assert property (@(posedge clk) disable iff (!rst_n) (haz_trk_head & ~heads) == '0)
+  else $error("hazard: head pulse %0h to a tracker that is not a head", haz_trk_head & ~heads);
+
+  head_pulse_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (haz_trk_head & head_given_q) == '0)
+  else $error("hazard: second head pulse %0h", haz_trk_head & head_given_q);
+
+  every_head_pulsed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (heads & ~(head_given_q | haz_trk_head)) == '0)
+  else $error("hazard: head %0h never pulsed", heads & ~(head_given_q | haz_trk_head));
+
+endmodule

@@ -1,0 +1,386 @@
+// Unit testbench for lhn_hazard
+
+module tb_hazard;
+  import lhn_pkg::*;
+  import lhn_cfg_pkg::*;
+
+  localparam int LINES_MAX = 16;
+
+  typedef enum int {
+    IDLE,
+    LINKED,
+    HEAD
+  } entry_state_e;
+
+  logic     clk;
+  logic     rst_n;
+  logic     ing_alloc_valid;
+  trk_t     ing_alloc_id;
+  req_t     ing_alloc_req;
+  trk_vec_t trk_haz_retire;
+  trk_vec_t haz_trk_head;
+
+  lhn_hazard dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ing_alloc_valid(ing_alloc_valid),
+      .ing_alloc_id   (ing_alloc_id),
+      .ing_alloc_req  (ing_alloc_req),
+      .trk_haz_retire (trk_haz_retire),
+      .haz_trk_head   (haz_trk_head)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // Testbench view of the trackers and the reference model. Every line keeps its
+  // trackers in acceptance order, and retires are applied before the allocation of the
+  // same cycle, which is the rule for an allocation beside a retire.
+  class hazard_model;
+    entry_state_e state                     [ TRACKERS];
+    int           hold                      [ TRACKERS];
+    int           line_of                   [ TRACKERS];
+    int           retired_at                [ TRACKERS];
+    line_t        lines                     [LINES_MAX];
+    int           chain                     [LINES_MAX] [$];
+    trk_vec_t     expected_head;
+    int           errors;
+    int           cycle;
+    int           hold_max;
+    int           retire_pct;
+    int           last_alloc_line;
+    int           last_alloc_cycle;
+
+    // Corner cases seen
+    int           seen_back_to_back;
+    int           seen_alloc_at_tail_retire;
+    int           seen_alloc_at_head_retire;
+    int           seen_reuse_next_cycle;
+    int           seen_multi_retire;
+    int           seen_long_chain;
+
+    function void fail(string message);
+      errors++;
+      if (errors <= 10) $display("[%0d] ERROR %s", cycle, message);
+    endfunction
+
+    function void clear();
+      for (int entry = 0; entry < TRACKERS; entry++) begin
+        state[entry]      = IDLE;
+        hold[entry]       = 0;
+        retired_at[entry] = -10;
+      end
+      for (int line = 0; line < LINES_MAX; line++) chain[line].delete();
+      expected_head   = '0;
+      last_alloc_line = -1;
+    endfunction
+
+    // Lines differ from a base in a single bit or in many, so both near misses and
+    // unrelated lines reach the CAM.
+    function void pick_lines();
+      line_t base;
+      base = line_t'({$urandom(), $urandom()});
+      for (int line = 0; line < LINES_MAX; line++) begin
+        if (line == 0) lines[line] = base;
+        else if (line < LINE_W / 4) lines[line] = base ^ (line_t'(1) << $urandom_range(LINE_W - 1));
+        else lines[line] = line_t'({$urandom(), $urandom()});
+        for (int other = 0; other < line; other++) begin
+          if (lines[other] == lines[line]) lines[line] = lines[line] ^ line_t'(line);
+        end
+      end
+    endfunction
+
+    function void check_pulses(trk_vec_t observed);
+      cycle++;
+      if (observed !== expected_head) begin
+        fail($sformatf("head pulses %h, expected %h", observed, expected_head));
+      end
+      for (int entry = 0; entry < TRACKERS; entry++) begin
+        if (expected_head[entry]) begin
+          state[entry] = HEAD;
+          hold[entry]  = 1 + int'($urandom_range(hold_max - 1));
+        end
+      end
+    endfunction
+
+    function void apply(bit alloc_valid, int alloc_entry, int alloc_line, trk_vec_t retire);
+      trk_vec_t next_head;
+      int       retire_count;
+      next_head    = '0;
+      retire_count = 0;
+      for (int entry = 0; entry < TRACKERS; entry++) begin
+        if (retire[entry]) begin
+          int line;
+          line = line_of[entry];
+          retire_count++;
+          if (state[entry] != HEAD || chain[line].size() == 0 || chain[line][0] != entry) begin
+            $fatal(1, "testbench retires tracker %0d that is not a head", entry);
+          end
+          void'(chain[line].pop_front());
+          if (chain[line].size() != 0) next_head[chain[line][0]] = 1'b1;
+          state[entry]      = IDLE;
+          retired_at[entry] = cycle;
+          if (alloc_valid && alloc_line == line) begin
+            if (chain[line].size() == 0) seen_alloc_at_tail_retire++;
+            else seen_alloc_at_head_retire++;
+          end
+        end
+      end
+      if (retire_count > 1) seen_multi_retire++;
+
+      if (alloc_valid) begin
+        if (state[alloc_entry] != IDLE)
+          $fatal(1, "testbench allocates busy tracker %0d", alloc_entry);
+        if (retired_at[alloc_entry] == cycle - 1) seen_reuse_next_cycle++;
+        if (last_alloc_line == alloc_line && last_alloc_cycle == cycle - 1) seen_back_to_back++;
+        last_alloc_line  = alloc_line;
+        last_alloc_cycle = cycle;
+        chain[alloc_line].push_back(alloc_entry);
+        if (chain[alloc_line].size() == 1) next_head[alloc_entry] = 1'b1;
+        if (chain[alloc_line].size() >= 8) seen_long_chain++;
+        state[alloc_entry]   = LINKED;
+        line_of[alloc_entry] = alloc_line;
+      end
+      expected_head = next_head;
+    endfunction
+
+    // Heads whose hold time is over, each with the test's retire chance
+    function trk_vec_t pick_retires();
+      trk_vec_t retire;
+      retire = '0;
+      for (int entry = 0; entry < TRACKERS; entry++) begin
+        if (state[entry] == HEAD) begin
+          if (hold[entry] > 0) hold[entry]--;
+          if (hold[entry] == 0 && int'($urandom_range(99)) < retire_pct) retire[entry] = 1'b1;
+        end
+      end
+      return retire;
+    endfunction
+
+    // A tracker retired in the previous cycle is preferred half of the time
+    function int pick_idle();
+      int candidates[$];
+      for (int entry = 0; entry < TRACKERS; entry++) begin
+        if (state[entry] == IDLE && retired_at[entry] == cycle && $urandom_range(1) == 0) begin
+          return entry;
+        end
+      end
+      for (int entry = 0; entry < TRACKERS; entry++) begin
+        if (state[entry] == IDLE) candidates.push_back(entry);
+      end
+      if (candidates.size() == 0) return -1;
+      return candidates[$urandom_range(candidates.size()-1)];
+    endfunction
+
+    function int retiring_line(trk_vec_t retire, int fallback);
+      int line;
+      line = fallback;
+      for (int entry = 0; entry < TRACKERS; entry++) begin
+        if (retire[entry]) line = line_of[entry];
+      end
+      return line;
+    endfunction
+
+    function int chains_left();
+      int total;
+      total = 0;
+      for (int line = 0; line < LINES_MAX; line++) total += chain[line].size();
+      return total;
+    endfunction
+  endclass
+
+  hazard_model model;
+  string       test_name;
+  int unsigned seed;
+  bit          release_pending;
+
+  // One cycle: check the pulses of this cycle, then drive the next inputs
+  task automatic step(input bit alloc_valid, input int alloc_entry, input int alloc_line,
+                      input trk_vec_t retire);
+    req_t request;
+    @(negedge clk);
+    if (release_pending) begin
+      rst_n           = 1'b1;
+      release_pending = 1'b0;
+    end
+    model.check_pulses(haz_trk_head);
+    model.apply(alloc_valid, alloc_entry, alloc_line, retire);
+    request = req_t'({
+      $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+    });
+    request.addr = {model.lines[alloc_line], LINE_OFFSET_W'($urandom())};
+    ing_alloc_valid = alloc_valid;
+    ing_alloc_id = trk_t'(alloc_valid ? alloc_entry : $urandom());
+    ing_alloc_req = request;
+    trk_haz_retire = retire;
+  endtask
+
+  // Random traffic. Allocations lean towards lines that retire in the same cycle and
+  // towards trackers retired in the previous cycle, which are the timing corners.
+  task automatic run_random(int cycles, int alloc_pct, int lines_used);
+    for (int count = 0; count < cycles; count++) begin
+      trk_vec_t retire;
+      int       entry;
+      int       line;
+      bit       alloc;
+      retire = model.pick_retires();
+      alloc  = int'($urandom_range(99)) < alloc_pct;
+      entry  = alloc ? model.pick_idle() : 0;
+      line   = int'($urandom_range(lines_used - 1));
+      if ($urandom_range(2) == 0) line = model.retiring_line(retire, line);
+      step(alloc && entry >= 0, entry, line, retire);
+    end
+  endtask
+
+  task automatic idle_cycle();
+    step(1'b0, 0, 0, '0);
+  endtask
+
+  task automatic retire_one(int entry);
+    step(1'b0, 0, 0, trk_vec_t'(1) << entry);
+  endtask
+
+  task automatic drain();
+    for (int count = 0; count < 20 * TRACKERS + 100; count++) begin
+      step(1'b0, 0, 0, model.pick_retires());
+    end
+    if (model.chains_left() != 0) begin
+      model.fail($sformatf("%0d trackers still chained after the drain", model.chains_left()));
+    end
+  endtask
+
+  // Reset in mid-traffic. The next step releases it and drives the first cycle after
+  // the release.
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n           = 1'b0;
+    ing_alloc_valid = 1'b0;
+    trk_haz_retire  = '0;
+    model.clear();
+    repeat (2) @(negedge clk);
+    release_pending = 1'b1;
+  endtask
+
+  // Directed cases, each followed by a check of the tracker states the pulses gave
+  task automatic directed_cases();
+    model.hold_max   = 1;
+    model.retire_pct = 0;
+
+    // Back-to-back allocations on one line, each head retired right after its pulse
+    for (int entry = 0; entry < 8; entry++) step(1'b1, entry, 0, '0);
+    for (int entry = 0; entry < 8; entry++) begin
+      idle_cycle();
+      retire_one(entry);
+    end
+    idle_cycle();
+
+    // Allocation in the cycle the only tracker of the line retires
+    step(1'b1, 1, 1, '0);
+    idle_cycle();
+    step(1'b1, 2, 1, trk_vec_t'(1) << 1);
+    idle_cycle();
+    if (model.state[2] != HEAD) model.fail("allocation beside the tail retire is not head");
+
+    // Allocation in the cycle the head retires with a successor linked
+    step(1'b1, 3, 1, '0);
+    step(1'b1, 4, 1, trk_vec_t'(1) << 2);
+    idle_cycle();
+    if (model.state[3] != HEAD || model.state[4] != LINKED) model.fail("head retire with link");
+    retire_one(3);
+    idle_cycle();
+    retire_one(4);
+
+    // A tracker reused in the cycle after its retire, on its old line and on another
+    step(1'b1, 5, 2, '0);
+    idle_cycle();
+    retire_one(5);
+    step(1'b1, 5, 2, '0);
+    idle_cycle();
+    retire_one(5);
+    step(1'b1, 5, 3, '0);
+    idle_cycle();
+    retire_one(5);
+
+    // Two lines retiring in one cycle, each waking its successor
+    step(1'b1, 6, 4, '0);
+    step(1'b1, 7, 5, '0);
+    step(1'b1, 8, 4, '0);
+    step(1'b1, 9, 5, '0);
+    step(1'b0, 0, 0, (trk_vec_t'(1) << 6) | (trk_vec_t'(1) << 7));
+    idle_cycle();
+    if (model.state[8] != HEAD || model.state[9] != HEAD) model.fail("double wake");
+    step(1'b0, 0, 0, (trk_vec_t'(1) << 8) | (trk_vec_t'(1) << 9));
+    idle_cycle();
+  endtask
+
+  function automatic bit corners_seen(bit need_reuse, bit need_multi);
+    return model.seen_alloc_at_tail_retire != 0 && model.seen_alloc_at_head_retire != 0 &&
+        model.seen_back_to_back != 0 && model.seen_long_chain != 0 &&
+        (!need_reuse || model.seen_reuse_next_cycle != 0) &&
+        (!need_multi || model.seen_multi_retire != 0);
+  endfunction
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "hazard_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    model = new();
+    model.clear();
+    model.pick_lines();
+    model.hold_max   = 6;
+    model.retire_pct = 60;
+    rst_n            = 1'b0;
+    ing_alloc_valid  = 1'b0;
+    ing_alloc_id     = '0;
+    ing_alloc_req    = '0;
+    trk_haz_retire   = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    case (test_name)
+      "hazard_directed": begin
+        directed_cases();
+        if (!corners_seen(1'b1, 1'b1)) model.fail("a directed case did not happen");
+      end
+      "hazard_random": begin
+        run_random(20000, 70, 6);
+        drain();
+        if (!corners_seen(1'b1, 1'b1)) model.fail("random traffic missed a corner");
+      end
+      "hazard_one_line": begin
+        model.hold_max   = 3;
+        model.retire_pct = 80;
+        for (int phase = 0; phase < 10; phase++) begin
+          run_random(700, 90, 1);
+          run_random(400, 15, 1);
+        end
+        drain();
+        if (!corners_seen(1'b0, 1'b0)) model.fail("one-line traffic missed a corner");
+      end
+      "hazard_reset": begin
+        run_random(3000, 70, 4);
+        apply_reset();
+        step(1'b1, 0, 0, '0);
+        idle_cycle();
+        if (model.state[0] != HEAD) model.fail("first allocation after reset is not head");
+        run_random(3000, 70, 4);
+        apply_reset();
+        run_random(3000, 70, 4);
+        drain();
+      end
+      default: model.fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display("%s: %0d cycles, allocations beside a tail retire %0d, beside a head retire %0d,",
+             test_name, model.cycle, model.seen_alloc_at_tail_retire,
+             model.seen_alloc_at_head_retire);
+    $display("  reuse next cycle %0d, back to back %0d, multiple retires %0d, long chains %0d",
+             model.seen_reuse_next_cycle, model.seen_back_to_back, model.seen_multi_retire,
+             model.seen_long_chain);
+    if (model.errors == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s (%0d errors)", test_name, model.errors);
+    $finish;
+  end
+
+endmodule
