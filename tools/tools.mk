@@ -9,3 +9,8 @@ SYNTH_LINT   ?= gatesyn lint --rules chip --no-latches
 PNR          ?= laypnr
 EQCHECK      ?= eqcheck
 RUMUR        ?= rumur
+
+TOOLS_DIR    := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+# Synthesis script, with the words TOP FILE_LIST SDC OUT_DIR THREADS
+SYNTH_SCRIPT ?= $(SYNTH) $(TOOLS_DIR)/synth.tcl
