@@ -1,8 +1,10 @@
 // One-port RAM wrapper without write mask. Read data appears the cycle after
 // a read and holds until the next read. Simulation uses the model below, which
 // the testbench can corrupt through the lhn_ram_flip hook. Under
-// LHN_RAM_MACROS, arrays over 4,096 bits belong in platform macros, and as no
-// macro is mapped here yet such a build stops at elaboration.
+// LHN_RAM_MACROS, arrays over 4,096 bits are tiled from ASAP7 fakeram7 macros,
+// 64 rows deep for arrays of up to 64 rows and 256x256 above. The wrapper
+// keeps its own copy of the last read, so the contract does not depend on what
+// the macro outputs do between reads.
 
 module lhn_ram_1p #(
     parameter  int WIDTH  = 32,
@@ -41,9 +43,142 @@ module lhn_ram_1p #(
   end
 
   if (USE_MACRO) begin : gen_macro
-    // We stop here rather than fall back to flops, because a quiet fallback
-    // would pass synthesis with the wrong area and timing.
-    $fatal(1, "lhn_ram_1p has no macro mapping for %0d x %0d", DEPTH, WIDTH);
+`ifdef LHN_RAM_MACROS
+    // Tile shape and count. With 64-row tiles the last column takes the
+    // narrowest macro that holds the bits left over (21, 25, 28 or 256 wide).
+    localparam int TILE_DEPTH = (DEPTH <= 64) ? 64 : 256;
+    localparam int TILE_WIDTH = 256;
+    localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
+    localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+    localparam int LAST_BITS = WIDTH - (COLUMNS - 1) * TILE_WIDTH;
+    localparam int LAST_WIDTH = (TILE_DEPTH != 64) ? TILE_WIDTH :
+        (LAST_BITS <= 21) ? 21 : (LAST_BITS <= 25) ? 25 : (LAST_BITS <= 28) ? 28 : TILE_WIDTH;
+    localparam int PADDED_W = (COLUMNS - 1) * TILE_WIDTH + LAST_WIDTH;
+
+`ifdef LHN_RAM_FLIP_HOOK
+    $fatal(1, "lhn_ram_1p: the flip hook needs the behavioral model, not macros");
+`endif
+
+    logic [TILE_ADDR_W-1:0] tile_addr;
+    logic [      ROW_W-1:0] row;
+    logic [   PADDED_W-1:0] tile_wdata;
+    // Padding bits of the last column are written as zero and never read.
+    // verilator lint_off UNUSEDSIGNAL
+    logic [   PADDED_W-1:0] tile_rdata [ROWS];
+    // verilator lint_on UNUSEDSIGNAL
+    logic                   read;
+    logic                   fresh_q;
+    logic [      WIDTH-1:0] fresh_data;
+    logic [      WIDTH-1:0] held_q;
+
+    // address split
+    if (ROWS > 1) begin : gen_rows
+      assign tile_addr = addr[TILE_ADDR_W-1:0];
+      assign row       = ROW_W'(addr[ADDR_W-1:TILE_ADDR_W]);
+    end else begin : gen_one_row
+      always_comb begin
+        tile_addr             = '0;
+        tile_addr[ADDR_W-1:0] = addr;
+      end
+      assign row = '0;
+    end
+
+    assign read = en && !we;
+
+    always_comb begin
+      tile_wdata            = '0;
+      tile_wdata[WIDTH-1:0] = wdata;
+    end
+
+    // tile array
+    for (genvar r = 0; r < ROWS; r++) begin : gen_row
+      logic row_en;
+
+      assign row_en = en && (row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLUMNS; c++) begin : gen_column
+        localparam int COLUMN_W = (c == COLUMNS - 1) ? LAST_WIDTH : TILE_WIDTH;
+        localparam int LOW = c * TILE_WIDTH;
+
+        if (TILE_DEPTH == 256) begin : gen_256x256
+          fakeram7_256x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata[LOW+:COLUMN_W]),
+              .rd_out (tile_rdata[r][LOW+:COLUMN_W])
+          );
+        end else if (COLUMN_W == 256) begin : gen_64x256
+          fakeram7_64x256 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata[LOW+:COLUMN_W]),
+              .rd_out (tile_rdata[r][LOW+:COLUMN_W])
+          );
+        end else if (COLUMN_W == 28) begin : gen_64x28
+          fakeram7_64x28 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata[LOW+:COLUMN_W]),
+              .rd_out (tile_rdata[r][LOW+:COLUMN_W])
+          );
+        end else if (COLUMN_W == 25) begin : gen_64x25
+          fakeram7_64x25 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata[LOW+:COLUMN_W]),
+              .rd_out (tile_rdata[r][LOW+:COLUMN_W])
+          );
+        end else begin : gen_64x21
+          fakeram7_64x21 u_macro (
+              .clk    (clk),
+              .ce_in  (row_en),
+              .we_in  (we),
+              .addr_in(tile_addr),
+              .wd_in  (tile_wdata[LOW+:COLUMN_W]),
+              .rd_out (tile_rdata[r][LOW+:COLUMN_W])
+          );
+        end
+      end
+    end
+
+    // Read data is taken from the macros only in the cycle after a read and
+    // held in flops afterwards, because the macros give no promise about
+    // their outputs after a write or an idle cycle. fresh_q loads on every
+    // clock, so it needs no reset.
+    always_ff @(posedge clk) begin
+      fresh_q <= read;
+      if (fresh_q) begin
+        held_q <= fresh_data;
+      end
+    end
+
+    // row select for the read mux
+    if (ROWS > 1) begin : gen_row_mux
+      logic [ROW_W-1:0] row_q;
+
+      always_ff @(posedge clk) begin
+        if (read) begin
+          row_q <= row;
+        end
+      end
+
+      assign fresh_data = tile_rdata[row_q][WIDTH-1:0];
+    end else begin : gen_no_row_mux
+      assign fresh_data = tile_rdata[0][WIDTH-1:0];
+    end
+
+    assign rdata = fresh_q ? fresh_data : held_q;
+`endif
   end else begin : gen_model
     logic [WIDTH-1:0] memory[DEPTH];
 

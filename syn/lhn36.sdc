@@ -1,0 +1,25 @@
+# lhn36 timing constraints, in the ps units of the ASAP7 libraries
+
+set clock_period 2780
+
+# Port budgets as shares of the period. The fabric and the memory controller
+# get 30% of the cycle on each side. The earliest an input can change is one
+# flop delay after the edge, and the receivers of our outputs need a little
+# hold margin.
+set input_delay_max [expr {0.30 * $clock_period}]
+set input_delay_min [expr {0.05 * $clock_period}]
+set output_delay_max [expr {0.30 * $clock_period}]
+set output_delay_min [expr {-0.02 * $clock_period}]
+
+create_clock -name clk -period $clock_period [get_ports clk]
+
+set_input_delay -clock clk -max $input_delay_max [all_inputs -no_clocks]
+set_input_delay -clock clk -min $input_delay_min [all_inputs -no_clocks]
+set_output_delay -clock clk -max $output_delay_max [all_outputs]
+set_output_delay -clock clk -min $output_delay_min [all_outputs]
+
+# rst_n is asynchronous. It reaches the design only through the reset
+# synchronizer, which asserts at once and releases two clock edges later, so
+# no path from the port is timed. The synchronized reset that fans out to the
+# flops stays timed (recovery and removal).
+set_false_path -from [get_ports rst_n]
