@@ -52,10 +52,12 @@ module lhn_rr_arb #(
   assign grant_index = masked_found ? masked_index : any_index;
   assign grant_valid = any_found;
 
-  // Priority mask, every requester above the one granted
+  // Priority mask, every requester above the one granted. A position is above the
+  // grant when a candidate lies below it, so the mask comes from the same prefix ORs
+  // as the search instead of waiting for the grant.
   for (genvar position = 0; position < N; position++) begin : gen_mask_next
     localparam logic [N-1:0] BELOW = (N'(1) << position) - N'(1);
-    assign priority_mask_next[position] = |(grant & BELOW);
+    assign priority_mask_next[position] = masked_found ? |(masked_req & BELOW) : |(req & BELOW);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
