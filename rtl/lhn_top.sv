@@ -184,6 +184,7 @@ module lhn_top
   agent_vec_t ras_quarantine;
 
   // input channel fires
+  logic answer_ready_q;
   logic srsp_fire;
   logic din_fire;
 
@@ -194,8 +195,17 @@ module lhn_top
   );
 
   // Snoop answers and data are always sinkable once the directory is initialised.
-  assign srsp_ready = dir_init_done;
-  assign din_ready  = dir_init_done;
+  // The ready is registered like the request ready, so all three rise together.
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      answer_ready_q <= 1'b0;
+    end else begin
+      answer_ready_q <= dir_init_done;
+    end
+  end
+
+  assign srsp_ready = answer_ready_q;
+  assign din_ready  = answer_ready_q;
   assign srsp_fire  = srsp_valid & srsp_ready;
   assign din_fire   = din_valid & din_ready;
 
