@@ -1,0 +1,211 @@
+// Snoop unit rules. A shadow per owner ID keeps the job's targets and the
+// agents snooped so far, and answers are re-registered here so every pending
+// bit that falls can be matched with the answer that cleared it.
+
+// Whole port structs come in, and only some fields are checked
+// verilator lint_off UNUSEDSIGNAL
+module lhn_snoop_chk
+  import lhn_cfg_pkg::*;
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic     dir_snp_job_valid,
+    input snp_job_t dir_snp_job,
+
+    input logic snp_egr_snp_valid,
+    input logic egr_snp_snp_ready,
+    input snp_t snp_egr_snp,
+
+    input logic      srsp_fire,
+    input srsp_msg_t srsp_msg,
+    input logic      din_fire,
+    input din_msg_t  din_msg,
+    input logic      snp_lb_din_accept,
+
+    input logic      snp_trk_done_valid,
+    input snp_done_t snp_trk_done,
+
+    input agent_vec_t pending_q[OWNERS]
+);
+
+  // Assertions are disabled by the asynchronous reset on purpose
+  // verilator lint_off SYNCASYNCNET
+
+  // Every job runs on its first attempt until resends exist.
+  localparam attempt_t CURRENT_ATTEMPT = '0;
+  // Done is picked round robin among owners, plus two register stages.
+  localparam int DONE_BOUND = OWNERS + 2;
+
+  logic      snoop_fire;
+  logic      srsp_valid_q;
+  srsp_msg_t srsp_q;
+  logic      din_valid_q;
+  din_msg_t  din_q;
+  logic      srsp_answer;
+  logic      din_answer;
+  logic      din_snoop_beat;
+
+  assign snoop_fire = snp_egr_snp_valid && egr_snp_snp_ready;
+
+  lhn_handshake_chk #(
+      .WIDTH($bits(snp_t))
+  ) snoop_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(snp_egr_snp_valid),
+      .ready(egr_snp_snp_ready),
+      .data (snp_egr_snp)
+  );
+
+  // Answers as the unit sees them one cycle after the port
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srsp_valid_q <= 1'b0;
+      din_valid_q  <= 1'b0;
+    end else begin
+      srsp_valid_q <= srsp_fire;
+      din_valid_q  <= din_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (srsp_fire) srsp_q <= srsp_msg;
+    if (din_fire) din_q <= din_msg;
+  end
+
+  assign srsp_answer = srsp_valid_q && srsp_q.parity == ^srsp_q.srsp &&
+      srsp_q.srsp.op != SRSP_COMP_ACK && srsp_q.srsp.attempt == CURRENT_ATTEMPT;
+  assign din_snoop_beat = din_valid_q && din_q.din.kind inside {DIN_SNOOP, DIN_SNOOP_FWD} &&
+      din_q.header_parity == din_header_parity(
+      din_q.din
+  ) && din_q.din.attempt == CURRENT_ATTEMPT;
+  assign din_answer = din_snoop_beat && din_q.din.beat;
+
+  accept_only_snoop_data :
+  assert property (@(posedge clk) disable iff (!rst_n) snp_lb_din_accept |-> din_snoop_beat)
+  else $error("snoop: data-in accepted that is not a good snoop beat");
+
+  snoop_first_attempt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_egr_snp_valid |-> snp_egr_snp.attempt == CURRENT_ATTEMPT)
+  else $error("snoop: attempt %0d sent", snp_egr_snp.attempt);
+
+  snoop_to_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_egr_snp_valid |-> int'(snp_egr_snp.owner) < OWNERS && int'(snp_egr_snp.dest) < AGENTS)
+  else $error("snoop: owner %0d or agent %0d out of range", snp_egr_snp.owner, snp_egr_snp.dest);
+
+  done_owner_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    snp_trk_done_valid |-> int'(snp_trk_done.owner) < OWNERS)
+  else $error("snoop: done for owner %0d out of range", snp_trk_done.owner);
+
+  // Shadow per owner ID
+  for (genvar index = 0; index < OWNERS; index++) begin : gen_owner
+    localparam owner_t OWNER = OWNER_W'(index);
+
+    logic       job_here;
+    logic       snoop_here;
+    logic       done_here;
+    logic       job_open_q;
+    agent_vec_t targets_q;
+    agent_vec_t sent_q;
+    snp_op_e    op_q;
+    line_t      line_q;
+    agent_vec_t allowed_clear;
+    agent_vec_t allowed_clear_q;
+    agent_vec_t pending_prev_q;
+    logic       job_prev_q;
+    int         drained_cycles_q;
+
+    assign job_here   = dir_snp_job_valid && dir_snp_job.owner == OWNER;
+    assign snoop_here = snoop_fire && snp_egr_snp.owner == OWNER;
+    assign done_here  = snp_trk_done_valid && snp_trk_done.owner == OWNER;
+
+    always_comb begin
+      allowed_clear = '0;
+      for (int agent = 0; agent < AGENTS; agent++) begin
+        if ((srsp_answer && srsp_q.srsp.owner == OWNER && int'(srsp_q.srsp.src) == agent) ||
+            (din_answer && din_q.din.owner == OWNER && int'(din_q.din.src) == agent)) begin
+          allowed_clear[agent] = 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        job_open_q <= 1'b0;
+        sent_q     <= '0;
+      end else if (job_here) begin
+        job_open_q <= 1'b1;
+        sent_q     <= '0;
+      end else begin
+        if (done_here) job_open_q <= 1'b0;
+        if (snoop_here) sent_q[snp_egr_snp.dest] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (job_here) begin
+        targets_q <= dir_snp_job.targets;
+        op_q      <= dir_snp_job.op;
+        line_q    <= dir_snp_job.line;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_prev_q  <= '0;
+        allowed_clear_q <= '0;
+        job_prev_q      <= 1'b0;
+      end else begin
+        pending_prev_q  <= pending_q[index];
+        allowed_clear_q <= allowed_clear;
+        job_prev_q      <= job_here;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        drained_cycles_q <= 0;
+      end else if (job_open_q && pending_q[index] == '0 && sent_q == targets_q && !done_here) begin
+        drained_cycles_q <= drained_cycles_q + 1;
+      end else begin
+        drained_cycles_q <= 0;
+      end
+    end
+
+    one_job_per_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) job_here |-> !job_open_q)
+    else $error("snoop: second job for owner %0d", index);
+
+    snoop_to_target :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      snoop_here |-> job_open_q && targets_q[snp_egr_snp.dest] && !sent_q[snp_egr_snp.dest] &&
+        snp_egr_snp.op == op_q && snp_egr_snp.line == line_q)
+    else $error("snoop: owner %0d snooped agent %0d outside its job", index, snp_egr_snp.dest);
+
+    pending_set_by_job :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !job_prev_q |-> (pending_q[index] & ~pending_prev_q) == '0)
+    else $error("snoop: owner %0d gained a pending agent without a job", index);
+
+    pending_cleared_by_answer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !job_prev_q |-> (pending_prev_q & ~pending_q[index] & ~allowed_clear_q) == '0)
+    else $error("snoop: owner %0d lost a pending agent without an answer", index);
+
+    done_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      done_here |-> job_open_q && pending_q[index] == '0 && sent_q == targets_q)
+    else $error("snoop: done for owner %0d that is not finished", index);
+
+    done_in_time :
+    assert property (@(posedge clk) disable iff (!rst_n) drained_cycles_q <= DONE_BOUND)
+    else $error("snoop: owner %0d answered but not done after %0d cycles", index, drained_cycles_q);
+  end
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL

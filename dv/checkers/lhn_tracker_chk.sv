@@ -1,0 +1,285 @@
+// Tracker table rules seen at its ports. A shadow per tracker index follows one
+// allocation from ing_alloc to trk_retire and records what went out and what
+// came back, so a retire can be checked against everything it owes.
+
+// Whole port structs come in, and only some fields are checked
+// verilator lint_off UNUSEDSIGNAL
+module lhn_tracker_chk
+  import lhn_cfg_pkg::*;
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic     ing_alloc_valid,
+    input trk_t     ing_alloc_id,
+    input req_t     ing_alloc_req,
+    input trk_vec_t trk_retire,
+
+    input logic                    trk_dir_lookup_valid,
+    input logic                    dir_trk_lookup_ready,
+    input dir_lookup_t             trk_dir_lookup,
+    input logic        [BANKS-1:0] dir_trk_bank_free,
+    input logic                    dir_trk_result_valid,
+    input dir_result_t             dir_trk_result,
+
+    input logic      snp_trk_done_valid,
+    input snp_done_t snp_trk_done,
+    input logic      snp_trk_compack_valid,
+    input owner_t    snp_trk_compack_owner,
+    input agent_t    snp_trk_compack_agent,
+
+    input logic     trk_axi_rd_valid,
+    input logic     axi_trk_rd_ready,
+    input axi_req_t trk_axi_rd,
+    input logic     axi_trk_rd_done_valid,
+    input owner_t   axi_trk_rd_done_owner,
+    input logic     trk_axi_wr_valid,
+    input logic     axi_trk_wr_ready,
+    input axi_req_t trk_axi_wr,
+    input logic     axi_trk_wr_taken_valid,
+    input owner_t   axi_trk_wr_taken_owner,
+
+    input logic     trk_lb_send_valid,
+    input logic     lb_trk_send_ready,
+    input lb_send_t trk_lb_send,
+    input logic     lb_trk_send_done_valid,
+    input owner_t   lb_trk_send_done_owner,
+
+    input logic trk_egr_rsp_valid,
+    input logic egr_trk_rsp_ready,
+    input rsp_t trk_egr_rsp
+);
+
+  // Assertions are disabled by the asynchronous reset on purpose
+  // verilator lint_off SYNCASYNCNET
+
+  logic lookup_fire;
+  logic rd_fire;
+  logic wr_fire;
+  logic send_fire;
+  logic rsp_fire;
+
+  assign lookup_fire = trk_dir_lookup_valid && dir_trk_lookup_ready;
+  assign rd_fire     = trk_axi_rd_valid && axi_trk_rd_ready;
+  assign wr_fire     = trk_axi_wr_valid && axi_trk_wr_ready;
+  assign send_fire   = trk_lb_send_valid && lb_trk_send_ready;
+  assign rsp_fire    = trk_egr_rsp_valid && egr_trk_rsp_ready;
+
+  // Port handshakes
+  lhn_handshake_chk #(
+      .WIDTH($bits(axi_req_t))
+  ) rd_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(trk_axi_rd_valid),
+      .ready(axi_trk_rd_ready),
+      .data (trk_axi_rd)
+  );
+
+  lhn_handshake_chk #(
+      .WIDTH($bits(axi_req_t))
+  ) wr_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(trk_axi_wr_valid),
+      .ready(axi_trk_wr_ready),
+      .data (trk_axi_wr)
+  );
+
+  lhn_handshake_chk #(
+      .WIDTH($bits(lb_send_t))
+  ) send_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(trk_lb_send_valid),
+      .ready(lb_trk_send_ready),
+      .data (trk_lb_send)
+  );
+
+  lhn_handshake_chk #(
+      .WIDTH($bits(rsp_t))
+  ) rsp_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(trk_egr_rsp_valid),
+      .ready(egr_trk_rsp_ready),
+      .data (trk_egr_rsp)
+  );
+
+  lookup_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_dir_lookup_valid |-> dir_trk_bank_free[set_bank(
+      line_set(trk_dir_lookup.line)
+  )])
+  else $error("tracker: lookup offered to a bank that is not free");
+
+  lookup_from_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_dir_lookup_valid |-> int'(trk_dir_lookup.owner) < TRACKERS)
+  else $error("tracker: lookup owner %0d is not a tracker", trk_dir_lookup.owner);
+
+  // Shadow per tracker
+  for (genvar index = 0; index < TRACKERS; index++) begin : gen_tracker
+    localparam owner_t OWNER = OWNER_W'(index);
+
+    logic    alloc_here;
+    logic    result_here;
+    logic    done_here;
+    logic    compack_here;
+    logic    completion_here;
+
+    logic    allocated_q;
+    req_op_e op_q;
+    agent_t  src_q;
+    logic    lookup_open_q;
+    logic    snoop_open_q;
+    logic    rd_open_q;
+    logic    wr_open_q;
+    logic    send_open_q;
+    logic    completed_q;
+    logic    compack_q;
+    logic    write_owed_q;
+    logic    write_taken_q;
+
+    assign alloc_here = ing_alloc_valid && ing_alloc_id == TRK_W'(index);
+    assign result_here = dir_trk_result_valid && dir_trk_result.owner == OWNER;
+    assign done_here = snp_trk_done_valid && snp_trk_done.owner == OWNER;
+    assign compack_here = snp_trk_compack_valid && snp_trk_compack_owner == OWNER &&
+        snp_trk_compack_agent == src_q;
+
+    // Completion is a Comp or CompDBID, the last data beat read out for the
+    // requester, or an owner's answer that it forwarded the line itself.
+    assign completion_here = (rsp_fire && trk_egr_rsp.home_id == OWNER &&
+                              trk_egr_rsp.op inside {RSP_COMP, RSP_COMP_DBID}) ||
+        (lb_trk_send_done_valid && lb_trk_send_done_owner == OWNER) ||
+        (done_here && snp_trk_done.fwd_done);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        allocated_q <= 1'b0;
+      end else if (alloc_here || trk_retire[index]) begin
+        allocated_q <= alloc_here;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (alloc_here) begin
+        op_q  <= ing_alloc_req.op;
+        src_q <= ing_alloc_req.src;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        lookup_open_q <= 1'b0;
+        snoop_open_q  <= 1'b0;
+        rd_open_q     <= 1'b0;
+        wr_open_q     <= 1'b0;
+        send_open_q   <= 1'b0;
+        completed_q   <= 1'b0;
+        compack_q     <= 1'b0;
+        write_owed_q  <= 1'b0;
+        write_taken_q <= 1'b0;
+      end else if (alloc_here) begin
+        lookup_open_q <= 1'b0;
+        snoop_open_q  <= 1'b0;
+        rd_open_q     <= 1'b0;
+        wr_open_q     <= 1'b0;
+        send_open_q   <= 1'b0;
+        completed_q   <= 1'b0;
+        compack_q     <= 1'b0;
+        write_owed_q  <= 1'b0;
+        write_taken_q <= 1'b0;
+      end else begin
+        if (lookup_fire && trk_dir_lookup.owner == OWNER) lookup_open_q <= 1'b1;
+        else if (result_here) lookup_open_q <= 1'b0;
+
+        if (result_here && !dir_trk_result.replay && dir_trk_result.snoop) snoop_open_q <= 1'b1;
+        else if (done_here) snoop_open_q <= 1'b0;
+
+        if (rd_fire && trk_axi_rd.owner == OWNER) rd_open_q <= 1'b1;
+        else if (axi_trk_rd_done_valid && axi_trk_rd_done_owner == OWNER) rd_open_q <= 1'b0;
+
+        if (wr_fire && trk_axi_wr.owner == OWNER) wr_open_q <= 1'b1;
+        else if (axi_trk_wr_taken_valid && axi_trk_wr_taken_owner == OWNER) wr_open_q <= 1'b0;
+
+        if (send_fire && trk_lb_send.line_index == OWNER) send_open_q <= 1'b1;
+        else if (lb_trk_send_done_valid && lb_trk_send_done_owner == OWNER) send_open_q <= 1'b0;
+
+        if (completion_here) completed_q <= 1'b1;
+        if (compack_here) compack_q <= 1'b1;
+
+        if ((result_here && !dir_trk_result.replay && !dir_trk_result.stale &&
+             op_q inside {REQ_WRITEBACK_FULL, REQ_WRITEBACK_PARTIAL, REQ_WRITE_NOSNP}) ||
+            (done_here && snp_trk_done.got_data)) begin
+          write_owed_q <= 1'b1;
+        end
+        if (axi_trk_wr_taken_valid && axi_trk_wr_taken_owner == OWNER) write_taken_q <= 1'b1;
+      end
+    end
+
+    // Allocation and retire pairing
+    alloc_when_free :
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_here |-> !allocated_q)
+    else $error("tracker %0d: allocated while in use", index);
+
+    retire_once :
+    assert property (@(posedge clk) disable iff (!rst_n) trk_retire[index] |-> allocated_q)
+    else $error("tracker %0d: retired without an allocation", index);
+
+    // One lookup in flight per entry
+    lookup_single :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_fire && trk_dir_lookup.owner == OWNER |-> allocated_q && !lookup_open_q)
+    else $error("tracker %0d: second lookup in flight", index);
+
+    result_expected :
+    assert property (@(posedge clk) disable iff (!rst_n) result_here |-> lookup_open_q)
+    else $error("tracker %0d: lookup result without a lookup", index);
+
+    // Outgoing requests only from a live entry, one at a time per port
+    rd_single :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rd_fire && trk_axi_rd.owner == OWNER |-> allocated_q && !rd_open_q)
+    else $error("tracker %0d: memory read while another is open", index);
+
+    wr_single :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      wr_fire && trk_axi_wr.owner == OWNER |-> allocated_q && !wr_open_q)
+    else $error("tracker %0d: memory write while another is open", index);
+
+    send_single :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      send_fire && trk_lb_send.line_index == OWNER |-> allocated_q && !send_open_q)
+    else $error("tracker %0d: line send while another is open", index);
+
+    rsp_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_fire && trk_egr_rsp.home_id == OWNER |-> allocated_q && trk_egr_rsp.dest == src_q)
+    else $error("tracker %0d: response from an idle entry or to the wrong agent", index);
+
+    // Nothing owed at retire
+    retire_complete :
+    assert property (@(posedge clk) disable iff (!rst_n) trk_retire[index] |-> completed_q)
+    else $error("tracker %0d: %s retired without a completion", index, op_q.name());
+
+    retire_compack :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      trk_retire[index] && op_q inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE} |->
+        compack_q)
+    else $error("tracker %0d: retired before its CompAck", index);
+
+    retire_write_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      trk_retire[index] |-> !wr_open_q && (!write_owed_q || write_taken_q))
+    else $error("tracker %0d: retired before its memory write was taken", index);
+
+    retire_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      trk_retire[index] |-> !lookup_open_q && !snoop_open_q && !rd_open_q && !send_open_q)
+    else $error("tracker %0d: retired with a lookup, snoop, read or send open", index);
+  end
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL

@@ -1,0 +1,525 @@
+// Snoop fan-out and answer collector.
+// Every owner ID keeps its job (type, line, forward target), a pending-agent
+// vector and a summary. Jobs are fanned out one snoop per cycle in ascending
+// agent order, answers from pending agents clear their bits, and the owner gets
+// exactly one done event once the last pending agent has answered.
+module lhn_snoop
+  import lhn_cfg_pkg::*;
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // jobs from the directory
+    input logic     dir_snp_job_valid,
+    input snp_job_t dir_snp_job,
+
+    // snoops toward egress
+    output logic snp_egr_snp_valid,
+    input  logic egr_snp_snp_ready,
+    output snp_t snp_egr_snp,
+
+    // answers
+    input  logic      srsp_fire,
+    input  srsp_msg_t srsp_msg,
+    input  logic      din_fire,
+    input  din_msg_t  din_msg,
+    output logic      snp_lb_din_accept,
+
+    // toward the owners
+    output logic      snp_trk_done_valid,
+    output snp_done_t snp_trk_done,
+    output logic      snp_trk_compack_valid,
+    output owner_t    snp_trk_compack_owner,
+    output agent_t    snp_trk_compack_agent,
+
+    output logic snp_ras_evt_valid,
+    output evt_t snp_ras_evt
+);
+
+  localparam int OWNER_INDEX_W = (OWNERS > 1) ? $clog2(OWNERS) : 1;
+  localparam attempt_t FIRST_ATTEMPT = '0;
+
+  typedef logic [OWNERS-1:0] owner_vec_t;
+
+  typedef struct packed {
+    owner_t     owner;
+    snp_op_e    op;
+    attempt_t   attempt;
+    agent_vec_t remaining;
+    agent_t     fwd_agent;
+    txn_t       fwd_txn;
+    line_t      line;
+  } fanout_t;
+
+  typedef struct packed {
+    din_kind_e kind;
+    agent_t    src;
+    owner_t    owner;
+    attempt_t  attempt;
+    logic      beat;
+    logic      parity_ok;
+  } din_header_t;
+
+  function automatic owner_vec_t owner_decode(owner_t owner);
+    owner_vec_t onehot;
+    for (int index = 0; index < OWNERS; index++) begin
+      onehot[index] = owner == OWNER_W'(index);
+    end
+    return onehot;
+  endfunction
+
+  // Agent IDs past AGENTS decode to nothing, so they never match a pending bit.
+  function automatic agent_vec_t agent_decode(agent_t agent);
+    agent_vec_t onehot;
+    for (int index = 0; index < AGENTS; index++) begin
+      onehot[index] = agent == AGENT_W'(index);
+    end
+    return onehot;
+  endfunction
+
+  function automatic logic op_is_forward(snp_op_e op);
+    return op inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE};
+  endfunction
+
+  // per-owner job state
+  agent_vec_t                         pending_q           [OWNERS];
+  snp_op_e                            job_op_q            [OWNERS];
+  attempt_t                           attempt_q           [OWNERS];
+  agent_t                             fwd_agent_q         [OWNERS];
+  txn_t                               fwd_txn_q           [OWNERS];
+  line_t                              job_line_q          [OWNERS];
+  owner_vec_t                         got_data_q;
+  owner_vec_t                         fwd_done_q;
+  owner_vec_t                         no_copy_q;
+  owner_vec_t                         done_ready_q;
+
+  owner_vec_t                         job_write;
+  logic                               job_has_targets;
+
+  // fan-out
+  logic                               queue_push;
+  logic                               queue_push_ready;
+  logic                               queue_pop_valid;
+  logic                               queue_pop;
+  owner_t                             queue_head;
+  owner_vec_t                         queue_head_onehot;
+  fanout_t                            queue_fanout;
+  fanout_t                            job_fanout;
+  fanout_t                            job_fanout_rest;
+  logic        [$clog2(OWNERS+1)-1:0] queue_count;
+
+  logic                               work_valid_q;
+  fanout_t                            work_q;
+  logic                               candidate_valid;
+  fanout_t                            candidate;
+  logic                               candidate_from_job;
+  logic                               target_found;
+  agent_vec_t                         target_onehot;
+  logic        [  $clog2(AGENTS)-1:0] target_index;
+  agent_vec_t                         candidate_rest;
+  logic                               send_slot_free;
+  logic                               send_load;
+  logic                               work_frees;
+  logic                               job_to_work;
+
+  // answers
+  logic                               srsp_valid_q;
+  srsp_msg_t                          srsp_q;
+  logic                               srsp_parity_ok;
+  logic                               srsp_answer;
+  owner_vec_t                         srsp_owner_onehot;
+  agent_vec_t                         srsp_agent_onehot;
+  logic                               srsp_pending_hit;
+  logic                               srsp_attempt_ok;
+  logic                               srsp_duplicate;
+  logic                               srsp_expected;
+
+  logic                               din_valid_q;
+  din_header_t                        din_q;
+  logic                               din_snoop_beat;
+  owner_vec_t                         din_owner_onehot;
+  agent_vec_t                         din_agent_onehot;
+  logic                               din_pending_hit;
+  logic                               din_attempt_ok;
+  logic                               din_expected;
+  logic                               din_answer;
+
+  agent_vec_t                         pending_clear       [OWNERS];
+  agent_vec_t                         pending_next        [OWNERS];
+  owner_vec_t                         pending_drained;
+  owner_vec_t                         got_data_set;
+  owner_vec_t                         fwd_done_set;
+  owner_vec_t                         no_copy_set;
+
+  // done events
+  owner_vec_t                         done_grant;
+  logic        [   OWNER_INDEX_W-1:0] done_index;
+  logic                               done_grant_valid;
+
+  // error events
+  logic                               srsp_parity_evt;
+  logic                               srsp_unexpected_evt;
+  logic                               din_parity_evt;
+  logic                               din_unexpected_evt;
+  logic                               evt_any;
+  evt_t                               evt_next;
+
+  // Job arrival
+  assign job_write       = dir_snp_job_valid ? owner_decode(dir_snp_job.owner) : '0;
+  assign job_has_targets = |dir_snp_job.targets;
+
+  for (genvar owner = 0; owner < OWNERS; owner++) begin : gen_job
+    always_ff @(posedge clk) begin
+      if (job_write[owner]) begin
+        job_op_q[owner]    <= dir_snp_job.op;
+        fwd_agent_q[owner] <= dir_snp_job.fwd_agent;
+        fwd_txn_q[owner]   <= dir_snp_job.fwd_txn;
+        job_line_q[owner]  <= dir_snp_job.line;
+      end
+    end
+
+    // Without timeouts and resends every job runs on its first attempt, so the
+    // register only ever loads zero for now.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        attempt_q[owner] <= FIRST_ATTEMPT;
+      end else if (job_write[owner]) begin
+        attempt_q[owner] <= FIRST_ATTEMPT;
+      end
+    end
+  end
+
+  // Fan-out queue of owner IDs
+  // Each owner has at most one job, so OWNERS entries can never overflow.
+  lhn_fifo #(
+      .WIDTH(OWNER_W),
+      .DEPTH(OWNERS)
+  ) u_job_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(queue_push),
+      .push_ready(queue_push_ready),
+      .push_data (dir_snp_job.owner),
+      .pop_valid (queue_pop_valid),
+      .pop_ready (queue_pop),
+      .pop_data  (queue_head),
+      .count     (queue_count)
+  );
+
+  // A queued job has sent nothing yet, so its pending vector is still the
+  // full target list.
+  assign queue_head_onehot = owner_decode(queue_head);
+
+  always_comb begin
+    queue_fanout = '0;
+    for (int owner = 0; owner < OWNERS; owner++) begin
+      if (queue_head_onehot[owner]) begin
+        queue_fanout.op        = job_op_q[owner];
+        queue_fanout.attempt   = attempt_q[owner];
+        queue_fanout.remaining = pending_q[owner];
+        queue_fanout.fwd_agent = fwd_agent_q[owner];
+        queue_fanout.fwd_txn   = fwd_txn_q[owner];
+        queue_fanout.line      = job_line_q[owner];
+      end
+    end
+    queue_fanout.owner = queue_head;
+  end
+
+  assign job_fanout = '{
+          owner: dir_snp_job.owner,
+          op: dir_snp_job.op,
+          attempt: FIRST_ATTEMPT,
+          remaining: dir_snp_job.targets,
+          fwd_agent: dir_snp_job.fwd_agent,
+          fwd_txn: dir_snp_job.fwd_txn,
+          line: dir_snp_job.line
+      };
+
+  // A new job skips the queue and sends its first snoop at once when nothing
+  // is ahead of it, which keeps the snoop unit to one cycle of latency.
+  assign candidate_from_job = !work_valid_q && !queue_pop_valid && dir_snp_job_valid &&
+      job_has_targets;
+  assign candidate_valid = work_valid_q || candidate_from_job;
+  assign candidate = work_valid_q ? work_q : job_fanout;
+
+  lhn_ffs #(
+      .N(AGENTS)
+  ) u_target_ffs (
+      .in    (candidate.remaining),
+      .found (target_found),
+      .onehot(target_onehot),
+      .index (target_index)
+  );
+
+  assign candidate_rest = candidate.remaining & ~target_onehot;
+
+  // A job that sent its first snoop on arrival keeps only the rest.
+  always_comb begin
+    job_fanout_rest = job_fanout;
+    if (candidate_from_job && send_load) begin
+      job_fanout_rest.remaining = candidate_rest;
+    end
+  end
+  assign send_slot_free = !snp_egr_snp_valid || egr_snp_snp_ready;
+  assign send_load      = candidate_valid && send_slot_free;
+
+  assign work_frees     = !work_valid_q || (send_load && candidate_rest == '0);
+  assign queue_pop      = queue_pop_valid && work_frees;
+  assign job_to_work    = dir_snp_job_valid && job_has_targets && !queue_pop_valid && work_frees;
+  assign queue_push     = dir_snp_job_valid && job_has_targets && !job_to_work;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work_valid_q <= 1'b0;
+    end else begin
+      work_valid_q <= work_valid_q ? !work_frees || queue_pop || job_to_work
+                                   : queue_pop || (job_to_work && !(send_load && candidate_rest == '0));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (work_valid_q && !work_frees) begin
+      if (send_load) begin
+        work_q.remaining <= candidate_rest;
+      end
+    end else if (queue_pop) begin
+      work_q <= queue_fanout;
+    end else if (job_to_work) begin
+      work_q <= job_fanout_rest;
+    end
+  end
+
+  // Snoop output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_egr_snp_valid <= 1'b0;
+    end else if (send_slot_free) begin
+      snp_egr_snp_valid <= candidate_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_load) begin
+      snp_egr_snp.op        <= candidate.op;
+      snp_egr_snp.dest      <= AGENT_W'(target_index);
+      snp_egr_snp.owner     <= candidate.owner;
+      snp_egr_snp.attempt   <= candidate.attempt;
+      snp_egr_snp.line      <= candidate.line;
+      snp_egr_snp.fwd_agent <= candidate.fwd_agent;
+      snp_egr_snp.fwd_txn   <= candidate.fwd_txn;
+    end
+  end
+
+  // Answer registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      srsp_valid_q <= 1'b0;
+      din_valid_q  <= 1'b0;
+    end else begin
+      srsp_valid_q <= srsp_fire;
+      din_valid_q  <= din_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (srsp_fire) begin
+      srsp_q <= srsp_msg;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (din_fire) begin
+      din_q.kind      <= din_msg.din.kind;
+      din_q.src       <= din_msg.din.src;
+      din_q.owner     <= din_msg.din.owner;
+      din_q.attempt   <= din_msg.din.attempt;
+      din_q.beat      <= din_msg.din.beat;
+      din_q.parity_ok <= din_msg.header_parity == din_header_parity(din_msg.din);
+    end
+  end
+
+  // Snoop-response check
+  assign srsp_parity_ok    = srsp_q.parity == ^srsp_q.srsp;
+  assign srsp_answer       = srsp_valid_q && srsp_parity_ok && srsp_q.srsp.op != SRSP_COMP_ACK;
+  assign srsp_owner_onehot = owner_decode(srsp_q.srsp.owner);
+  assign srsp_agent_onehot = agent_decode(srsp_q.srsp.src);
+
+  always_comb begin
+    srsp_pending_hit = 1'b0;
+    srsp_attempt_ok  = 1'b0;
+    for (int owner = 0; owner < OWNERS; owner++) begin
+      if (srsp_owner_onehot[owner]) begin
+        srsp_pending_hit = |(pending_q[owner] & srsp_agent_onehot);
+        srsp_attempt_ok  = attempt_q[owner] == srsp_q.srsp.attempt;
+      end
+    end
+  end
+
+  // An agent that answers one snoop on both channels in the same cycle has
+  // sent a duplicate. The data beat is kept and the response is dropped.
+  assign srsp_duplicate = din_expected && srsp_q.srsp.owner == din_q.owner &&
+      srsp_q.srsp.src == din_q.src;
+  assign srsp_expected = srsp_answer && srsp_pending_hit && srsp_attempt_ok && !srsp_duplicate;
+
+  // CompAck goes straight to the tracker, which checks it against its entry.
+  assign snp_trk_compack_valid = srsp_valid_q && srsp_parity_ok && srsp_q.srsp.op == SRSP_COMP_ACK;
+  assign snp_trk_compack_owner = srsp_q.srsp.owner;
+  assign snp_trk_compack_agent = srsp_q.srsp.src;
+
+  // Data-in check
+  // DIN_WRITE beats belong to the tracker, which also logs their header errors.
+  assign din_snoop_beat = din_valid_q && din_q.kind != DIN_WRITE;
+  assign din_owner_onehot = owner_decode(din_q.owner);
+  assign din_agent_onehot = agent_decode(din_q.src);
+
+  always_comb begin
+    din_pending_hit = 1'b0;
+    din_attempt_ok  = 1'b0;
+    for (int owner = 0; owner < OWNERS; owner++) begin
+      if (din_owner_onehot[owner]) begin
+        din_pending_hit = |(pending_q[owner] & din_agent_onehot);
+        din_attempt_ok  = attempt_q[owner] == din_q.attempt;
+      end
+    end
+  end
+
+  assign din_expected = din_snoop_beat && din_q.parity_ok &&
+      din_q.kind inside {DIN_SNOOP, DIN_SNOOP_FWD} && din_pending_hit && din_attempt_ok;
+  assign din_answer = din_expected && din_q.beat;
+  assign snp_lb_din_accept = din_expected;
+
+  // Pending vectors and summaries
+  for (genvar owner = 0; owner < OWNERS; owner++) begin : gen_owner
+    logic srsp_here;
+    logic din_here;
+
+    assign srsp_here = srsp_expected && srsp_owner_onehot[owner];
+    assign din_here = din_answer && din_owner_onehot[owner];
+
+    assign pending_clear[owner] = (srsp_here ? srsp_agent_onehot : '0) |
+        (din_here ? din_agent_onehot : '0);
+    assign pending_next[owner] = pending_q[owner] & ~pending_clear[owner];
+    assign pending_drained[owner] = |pending_q[owner] && pending_next[owner] == '0;
+
+    assign got_data_set[owner] = din_here;
+    assign fwd_done_set[owner] = op_is_forward(
+        job_op_q[owner]
+    ) && ((din_here && din_q.kind == DIN_SNOOP_FWD) ||
+          (srsp_here && srsp_q.srsp.op == SRSP_FWD_DONE));
+    assign no_copy_set[owner] = (op_is_forward(
+        job_op_q[owner]
+    ) || job_op_q[owner] == SNP_RECALL) && srsp_here && srsp_q.srsp.op == SRSP_NO_COPY;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_q[owner] <= '0;
+      end else if (job_write[owner] || pending_clear[owner] != '0) begin
+        pending_q[owner] <= job_write[owner] ? dir_snp_job.targets : pending_next[owner];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        got_data_q[owner] <= 1'b0;
+        fwd_done_q[owner] <= 1'b0;
+        no_copy_q[owner]  <= 1'b0;
+      end else if (job_write[owner]) begin
+        got_data_q[owner] <= 1'b0;
+        fwd_done_q[owner] <= 1'b0;
+        no_copy_q[owner]  <= 1'b0;
+      end else begin
+        if (got_data_set[owner]) got_data_q[owner] <= 1'b1;
+        if (fwd_done_set[owner]) fwd_done_q[owner] <= 1'b1;
+        if (no_copy_set[owner]) no_copy_q[owner] <= 1'b1;
+      end
+    end
+
+    // A job without targets is done at once.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        done_ready_q[owner] <= 1'b0;
+      end else if (job_write[owner] || pending_drained[owner] || done_grant[owner]) begin
+        done_ready_q[owner] <= (job_write[owner] && !job_has_targets) || pending_drained[owner];
+      end
+    end
+  end
+
+  // Done events, one per cycle
+  // Summary bits of an answer in the drain cycle land one cycle before the
+  // owner can be picked, so the event always carries them.
+  lhn_rr_arb #(
+      .N(OWNERS)
+  ) u_done_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (done_ready_q),
+      .advance    (done_grant_valid),
+      .grant      (done_grant),
+      .grant_index(done_index),
+      .grant_valid(done_grant_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_trk_done_valid <= 1'b0;
+    end else begin
+      snp_trk_done_valid <= done_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_grant_valid) begin
+      snp_trk_done.owner    <= OWNER_W'(done_index);
+      snp_trk_done.got_data <= |(got_data_q & done_grant);
+      snp_trk_done.fwd_done <= |(fwd_done_q & done_grant);
+      snp_trk_done.no_copy  <= |(no_copy_q & done_grant);
+    end
+  end
+
+  // Error events
+  // Two errors in one cycle keep the more severe one: header parity before
+  // unexpected answers, data-in before snoop responses.
+  assign din_parity_evt = din_snoop_beat && !din_q.parity_ok;
+  assign srsp_parity_evt = srsp_valid_q && !srsp_parity_ok;
+  assign din_unexpected_evt = din_snoop_beat && din_q.parity_ok && !din_expected;
+  assign srsp_unexpected_evt = srsp_answer && !srsp_expected;
+  assign evt_any = din_parity_evt || srsp_parity_evt || din_unexpected_evt || srsp_unexpected_evt;
+
+  always_comb begin
+    evt_next = '0;
+    if (din_parity_evt || (din_unexpected_evt && !srsp_parity_evt)) begin
+      evt_next.kind   = din_parity_evt ? EVT_DIN_HEADER_PARITY : EVT_DIN_UNEXPECTED;
+      evt_next.agent  = din_q.src;
+      evt_next.owner  = din_q.owner;
+      evt_next.detail = din_q.kind;
+    end else begin
+      evt_next.kind   = srsp_parity_evt ? EVT_SRSP_PARITY : EVT_SNOOP_UNEXPECTED;
+      evt_next.agent  = srsp_q.srsp.src;
+      evt_next.owner  = srsp_q.srsp.owner;
+      evt_next.detail = srsp_q.srsp.op;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_ras_evt_valid <= 1'b0;
+    end else begin
+      snp_ras_evt_valid <= evt_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (evt_any) begin
+      snp_ras_evt <= evt_next;
+    end
+  end
+
+  // Data and payload parity of data-in are the line buffer's.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^{din_msg.payload_parity, din_msg.din.poison, din_msg.din.mask,
+                           din_msg.din.data, queue_push_ready, queue_count, target_found};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

@@ -1,0 +1,522 @@
+// Tracker table: one entry per tracker index, each running the flow of its
+// request class once the hazard unit makes it the head of its line. Entries
+// raise requests toward the directory, memory reads and writes, line sends and
+// responses, and one round-robin arbiter per destination picks among them.
+// Events coming back carry the owner ID and are decoded to the entry here.
+module lhn_tracker
+  import lhn_cfg_pkg::*;
+  import lhn_pkg::*;
+  import lhn_tracker_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // allocation, line order and retire
+    input  logic     ing_alloc_valid,
+    input  trk_t     ing_alloc_id,
+    input  req_t     ing_alloc_req,
+    input  trk_vec_t haz_trk_head,
+    output trk_vec_t trk_retire,
+
+    // directory
+    output logic                    trk_dir_lookup_valid,
+    input  logic                    dir_trk_lookup_ready,
+    output dir_lookup_t             trk_dir_lookup,
+    input  logic        [BANKS-1:0] dir_trk_bank_free,
+    input  set_t                    dir_trk_busy_set,
+    output way_vec_t                trk_dir_busy_ways,
+    input  logic                    dir_trk_result_valid,
+    input  dir_result_t             dir_trk_result,
+
+    // snoop unit
+    input logic      snp_trk_done_valid,
+    input snp_done_t snp_trk_done,
+    input logic      snp_trk_compack_valid,
+    input owner_t    snp_trk_compack_owner,
+    input agent_t    snp_trk_compack_agent,
+
+    // write data
+    input  logic     din_fire,
+    input  din_msg_t din_msg,
+    output logic     trk_lb_din_accept,
+
+    // memory port
+    output logic     trk_axi_rd_valid,
+    input  logic     axi_trk_rd_ready,
+    output axi_req_t trk_axi_rd,
+    input  logic     axi_trk_rd_done_valid,
+    input  owner_t   axi_trk_rd_done_owner,
+    input  logic     axi_trk_rd_done_error,
+    output logic     trk_axi_wr_valid,
+    input  logic     axi_trk_wr_ready,
+    output axi_req_t trk_axi_wr,
+    input  logic     axi_trk_wr_taken_valid,
+    input  owner_t   axi_trk_wr_taken_owner,
+
+    // line buffers
+    output logic     trk_lb_send_valid,
+    input  logic     lb_trk_send_ready,
+    output lb_send_t trk_lb_send,
+    input  logic     lb_trk_send_done_valid,
+    input  owner_t   lb_trk_send_done_owner,
+
+    // responses
+    output logic trk_egr_rsp_valid,
+    input  logic egr_trk_rsp_ready,
+    output rsp_t trk_egr_rsp,
+
+    output logic trk_ras_evt_valid,
+    output evt_t trk_ras_evt
+);
+
+  localparam int AXI_REQ_W = $bits(axi_req_t);
+  localparam int SEND_W = $bits(lb_send_t);
+  localparam int RSP_W = $bits(rsp_t);
+
+  typedef struct packed {
+    din_kind_e kind;
+    agent_t    src;
+    owner_t    owner;
+    logic      beat;
+    logic      parity_ok;
+  } din_header_t;
+
+  function automatic trk_vec_t owner_decode(owner_t owner);
+    trk_vec_t onehot;
+    for (int index = 0; index < TRACKERS; index++) begin
+      onehot[index] = owner == OWNER_W'(index);
+    end
+    return onehot;
+  endfunction
+
+  trk_request_t                                 alloc_request;
+  trk_outcome_t                                 outcome;
+
+  // entry outputs
+  trk_request_t                                 entry_request          [TRACKERS];
+  trk_response_t                                entry_response         [TRACKERS];
+  grant_e                                       entry_send_state       [TRACKERS];
+  set_t                                         entry_record_set       [TRACKERS];
+  way_t                                         entry_record_way       [TRACKERS];
+  trk_vec_t                                     entry_lookup_req;
+  trk_vec_t                                     entry_rd_req;
+  trk_vec_t                                     entry_wr_req;
+  trk_vec_t                                     entry_send_req;
+  trk_vec_t                                     entry_rsp_req;
+  trk_vec_t                                     entry_send_poison;
+  trk_vec_t                                     entry_data_wait;
+  trk_vec_t                                     entry_ack_wait;
+  trk_vec_t                                     entry_retire_ready;
+  trk_vec_t                                     entry_record_valid;
+
+  // events decoded per entry
+  trk_vec_t                                     alloc_hit;
+  trk_vec_t                                     result_hit;
+  trk_vec_t                                     snoop_done_hit;
+  trk_vec_t                                     compack_hit;
+  trk_vec_t                                     compack_accept;
+  trk_vec_t                                     rd_done_hit;
+  trk_vec_t                                     wr_taken_hit;
+  trk_vec_t                                     send_done_hit;
+  trk_vec_t                                     rsp_taken;
+  trk_vec_t                                     din_owner_hit;
+  trk_vec_t                                     din_accept;
+  trk_vec_t                                     data_done;
+
+  // grants
+  trk_vec_t                                     lookup_candidate;
+  trk_vec_t                                     lookup_arb_grant;
+  trk_t                                         lookup_index;
+  trk_vec_t                                     lookup_grant;
+  trk_vec_t                                     rd_grant;
+  trk_vec_t                                     wr_grant;
+  trk_vec_t                                     send_grant;
+  trk_vec_t                                     rsp_grant;
+  trk_vec_t                                     retire_grant;
+  trk_t                                         retire_index;
+  logic                                         retire_valid;
+
+  logic          [ TRACKERS-1:0][AXI_REQ_W-1:0] rd_payload;
+  logic          [ TRACKERS-1:0][AXI_REQ_W-1:0] wr_payload;
+  logic          [ TRACKERS-1:0][   SEND_W-1:0] send_payload;
+  logic          [ TRACKERS-1:0][    RSP_W-1:0] rsp_payload;
+  logic          [AXI_REQ_W-1:0]                rd_out;
+  logic          [AXI_REQ_W-1:0]                wr_out;
+  logic          [   SEND_W-1:0]                send_out;
+  logic          [    RSP_W-1:0]                rsp_out;
+
+  // retire broadcast for replay wake-up
+  logic                                         wake_valid_q;
+  set_t                                         wake_set_q;
+
+  logic                                         din_valid_q;
+  din_header_t                                  din_q;
+  logic                                         din_write;
+
+  way_vec_t                                     busy_ways_next;
+
+  logic                                         lost_line_evt;
+  logic                                         din_parity_evt;
+  logic                                         din_unexpected_evt;
+  logic                                         compack_unexpected_evt;
+  logic                                         evt_any;
+  evt_t                                         evt_next;
+  line_t                                        result_line;
+
+  // Shared buses toward the entries
+  assign alloc_request = '{
+          op: ing_alloc_req.op,
+          src: ing_alloc_req.src,
+          txn: ing_alloc_req.txn,
+          line: ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W]
+      };
+
+  assign outcome = '{
+          replay: dir_trk_result.replay,
+          set: dir_trk_result.set,
+          way: dir_trk_result.way,
+          way_valid: dir_trk_result.way_valid,
+          snoop: dir_trk_result.snoop,
+          snoop_op: dir_trk_result.snoop_op,
+          mem_read: dir_trk_result.mem_read,
+          send_data: dir_trk_result.send_data,
+          grant: dir_trk_result.grant,
+          stale: dir_trk_result.stale,
+          lost_line: dir_trk_result.lost_line
+      };
+
+  // Event decode
+  assign alloc_hit = ing_alloc_valid ? owner_decode(OWNER_W'(ing_alloc_id)) : '0;
+  assign result_hit = dir_trk_result_valid ? owner_decode(dir_trk_result.owner) : '0;
+  assign snoop_done_hit = snp_trk_done_valid ? owner_decode(snp_trk_done.owner) : '0;
+  assign compack_hit = snp_trk_compack_valid ? owner_decode(snp_trk_compack_owner) : '0;
+  assign rd_done_hit = axi_trk_rd_done_valid ? owner_decode(axi_trk_rd_done_owner) : '0;
+  assign wr_taken_hit = axi_trk_wr_taken_valid ? owner_decode(axi_trk_wr_taken_owner) : '0;
+  assign send_done_hit = lb_trk_send_done_valid ? owner_decode(lb_trk_send_done_owner) : '0;
+  assign rsp_taken = (trk_egr_rsp_valid && egr_trk_rsp_ready) ? owner_decode(
+      trk_egr_rsp.home_id
+  ) : '0;
+
+  // Write data header, checked one cycle after the beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      din_valid_q <= 1'b0;
+    end else begin
+      din_valid_q <= din_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (din_fire) begin
+      din_q.kind      <= din_msg.din.kind;
+      din_q.src       <= din_msg.din.src;
+      din_q.owner     <= din_msg.din.owner;
+      din_q.beat      <= din_msg.din.beat;
+      din_q.parity_ok <= din_msg.header_parity == din_header_parity(din_msg.din);
+    end
+  end
+
+  assign din_write     = din_valid_q && din_q.kind == DIN_WRITE;
+  assign din_owner_hit = owner_decode(din_q.owner);
+
+  for (genvar index = 0; index < TRACKERS; index++) begin : gen_check
+    assign din_accept[index] = din_write && din_q.parity_ok && din_owner_hit[index] &&
+        entry_data_wait[index] && entry_request[index].src == din_q.src;
+    assign data_done[index] = din_accept[index] && din_q.beat;
+    assign compack_accept[index] = compack_hit[index] && entry_ack_wait[index] &&
+        entry_request[index].src == snp_trk_compack_agent;
+  end
+
+  assign trk_lb_din_accept = |din_accept;
+
+  // Entries
+  for (genvar index = 0; index < TRACKERS; index++) begin : gen_entry
+    lhn_tracker_entry u_entry (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .alloc         (alloc_hit[index]),
+        .alloc_request (alloc_request),
+        .head          (haz_trk_head[index]),
+        .lookup_grant  (lookup_grant[index]),
+        .result_valid  (result_hit[index]),
+        .result        (outcome),
+        .wake_valid    (wake_valid_q),
+        .wake_set      (wake_set_q),
+        .snoop_done    (snoop_done_hit[index]),
+        .snoop_got_data(snp_trk_done.got_data),
+        .snoop_fwd_done(snp_trk_done.fwd_done),
+        .compack       (compack_accept[index]),
+        .data_done     (data_done[index]),
+        .rd_grant      (rd_grant[index]),
+        .rd_done       (rd_done_hit[index]),
+        .wr_grant      (wr_grant[index]),
+        .wr_taken      (wr_taken_hit[index]),
+        .send_grant    (send_grant[index]),
+        .send_done     (send_done_hit[index]),
+        .rsp_grant     (rsp_grant[index]),
+        .rsp_taken     (rsp_taken[index]),
+        .retire_grant  (retire_grant[index]),
+        .request       (entry_request[index]),
+        .lookup_req    (entry_lookup_req[index]),
+        .rd_req        (entry_rd_req[index]),
+        .wr_req        (entry_wr_req[index]),
+        .send_req      (entry_send_req[index]),
+        .rsp_req       (entry_rsp_req[index]),
+        .response      (entry_response[index]),
+        .send_state    (entry_send_state[index]),
+        .send_poison   (entry_send_poison[index]),
+        .data_wait     (entry_data_wait[index]),
+        .ack_wait      (entry_ack_wait[index]),
+        .retire_ready  (entry_retire_ready[index]),
+        .record_valid  (entry_record_valid[index]),
+        .record_set    (entry_record_set[index]),
+        .record_way    (entry_record_way[index])
+    );
+
+    assign lookup_candidate[index] = entry_lookup_req[index] && dir_trk_bank_free[set_bank(
+        line_set(entry_request[index].line)
+    )];
+
+    assign rd_payload[index] = axi_req_t'{
+            owner: OWNER_W'(index),
+            line: entry_request[index].line
+        };
+    assign wr_payload[index] = axi_req_t'{
+            owner: OWNER_W'(index),
+            line: entry_request[index].line
+        };
+    assign send_payload[index] = lb_send_t'{
+            line_index: OWNER_W'(index),
+            dest: entry_request[index].src,
+            txn: entry_request[index].txn,
+            home_id: OWNER_W'(index),
+            grant: entry_send_state[index],
+            poison: entry_send_poison[index]
+        };
+    assign rsp_payload[index] = rsp_t'{
+            op: entry_response[index].op,
+            dest: entry_request[index].src,
+            txn: entry_request[index].txn,
+            home_id: OWNER_W'(index),
+            status: entry_response[index].status,
+            credit_class: CLASS_READ,
+            grant: entry_response[index].grant,
+            result: '0
+        };
+  end
+
+  // Directory lookups
+  // Only entries whose bank the directory can read this cycle compete, so the
+  // offer may change from cycle to cycle and is not held like a valid/ready port.
+  lhn_rr_arb #(
+      .N(TRACKERS)
+  ) u_lookup_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (lookup_candidate),
+      .advance    (dir_trk_lookup_ready),
+      .grant      (lookup_arb_grant),
+      .grant_index(lookup_index),
+      .grant_valid(trk_dir_lookup_valid)
+  );
+
+  always_comb begin
+    trk_dir_lookup = '0;
+    for (int index = 0; index < TRACKERS; index++) begin
+      if (lookup_arb_grant[index]) begin
+        trk_dir_lookup.op   = entry_request[index].op;
+        trk_dir_lookup.src  = entry_request[index].src;
+        trk_dir_lookup.txn  = entry_request[index].txn;
+        trk_dir_lookup.line = entry_request[index].line;
+      end
+    end
+    trk_dir_lookup.owner = OWNER_W'(lookup_index);
+  end
+
+  assign lookup_grant = dir_trk_lookup_ready ? lookup_arb_grant : '0;
+
+  // Memory, line-buffer and response ports
+  lhn_tracker_issue #(
+      .N    (TRACKERS),
+      .WIDTH(AXI_REQ_W)
+  ) u_rd_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (entry_rd_req),
+      .payload    (rd_payload),
+      .grant      (rd_grant),
+      .out_valid  (trk_axi_rd_valid),
+      .out_ready  (axi_trk_rd_ready),
+      .out_payload(rd_out)
+  );
+
+  lhn_tracker_issue #(
+      .N    (TRACKERS),
+      .WIDTH(AXI_REQ_W)
+  ) u_wr_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (entry_wr_req),
+      .payload    (wr_payload),
+      .grant      (wr_grant),
+      .out_valid  (trk_axi_wr_valid),
+      .out_ready  (axi_trk_wr_ready),
+      .out_payload(wr_out)
+  );
+
+  lhn_tracker_issue #(
+      .N    (TRACKERS),
+      .WIDTH(SEND_W)
+  ) u_send_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (entry_send_req),
+      .payload    (send_payload),
+      .grant      (send_grant),
+      .out_valid  (trk_lb_send_valid),
+      .out_ready  (lb_trk_send_ready),
+      .out_payload(send_out)
+  );
+
+  lhn_tracker_issue #(
+      .N    (TRACKERS),
+      .WIDTH(RSP_W)
+  ) u_rsp_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (entry_rsp_req),
+      .payload    (rsp_payload),
+      .grant      (rsp_grant),
+      .out_valid  (trk_egr_rsp_valid),
+      .out_ready  (egr_trk_rsp_ready),
+      .out_payload(rsp_out)
+  );
+
+  assign trk_axi_rd  = axi_req_t'(rd_out);
+  assign trk_axi_wr  = axi_req_t'(wr_out);
+  assign trk_lb_send = lb_send_t'(send_out);
+  assign trk_egr_rsp = rsp_t'(rsp_out);
+
+  // Retire
+  // One retire per cycle matches the one allocation per cycle of ingress, and
+  // it lets every replaying entry compare against a single broadcast set.
+  lhn_rr_arb #(
+      .N(TRACKERS)
+  ) u_retire_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (entry_retire_ready),
+      .advance    (1'b1),
+      .grant      (retire_grant),
+      .grant_index(retire_index),
+      .grant_valid(retire_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_retire   <= '0;
+      wake_valid_q <= 1'b0;
+    end else begin
+      trk_retire   <= retire_grant;
+      wake_valid_q <= retire_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_valid) begin
+      wake_set_q <= line_set(entry_request[retire_index].line);
+    end
+  end
+
+  // Busy ways for the set the directory reads this cycle
+  // A result arriving now is recorded only at the clock edge, so its way is
+  // added here as well to leave no cycle in which it looks free.
+  always_comb begin
+    busy_ways_next = '0;
+    for (int index = 0; index < TRACKERS; index++) begin
+      if (entry_record_valid[index] && entry_record_set[index] == dir_trk_busy_set) begin
+        busy_ways_next[entry_record_way[index]] = 1'b1;
+      end
+    end
+    if (dir_trk_result_valid && !dir_trk_result.replay && dir_trk_result.way_valid &&
+        dir_trk_result.set == dir_trk_busy_set) begin
+      busy_ways_next[dir_trk_result.way] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_dir_busy_ways <= '0;
+    end else begin
+      trk_dir_busy_ways <= busy_ways_next;
+    end
+  end
+
+  // Error events
+  // Two events in one cycle keep the more severe one: a lost line first, then
+  // write-data header parity, unexpected write data and unexpected CompAck.
+  assign lost_line_evt = dir_trk_result_valid && !dir_trk_result.replay && dir_trk_result.lost_line;
+  assign din_parity_evt = din_write && !din_q.parity_ok;
+  assign din_unexpected_evt = din_write && din_q.parity_ok && !trk_lb_din_accept;
+  assign compack_unexpected_evt = snp_trk_compack_valid && !(|compack_accept);
+  assign evt_any = lost_line_evt || din_parity_evt || din_unexpected_evt || compack_unexpected_evt;
+
+  always_comb begin
+    result_line = '0;
+    for (int index = 0; index < TRACKERS; index++) begin
+      if (result_hit[index]) begin
+        result_line = entry_request[index].line;
+      end
+    end
+  end
+
+  always_comb begin
+    evt_next = '0;
+    if (lost_line_evt) begin
+      evt_next.kind  = EVT_LOST_LINE;
+      evt_next.agent = dir_trk_result.owner_agent;
+      evt_next.owner = dir_trk_result.owner;
+      evt_next.set   = dir_trk_result.set;
+      evt_next.way   = dir_trk_result.way;
+      evt_next.line  = result_line;
+    end else if (din_parity_evt || din_unexpected_evt) begin
+      evt_next.kind   = din_parity_evt ? EVT_DIN_HEADER_PARITY : EVT_DIN_UNEXPECTED;
+      evt_next.agent  = din_q.src;
+      evt_next.owner  = din_q.owner;
+      evt_next.detail = din_q.kind;
+    end else begin
+      evt_next.kind  = EVT_COMPACK_UNEXPECTED;
+      evt_next.agent = snp_trk_compack_agent;
+      evt_next.owner = snp_trk_compack_owner;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_ras_evt_valid <= 1'b0;
+    end else begin
+      trk_ras_evt_valid <= evt_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (evt_any) begin
+      trk_ras_evt <= evt_next;
+    end
+  end
+
+  // A read error has already poisoned the beats in the line buffer, the other
+  // result fields are informational, and an unfinished forward is handled the
+  // same way whether or not the owner reported no copy.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  assign unused_inputs = ^{axi_trk_rd_done_error, dir_trk_result.state_before,
+                           dir_trk_result.requester_present, dir_trk_result.replay_cause,
+                           din_msg.payload_parity, din_msg.din.attempt, din_msg.din.poison,
+                           din_msg.din.mask, din_msg.din.data, ing_alloc_req.amo_op,
+                           ing_alloc_req.amo_size64, ing_alloc_req.amo_posted,
+                           ing_alloc_req.amo_operand, ing_alloc_req.credit_used,
+                           ing_alloc_req.addr[LINE_OFFSET_W-1:0], snp_trk_done.no_copy};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule

@@ -1,0 +1,61 @@
+// Tracker-internal types and request decode
+package lhn_tracker_pkg;
+
+  import lhn_cfg_pkg::*;
+  import lhn_pkg::*;
+
+  // request fields kept per entry
+  typedef struct packed {
+    req_op_e op;
+    agent_t  src;
+    txn_t    txn;
+    line_t   line;
+  } trk_request_t;
+
+  // lookup result fields the entries act on
+  typedef struct packed {
+    logic    replay;
+    set_t    set;
+    way_t    way;
+    logic    way_valid;
+    logic    snoop;
+    snp_op_e snoop_op;
+    logic    mem_read;
+    logic    send_data;
+    grant_e  grant;
+    logic    stale;
+    logic    lost_line;
+  } trk_outcome_t;
+
+  // response an entry asks egress to send
+  typedef struct packed {
+    rsp_op_e op;
+    status_e status;
+    grant_e  grant;
+  } trk_response_t;
+
+  typedef enum logic [1:0] {
+    FLOW_READ   = 2'd0,
+    FLOW_WRITE  = 2'd1,
+    FLOW_REJECT = 2'd2
+  } trk_flow_e;
+
+  // Atomics have no flow in this build, and ingress never passes an unknown
+  // opcode, so both land on the reject path rather than on a state machine.
+  function automatic trk_flow_e request_flow(req_op_e op);
+    case (op)
+      REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_READ_NOSNP: return FLOW_READ;
+      REQ_WRITEBACK_FULL, REQ_WRITEBACK_PARTIAL, REQ_EVICT, REQ_WRITE_NOSNP: return FLOW_WRITE;
+      default: return FLOW_REJECT;
+    endcase
+  endfunction
+
+  function automatic logic request_needs_compack(req_op_e op);
+    return op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE};
+  endfunction
+
+  function automatic logic snoop_is_forward(snp_op_e op);
+    return op inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE};
+  endfunction
+
+endpackage
