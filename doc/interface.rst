@@ -807,6 +807,16 @@ Completion rules
   where one is required, every snoop has been answered, and its memory write has been
   taken by the memory port.
 
+A tracker retires once its last message has been handed to the output arbitration,
+not when it leaves the port, and its home ID can then be given to a new request. This
+is safe because every message that an agent answers (data or Comp that needs a
+CompAck, CompDBID, DBID) keeps its tracker until the answer arrives. A Comp that needs
+no answer, or a non-coherent read's data, may therefore still be on its way while its
+home ID already serves the next request, and an agent must not use the home ID of
+such a message. For the same reason, messages of two transactions on one line can
+leave on different output channels in either order. The home's order is the order of
+its own actions, as given under Ordering.
+
 Ordering
 --------
 
