@@ -86,9 +86,19 @@ module lhn_ingress_chk
     end
   end
 
-  // Request ready
+  // Request ready. The first clock edge samples the start state, which a simulator
+  // leaves unreset when the reset input is already low at time zero, so the reset
+  // check starts at the second edge.
+  // verilator lint_off PROCASSINIT
+  logic started = 1'b0;
+  // verilator lint_on PROCASSINIT
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
   ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !req_ready)
+  assert property (@(posedge clk) started && !rst_n |-> !req_ready)
   else $error("ingress: request ready high in reset");
 
   ready_low_before_init :

@@ -249,6 +249,7 @@ module lhn_tracker
         .data_done     (data_done[index]),
         .rd_grant      (rd_grant[index]),
         .rd_done       (rd_done_hit[index]),
+        .rd_error      (axi_trk_rd_done_error),
         .wr_grant      (wr_grant[index]),
         .wr_taken      (wr_taken_hit[index]),
         .send_grant    (send_grant[index]),
@@ -505,12 +506,11 @@ module lhn_tracker
     end
   end
 
-  // A read error has already poisoned the beats in the line buffer, the other
-  // result fields are informational, and an unfinished forward is handled the
+  // The result fields below are informational, and an unfinished forward is handled the
   // same way whether or not the owner reported no copy.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{axi_trk_rd_done_error, dir_trk_result.state_before,
+  assign unused_inputs = ^{dir_trk_result.state_before,
                            dir_trk_result.requester_present, dir_trk_result.replay_cause,
                            din_msg.payload_parity, din_msg.din.attempt, din_msg.din.poison,
                            din_msg.din.mask, din_msg.din.data, ing_alloc_req.amo_op,

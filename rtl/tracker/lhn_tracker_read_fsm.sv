@@ -25,6 +25,7 @@ module lhn_tracker_read_fsm
     input logic compack,
     input logic rd_grant,
     input logic rd_done,
+    input logic rd_error,
     input logic wr_grant,
     input logic wr_taken,
     input logic send_grant,
@@ -99,7 +100,16 @@ module lhn_tracker_read_fsm
     if (start) begin
       forward_q <= result_forward;
       grant_q   <= result.grant;
-      poison_q  <= result.lost_line;
+    end
+  end
+
+  // A memory error on either beat poisons the whole line sent to the requester,
+  // because the other beat may already sit in the line buffer unpoisoned.
+  always_ff @(posedge clk) begin
+    if (start) begin
+      poison_q <= result.lost_line;
+    end else if (rd_done && rd_error) begin
+      poison_q <= 1'b1;
     end
   end
 
