@@ -545,7 +545,9 @@ request consumes the held tracker and is never retried. A request that sets
 misuse, and is then handled as an uncredited request.
 
 A retried request must wait for a CreditGrant of its class and is then resent with
-``credit_used`` set. Resending it without a credit would leave its owed credit
+``credit_used`` set. A CreditGrant can reach the requester before the Retry that owed
+it, because grants and retries leave through separate paths to the response channel,
+so the requester counts grants per class and spends one when its Retry arrives. Resending it without a credit would leave its owed credit
 behind, and the tracker later held for that credit would stay idle. The round robin
 over owed credits visits every requester with an owed credit before any requester is
 granted twice.
