@@ -1,0 +1,374 @@
+// Line buffers: one line per tracker and victim entry, two beats each, held in two beat
+// banks. Data-in beats (registered at din_fire, applied on the owner's accept) and AXI
+// R beats are ranked byte by byte, so write data wins over snoop-dirty data, which wins
+// over memory data, whatever the arrival order. A send reads both beats in one cycle
+// into an output slot and goes to egress as one two-beat message. A W read returns its
+// beat to the memory port exactly three cycles after the handshake.
+
+module lhn_linebuf
+  import lhn_pkg::*;
+  import lhn_linebuf_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // allocation
+    input logic ing_alloc_valid,
+    input trk_t ing_alloc_id,
+
+    // data-in
+    input logic     din_fire,
+    input din_msg_t din_msg,
+    input logic     snp_lb_din_accept,
+    input logic     trk_lb_din_accept,
+
+    // memory read beats
+    input  logic      axi_lb_rbeat_valid,
+    output logic      lb_axi_rbeat_ready,
+    input  lb_rbeat_t axi_lb_rbeat,
+
+    // line sends
+    input  logic     trk_lb_send_valid,
+    output logic     lb_trk_send_ready,
+    input  lb_send_t trk_lb_send,
+    output logic     lb_trk_send_done_valid,
+    output owner_t   lb_trk_send_done_owner,
+
+    // data-out
+    output logic  lb_egr_dout_valid,
+    input  logic  egr_lb_dout_ready,
+    output dout_t lb_egr_dout,
+
+    // memory write data
+    input  logic      axi_lb_wread_valid,
+    output logic      lb_axi_wread_ready,
+    input  lb_wread_t axi_lb_wread,
+    output logic      lb_axi_wdata_valid,
+    output lb_wdata_t lb_axi_wdata,
+
+    // error events
+    output logic lb_ras_evt_valid,
+    output evt_t lb_ras_evt
+);
+
+  localparam int DOUT_COUNT_W = $clog2(DOUT_SLOTS + 1);
+
+  // Out of reset
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Data-in beat, registered at the port
+  logic  din_valid_a_q;
+  logic  din_payload_parity_a_q;
+  din_t  din_a;
+  logic  din_applied_a;
+  logic  din_payload_bad_a;
+  rank_e din_rank_a;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      din_valid_a_q <= 1'b0;
+    end else begin
+      din_valid_a_q <= din_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (din_fire) begin
+      din_payload_parity_a_q <= din_msg.payload_parity;
+      din_a                  <= din_msg.din;
+    end
+  end
+
+  assign din_applied_a     = din_valid_a_q && (snp_lb_din_accept || trk_lb_din_accept);
+  assign din_payload_bad_a = din_payload_parity(din_a) != din_payload_parity_a_q;
+  assign din_rank_a        = (din_a.kind == DIN_WRITE) ? RANK_WRITE : RANK_SNOOP;
+
+  // The units that accept a beat check its header parity
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_din_header_parity;
+  assign unused_din_header_parity = din_msg.header_parity;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Memory beats. A registered data-in beat holds its bank whether or not it is
+  // accepted, so the late accept signals stay off this ready. The ready depends on the
+  // beat number of the offered beat.
+  logic rbeat_fire;
+
+  assign lb_axi_rbeat_ready = active_q && !(din_valid_a_q && (din_a.beat == axi_lb_rbeat.beat));
+  assign rbeat_fire = axi_lb_rbeat_valid && lb_axi_rbeat_ready;
+
+  // Read port arbitration. A merge in either skid register blocks sends and W reads
+  // for the cycle, because neither ready may look at which bank it would need. Sends
+  // and W reads alternate when both wait.
+  logic   [       BEATS-1:0] merge_busy;
+  logic                      ports_free;
+  logic                      slot_free;
+  logic                      wread_turn_q;
+  logic                      send_fire;
+  logic                      wread_fire;
+  owner_t                    read_line;
+  logic   [DOUT_COUNT_W-1:0] dout_count;
+  logic                      send_valid_r1_q;
+  logic                      send_valid_r2_q;
+
+  assign ports_free = !(|merge_busy);
+  assign slot_free = int'(dout_count) + int'(send_valid_r1_q) + int'(send_valid_r2_q) < DOUT_SLOTS;
+
+  assign lb_trk_send_ready = active_q && ports_free && slot_free
+      && !(wread_turn_q && axi_lb_wread_valid);
+  assign lb_axi_wread_ready = active_q && ports_free
+      && !(!wread_turn_q && trk_lb_send_valid && slot_free);
+
+  assign send_fire = trk_lb_send_valid && lb_trk_send_ready;
+  assign wread_fire = axi_lb_wread_valid && lb_axi_wread_ready;
+  assign read_line = send_fire ? trk_lb_send.line_index : axi_lb_wread.owner;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wread_turn_q <= 1'b0;
+    end else if (send_fire || wread_fire) begin
+      wread_turn_q <= send_fire;
+    end
+  end
+
+  // Beat banks
+  beat_data_t read_data_r2        [BEATS];
+  beat_mask_t read_strb_r2        [BEATS];
+  logic       read_poison_r2      [BEATS];
+  logic       ecc_valid_m1        [BEATS];
+  logic       ecc_uncorrectable_m1[BEATS];
+  owner_t     ecc_line_m1         [BEATS];
+  word_idx_t  ecc_word_m1         [BEATS];
+  syndrome_t  ecc_syndrome_m1     [BEATS];
+
+  for (genvar b = 0; b < BEATS; b++) begin : gen_bank
+    logic din_here;
+    logic apply_valid;
+    logic read_valid;
+
+    assign din_here = din_valid_a_q && (din_a.beat == 1'(b));
+    assign apply_valid = din_here ? din_applied_a : (rbeat_fire && (axi_lb_rbeat.beat == 1'(b)));
+    assign read_valid = send_fire || (wread_fire && (axi_lb_wread.beat == 1'(b)));
+
+    lhn_linebuf_bank #(
+        .BANK(b)
+    ) u_bank (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .clear_valid         (ing_alloc_valid),
+        .clear_line          (owner_t'(ing_alloc_id)),
+        .apply_valid         (apply_valid),
+        .apply_line          (din_here ? din_a.owner : axi_lb_rbeat.owner),
+        .apply_rank          (din_here ? din_rank_a : RANK_MEMORY),
+        .apply_mask          (din_here ? din_a.mask : '1),
+        .apply_data          (din_here ? din_a.data : axi_lb_rbeat.data),
+        .apply_poison        (din_here ? din_a.poison : axi_lb_rbeat.poison),
+        .apply_poison_force  (din_here && din_payload_bad_a),
+        .merge_busy          (merge_busy[b]),
+        .read_valid          (read_valid),
+        .read_line           (read_line),
+        .read_data_r2        (read_data_r2[b]),
+        .read_strb_r2        (read_strb_r2[b]),
+        .read_poison_r2      (read_poison_r2[b]),
+        .ecc_valid_m1        (ecc_valid_m1[b]),
+        .ecc_uncorrectable_m1(ecc_uncorrectable_m1[b]),
+        .ecc_line_m1         (ecc_line_m1[b]),
+        .ecc_word_m1         (ecc_word_m1[b]),
+        .ecc_syndrome_m1     (ecc_syndrome_m1[b])
+    );
+  end
+
+  // Read tags
+  send_head_t send_r1_q;
+  send_head_t send_r2_q;
+  logic       wread_valid_r1_q;
+  logic       wread_valid_r2_q;
+  logic       wread_beat_r1_q;
+  logic       wread_beat_r2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_valid_r1_q  <= 1'b0;
+      send_valid_r2_q  <= 1'b0;
+      wread_valid_r1_q <= 1'b0;
+      wread_valid_r2_q <= 1'b0;
+    end else begin
+      send_valid_r1_q  <= send_fire;
+      send_valid_r2_q  <= send_valid_r1_q;
+      wread_valid_r1_q <= wread_fire;
+      wread_valid_r2_q <= wread_valid_r1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_fire) begin
+      send_r1_q.line    <= trk_lb_send.line_index;
+      send_r1_q.dest    <= trk_lb_send.dest;
+      send_r1_q.txn     <= trk_lb_send.txn;
+      send_r1_q.home_id <= trk_lb_send.home_id;
+      send_r1_q.grant   <= trk_lb_send.grant;
+      send_r1_q.poison  <= trk_lb_send.poison;
+    end
+    if (send_valid_r1_q) begin
+      send_r2_q <= send_r1_q;
+    end
+    if (wread_fire) begin
+      wread_beat_r1_q <= axi_lb_wread.beat;
+    end
+    if (wread_valid_r1_q) begin
+      wread_beat_r2_q <= wread_beat_r1_q;
+    end
+  end
+
+  // Output slots, reserved when the send reads
+  dout_line_t dout_push;
+  dout_line_t dout_head;
+  logic       dout_push_ready;
+  logic       dout_head_valid;
+  logic       dout_pop;
+  logic       dout_beat_q;
+
+  always_comb begin
+    dout_push.head = send_r2_q;
+    for (int b = 0; b < BEATS; b++) begin
+      dout_push.poison[b] = read_poison_r2[b] || send_r2_q.poison;
+      dout_push.data[b]   = read_data_r2[b];
+    end
+  end
+
+  lhn_fifo #(
+      .WIDTH($bits(dout_line_t)),
+      .DEPTH(DOUT_SLOTS)
+  ) u_dout_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(send_valid_r2_q),
+      .push_ready(dout_push_ready),
+      .push_data (dout_push),
+      .pop_valid (dout_head_valid),
+      .pop_ready (dout_pop),
+      .pop_data  (dout_head),
+      .count     (dout_count)
+  );
+
+  // Slots are reserved before the read, so only the bound checker looks at this
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_push_ready;
+  assign unused_push_ready = dout_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Data-out, beat 0 then beat 1 of the head slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dout_beat_q <= 1'b0;
+    end else if (lb_egr_dout_valid && egr_lb_dout_ready) begin
+      dout_beat_q <= !dout_beat_q;
+    end
+  end
+
+  assign lb_egr_dout_valid   = dout_head_valid;
+  assign dout_pop            = dout_head_valid && egr_lb_dout_ready && dout_beat_q;
+  assign lb_egr_dout.dest    = dout_head.head.dest;
+  assign lb_egr_dout.txn     = dout_head.head.txn;
+  assign lb_egr_dout.home_id = dout_head.head.home_id;
+  assign lb_egr_dout.grant   = dout_head.head.grant;
+  assign lb_egr_dout.beat    = dout_beat_q;
+  assign lb_egr_dout.poison  = dout_head.poison[dout_beat_q];
+  assign lb_egr_dout.data    = dout_head.data[dout_beat_q];
+
+  // Send done when beat 1 goes to egress. The line itself is free once both beats are
+  // read, but the tracker must not retire and hand out its home ID again while the
+  // data is still in an output slot.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_trk_send_done_valid <= 1'b0;
+    end else begin
+      lb_trk_send_done_valid <= dout_pop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dout_pop) begin
+      lb_trk_send_done_owner <= dout_head.head.line;
+    end
+  end
+
+  // Memory write data, three cycles after the W read handshake
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_axi_wdata_valid <= 1'b0;
+    end else begin
+      lb_axi_wdata_valid <= wread_valid_r2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wread_valid_r2_q) begin
+      lb_axi_wdata.data   <= read_data_r2[wread_beat_r2_q];
+      lb_axi_wdata.strb   <= read_strb_r2[wread_beat_r2_q];
+      lb_axi_wdata.poison <= read_poison_r2[wread_beat_r2_q];
+    end
+  end
+
+  // Events. One per cycle: we keep the most severe (uncorrectable, then payload
+  // parity, then correctable, bank 0 before bank 1) and drop the others.
+  logic evt_valid_next;
+  evt_t evt_next;
+
+  always_comb begin
+    evt_valid_next = 1'b0;
+    evt_next       = '0;
+
+    for (int b = BEATS - 1; b >= 0; b--) begin
+      if (ecc_valid_m1[b] && !ecc_uncorrectable_m1[b]) begin
+        evt_valid_next    = 1'b1;
+        evt_next          = '0;
+        evt_next.kind     = EVT_LB_CORRECTABLE;
+        evt_next.owner    = ecc_line_m1[b];
+        evt_next.syndrome = 8'(ecc_syndrome_m1[b]);
+        evt_next.detail   = 2'(ecc_word_m1[b]);
+      end
+    end
+
+    if (din_applied_a && din_payload_bad_a) begin
+      evt_valid_next  = 1'b1;
+      evt_next        = '0;
+      evt_next.kind   = EVT_DIN_PAYLOAD_PARITY;
+      evt_next.agent  = din_a.src;
+      evt_next.owner  = din_a.owner;
+      evt_next.detail = {1'b0, din_a.beat};
+    end
+
+    for (int b = BEATS - 1; b >= 0; b--) begin
+      if (ecc_valid_m1[b] && ecc_uncorrectable_m1[b]) begin
+        evt_valid_next    = 1'b1;
+        evt_next          = '0;
+        evt_next.kind     = EVT_LB_UNCORRECTABLE;
+        evt_next.owner    = ecc_line_m1[b];
+        evt_next.syndrome = 8'(ecc_syndrome_m1[b]);
+        evt_next.detail   = 2'(ecc_word_m1[b]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lb_ras_evt_valid <= 1'b0;
+      lb_ras_evt       <= '0;
+    end else begin
+      lb_ras_evt_valid <= evt_valid_next;
+      if (evt_valid_next) begin
+        lb_ras_evt <= evt_next;
+      end
+    end
+  end
+
+endmodule
