@@ -1,0 +1,517 @@
+Protocol models
+===============
+
+We check the home protocol with two Murphi models before its RTL is written.
+The message model (``model/lhn_msg.m``) holds the home, the L2 agents and every
+message between them, and checks ownership, data, exactly-once completion and
+progress. The directory pipeline model (``model/lhn_dirpipe.m``) runs stages D0
+to D4 cycle by cycle with the tracker table, the hazard chains and the victim
+buffer, and checks that no lookup acts on an old row. Both are checked by
+rumur. ``make model`` builds and runs every configuration listed below, and
+``make model-variants`` brings back, one at a time, each rule that a fix
+replaced and expects the checker to fail with the recorded counterexample.
+
+The models are small on purpose. Every count is the smallest at which the
+requests of interest still meet. Where a model could not finish at the size we
+wanted, we cut it down and say below what the cut leaves out. Every rule the
+models had to settle on their own is listed in `Decisions`_ and belongs in the
+specification.
+
+Message model
+-------------
+
+Contents
+~~~~~~~~
+
+The model holds the home, MESI L2 agents and lines, with these parts:
+
+===================== =========================================================
+Part                  Contents
+===================== =========================================================
+Agents                cache state I, S, E or M per line, one outstanding request
+                      per line, a writeback buffer that holds dirty data until
+                      the data-buffer ID or a snoop takes it
+Requests              ReadShared, ReadUnique, CleanUnique, WriteBack, Evict,
+                      ReadNoSnp, WriteNoSnp and one atomic executed at home
+Ingress               retry, owed credits per requester and class, credit
+                      grants, the writeback reserve, credited requests
+Hazard chains         one chain per line in acceptance order, only the head
+                      acts
+Directory             I, S or O with a presence vector, written by the lookup
+Snoops                invalidate, recall, forward-shared, forward-unique, one
+                      agent per message, owner ID and attempt number, resend
+                      after a timeout
+Atomic line cache     one slot per line, in which the home holds the line
+                      while the directory is I, flushed by any other request
+                      and evicted at any time when no tracker holds the line
+Memory                one copy per line, read and written at once
+===================== =========================================================
+
+The network is a set of unordered bags, one per channel. Each bag is split by
+a key (requester and line for requests, responses, CompAck and write data,
+owner ID, agent and attempt for snoops and answers), and each key holds one
+message. Credit grants are counted per requester and class. An agent has at most one request
+per line outstanding, so a second message under a key can only come from a
+protocol error, and the model reports it as one. Any message in any bag may be
+delivered next, so snoops and answers overtake one another freely, and a
+resent snoop may arrive before the first attempt.
+
+We track data with one ghost bit per copy instead of values. A copy is fresh
+when it holds the last write of its line in home order. A write (an agent
+taking a line in M, a non-coherent write or an atomic at home) marks every
+other copy of the line stale, in caches, writeback buffers, messages, memory
+and the atomic line cache. A stale copy never becomes fresh again, so one bit
+is exact where a small write counter would wrap. Beats and byte masks are not
+modeled: a data message carries the whole line, and a partial write counts as
+a merge over the old line, so it must land on fresh data.
+
+An agent that gets a line in E writes it at once or not at all. Later writes
+change nothing the model tracks, because no other copy exists while the line
+is exclusive, and leaving them out removes a large number of interleavings.
+The home does its directory lookup as soon as a tracker heads its line. This
+loses nothing, because only the head changes the entry of its line.
+
+Checks
+~~~~~~
+
+====================================== ======================================
+Check                                  How
+====================================== ======================================
+One owner or many sharers              invariant over all agent cache states
+Every read returns the last write      invariant: every cached copy is fresh,
+                                       and assertions that ReadNoSnp data, an
+                                       atomic operand and the base of a
+                                       partial write are fresh when the home
+                                       uses them
+Presence covers every copy             invariant: an agent with a copy is in
+                                       the presence vector or still pending on
+                                       a snoop of a tracker for the line
+Directory entry well formed            invariant: O has one agent, I none, S
+                                       at least one
+Atomic line cache                      invariant: a line in the cache has
+                                       directory state I
+Writeback reserve                      invariant: read-class trackers, busy or
+                                       held for a read credit, never exceed
+                                       the pool minus the reserve
+Exactly-once completion                a second response, CompAck or write
+                                       data under one key is an error, and an
+                                       agent rejects any response its request
+                                       does not expect
+Unexpected messages                    a snoop or answer that the receiving
+                                       state does not expect is an error
+Deadlock                               rumur stuttering deadlock check
+Progress                               liveness: from every state, once new
+                                       requests stop, every request completes
+                                       and every tracker frees
+====================================== ======================================
+
+For the progress check a ghost flag stops new requests at any point, and
+requests resume only when everything is idle. This keeps later traffic from
+unsticking a request that would otherwise wait forever. Cover statements on
+every table row and every race the model is meant to reach make a run fail if
+it never gets there.
+
+Runs
+~~~~
+
+The full model at three agents and two lines did not finish in five minutes.
+With five opcodes and no resend it still had more than 18 million states after
+19 minutes, and with ReadShared, ReadNoSnp, WriteBack and Evict alone it ran
+past 500 seconds. ``make model`` therefore checks it in three configurations,
+each aimed at one part of the protocol.
+
+================ ====== ===== ========= ======== ================================
+Run              Agents Lines Trackers  Attempts Requests
+                              (reserve)
+================ ====== ===== ========= ======== ================================
+``msg_agents``   3      1     3 (1)     1        every opcode, at most three
+                                                 outstanding
+``msg_lines``    3      2     2 (1)     1        ReadShared, WriteBack and Evict,
+                                                 one outstanding per agent, no
+                                                 silent drop
+``msg_resend``   2      1     3 (1)     2        every opcode, at most two
+                                                 outstanding
+================ ====== ===== ========= ======== ================================
+
+``msg_agents`` covers the three-party cases: forwards crossing Evicts and
+writebacks, invalidations of two sharers, CleanUnique races, recalls,
+non-coherent requests and atomics against owners and sharers, and read and
+writeback retries with credit grants. ``msg_lines`` shares two trackers
+between two lines for the retry and credit rules, with forwards (ReadShared of
+an owned line) crossing writebacks and Evicts. Its progress check is the weaker
+one (the system can always become idle, with new requests allowed), because
+the drain flag doubles the states. ``msg_resend`` sends every snoop up to
+twice, with every answer free to arrive late, for the attempt and owner ID
+rules.
+
+What the message model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Beats, byte masks, poison and the line buffers. Partial writes are merged
+  whole.
+- Timeouts as time, the third resend and quarantine. A resend may happen at
+  any moment while an agent is pending, at most once per job, and every snoop
+  is answered in the end.
+- The AXI port. Memory is read and written at once, so per-line memory
+  ordering is assumed.
+- The atomic line cache op queue. Atomics on a cached line take a tracker and
+  run when they head the chain, in the same order the queue would use.
+- Round-robin order of credit grants. The model grants to any requester with
+  owed credit, which covers round robin.
+- Credit misuse by an agent, request parity errors and CompAck or write data
+  from a faulty agent.
+- Requests issued while the requester holds the line, for ReadUnique from S
+  and for the non-coherent requests and atomics. The table rows for them are
+  reached in ``msg_agents`` only through a copy the requester lost meanwhile.
+- In ``msg_agents`` and ``msg_resend`` a second line. In ``msg_lines`` the
+  recall, ReadUnique, CleanUnique, WriteNoSnp, atomics, silent drops and
+  resends, so recalls are checked at three agents on one line only. In
+  ``msg_resend`` a third agent.
+
+Two table rows are never reached with agents that follow the rules:
+ReadShared finding the line owned by its own requester, and CleanUnique
+finding the line owned by its requester. The home handles both as the table
+says.
+
+Directory pipeline model
+------------------------
+
+Contents
+~~~~~~~~
+
+One rule fires per clock. It runs D1, D3 and D4 on the lookups in those
+stages, moves every lookup one stage on and issues the source that D0 picked.
+Everything else (a request reaching a tracker, a tracker retiring, a victim
+entry finishing its back-invalidation) happens between clocks, at any time.
+
+========================= =====================================================
+Part                      Contents
+========================= =====================================================
+Directory rows            one row per set, each way valid and tag, pLRU, all
+                          sets in one one-port bank
+Pipeline                  D1 to D4 registers. D0 compares its set with the four
+                          lookups ahead and either reads the bank or takes the
+                          youngest matching lookup's new row at D3.
+Write slot                a lookup that writes does so in D4. D0 offers no
+                          source that must read the bank in that cycle.
+D1                        victim buffer check and the busy ways recorded in the
+                          tracker table
+D3                        tag compare, busy ways, invalid way first, pLRU
+                          victim among ways that are not busy, move to the
+                          victim buffer, replay with its cause
+D4                        row write, victim entry valid, result to the tracker
+Trackers                  chained, ready, in the pipeline, waiting for a victim
+                          entry, busy-ways replay, full-buffer replay, active
+Hazard chains             one queue per line, a victim entry of the line
+                          blocks the head
+Victim buffer             one entry, handed on a free to the oldest full-buffer
+                          replay
+========================= =====================================================
+
+Requests either allocate (coherent reads: a miss takes a way) or free
+(requests that leave the line with no entry: a hit invalidates the way and a
+miss changes nothing). Every tracker hit writes its row, as the directory
+update of the request. The staleness of rows is tracked with the same kind of
+ghost bit as data in the message model: a D3 that writes a set marks every
+other copy of that row old, in the bank and in every lookup in flight.
+
+Checks
+~~~~~~
+
+====================================== ======================================
+Check                                  How
+====================================== ======================================
+No lookup acts on a stale row          assertion at D3 that the row is fresh
+Bank port                              assertion that no read meets the D4
+                                       write of the bank
+One live entry per line                assertions at D3 that a line is never
+                                       allocated while a victim entry holds
+                                       it, and that a lookup whose line is in
+                                       the victim buffer always says so
+Busy way never a victim                assertions at D3 against every active
+                                       tracker's way and the ways touched by
+                                       older lookups in flight
+Every replay is woken                  liveness: once new requests stop, every
+                                       tracker frees and the victim buffer
+                                       empties, and the deadlock check
+====================================== ======================================
+
+Runs
+~~~~
+
+The model at two ways and three trackers did not finish in five minutes (more
+than 53 million states at ten minutes), so ``make model`` checks it in two
+configurations.
+
+==================== ===== ==== ============= ======== ========================
+Run                  Sets  Ways Lines per set Trackers Adds
+==================== ===== ==== ============= ======== ========================
+``dirpipe_trackers`` 2     1    2             3        busy-ways replays, three
+                                                       lookups in flight on one
+                                                       set
+``dirpipe_ways``     2     2    3             2        invalid way first, pLRU
+                                                       choice among ways that
+                                                       are not busy
+==================== ===== ==== ============= ======== ========================
+
+What the pipeline model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- The init walk, the scrubber and the victim engine as D0 sources. A scrubber
+  write-back is the same row write as a tracker hit, and with the scrubber the
+  smaller run did not finish in 400 seconds.
+- SECDED errors, the broadcast-set table and the quarantine mask.
+- Entry states and presence vectors. A row holds only tags, and every tracker
+  hit counts as a change.
+- More than one bank. All sets share one bank, which is the harder case for
+  the write slot, because with four banks lookups to different banks never
+  meet.
+- Idle D0 slots while a tracker is ready. The arbiter is work-conserving.
+- In ``dirpipe_trackers`` the pLRU choice (one way), and in ``dirpipe_ways``
+  the busy-ways replay (it needs a third tracker).
+
+Decisions
+---------
+
+These rules were open before the models were written. The models need them to
+pass, and the specification must state them.
+
+Message protocol:
+
+1. A resent recall or forward is settled by the first answer that carries the
+   line (snoop data or FwdDone). An answer without data (InvAck or NoCopy) is
+   final only once every attempt sent to that agent has been answered. This
+   replaces the rule that a NoCopy to the first attempt acts at once, and it
+   also covers recalls, for which no such rule existed.
+2. An agent forwards only from E or M. A forward that finds the line in S or I
+   is answered NoCopy and sends nothing to the requester, because after a
+   forward-shared the owner is left in S and a repeated forward would send the
+   line again.
+3. A tracker that resent a snoop stays at the head of its line, and its owner
+   ID stays in use, until every attempt is answered. Holding only the owner ID
+   is not enough, because a late attempt can still reach an agent that has
+   taken the line again.
+4. An agent whose writeback waits for its data-buffer ID and that answers a
+   snoop with the dirty data is left with no copy, after a forward-shared as
+   well. Its writeback then gets Comp without DBID.
+5. WriteBack and Evict drop the cache line when they are sent. The dirty data
+   of a writeback stays in the writeback buffer until a DBID or a snoop takes
+   it.
+6. An agent does not drop a shared copy silently while it has a request to the
+   line outstanding.
+7. A credit grant may reach the agent before the Retry it belongs to. The agent
+   keeps the grant until it has a retried request of that class, and with two
+   such requests it may use the grant for either.
+8. Forwarded data is clean at the requester (S or E), and the requester may
+   write the line as soon as it has E, before the owner's dirty copy reaches
+   the home.
+
+Directory pipeline:
+
+9. A source whose set matches one of the four lookups ahead is offered even in
+   a cycle whose bank is being written, because it reads nothing. Without this
+   a burst on one set stalls in every write slot.
+10. The busy-way mask at D3 is the tracker table as read in D1 plus the way
+    touched by every older lookup of the same set among the four ahead, not
+    only the one whose row is bypassed.
+11. The victim tag carried in a bypassed row stays in the row down a chain of
+    bypasses. Carrying only the victim of the lookup that made the row fails
+    (see `Counterexamples`_).
+12. A victim entry is taken at D3, so later D3 decisions see it as used. It is
+    written at D4 and seen by D1 checks and by the hazard CAM from the next
+    cycle. The tracker table records a tracker's way at D4, seen by D1 from
+    the next cycle.
+13. A lookup that finds its line in the victim buffer waits until no victim
+    entry holds the line, checked every cycle, so an entry that finished while
+    the lookup was in flight does not strand it.
+14. A replay decided at D3 that sees, before its D4, a tracker or victim entry
+    of its set free (busy-ways replay) or any victim entry free or released
+    (full-buffer replay) is not parked. Its tracker looks up again.
+15. A victim entry held for the oldest full-buffer replay and not used by that
+    lookup at D3 goes to the next full-buffer replay, or becomes free.
+
+Counterexamples
+---------------
+
+Each trace below is the shortest the checker found. The variant names are the
+``make model-variants`` targets, and each is the listed rule brought back.
+
+``unfixed_writeback_snoop`` (agent answers NoCopy while its writeback waits)
+  A1 gets X in E by ReadShared and writes it, then sends WriteBack X. A2's
+  ReadNoSnp X, accepted before the writeback, recalls A1 once A1's ReadShared
+  retires. A1 answers NoCopy because its writeback holds the data, the home
+  returns memory data to A2, and the assertion on ReadNoSnp data fails. An
+  atomic or a forward in place of the ReadNoSnp loses the data the same way.
+
+``unfixed_forward_ack`` (CompAck settles the forward)
+  A1 owns X dirty. A2's ReadShared forwards to A1, which sends the line to A2
+  and the dirty copy home. A2's CompAck reaches the home first and settles the
+  forward, the dirty copy arrives for a settled attempt and is dropped, and
+  memory stays old. A0's ReadNoSnp X then returns stale data.
+
+``unfixed_nocopy_wait`` (NoCopy to the first attempt acts at once)
+  A1 holds X in E. A0's ReadShared forwards to A1, and the forward is resent.
+  Attempt 1 reaches A1 first: A1 sends the line to A0, keeps S and answers
+  FwdDone. Attempt 0 then finds A1 in S and is answered NoCopy, which reaches
+  the home first. The home reads memory and sends A0 a second data response.
+  The same rule fails for recalls. With A1 owning X dirty and A0's ReadNoSnp
+  recalling it, A1 answers attempt 0 with the data and attempt 1 with NoCopy.
+  If NoCopy arrives first and settles the recall, A0 gets memory data and the
+  dirty data is dropped.
+
+``unfixed_forward_repeat`` (an agent in S acts on a forward)
+  A1 holds X in E. A0's ReadShared forwards to A1, which sends the line and
+  keeps S. The resent forward reaches A1 in S, and A1 sends the line to A0 a
+  second time.
+
+``unfixed_owner_hold`` (the tracker retires with an attempt still out)
+  A1 holds X in E. A0's ReadShared (tracker T1) forwards to A1, which sends
+  the line and answers FwdDone to attempt 0. A0 then sends CleanUnique X. The
+  forward is resent and A1, now in S, answers attempt 1 with NoCopy. FwdDone
+  and A0's CompAck arrive and T1 retires while that NoCopy is still in flight.
+  A0's CleanUnique takes T1 and invalidates A1 on attempt 0. The old NoCopy,
+  which carries owner ID T1 and attempt 1, now arrives and is taken as A1's
+  answer to the invalidate. A0 gets E while A1 still holds S. This is the
+  review case of a late answer accepted by the next user of the owner ID. In
+  another trace of this variant a late forward attempt reaches A1 after A1
+  has taken the line again, and A1 acts on it. That failure does not depend on
+  the owner ID being reused, so the line must be held as well as the ID.
+
+``unfixed_victim_carry`` (DR-03, no victim tag in the bypassed row)
+  T1 holds V in set 1 and retires just after T2's lookup for A in set 1
+  issues. T2 evicts V at D3. T1 comes back for V and issues in the next cycle.
+  It takes T2's row, which no longer has V, and its D1 check ran before the
+  victim entry was written, so it acts on V as absent while V's
+  back-invalidation runs.
+
+``partial_victim_carry`` (the row carries only its own lookup's victim)
+  Three lookups of one set issue in consecutive cycles: M for line A evicts V,
+  M' for line B takes M's row, and L for V takes M' row, which carries no
+  victim. L misses V while the victim entry holds it. This needs three lines in
+  a set, so the variant runs with three lines per set.
+
+``unfixed_full_replay`` (DR-06, full-buffer replay waits for its own set)
+  A lookup of set 1 moves a victim into the only victim entry. A lookup of set
+  0 then needs a victim, finds the buffer full and is parked as a busy-ways
+  replay of set 0. The victim entry finishes and wakes set 1 only, nothing of
+  set 0 ever frees, and the model deadlocks once new requests stop.
+
+``unfixed_replay_wake`` (replays are woken only once parked)
+  T1 allocates X in set 1. T0's lookup for Y in set 1 issues in the next
+  cycle, finds the only way touched by T1 and decides a busy-ways replay at
+  D3. T1 retires while T0 is in D4, so the wake-up finds no parked tracker. T0 is
+  parked after the event it waits for, and never looks up again. The same
+  happens when a reserved victim entry is released in the cycle another
+  lookup's full-buffer replay reaches D4, which the model found before the
+  release counted as a free.
+
+Results
+-------
+
+Times were measured by ``make model`` on the 8-core build machine while other
+jobs kept it loaded, so they are upper bounds for an idle machine. The time of
+a run is the checker alone. Generating and compiling the five checkers takes
+about two more minutes, and the whole ``make model`` took 5 minutes 34
+seconds.
+
+==================== ========== ======== ======================================
+Run                  States     Time (s) Result
+==================== ========== ======== ======================================
+``msg_agents``       3,515,488  74       no error
+``msg_lines``        3,067,314  121      no error
+``msg_resend``       223,543    5        no error
+``dirpipe_trackers`` 2,281,741  10       no error
+``dirpipe_ways``     8,388,398  34       no error
+==================== ========== ======== ======================================
+
+The message model takes 200 seconds over its three runs and the pipeline
+model 44 seconds. Each run reports the covers that its size cannot reach (for
+example ``snoop resent`` in ``msg_agents``), and ``make model`` fails on any
+other cover left unhit. Every variant of `Counterexamples`_ fails as
+described under ``make model-variants``, which runs the checkers on one thread
+so that the traces repeat.
+
+Directed tests from the models
+------------------------------
+
+Every counterexample above becomes a directed top-level test. Agent names are
+L2 models of the testbench, and X and Y are lines of one slice (Y in the same
+directory set as X where the test says so). Tests that need a snoop resent
+wait for the RAS unit, which owns timeouts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus
+     - Expected outcome
+   * - test_model_wb_crosses_recall
+     - A1 takes X in E and writes it. A0 sends ReadNoSnp X and A1 sends
+       WriteBack X right after, so that the recall reaches A1 before the
+       writeback's DBID.
+     - A1 answers the recall with its dirty data, A0 gets A1's data, the
+       writeback gets Comp without DBID, and memory holds A1's data.
+   * - test_model_wb_crosses_forward
+     - As above with A0 sending ReadShared X, so that A1 gets a forward-shared
+       while its writeback waits.
+     - A1 sends the line to A0 in S and the dirty copy home, the writeback gets
+       Comp without DBID, and a later ReadNoSnp X returns A1's data.
+   * - test_model_compack_before_forward_answer
+     - A1 owns X dirty. A2 sends ReadShared X. The testbench holds A1's
+       snoop-forward data on data-in until A2's CompAck has been taken, then
+       A0 sends ReadNoSnp X.
+     - The tracker retires only after A1's data arrives, memory holds A1's
+       data, and A0 gets it.
+   * - test_model_forward_resend_nocopy_first
+     - A1 holds X in E. A0 sends ReadShared X. The forward's attempt 0 is held
+       past the timeout, attempt 1 is delivered and answered with FwdDone, then
+       attempt 0 is delivered and answered NoCopy, and NoCopy reaches the home
+       before FwdDone.
+     - The home sends no data, A0 gets exactly one data response (from A1), and
+       the directory has A0 and A1 as sharers.
+   * - test_model_recall_resend_nocopy
+     - A1 owns X dirty. A0 sends ReadNoSnp X. The recall is resent, A1 answers
+       attempt 0 with its data and attempt 1 with NoCopy, and NoCopy reaches
+       the home first.
+     - The home waits for attempt 0, A0 gets A1's data, and memory holds it.
+   * - test_model_forward_repeat_shared
+     - A1 holds X in E. A0 sends ReadShared X. The forward is served on attempt
+       0, then the resent attempt 1 reaches A1 in S.
+     - A1 answers attempt 1 with NoCopy and sends nothing, and A0 gets exactly
+       one data response.
+   * - test_model_late_answer_owner_reuse
+     - A1 holds X in E. A0 sends ReadShared X, the forward is resent, A1
+       answers attempt 0 with FwdDone and attempt 1 with NoCopy, and the
+       testbench holds the NoCopy on the snoop-response channel. A0 then sends
+       CleanUnique X.
+     - The CleanUnique is not looked up, and its tracker ID is not reused,
+       until the held NoCopy has been taken. A0 gets its completion only after
+       A1's answer to the new invalidate, and A1 holds no copy once A0 has E.
+   * - test_model_victim_behind_eviction
+     - Fill X's directory set, then send a request for a line of the set that
+       evicts V while a request for V follows one, two, three and four cycles
+       behind.
+     - Each request for V waits for V's victim entry and then looks up again,
+       and V is never in the array and the victim buffer at once.
+   * - test_model_victim_bypass_chain
+     - In one directory set, issue three lookups in consecutive cycles: one
+       that evicts V, one for another line of the set, and one for V.
+     - The lookup for V reports V in the victim buffer and waits for it.
+   * - test_model_full_victim_replay
+     - Fill the victim buffer with entries of other sets whose recalls are
+       answered late, then send a request that needs a victim in a full set
+       with no busy way.
+     - The request replays for a full buffer and completes when the first
+       victim entry frees, with no other traffic.
+   * - test_model_replay_free_in_flight
+     - Hold every way of set S busy with active trackers, send a request that
+       needs a victim in S, and retire the busy trackers in the cycles while
+       its lookup is in D3 and D4.
+     - The request looks up again and completes with no other traffic.
+   * - test_model_reservation_released
+     - With two full-buffer replays waiting, free a victim entry so it is held
+       for the older one, and make the older one hit on its next lookup in the
+       cycle the younger one's replay reaches D4.
+     - The entry goes to the younger replay, which completes with no other
+       traffic.

@@ -1,0 +1,142 @@
+# Protocol models, checked with rumur outside CI
+
+MODEL_BUILD := build/model
+MODEL_CFLAGS := -std=c11 -O2 -mcx16
+MODEL_TIMEOUT := 300
+
+# Each run is one model file with some of its constants changed.
+# MODEL_SRC_<run> names the file and MODEL_SET_<run> the changes.
+MODEL_RUNS := msg_agents msg_lines msg_resend dirpipe_ways dirpipe_trackers
+
+MODEL_SRC_msg_agents := model/lhn_msg.m
+MODEL_SET_msg_agents :=
+MODEL_UNHIT_msg_agents := snoop resent|late answer dropped|repeated forward found a shared copy
+
+MODEL_SRC_msg_lines := model/lhn_msg.m
+MODEL_SET_msg_lines := LINE_COUNT=2 TRACKER_COUNT=2 OPCODE_SET=0 \
+                      AGENT_REQUEST_LIMIT=1 SILENT_DROP=0 DRAIN_CHECK=0
+MODEL_UNHIT_msg_lines := forward-unique|unique invalidates sharers|\
+  atomic hits the line cache|line cache flushed|clean-unique upgrade|\
+  clean-unique served as read-unique|evict of an absent agent|\
+  non-coherent read recalls the owner|recall met a waiting writeback|\
+  repeated forward found a shared copy|snoop resent|late answer dropped
+
+MODEL_SRC_msg_resend := model/lhn_msg.m
+MODEL_SET_msg_resend := AGENT_COUNT=2 ATTEMPT_COUNT=2 REQUEST_LIMIT=2
+MODEL_UNHIT_msg_resend := writeback-class request retried|writeback credit granted
+
+MODEL_SRC_dirpipe_trackers := model/lhn_dirpipe.m
+MODEL_SET_dirpipe_trackers :=
+MODEL_UNHIT_dirpipe_trackers := pLRU way busy, other way taken
+
+MODEL_SRC_dirpipe_ways := model/lhn_dirpipe.m
+MODEL_SET_dirpipe_ways := WAY_COUNT=2 TAG_COUNT=3 TRACKER_COUNT=2
+MODEL_UNHIT_dirpipe_ways := busy-ways replay|busy replay caught a free in flight
+
+# Each variant brings back one rule that a fix replaced and must fail with
+# the message given in MODEL_FAIL_<variant>.
+MODEL_VARIANTS := unfixed_writeback_snoop unfixed_forward_ack \
+                  unfixed_nocopy_wait unfixed_forward_repeat unfixed_owner_hold \
+                  unfixed_victim_carry partial_victim_carry \
+                  unfixed_full_replay unfixed_replay_wake
+
+MODEL_SRC_unfixed_writeback_snoop := model/lhn_msg.m
+MODEL_SET_unfixed_writeback_snoop := FIX_WRITEBACK_SNOOP=0
+MODEL_FAIL_unfixed_writeback_snoop := stale data
+
+MODEL_SRC_unfixed_forward_ack := model/lhn_msg.m
+MODEL_SET_unfixed_forward_ack := FIX_FORWARD_ACK=0
+MODEL_FAIL_unfixed_forward_ack := stale data
+
+MODEL_SRC_unfixed_nocopy_wait := model/lhn_msg.m
+MODEL_SET_unfixed_nocopy_wait := $(MODEL_SET_msg_resend) FIX_NOCOPY_WAIT=0
+MODEL_FAIL_unfixed_nocopy_wait := second response in flight for one request
+
+MODEL_SRC_unfixed_forward_repeat := model/lhn_msg.m
+MODEL_SET_unfixed_forward_repeat := $(MODEL_SET_msg_resend) FIX_FORWARD_REPEAT=0
+MODEL_FAIL_unfixed_forward_repeat := second response in flight for one request
+
+MODEL_SRC_unfixed_owner_hold := model/lhn_msg.m
+MODEL_SET_unfixed_owner_hold := $(MODEL_SET_msg_resend) FIX_OWNER_HOLD=0
+MODEL_FAIL_unfixed_owner_hold := presence covers every copy
+
+MODEL_SRC_unfixed_victim_carry := model/lhn_dirpipe.m
+MODEL_SET_unfixed_victim_carry := VICTIM_CARRY=0
+MODEL_FAIL_unfixed_victim_carry := lookup missed its line in the victim buffer
+
+MODEL_SRC_partial_victim_carry := model/lhn_dirpipe.m
+MODEL_SET_partial_victim_carry := VICTIM_CARRY=1 TAG_COUNT=3
+MODEL_FAIL_partial_victim_carry := lookup missed its line in the victim buffer
+
+MODEL_SRC_unfixed_full_replay := model/lhn_dirpipe.m
+MODEL_SET_unfixed_full_replay := FIX_FULL_REPLAY=0
+MODEL_FAIL_unfixed_full_replay := deadlock
+
+MODEL_SRC_unfixed_replay_wake := model/lhn_dirpipe.m
+MODEL_SET_unfixed_replay_wake := FIX_REPLAY_WAKE=0
+MODEL_FAIL_unfixed_replay_wake := deadlock
+
+.PHONY: model model-variants $(addprefix model-run-,$(MODEL_RUNS)) \
+        $(addprefix model-variant-,$(MODEL_VARIANTS))
+
+model: $(addprefix model-run-,$(MODEL_RUNS))
+
+model-variants: $(addprefix model-variant-,$(MODEL_VARIANTS))
+
+$(MODEL_BUILD):
+	mkdir -p $@
+
+# constants changed by sed on their declaration lines
+model_set = $(foreach kv,$(1),-e 's/^  $(word 1,$(subst =, ,$(kv))): .*;/  $(word 1,$(subst =, ,$(kv))): $(word 2,$(subst =, ,$(kv)));/')
+
+MODEL_ALL := $(addprefix $(MODEL_BUILD)/,$(MODEL_RUNS) $(MODEL_VARIANTS))
+
+.SECONDEXPANSION:
+$(addsuffix .m,$(MODEL_ALL)): $(MODEL_BUILD)/%.m: $$(MODEL_SRC_$$*) model/model.mk | $(MODEL_BUILD)
+	sed -e '' $(call model_set,$(MODEL_SET_$*)) $< > $@
+	@for kv in $(MODEL_SET_$*); do \
+	  grep -q "^  $${kv%%=*}: $${kv#*=};" $@ || { echo "model $*: no constant $${kv%%=*}"; exit 1; }; \
+	done
+
+# Variants run on one thread, so that the search and its trace repeat.
+$(addsuffix .c,$(MODEL_ALL)): %.c: %.m
+	$(RUMUR) $(if $(filter $(notdir $*),$(MODEL_VARIANTS)),--threads 1) --output $@ $<
+
+$(addsuffix .bin,$(MODEL_ALL)): %.bin: %.c
+	cc $(MODEL_CFLAGS) -o $@ $< -lpthread
+
+# A run passes only if the checker finishes in time and its only errors are
+# the covers listed in MODEL_UNHIT_<run>, which that size cannot reach.
+$(addprefix model-run-,$(MODEL_RUNS)): model-run-%: $(MODEL_BUILD)/%.bin
+	@log=$(MODEL_BUILD)/$*.log; start=$$(date +%s); \
+	timeout $(MODEL_TIMEOUT) $< > $$log 2>&1; rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 124 ]; then \
+	  echo "model $*: did not finish in $(MODEL_TIMEOUT) s"; exit 1; \
+	fi; \
+	states=$$(sed -n 's/^[[:space:]]*\([0-9]*\) states, .*/\1/p' $$log); \
+	errors=$$(sed -n 's/^[[:space:]]*\([0-9]*\) error(s) found.*/\1/p' $$log); \
+	printf '%s\n' '$(MODEL_UNHIT_$*)' | tr '|' '\n' | sed 's/^ *//; s/ *$$//; /^$$/d' > $$log.allowed; \
+	unhit=$$(sed -n 's/^[[:space:]]*cover "\(.*\)" not hit$$/\1/p' $$log); \
+	count=$$(printf '%s\n' "$$unhit" | sed '/^$$/d' | wc -l); \
+	extra=$$(printf '%s\n' "$$unhit" | sed '/^$$/d' | grep -v -x -F -f $$log.allowed); \
+	if [ -z "$$states" ] || grep -q "error trace" $$log || [ -n "$$extra" ] || \
+	   { [ -n "$$errors" ] && [ "$$errors" -ne "$$count" ]; } || \
+	   { [ -z "$$errors" ] && ! grep -q "No error found" $$log; }; then \
+	  echo "model $*: failed after $$seconds s, see $$log"; \
+	  grep -v "states explored" $$log | grep -i -m 5 "failed\|deadlock\|liveness\|not hit"; \
+	  exit 1; \
+	fi; \
+	echo "model $*: passed, $$states states in $$seconds s"
+
+# A variant passes only if the checker reports the expected failure.
+$(addprefix model-variant-,$(MODEL_VARIANTS)): model-variant-%: $(MODEL_BUILD)/%.bin
+	@log=$(MODEL_BUILD)/$*.log; \
+	timeout $(MODEL_TIMEOUT) $< > $$log 2>&1; rc=$$?; \
+	if [ $$rc -eq 124 ]; then \
+	  echo "model $*: did not finish in $(MODEL_TIMEOUT) s"; exit 1; \
+	fi; \
+	if [ $$rc -eq 0 ] || ! grep -q "$(MODEL_FAIL_$*)" $$log; then \
+	  echo "model $*: expected \"$(MODEL_FAIL_$*)\", see $$log"; exit 1; \
+	fi; \
+	echo "model $*: fails as expected ($(MODEL_FAIL_$*)), trace in $$log"
