@@ -876,12 +876,23 @@ logged and dropped the same way.
 
 A programmable timeout per home ID starts when the job's last snoop leaves. When it
 expires, the snoop is resent as the same type to the agents still pending, with the
-next attempt number, up to three times. A home ID that has resent a snoop is not
-reused until every attempt has been answered or the last timeout has expired, so a
-late answer can never reach the next user of the ID. A NoCopy answer to the first
-attempt makes the home read memory and send the data. A NoCopy answer to a later
-attempt is held until every earlier attempt is answered or the last timeout expires,
-and the home sends data only if no forward answer came.
+next attempt number, up to three times. A NoCopy answer to a forward that was sent once makes the home read memory and
+send the data. After a resend, the home sends data only when every attempt has been
+answered or the last timeout has expired and no attempt was answered with a forward.
+
+Resends follow three rules, which the message model showed to be needed:
+
+* A no-data answer (NoCopy or InvAck) to a recall or forward is final only when every
+  attempt sent to that agent has been answered. A NoCopy to a resent recall that
+  overtakes the data answer of an earlier attempt would otherwise settle the recall
+  and drop the dirty data.
+* An agent serves a forward only while it holds the line exclusive or modified.
+  Otherwise it answers NoCopy, so a repeated forward that reaches the former owner
+  in S cannot send the line twice.
+* A tracker that has resent a snoop stays the head of its line, and keeps its home
+  ID, until every attempt has been answered or the last timeout has expired. Holding
+  only the ID is not enough, because a late attempt could still act on a line its
+  agent has taken again.
 
 After the third resend the silent agents are quarantined. They are dropped from
 presence vectors and get no more snoops, and their requests complete with an error
