@@ -27,7 +27,11 @@ module lhn_snoop_chk
     input logic      snp_trk_done_valid,
     input snp_done_t snp_trk_done,
 
-    input agent_vec_t pending_q[OWNERS]
+    input agent_vec_t pending_q[OWNERS],
+
+    input logic       work_valid_q,
+    input logic       work_last_q,
+    input agent_vec_t work_remaining
 );
 
   // Assertions are disabled by the asynchronous reset on purpose
@@ -96,6 +100,12 @@ module lhn_snoop_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     snp_egr_snp_valid |-> int'(snp_egr_snp.owner) < OWNERS && int'(snp_egr_snp.dest) < AGENTS)
   else $error("snoop: owner %0d or agent %0d out of range", snp_egr_snp.owner, snp_egr_snp.dest);
+
+  work_last_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) work_valid_q |-> work_last_q == ($countones(
+      work_remaining
+  ) == 1))
+  else $error("snoop: last-target flag %0d with targets %h", work_last_q, work_remaining);
 
   done_owner_range :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -48,7 +48,9 @@ module lhn_tracker_chk
 
     input logic trk_egr_rsp_valid,
     input logic egr_trk_rsp_ready,
-    input rsp_t trk_egr_rsp
+    input rsp_t trk_egr_rsp,
+
+    input logic lookup_valid_q
 );
 
   // Assertions are disabled by the asynchronous reset on purpose
@@ -113,6 +115,26 @@ module lhn_tracker_chk
       line_set(trk_dir_lookup.line)
   )])
   else $error("tracker: lookup offered to a bank that is not free");
+
+  // A held lookup is blocked only by the D4 writes of the four lookups handed
+  // over before it. Cycles before the directory is initialised do not count.
+  localparam int LOOKUP_BLOCK_BOUND = 4;
+
+  int lookup_blocked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_blocked_q <= 0;
+    end else if (lookup_valid_q && !trk_dir_lookup_valid && |dir_trk_bank_free) begin
+      lookup_blocked_q <= lookup_blocked_q + 1;
+    end else if (!lookup_valid_q || trk_dir_lookup_valid) begin
+      lookup_blocked_q <= 0;
+    end
+  end
+
+  lookup_block_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_blocked_q <= LOOKUP_BLOCK_BOUND)
+  else $error("tracker: held lookup blocked for %0d cycles", lookup_blocked_q);
 
   lookup_from_tracker :
   assert property (@(posedge clk) disable iff (!rst_n)

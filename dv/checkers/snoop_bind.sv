@@ -15,5 +15,8 @@ bind lhn_snoop lhn_snoop_chk snoop_chk (
     .snp_lb_din_accept (snp_lb_din_accept),
     .snp_trk_done_valid(snp_trk_done_valid),
     .snp_trk_done      (snp_trk_done),
-    .pending_q         (pending_q)
+    .pending_q         (pending_q),
+    .work_valid_q      (work_valid_q),
+    .work_last_q       (work_last_q),
+    .work_remaining    (work_q.remaining)
 );

@@ -35,5 +35,6 @@ bind lhn_tracker lhn_tracker_chk tracker_chk (
     .lb_trk_send_done_owner(lb_trk_send_done_owner),
     .trk_egr_rsp_valid     (trk_egr_rsp_valid),
     .egr_trk_rsp_ready     (egr_trk_rsp_ready),
-    .trk_egr_rsp           (trk_egr_rsp)
+    .trk_egr_rsp           (trk_egr_rsp),
+    .lookup_valid_q        (lookup_valid_q)
 );

@@ -61,6 +61,11 @@ module lhn_snoop
     logic      parity_ok;
   } din_header_t;
 
+  typedef struct packed {
+    owner_vec_t owner;
+    agent_vec_t agent;
+  } answer_decode_t;
+
   function automatic owner_vec_t owner_decode(owner_t owner);
     owner_vec_t onehot;
     for (int index = 0; index < OWNERS; index++) begin
@@ -82,88 +87,110 @@ module lhn_snoop
     return op inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE};
   endfunction
 
-  // per-owner job state
-  agent_vec_t                         pending_q           [OWNERS];
-  snp_op_e                            job_op_q            [OWNERS];
-  attempt_t                           attempt_q           [OWNERS];
-  agent_t                             fwd_agent_q         [OWNERS];
-  txn_t                               fwd_txn_q           [OWNERS];
-  line_t                              job_line_q          [OWNERS];
-  owner_vec_t                         got_data_q;
-  owner_vec_t                         fwd_done_q;
-  owner_vec_t                         no_copy_q;
-  owner_vec_t                         done_ready_q;
+  // Target counts without a search: a bit with a set bit below it means two or
+  // more, and one with set bits on both sides means three or more.
+  function automatic logic two_or_more(agent_vec_t targets);
+    logic result;
+    result = 1'b0;
+    for (int position = 1; position < AGENTS; position++) begin
+      result |= targets[position] && |(targets & ((agent_vec_t'(1) << position) - agent_vec_t'(1)));
+    end
+    return result;
+  endfunction
 
-  owner_vec_t                         job_write;
-  logic                               job_has_targets;
+  function automatic logic three_or_more(agent_vec_t targets);
+    logic result;
+    result = 1'b0;
+    for (int position = 1; position < AGENTS - 1; position++) begin
+      result |= targets[position] &&
+          |(targets & ((agent_vec_t'(1) << position) - agent_vec_t'(1))) &&
+          |(targets & ~((agent_vec_t'(2) << position) - agent_vec_t'(1)));
+    end
+    return result;
+  endfunction
+
+  // per-owner job state
+  agent_vec_t                            pending_q           [OWNERS];
+  snp_op_e                               job_op_q            [OWNERS];
+  attempt_t                              attempt_q           [OWNERS];
+  agent_t                                fwd_agent_q         [OWNERS];
+  txn_t                                  fwd_txn_q           [OWNERS];
+  line_t                                 job_line_q          [OWNERS];
+  owner_vec_t                            got_data_q;
+  owner_vec_t                            fwd_done_q;
+  owner_vec_t                            no_copy_q;
+  owner_vec_t                            done_ready_q;
+
+  owner_vec_t                            job_write;
+  logic                                  job_has_targets;
 
   // fan-out
-  logic                               queue_push;
-  logic                               queue_push_ready;
-  logic                               queue_pop_valid;
-  logic                               queue_pop;
-  owner_t                             queue_head;
-  owner_vec_t                         queue_head_onehot;
-  fanout_t                            queue_fanout;
-  fanout_t                            job_fanout;
-  fanout_t                            job_fanout_rest;
-  logic        [$clog2(OWNERS+1)-1:0] queue_count;
+  logic                                  queue_push;
+  logic                                  queue_push_ready;
+  logic                                  queue_pop_valid;
+  logic                                  queue_pop;
+  owner_t                                queue_head;
+  owner_vec_t                            queue_head_onehot;
+  fanout_t                               queue_fanout;
+  fanout_t                               job_fanout;
+  fanout_t                               job_fanout_rest;
+  logic           [$clog2(OWNERS+1)-1:0] queue_count;
 
-  logic                               work_valid_q;
-  fanout_t                            work_q;
-  logic                               candidate_valid;
-  fanout_t                            candidate;
-  logic                               candidate_from_job;
-  logic                               target_found;
-  agent_vec_t                         target_onehot;
-  logic        [  $clog2(AGENTS)-1:0] target_index;
-  agent_vec_t                         candidate_rest;
-  logic                               send_slot_free;
-  logic                               send_load;
-  logic                               work_frees;
-  logic                               job_to_work;
+  logic                                  work_valid_q;
+  fanout_t                               work_q;
+  logic                                  candidate_valid;
+  fanout_t                               candidate;
+  logic                                  candidate_from_job;
+  logic                                  target_found;
+  agent_vec_t                            target_onehot;
+  logic           [  $clog2(AGENTS)-1:0] target_index;
+  agent_vec_t                            candidate_rest;
+  logic                                  send_slot_free;
+  logic                                  send_load;
+  logic                                  work_frees;
+  logic                                  job_to_work;
+  logic                                  job_sends_first;
+  logic                                  job_single;
+  logic                                  work_last_q;
+  logic                                  work_last_next;
 
   // answers
-  logic                               srsp_valid_q;
-  srsp_msg_t                          srsp_q;
-  logic                               srsp_parity_ok;
-  logic                               srsp_answer;
-  owner_vec_t                         srsp_owner_onehot;
-  agent_vec_t                         srsp_agent_onehot;
-  logic                               srsp_pending_hit;
-  logic                               srsp_attempt_ok;
-  logic                               srsp_duplicate;
-  logic                               srsp_expected;
+  logic                                  srsp_valid_q;
+  srsp_t                                 srsp_q;
+  logic                                  srsp_parity_ok_q;
+  logic                                  srsp_duplicate_q;
+  answer_decode_t                        srsp_decode_q;
+  logic                                  srsp_answer;
+  owner_vec_t                            srsp_match;
+  logic                                  srsp_expected;
 
-  logic                               din_valid_q;
-  din_header_t                        din_q;
-  logic                               din_snoop_beat;
-  owner_vec_t                         din_owner_onehot;
-  agent_vec_t                         din_agent_onehot;
-  logic                               din_pending_hit;
-  logic                               din_attempt_ok;
-  logic                               din_expected;
-  logic                               din_answer;
+  logic                                  din_valid_q;
+  din_header_t                           din_q;
+  answer_decode_t                        din_decode_q;
+  logic                                  din_snoop_beat;
+  logic                                  din_snoop_good;
+  owner_vec_t                            din_match;
+  logic                                  din_expected;
 
-  agent_vec_t                         pending_clear       [OWNERS];
-  agent_vec_t                         pending_next        [OWNERS];
-  owner_vec_t                         pending_drained;
-  owner_vec_t                         got_data_set;
-  owner_vec_t                         fwd_done_set;
-  owner_vec_t                         no_copy_set;
+  agent_vec_t                            pending_clear       [OWNERS];
+  agent_vec_t                            pending_next        [OWNERS];
+  owner_vec_t                            pending_drained;
+  owner_vec_t                            got_data_set;
+  owner_vec_t                            fwd_done_set;
+  owner_vec_t                            no_copy_set;
 
   // done events
-  owner_vec_t                         done_grant;
-  logic        [   OWNER_INDEX_W-1:0] done_index;
-  logic                               done_grant_valid;
+  owner_vec_t                            done_grant;
+  logic           [   OWNER_INDEX_W-1:0] done_index;
+  logic                                  done_grant_valid;
 
   // error events
-  logic                               srsp_parity_evt;
-  logic                               srsp_unexpected_evt;
-  logic                               din_parity_evt;
-  logic                               din_unexpected_evt;
-  logic                               evt_any;
-  evt_t                               evt_next;
+  logic                                  srsp_parity_evt;
+  logic                                  srsp_unexpected_evt;
+  logic                                  din_parity_evt;
+  logic                                  din_unexpected_evt;
+  logic                                  evt_any;
+  evt_t                                  evt_next;
 
   // Job arrival
   assign job_write       = dir_snp_job_valid ? owner_decode(dir_snp_job.owner) : '0;
@@ -252,29 +279,50 @@ module lhn_snoop
       .index (target_index)
   );
 
-  assign candidate_rest = candidate.remaining & ~target_onehot;
+  assign candidate_rest  = candidate.remaining & ~target_onehot;
 
   // A job that sent its first snoop on arrival keeps only the rest.
+  assign job_sends_first = candidate_from_job && send_load;
+  assign job_single      = !two_or_more(dir_snp_job.targets);
+
   always_comb begin
     job_fanout_rest = job_fanout;
-    if (candidate_from_job && send_load) begin
+    if (job_sends_first) begin
       job_fanout_rest.remaining = candidate_rest;
     end
   end
   assign send_slot_free = !snp_egr_snp_valid || egr_snp_snp_ready;
   assign send_load      = candidate_valid && send_slot_free;
 
-  assign work_frees     = !work_valid_q || (send_load && candidate_rest == '0);
+  // The work register keeps a flag for "one target left", so the end of a job
+  // is known without waiting for the target search.
+  assign work_frees     = !work_valid_q || (send_load && work_last_q);
   assign queue_pop      = queue_pop_valid && work_frees;
   assign job_to_work    = dir_snp_job_valid && job_has_targets && !queue_pop_valid && work_frees;
   assign queue_push     = dir_snp_job_valid && job_has_targets && !job_to_work;
 
+  always_comb begin
+    if (work_valid_q && !work_frees) begin
+      work_last_next = !three_or_more(work_q.remaining);
+    end else if (queue_pop) begin
+      work_last_next = !two_or_more(queue_fanout.remaining);
+    end else if (job_sends_first) begin
+      work_last_next = !three_or_more(dir_snp_job.targets);
+    end else begin
+      work_last_next = job_single;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       work_valid_q <= 1'b0;
+      work_last_q  <= 1'b0;
     end else begin
       work_valid_q <= work_valid_q ? !work_frees || queue_pop || job_to_work
-                                   : queue_pop || (job_to_work && !(send_load && candidate_rest == '0));
+                                   : queue_pop || (job_to_work && !(job_sends_first && job_single));
+      if ((work_valid_q && !work_frees && send_load) || queue_pop || job_to_work) begin
+        work_last_q <= work_last_next;
+      end
     end
   end
 
@@ -312,6 +360,8 @@ module lhn_snoop
   end
 
   // Answer registers
+  // Parity and the owner and agent decodes are done at the port, so the cycle
+  // after only has to look at each owner's own pending vector.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       srsp_valid_q <= 1'b0;
@@ -324,69 +374,56 @@ module lhn_snoop
 
   always_ff @(posedge clk) begin
     if (srsp_fire) begin
-      srsp_q <= srsp_msg;
+      srsp_q <= srsp_msg.srsp;
+      srsp_parity_ok_q <= srsp_msg.parity == ^srsp_msg.srsp;
+      srsp_decode_q.owner <= owner_decode(srsp_msg.srsp.owner);
+      srsp_decode_q.agent <= agent_decode(srsp_msg.srsp.src);
+      // An agent that answers one snoop on both channels in the same cycle has
+      // sent a duplicate. The data beat is kept and the response is dropped.
+      srsp_duplicate_q       <= din_fire && din_msg.din.kind inside {DIN_SNOOP, DIN_SNOOP_FWD} &&
+          din_msg.header_parity == din_header_parity(
+          din_msg.din
+      ) && din_msg.din.owner == srsp_msg.srsp.owner && din_msg.din.src == srsp_msg.srsp.src &&
+          din_msg.din.attempt == srsp_msg.srsp.attempt;
     end
   end
 
   always_ff @(posedge clk) begin
     if (din_fire) begin
-      din_q.kind      <= din_msg.din.kind;
-      din_q.src       <= din_msg.din.src;
-      din_q.owner     <= din_msg.din.owner;
-      din_q.attempt   <= din_msg.din.attempt;
-      din_q.beat      <= din_msg.din.beat;
-      din_q.parity_ok <= din_msg.header_parity == din_header_parity(din_msg.din);
+      din_q.kind         <= din_msg.din.kind;
+      din_q.src          <= din_msg.din.src;
+      din_q.owner        <= din_msg.din.owner;
+      din_q.attempt      <= din_msg.din.attempt;
+      din_q.beat         <= din_msg.din.beat;
+      din_q.parity_ok    <= din_msg.header_parity == din_header_parity(din_msg.din);
+      din_decode_q.owner <= owner_decode(din_msg.din.owner);
+      din_decode_q.agent <= agent_decode(din_msg.din.src);
     end
+  end
+
+  // Per-owner answer match
+  for (genvar owner = 0; owner < OWNERS; owner++) begin : gen_match
+    assign srsp_match[owner] = srsp_decode_q.owner[owner] &&
+        |(pending_q[owner] & srsp_decode_q.agent) && attempt_q[owner] == srsp_q.attempt;
+    assign din_match[owner] = din_decode_q.owner[owner] &&
+        |(pending_q[owner] & din_decode_q.agent) && attempt_q[owner] == din_q.attempt;
   end
 
   // Snoop-response check
-  assign srsp_parity_ok    = srsp_q.parity == ^srsp_q.srsp;
-  assign srsp_answer       = srsp_valid_q && srsp_parity_ok && srsp_q.srsp.op != SRSP_COMP_ACK;
-  assign srsp_owner_onehot = owner_decode(srsp_q.srsp.owner);
-  assign srsp_agent_onehot = agent_decode(srsp_q.srsp.src);
-
-  always_comb begin
-    srsp_pending_hit = 1'b0;
-    srsp_attempt_ok  = 1'b0;
-    for (int owner = 0; owner < OWNERS; owner++) begin
-      if (srsp_owner_onehot[owner]) begin
-        srsp_pending_hit = |(pending_q[owner] & srsp_agent_onehot);
-        srsp_attempt_ok  = attempt_q[owner] == srsp_q.srsp.attempt;
-      end
-    end
-  end
-
-  // An agent that answers one snoop on both channels in the same cycle has
-  // sent a duplicate. The data beat is kept and the response is dropped.
-  assign srsp_duplicate = din_expected && srsp_q.srsp.owner == din_q.owner &&
-      srsp_q.srsp.src == din_q.src;
-  assign srsp_expected = srsp_answer && srsp_pending_hit && srsp_attempt_ok && !srsp_duplicate;
+  assign srsp_answer = srsp_valid_q && srsp_parity_ok_q && srsp_q.op != SRSP_COMP_ACK;
+  assign srsp_expected = srsp_answer && !srsp_duplicate_q && |srsp_match;
 
   // CompAck goes straight to the tracker, which checks it against its entry.
-  assign snp_trk_compack_valid = srsp_valid_q && srsp_parity_ok && srsp_q.srsp.op == SRSP_COMP_ACK;
-  assign snp_trk_compack_owner = srsp_q.srsp.owner;
-  assign snp_trk_compack_agent = srsp_q.srsp.src;
+  assign snp_trk_compack_valid = srsp_valid_q && srsp_parity_ok_q && srsp_q.op == SRSP_COMP_ACK;
+  assign snp_trk_compack_owner = srsp_q.owner;
+  assign snp_trk_compack_agent = srsp_q.src;
 
   // Data-in check
   // DIN_WRITE beats belong to the tracker, which also logs their header errors.
   assign din_snoop_beat = din_valid_q && din_q.kind != DIN_WRITE;
-  assign din_owner_onehot = owner_decode(din_q.owner);
-  assign din_agent_onehot = agent_decode(din_q.src);
-
-  always_comb begin
-    din_pending_hit = 1'b0;
-    din_attempt_ok  = 1'b0;
-    for (int owner = 0; owner < OWNERS; owner++) begin
-      if (din_owner_onehot[owner]) begin
-        din_pending_hit = |(pending_q[owner] & din_agent_onehot);
-        din_attempt_ok  = attempt_q[owner] == din_q.attempt;
-      end
-    end
-  end
-
-  assign din_expected = din_snoop_beat && din_q.parity_ok &&
-      din_q.kind inside {DIN_SNOOP, DIN_SNOOP_FWD} && din_pending_hit && din_attempt_ok;
-  assign din_answer = din_expected && din_q.beat;
+  assign din_snoop_good = din_snoop_beat && din_q.parity_ok &&
+      din_q.kind inside {DIN_SNOOP, DIN_SNOOP_FWD};
+  assign din_expected = din_snoop_good && |din_match;
   assign snp_lb_din_accept = din_expected;
 
   // Pending vectors and summaries
@@ -394,22 +431,21 @@ module lhn_snoop
     logic srsp_here;
     logic din_here;
 
-    assign srsp_here = srsp_expected && srsp_owner_onehot[owner];
-    assign din_here = din_answer && din_owner_onehot[owner];
+    assign srsp_here = srsp_answer && !srsp_duplicate_q && srsp_match[owner];
+    assign din_here = din_snoop_good && din_q.beat && din_match[owner];
 
-    assign pending_clear[owner] = (srsp_here ? srsp_agent_onehot : '0) |
-        (din_here ? din_agent_onehot : '0);
+    assign pending_clear[owner] = (srsp_here ? srsp_decode_q.agent : '0) |
+        (din_here ? din_decode_q.agent : '0);
     assign pending_next[owner] = pending_q[owner] & ~pending_clear[owner];
     assign pending_drained[owner] = |pending_q[owner] && pending_next[owner] == '0;
 
     assign got_data_set[owner] = din_here;
     assign fwd_done_set[owner] = op_is_forward(
         job_op_q[owner]
-    ) && ((din_here && din_q.kind == DIN_SNOOP_FWD) ||
-          (srsp_here && srsp_q.srsp.op == SRSP_FWD_DONE));
+    ) && ((din_here && din_q.kind == DIN_SNOOP_FWD) || (srsp_here && srsp_q.op == SRSP_FWD_DONE));
     assign no_copy_set[owner] = (op_is_forward(
         job_op_q[owner]
-    ) || job_op_q[owner] == SNP_RECALL) && srsp_here && srsp_q.srsp.op == SRSP_NO_COPY;
+    ) || job_op_q[owner] == SNP_RECALL) && srsp_here && srsp_q.op == SRSP_NO_COPY;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -481,7 +517,7 @@ module lhn_snoop
   // Two errors in one cycle keep the more severe one: header parity before
   // unexpected answers, data-in before snoop responses.
   assign din_parity_evt = din_snoop_beat && !din_q.parity_ok;
-  assign srsp_parity_evt = srsp_valid_q && !srsp_parity_ok;
+  assign srsp_parity_evt = srsp_valid_q && !srsp_parity_ok_q;
   assign din_unexpected_evt = din_snoop_beat && din_q.parity_ok && !din_expected;
   assign srsp_unexpected_evt = srsp_answer && !srsp_expected;
   assign evt_any = din_parity_evt || srsp_parity_evt || din_unexpected_evt || srsp_unexpected_evt;
@@ -495,9 +531,9 @@ module lhn_snoop
       evt_next.detail = din_q.kind;
     end else begin
       evt_next.kind   = srsp_parity_evt ? EVT_SRSP_PARITY : EVT_SNOOP_UNEXPECTED;
-      evt_next.agent  = srsp_q.srsp.src;
-      evt_next.owner  = srsp_q.srsp.owner;
-      evt_next.detail = srsp_q.srsp.op;
+      evt_next.agent  = srsp_q.src;
+      evt_next.owner  = srsp_q.owner;
+      evt_next.detail = srsp_q.op;
     end
   end
 

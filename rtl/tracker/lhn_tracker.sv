@@ -72,6 +72,9 @@ module lhn_tracker
   localparam int AXI_REQ_W = $bits(axi_req_t);
   localparam int SEND_W = $bits(lb_send_t);
   localparam int RSP_W = $bits(rsp_t);
+  // A lookup taken at D0 writes its bank at D4, so the lookup we load now meets
+  // the one taken three cycles ago.
+  localparam int LOOKUP_AHEAD = 3;
 
   typedef struct packed {
     din_kind_e kind;
@@ -89,79 +92,90 @@ module lhn_tracker
     return onehot;
   endfunction
 
-  trk_request_t                                 alloc_request;
-  trk_outcome_t                                 outcome;
+  trk_request_t                                    alloc_request;
+  trk_outcome_t                                    outcome;
 
   // entry outputs
-  trk_request_t                                 entry_request          [TRACKERS];
-  trk_response_t                                entry_response         [TRACKERS];
-  grant_e                                       entry_send_state       [TRACKERS];
-  set_t                                         entry_record_set       [TRACKERS];
-  way_t                                         entry_record_way       [TRACKERS];
-  trk_vec_t                                     entry_lookup_req;
-  trk_vec_t                                     entry_rd_req;
-  trk_vec_t                                     entry_wr_req;
-  trk_vec_t                                     entry_send_req;
-  trk_vec_t                                     entry_rsp_req;
-  trk_vec_t                                     entry_send_poison;
-  trk_vec_t                                     entry_data_wait;
-  trk_vec_t                                     entry_ack_wait;
-  trk_vec_t                                     entry_retire_ready;
-  trk_vec_t                                     entry_record_valid;
+  trk_request_t                                    entry_request          [    TRACKERS];
+  trk_response_t                                   entry_response         [    TRACKERS];
+  grant_e                                          entry_send_state       [    TRACKERS];
+  set_t                                            entry_record_set       [    TRACKERS];
+  way_t                                            entry_record_way       [    TRACKERS];
+  trk_vec_t                                        entry_lookup_req;
+  trk_vec_t                                        entry_rd_req;
+  trk_vec_t                                        entry_wr_req;
+  trk_vec_t                                        entry_send_req;
+  trk_vec_t                                        entry_rsp_req;
+  trk_vec_t                                        entry_send_poison;
+  trk_vec_t                                        entry_data_wait;
+  trk_vec_t                                        entry_ack_wait;
+  trk_vec_t                                        entry_retire_ready;
+  trk_vec_t                                        entry_record_valid;
 
   // events decoded per entry
-  trk_vec_t                                     alloc_hit;
-  trk_vec_t                                     result_hit;
-  trk_vec_t                                     snoop_done_hit;
-  trk_vec_t                                     compack_hit;
-  trk_vec_t                                     compack_accept;
-  trk_vec_t                                     rd_done_hit;
-  trk_vec_t                                     wr_taken_hit;
-  trk_vec_t                                     send_done_hit;
-  trk_vec_t                                     rsp_taken;
-  trk_vec_t                                     din_owner_hit;
-  trk_vec_t                                     din_accept;
-  trk_vec_t                                     data_done;
+  trk_vec_t                                        alloc_hit;
+  trk_vec_t                                        result_hit;
+  trk_vec_t                                        snoop_done_hit;
+  trk_vec_t                                        compack_hit;
+  trk_vec_t                                        compack_accept;
+  trk_vec_t                                        rd_done_hit;
+  trk_vec_t                                        wr_taken_hit;
+  trk_vec_t                                        send_done_hit;
+  trk_vec_t                                        rsp_taken;
+  trk_vec_t                                        din_owner_hit;
+  trk_vec_t                                        din_accept;
+  trk_vec_t                                        data_done;
 
   // grants
-  trk_vec_t                                     lookup_candidate;
-  trk_vec_t                                     lookup_arb_grant;
-  trk_t                                         lookup_index;
-  trk_vec_t                                     lookup_grant;
-  trk_vec_t                                     rd_grant;
-  trk_vec_t                                     wr_grant;
-  trk_vec_t                                     send_grant;
-  trk_vec_t                                     rsp_grant;
-  trk_vec_t                                     retire_grant;
-  trk_t                                         retire_index;
-  logic                                         retire_valid;
+  trk_vec_t                                        lookup_candidate;
+  trk_vec_t                                        lookup_arb_grant;
+  trk_t                                            lookup_index;
+  logic                                            lookup_arb_valid;
+  dir_lookup_t                                     lookup_selected;
+  logic                                            lookup_valid_q;
+  dir_lookup_t                                     lookup_q;
+  trk_vec_t                                        lookup_held_q;
+  logic                                            lookup_taken;
+  logic                                            lookup_load;
+  logic          [LOOKUP_AHEAD-1:0]                taken_valid_q;
+  set_t                                            taken_set_q            [LOOKUP_AHEAD];
+  logic                                            oldest_superseded;
+  logic          [       BANKS-1:0]                bank_soon_busy;
+  trk_vec_t                                        lookup_grant;
+  trk_vec_t                                        rd_grant;
+  trk_vec_t                                        wr_grant;
+  trk_vec_t                                        send_grant;
+  trk_vec_t                                        rsp_grant;
+  trk_vec_t                                        retire_grant;
+  trk_t                                            retire_index;
+  logic                                            retire_valid;
 
-  logic          [ TRACKERS-1:0][AXI_REQ_W-1:0] rd_payload;
-  logic          [ TRACKERS-1:0][AXI_REQ_W-1:0] wr_payload;
-  logic          [ TRACKERS-1:0][   SEND_W-1:0] send_payload;
-  logic          [ TRACKERS-1:0][    RSP_W-1:0] rsp_payload;
-  logic          [AXI_REQ_W-1:0]                rd_out;
-  logic          [AXI_REQ_W-1:0]                wr_out;
-  logic          [   SEND_W-1:0]                send_out;
-  logic          [    RSP_W-1:0]                rsp_out;
+  logic          [    TRACKERS-1:0][AXI_REQ_W-1:0] rd_payload;
+  logic          [    TRACKERS-1:0][AXI_REQ_W-1:0] wr_payload;
+  logic          [    TRACKERS-1:0][   SEND_W-1:0] send_payload;
+  logic          [    TRACKERS-1:0][    RSP_W-1:0] rsp_payload;
+  logic          [   AXI_REQ_W-1:0]                rd_out;
+  logic          [   AXI_REQ_W-1:0]                wr_out;
+  logic          [      SEND_W-1:0]                send_out;
+  logic          [       RSP_W-1:0]                rsp_out;
 
   // retire broadcast for replay wake-up
-  logic                                         wake_valid_q;
-  set_t                                         wake_set_q;
+  logic                                            wake_valid_q;
+  set_t                                            wake_set_q;
 
-  logic                                         din_valid_q;
-  din_header_t                                  din_q;
-  logic                                         din_write;
+  logic                                            din_valid_q;
+  din_header_t                                     din_q;
+  logic                                            din_write;
 
-  way_vec_t                                     busy_ways_next;
+  way_vec_t                                        busy_ways_next;
 
-  logic                                         lost_line_evt;
-  logic                                         din_parity_evt;
-  logic                                         din_unexpected_evt;
-  logic                                         compack_unexpected_evt;
-  logic                                         evt_any;
-  evt_t                                         evt_next;
-  line_t                                        result_line;
+  logic                                            lost_line_evt;
+  logic                                            din_parity_evt;
+  logic                                            din_unexpected_evt;
+  logic                                            compack_unexpected_evt;
+  logic                                            evt_any;
+  evt_t                                            evt_next;
+  line_t                                           result_line;
 
   // Shared buses toward the entries
   assign alloc_request = '{
@@ -274,7 +288,8 @@ module lhn_tracker
         .record_way    (entry_record_way[index])
     );
 
-    assign lookup_candidate[index] = entry_lookup_req[index] && dir_trk_bank_free[set_bank(
+    assign lookup_candidate[index] = entry_lookup_req[index] && !lookup_held_q[index] &&
+        !bank_soon_busy[set_bank(
         line_set(entry_request[index].line)
     )];
 
@@ -307,34 +322,94 @@ module lhn_tracker
   end
 
   // Directory lookups
-  // Only entries whose bank the directory can read this cycle compete, so the
-  // offer may change from cycle to cycle and is not held like a valid/ready port.
+  // The lookup is offered from a register so that the arbiter and its 64-to-1
+  // mux stay off the directory's D0 path. The register holds its lookup until
+  // the directory takes it and is offered only while its bank is free. A bank
+  // is busy only for the D4 writes of lookups we already handed over, so a
+  // held lookup waits at most four cycles.
   lhn_rr_arb #(
       .N(TRACKERS)
   ) u_lookup_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (lookup_candidate),
-      .advance    (dir_trk_lookup_ready),
+      .advance    (lookup_load),
       .grant      (lookup_arb_grant),
       .grant_index(lookup_index),
-      .grant_valid(trk_dir_lookup_valid)
+      .grant_valid(lookup_arb_valid)
   );
 
   always_comb begin
-    trk_dir_lookup = '0;
+    lookup_selected = '0;
     for (int index = 0; index < TRACKERS; index++) begin
       if (lookup_arb_grant[index]) begin
-        trk_dir_lookup.op   = entry_request[index].op;
-        trk_dir_lookup.src  = entry_request[index].src;
-        trk_dir_lookup.txn  = entry_request[index].txn;
-        trk_dir_lookup.line = entry_request[index].line;
+        lookup_selected.op   = entry_request[index].op;
+        lookup_selected.src  = entry_request[index].src;
+        lookup_selected.txn  = entry_request[index].txn;
+        lookup_selected.line = entry_request[index].line;
       end
     end
-    trk_dir_lookup.owner = OWNER_W'(lookup_index);
+    lookup_selected.owner = OWNER_W'(lookup_index);
   end
 
-  assign lookup_grant = dir_trk_lookup_ready ? lookup_arb_grant : '0;
+  assign trk_dir_lookup_valid = lookup_valid_q && dir_trk_bank_free[set_bank(
+      line_set(lookup_q.line)
+  )];
+  assign trk_dir_lookup = lookup_q;
+  assign lookup_taken = trk_dir_lookup_valid && dir_trk_lookup_ready;
+  assign lookup_load = lookup_arb_valid && (!lookup_valid_q || lookup_taken);
+  assign lookup_grant = lookup_taken ? lookup_held_q : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_valid_q <= 1'b0;
+      lookup_held_q  <= '0;
+    end else if (lookup_load || lookup_taken) begin
+      lookup_valid_q <= lookup_load;
+      lookup_held_q  <= lookup_load ? lookup_arb_grant : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_load) begin
+      lookup_q <= lookup_selected;
+    end
+  end
+
+  // Banks written next cycle by our own earlier lookups
+  // Entries of that bank sit out one round, so the register rarely loads a
+  // lookup that will find its bank busy. A later lookup of the same set
+  // supersedes the write, which keeps same-set bursts at one per cycle. The
+  // directory's own bank_free still decides the offer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      taken_valid_q <= '0;
+    end else begin
+      taken_valid_q <= {taken_valid_q[LOOKUP_AHEAD-2:0], lookup_taken};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    taken_set_q[0] <= line_set(lookup_q.line);
+    for (int stage = 1; stage < LOOKUP_AHEAD; stage++) begin
+      taken_set_q[stage] <= taken_set_q[stage-1];
+    end
+  end
+
+  always_comb begin
+    oldest_superseded = 1'b0;
+    for (int stage = 0; stage < LOOKUP_AHEAD - 1; stage++) begin
+      oldest_superseded |= taken_valid_q[stage] &&
+          taken_set_q[stage] == taken_set_q[LOOKUP_AHEAD-1];
+    end
+  end
+
+  always_comb begin
+    bank_soon_busy = '0;
+    if (taken_valid_q[LOOKUP_AHEAD-1] && !oldest_superseded) begin
+      bank_soon_busy[set_bank(taken_set_q[LOOKUP_AHEAD-1])] = 1'b1;
+    end
+  end
 
   // Memory, line-buffer and response ports
   lhn_tracker_issue #(

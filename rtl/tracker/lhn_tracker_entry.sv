@@ -72,7 +72,9 @@ module lhn_tracker_entry
   logic          wake_seen_q;
   logic          result_final;
   logic          reject_rsp_q;
+  logic          reject_sent_q;
   logic          rsp_out_q;
+  logic          retire_now;
 
   logic          read_start;
   logic          write_start;
@@ -157,11 +159,19 @@ module lhn_tracker_entry
 
   // Atomics are not built yet. They still hold their place in the line order
   // and answer Comp with an error status, so the requester never waits forever.
+  // The request flop is set from the state register, a cycle after entry,
+  // which keeps the allocation decode out of its path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reject_rsp_q <= 1'b0;
-    end else if ((state_q != ENTRY_REJECT && state_next == ENTRY_REJECT) || rsp_grant) begin
-      reject_rsp_q <= !rsp_grant;
+      reject_rsp_q  <= 1'b0;
+      reject_sent_q <= 1'b0;
+    end else begin
+      if (rsp_grant || (state_q == ENTRY_REJECT && !reject_sent_q)) begin
+        reject_rsp_q <= !rsp_grant;
+      end
+      if ((state_q == ENTRY_REJECT && rsp_grant) || retire_grant) begin
+        reject_sent_q <= !retire_grant;
+      end
     end
   end
 
@@ -248,7 +258,18 @@ module lhn_tracker_entry
     end
   end
 
-  assign retire_ready = !rsp_out_q && ((state_q == ENTRY_RUN && (read_finished || write_finished)) ||
-      (state_q == ENTRY_REJECT && !reject_rsp_q));
+  // Retire readiness is registered to keep the state decode out of the
+  // 64-wide retire arbiter. It drops in the grant cycle, so a granted entry
+  // never asks twice.
+  assign retire_now = !rsp_out_q && ((state_q == ENTRY_RUN && (read_finished || write_finished)) ||
+      (state_q == ENTRY_REJECT && reject_sent_q));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_ready <= 1'b0;
+    end else begin
+      retire_ready <= retire_now && !retire_grant;
+    end
+  end
 
 endmodule
