@@ -1,0 +1,46 @@
+# latacunga-hn build and test entry points
+
+include tools/tools.mk
+
+BUILDS    := lhn36 lhn128 lhn_layout
+TOP       := lhn_top
+BUILD_DIR := build
+
+.PHONY: all lint elab test model synth pnr coverage mutants clean
+
+all: lint elab test
+
+# Verilator -Wall and slang on every shipped build
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint $$b: verilator"; \
+	  $(VERILATOR) --lint-only -Wall --top-module $(TOP) -f rtl/$$b.f; \
+	  echo "lint $$b: slang"; \
+	  $(SLANG) -q --top $(TOP) -f rtl/$$b.f; \
+	done; echo "lint passed"
+
+# elaboration check for latches, loops, undriven and multiply driven nets
+elab:
+	@set -e; for b in $(BUILDS); do \
+	  echo "elab $$b"; \
+	  $(SYNTH_LINT) --top $(TOP) -f rtl/$$b.f; \
+	done; echo "elab passed"
+
+# unit and top-level tests; the summary line closes the run
+test:
+	@bash dv/run_tests.sh
+
+# planted one-line faults of the units whose own tests pass
+mutants:
+	@bash dv/mutants/run.sh
+
+include dv/common_tests/common_tests.mk
+include dv/unit/dir/dir_tests.mk
+include dv/unit/ingress/ingress_tests.mk
+include dv/unit/hazard/hazard_tests.mk
+include dv/tb/tb.mk
+include model/model.mk
+include syn/synth.mk
+
+clean:
+	rm -rf $(BUILD_DIR)
