@@ -1,0 +1,189 @@
+// Requester models for the 36 agents
+#pragma once
+
+#include <deque>
+#include <map>
+#include <unordered_map>
+#include <vector>
+
+#include "common.h"
+#include "home_model.h"
+
+namespace lhn {
+
+class Env;
+
+struct OutReq {
+    ReqMsg msg;
+    ReqMeta meta;
+    int handle = -1;
+    uint64_t ready_at = 0;
+};
+
+struct OutSrsp {
+    SrspMsg msg;
+    uint64_t line = 0;
+    bool expected = true;
+    uint64_t ready_at = 0;
+    int handle = -1;  // request whose CompAck this is
+};
+
+struct OutDin {
+    std::array<DinMsg, BEATS> beats;
+    std::array<bool, BEATS> bad_payload{};
+    uint64_t line = 0;
+    bool expected = true;
+    uint64_t ready_at = 0;
+    int next_beat = 0;
+};
+
+struct IssueOptions {
+    bool bad_payload = false;     // payload parity error, must be retried
+    bool claim_credit = false;    // credit_used without a grant
+    uint64_t not_before = 0;      // hold in the agent until this cycle
+    // non-coherent write data
+    bool given_data = false;
+    LineData data;
+    LineMask mask{};
+    // payload parity error on write-data beats (the beat is poisoned)
+    std::array<bool, BEATS> write_bad_payload{};
+    // atomics
+    int amo_op = AMO_ADD;
+    uint64_t operand = 0;
+    int offset = 0;
+};
+
+struct Traffic {
+    bool enabled = false;
+    double rate = 0.2;           // chance per cycle of trying a new action
+    int max_outstanding = 4;
+    const std::vector<uint64_t>* lines = nullptr;
+    const std::vector<uint64_t>* hot = nullptr;
+    double hot_share = 0.2;
+    int capacity = 64;           // lines held before the L2 prefers to give some up
+    double write_share = 0.5;    // non-coherent agents
+    bool reads_only = false;     // non-coherent agents
+};
+
+class Agent {
+public:
+    enum State { I, S, E, M };
+
+    struct CacheLine {
+        State state = I;
+        LineData data;
+        LineMask dirty{};
+    };
+
+    enum Stage { QUEUED, WAIT_RSP, RETRIED, WAIT_COMP, WAIT_ACK, DONE };
+
+    struct Request {
+        int handle = -1;
+        int op = 0;
+        uint64_t line = 0;
+        int txn = 0;
+        int cls = 0;
+        Stage stage = QUEUED;
+        IssueOptions options;
+        LineData data;
+        LineMask mask{};
+        uint64_t issue_cycle = 0;
+        uint64_t accept_cycle = 0;
+        uint64_t done_cycle = 0;
+        uint64_t data_cycle = 0;
+        int retries = 0;
+        int home_id = -1;
+        int status = 0;
+        int last_rsp = -1;
+        int grant = -1;
+        LineData received;
+        bool got_data = false;
+    };
+
+    Agent(Env& env, int id);
+
+    const int id;
+    const bool coherent;
+
+    // stimulus
+    int issue(int op, uint64_t line, const IssueOptions& options = {});
+    void issue_dropped(int op, uint64_t line, bool bad_header);
+    void store(uint64_t line, int offset, const std::vector<uint8_t>& bytes);
+    void store_random(uint64_t line);
+    void poison_copy(uint64_t line, int beat);
+    void forget(uint64_t line);
+    void send_bogus_srsp(int op, int owner, int attempt, uint64_t line, bool bad_parity);
+    void send_bogus_din(int kind, int owner, int attempt, uint64_t line, bool bad_header);
+
+    bool busy(uint64_t line) const { return by_line_.count(line) != 0; }
+    bool done(int handle) const;
+    bool accepted(int handle) const;
+    const Request& request(int handle) const { return requests_.at(handle); }
+    int outstanding() const { return static_cast<int>(by_line_.size()); }
+    State state(uint64_t line) const;
+    const CacheLine* copy(uint64_t line) const;
+    bool idle() const;
+
+    // answer timing, in cycles
+    int snoop_delay_min = 0, snoop_delay_max = 4;
+    int forward_delay_min = 0, forward_delay_max = 4;
+    int ack_delay_min = 0, ack_delay_max = 2;
+    std::map<uint64_t, int> snoop_delay_for_line;
+    std::map<uint64_t, int> forward_delay_for_line;
+    // corrupted copies of snoop answers next to the real ones (must be dropped)
+    bool corrupt_answer_copies = false;
+
+    Traffic traffic;
+
+    // queues the channel drivers take from
+    std::deque<OutReq> req_out;
+    std::vector<OutSrsp> srsp_out;
+    std::vector<OutDin> din_out;
+
+    // from the channels
+    void on_req_accepted(const OutReq& out);
+    void on_rsp(const Rsp& rsp);
+    void on_snp(const Snp& snp);
+    void on_data(const DeliveryLine& delivery, bool from_home);
+    void on_srsp_sent(const OutSrsp& out);
+
+    void tick();
+    void reset();
+
+    std::vector<Snp> snoops_seen;
+
+    // statistics
+    int retries = 0;
+    int completed = 0;
+
+private:
+    Request* by_txn(int txn, const char* what);
+    int allocate_txn();
+    void release(Request& request);
+    void present(Request& request, bool credit_used);
+    void answer(const Snp& snp, int op);
+    void answer_data(const Snp& snp, int kind, const CacheLine& line);
+    void send_write_data(Request& request);
+    void queue_compack(Request& request);
+    void use_grants(int cls);
+    void set_state(uint64_t line, State state);
+    void generate();
+    void generate_coherent(uint64_t line);
+    void generate_noncoherent(uint64_t line);
+    int delay(int low, int high);
+
+    Env& env_;
+    std::unordered_map<uint64_t, CacheLine> cache_;
+    std::map<int, Request> requests_;
+    std::map<int, int> by_txn_;
+    std::map<uint64_t, int> by_line_;
+    std::deque<int> retried_[2];
+    int spare_grants_[2] = {0, 0};
+    std::vector<int> free_txns_;
+    int next_handle_ = 0;
+    int held_lines_ = 0;
+};
+
+const char* state_name(Agent::State state);
+
+}  // namespace lhn

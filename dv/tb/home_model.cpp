@@ -1,0 +1,1020 @@
+#include "home_model.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace lhn {
+
+namespace {
+
+const char* dir_name(DirState state) {
+    switch (state) {
+        case DIR_I: return "I";
+        case DIR_S: return "S";
+        default: return "O";
+    }
+}
+
+bool is_forward(int op) { return op == SNP_FWD_SHARED || op == SNP_FWD_UNIQUE; }
+
+}  // namespace
+
+std::string HomeModel::name(const Txn& txn) const {
+    char text[200];
+    std::snprintf(text, sizeof text, "%s src %d txn %d line 0x%llx (%s)",
+                  req_op_name(txn.req.op), txn.req.src, txn.req.txn,
+                  static_cast<unsigned long long>(txn.line), txn.row.c_str());
+    return text;
+}
+
+void HomeModel::reset() {
+    lines_.clear();
+    by_key_.clear();
+    by_home_id_.clear();
+    dropped_keys_.clear();
+    for (auto& row : owed_) row[0] = row[1] = 0;
+    for (auto& row : granted_) row[0] = row[1] = 0;
+    read_grants_over_writeback_ = 0;
+}
+
+DirState HomeModel::dir_state(uint64_t line) const {
+    auto it = lines_.find(line);
+    return it == lines_.end() ? DIR_I : it->second.state;
+}
+
+AgentSet HomeModel::dir_presence(uint64_t line) const {
+    auto it = lines_.find(line);
+    return it == lines_.end() ? 0 : it->second.presence;
+}
+
+// requests
+
+void HomeModel::on_req(const Req& req, const ReqMeta& meta) {
+    const Key key{req.src, req.txn};
+    if (meta.bad_header || !req_op_known(req.op)) {
+        dropped_keys_.insert(key);
+        return;
+    }
+    if (by_key_.count(key)) {
+        report_.error("model: %s accepted while txn %d of agent %d is still outstanding",
+                      describe(req).c_str(), req.txn, req.src);
+        return;
+    }
+
+    auto owned = std::make_unique<Txn>();
+    Txn* txn = owned.get();
+    txn->serial = ++serial_;
+    txn->req = req;
+    txn->line = line_of(req.addr);
+    txn->cls = req_class(req.op);
+    txn->accept_cycle = now_;
+    by_key_[key] = std::move(owned);
+
+    if (meta.bad_payload) {
+        txn->must_retry = true;
+        return;
+    }
+    if (req.credit_used) {
+        if (granted_[req.src][txn->cls] > 0) {
+            --granted_[req.src][txn->cls];
+            txn->decided = true;
+        } else {
+            txn->misuse = true;
+            ++credit_misuse;
+        }
+    }
+    rec(txn->line).order.push_back(txn);
+    drain(txn->line);
+}
+
+// responses
+
+void HomeModel::on_rsp(const Rsp& rsp) {
+    const Key key{rsp.dest, rsp.txn};
+
+    if (rsp.op == RSP_CREDIT_GRANT) {
+        const int cls = rsp.credit_class;
+        if (rsp.dest >= AGENTS) {
+            report_.error("credit grant to agent %d", rsp.dest);
+            return;
+        }
+        if (owed_[rsp.dest][cls] <= 0) {
+            // the Retry it pays for may still be on its way; the final check catches a grant
+            // that no Retry ever explains
+            ++early_grants;
+        }
+        if (rsp.txn != 0)
+            report_.error("credit grant to agent %d carries txn %d", rsp.dest, rsp.txn);
+        --owed_[rsp.dest][cls];
+        ++granted_[rsp.dest][cls];
+        ++grants[cls];
+
+        int writeback_owed = 0;
+        for (auto& row : owed_) writeback_owed += std::max(0, row[CLASS_WRITEBACK]);
+        if (cls == CLASS_WRITEBACK || writeback_owed == 0) {
+            read_grants_over_writeback_ = 0;
+        } else if (++read_grants_over_writeback_ == 5) {
+            // a grant decided in the same cycle as a writeback retry is not a fault, so a
+            // few are allowed before the writeback is called passed over
+            report_.error("credit grants: five read-class grants while a writeback-class credit "
+                          "stays owed");
+        }
+        return;
+    }
+
+    if (rsp.dest >= AGENTS || rsp.op > RSP_AMO_RESULT) {
+        report_.error("response with dest %d op %d", rsp.dest, rsp.op);
+        return;
+    }
+    if (dropped_keys_.count(key)) {
+        report_.error("%s answers a request the home had to drop", describe(rsp).c_str());
+        return;
+    }
+    auto it = by_key_.find(key);
+    if (it == by_key_.end()) {
+        report_.error("%s matches no outstanding request", describe(rsp).c_str());
+        return;
+    }
+    Txn* txn = it->second.get();
+
+    if (rsp.op == RSP_RETRY) {
+        if (txn->retired_early && !txn->decided) {
+            --late_completions;
+            golden_.forget_later(txn->req.src, txn->req.txn);
+        } else if (txn->decided) {
+            report_.error("Retry for %s, which was already accepted or credited",
+                          name(*txn).c_str());
+            return;
+        }
+        if (rsp.credit_class != txn->cls)
+            report_.error("Retry for %s carries class %d", name(*txn).c_str(), rsp.credit_class);
+        ++owed_[rsp.dest][txn->cls];
+        ++retries[txn->cls];
+        const uint64_t line = txn->line;
+        auto& order = rec(line).order;
+        auto position = std::find(order.begin(), order.end(), txn);
+        if (position != order.end()) order.erase(position);
+        by_key_.erase(it);
+        drain(line);
+        return;
+    }
+
+    if (txn->must_retry) {
+        report_.error("%s for a request with a payload parity error, which must be retried",
+                      describe(rsp).c_str());
+        return;
+    }
+    if (txn->presumed_retried) {
+        report_.error("%s for %s, which a later request on its line overtook",
+                      describe(rsp).c_str(), name(*txn).c_str());
+        return;
+    }
+    Event event{EV_RSP};
+    event.rsp = rsp;
+    if (txn->retired_early) {
+        complete_late(txn, event);
+        return;
+    }
+    enqueue(txn->line, event);
+}
+
+void HomeModel::on_snp(const Snp& snp) {
+    Event event{EV_SNP};
+    event.snp = snp;
+    enqueue(snp.line, event);
+}
+
+void HomeModel::on_dout(const DeliveryLine& delivery) {
+    const Key key{delivery.dest, delivery.txn};
+    auto it = by_key_.find(key);
+    if (it == by_key_.end() || it->second->must_retry) {
+        report_.error("data-out to agent %d txn %d matches no outstanding request", delivery.dest,
+                      delivery.txn);
+        return;
+    }
+    if (it->second->presumed_retried) {
+        report_.error("data-out for %s, which a later request on its line overtook",
+                      name(*it->second).c_str());
+        return;
+    }
+    Event event{EV_DOUT};
+    event.delivery = delivery;
+    if (it->second->retired_early) {
+        complete_late(it->second.get(), event);
+        return;
+    }
+    enqueue(it->second->line, event);
+}
+
+void HomeModel::on_forward_data(const DeliveryLine& delivery, uint64_t line) {
+    Event event{EV_FWD_DATA};
+    event.delivery = delivery;
+    enqueue(line, event);
+}
+
+void HomeModel::on_srsp(const Srsp& srsp, uint64_t line, bool expected_by_sender) {
+    if (!expected_by_sender) return;
+    Event event{EV_SRSP};
+    event.srsp = srsp;
+    enqueue(line, event);
+}
+
+void HomeModel::on_din(const DinLine& din, uint64_t line, bool expected_by_sender) {
+    if (!expected_by_sender) return;
+    Event event{EV_DIN};
+    event.din = din;
+    enqueue(line, event);
+}
+
+void HomeModel::on_mem_write(const MemWrite& write) {
+    rec(write.line).seen_writes.push_back(write);
+    match_writes(write.line);
+}
+
+void HomeModel::enqueue(uint64_t line, const Event& event) {
+    Event stamped = event;
+    stamped.cycle = now_;
+    rec(line).events.push_back(stamped);
+    drain(line);
+}
+
+// line processing
+
+// A head with no answer of its own yet is either still working or was retried. An
+// output that names a request behind it shows that the head no longer holds the line:
+// it was retried (its Retry may still be queued behind credits) or, if all it owes is a
+// completion, it finished and that completion is still on its way. A head that could
+// only have been retried is taken out; one that may have finished is kept for its
+// Retry or its completion, unless its lookup would change the directory, in which case
+// the line waits for the answer.
+HomeModel::Decision HomeModel::decide_head(LineRec& line) {
+    Txn* head = line.order.front();
+    bool later_seen = false;
+    for (const Event& event : line.events) {
+        const bool own =
+            (event.kind == EV_RSP && event.rsp.dest == head->req.src &&
+             event.rsp.txn == head->req.txn) ||
+            ((event.kind == EV_DOUT || event.kind == EV_FWD_DATA) &&
+             event.delivery.dest == head->req.src && event.delivery.txn == head->req.txn) ||
+            (event.kind == EV_SNP && is_forward(event.snp.op) &&
+             event.snp.fwd_agent == head->req.src && event.snp.fwd_txn == head->req.txn);
+        if (own) {
+            head->decided = true;
+            return D_DECIDED;
+        }
+    }
+    for (const Event& event : line.events) {
+        int dest = -1, txn = -1;
+        if (event.kind == EV_RSP) {
+            dest = event.rsp.dest;
+            txn = event.rsp.txn;
+        } else if (event.kind == EV_DOUT || event.kind == EV_FWD_DATA) {
+            dest = event.delivery.dest;
+            txn = event.delivery.txn;
+        } else if (event.kind == EV_SNP && is_forward(event.snp.op)) {
+            dest = event.snp.fwd_agent;
+            txn = event.snp.fwd_txn;
+        }
+        if (dest < 0) continue;
+        for (size_t i = 1; i < line.order.size(); ++i)
+            if (line.order[i]->req.src == dest && line.order[i]->req.txn == txn) later_seen = true;
+        if (later_seen) break;
+    }
+    if (!later_seen) return D_WAIT;
+
+    LineRec trial;
+    trial.state = line.state;
+    trial.presence = line.presence;
+    trial.owner = line.owner;
+    Txn probe = *head;
+    lookup(trial, probe);
+    const bool changes = trial.state != line.state || trial.presence != line.presence ||
+                         trial.owner != line.owner;
+    if (!probe.snoops.empty() || (probe.kind != K_COMP && probe.kind != K_ATOMIC &&
+                                  !(probe.kind == K_READ_HOME &&
+                                    probe.req.op == REQ_READ_NOSNP))) {
+        head->presumed_retried = true;
+        report_.debug("model: %s taken as retried", name(*head).c_str());
+    } else if (!changes) {
+        report_.debug("model: %s finished or retried, its answer is still queued",
+                      name(*head).c_str());
+        head->kind = probe.kind;
+        head->grant = probe.grant;
+        head->row = probe.row;
+        head->looked_up = true;
+        head->retired_early = true;
+        ++late_completions;
+        if (head->req.op == REQ_READ_NOSNP)
+            golden_.expect_later(head->req.src, head->req.txn, golden_.get(head->line));
+    } else {
+        return D_WAIT;
+    }
+    line.order.pop_front();
+    return D_GONE;
+}
+
+void HomeModel::drain(uint64_t line_addr) {
+    LineRec& line = rec(line_addr);
+    while (true) {
+        if (line.order.empty()) {
+            while (!line.events.empty()) {
+                const Event& event = line.events.front();
+                const char* what = event.kind == EV_SNP    ? "snoop"
+                                   : event.kind == EV_RSP  ? "response"
+                                   : event.kind == EV_DOUT ? "data-out"
+                                   : event.kind == EV_SRSP ? "snoop answer"
+                                   : event.kind == EV_DIN  ? "data-in"
+                                                           : "forwarded data";
+                if (event.kind == EV_SNP)
+                    report_.error("%s for line 0x%llx, which has no request in flight",
+                                  describe(event.snp).c_str(),
+                                  static_cast<unsigned long long>(line_addr));
+                else
+                    report_.error("%s for line 0x%llx, which has no request in flight", what,
+                                  static_cast<unsigned long long>(line_addr));
+                line.events.pop_front();
+            }
+            return;
+        }
+
+        Txn* head = line.order.front();
+        if (!head->decided) {
+            const Decision decision = decide_head(line);
+            if (decision == D_WAIT) return;
+            if (decision == D_GONE) continue;
+        }
+        if (!head->looked_up) lookup(line, *head);
+        if (retire_ready(*head)) {
+            retire(line, head);
+            continue;
+        }
+        if (line.events.empty()) return;
+
+        // The home may retire a tracker once its last message is queued toward the port.
+        // An event of the next request then shows that, and the message is matched when it
+        // leaves.
+        const Event& next = line.events.front();
+        const bool own_completion =
+            (next.kind == EV_RSP && next.rsp.dest == head->req.src &&
+             next.rsp.txn == head->req.txn) ||
+            (next.kind == EV_DOUT && next.delivery.dest == head->req.src &&
+             next.delivery.txn == head->req.txn);
+        if (!own_completion && only_completion_missing(*head)) {
+            ++late_completions;
+            report_.debug("model: %s retired before its completion left",
+                          name(*head).c_str());
+            head->retired_early = true;
+            if (head->req.op == REQ_READ_NOSNP)
+                golden_.expect_later(head->req.src, head->req.txn, golden_.get(head->line));
+            retire(line, head);
+            for (auto it = line.events.begin(); it != line.events.end(); ++it) {
+                const bool own =
+                    (it->kind == EV_RSP && it->rsp.dest == head->req.src &&
+                     it->rsp.txn == head->req.txn) ||
+                    (it->kind == EV_DOUT && it->delivery.dest == head->req.src &&
+                     it->delivery.txn == head->req.txn);
+                if (own) {
+                    const Event late = *it;
+                    line.events.erase(it);
+                    complete_late(head, late);
+                    break;
+                }
+            }
+            continue;
+        }
+        Event event = line.events.front();
+        line.events.pop_front();
+        apply(line, *head, event);
+    }
+}
+
+void HomeModel::lookup(LineRec& line, Txn& txn) {
+    txn.looked_up = true;
+    const int r = txn.req.src;
+    const AgentSet self = agent_bit(r);
+    const DirState state = line.state;
+    const AgentSet presence = line.presence;
+    const int owner = line.owner;
+    const bool in_p = presence & self;
+    std::string row = std::string(req_op_name(txn.req.op)) + "/" + dir_name(state);
+
+    auto forward = [&](int op, int grant) {
+        txn.kind = K_FORWARD;
+        txn.snoops[owner] = op;
+        txn.grant = grant;
+    };
+    auto invalidate = [&](AgentSet targets) {
+        for (int agent = 0; agent < AGENTS; ++agent)
+            if (targets & agent_bit(agent)) txn.snoops[agent] = SNP_INVALIDATE;
+    };
+    auto own = [&](int agent) {
+        line.state = DIR_O;
+        line.presence = agent_bit(agent);
+        line.owner = agent;
+    };
+    auto clear = [&]() {
+        line.state = DIR_I;
+        line.presence = 0;
+        line.owner = -1;
+    };
+
+    switch (txn.req.op) {
+        case REQ_READ_SHARED:
+            txn.needs_compack = true;
+            if (state == DIR_I) {
+                txn.kind = K_READ_HOME;
+                txn.grant = GRANT_E;
+                own(r);
+            } else if (state == DIR_S) {
+                row += in_p ? "/R-in-P" : "/R-not-in-P";
+                txn.kind = K_READ_HOME;
+                txn.grant = GRANT_S;
+                line.presence |= self;
+            } else if (owner != r) {
+                row += "/other";
+                forward(SNP_FWD_SHARED, GRANT_S);
+                line.state = DIR_S;
+                line.presence = agent_bit(owner) | self;
+                line.owner = -1;
+            } else {
+                row += "/R";
+                txn.kind = K_READ_HOME;
+                txn.grant = GRANT_E;
+                own(r);
+            }
+            break;
+
+        case REQ_READ_UNIQUE:
+        case REQ_CLEAN_UNIQUE: {
+            const bool clean_unique = txn.req.op == REQ_CLEAN_UNIQUE;
+            txn.needs_compack = true;
+            txn.grant = GRANT_E;
+            if (state == DIR_I) {
+                txn.kind = K_READ_HOME;
+            } else if (state == DIR_S) {
+                row += in_p ? "/R-in-P" : "/R-not-in-P";
+                if (clean_unique && in_p) {
+                    txn.kind = K_CU_COMP;
+                } else {
+                    txn.kind = K_READ_HOME;
+                }
+                row += (presence & ~self) ? "/others" : "/alone";
+                invalidate(presence & ~self);
+            } else if (owner != r) {
+                row += "/other";
+                forward(SNP_FWD_UNIQUE, GRANT_E);
+            } else {
+                row += "/R";
+                txn.kind = clean_unique ? K_CU_COMP : K_READ_HOME;
+            }
+            own(r);
+            break;
+        }
+
+        case REQ_WRITEBACK_FULL:
+        case REQ_WRITEBACK_PARTIAL:
+            if (state == DIR_O && owner == r) {
+                txn.kind = K_WB_DBID;
+                clear();
+            } else {
+                row += "/stale";
+                txn.kind = K_COMP;
+                ++stale_writebacks;
+            }
+            break;
+
+        case REQ_EVICT:
+            txn.kind = K_COMP;
+            if (in_p) {
+                row += "/R-in-P";
+                line.presence &= ~self;
+                if (state == DIR_O || line.presence == 0) clear();
+            } else {
+                row += "/R-not-in-P";
+            }
+            break;
+
+        case REQ_READ_NOSNP:
+            txn.grant = GRANT_I;
+            if (state == DIR_O) {
+                row += owner == r ? "/R" : "/other";
+                txn.kind = K_READ_RECALL;
+                txn.snoops[owner] = SNP_RECALL;
+                clear();
+            } else {
+                txn.kind = K_READ_HOME;
+            }
+            break;
+
+        case REQ_WRITE_NOSNP:
+            txn.kind = K_WRITE_NOSNP;
+            if (state == DIR_S) {
+                invalidate(presence);
+            } else if (state == DIR_O) {
+                txn.snoops[owner] = SNP_RECALL;
+            }
+            clear();
+            break;
+
+        case REQ_ATOMIC:
+            txn.kind = K_ATOMIC;
+            break;
+    }
+    txn.row = row;
+    ++rows[row];
+}
+
+void HomeModel::bind_home_id(Txn& txn, int home_id, const char* where, uint64_t cycle) {
+    if (txn.home_id < 0 && only_completion_missing(txn) && txn.snooped.empty()) {
+        // its only message may leave after the ID went to the next request
+        if (home_id < 0 || home_id >= TRACKERS)
+            report_.error("%s of %s carries home ID %d, outside the trackers", where,
+                          name(txn).c_str(), home_id);
+        txn.home_id = home_id;
+        return;
+    }
+    if (home_id < 0 || home_id >= TRACKERS) {
+        report_.error("%s of %s carries home ID %d, outside the trackers", where,
+                      name(txn).c_str(), home_id);
+        return;
+    }
+    if (txn.home_id < 0) {
+        auto it = by_home_id_.find(home_id);
+        if (it != by_home_id_.end() && it->second != &txn && it->second->bind_cycle > cycle) {
+            // this request used the ID before the holder got it; its events were held
+            // behind an undecided request on its line
+            txn.home_id = home_id;
+            txn.bind_cycle = cycle;
+            return;
+        }
+        if (it != by_home_id_.end() && it->second != &txn) {
+            Txn* holder = it->second;
+            LineRec& holder_line = rec(holder->line);
+            if (only_completion_missing(*holder) && !holder_line.order.empty() &&
+                holder_line.order.front() == holder) {
+                // the holder finished and its completion is still queued in the home
+                holder->retired_early = true;
+                ++late_completions;
+                if (holder->req.op == REQ_READ_NOSNP)
+                    golden_.expect_later(holder->req.src, holder->req.txn,
+                                         golden_.get(holder->line));
+                retire(holder_line, holder);
+            } else {
+                report_.error("%s of %s carries home ID %d, which %s still holds", where,
+                              name(txn).c_str(), home_id, name(*holder).c_str());
+            }
+        }
+        txn.home_id = home_id;
+        txn.bind_cycle = cycle;
+        by_home_id_[home_id] = &txn;
+    } else if (txn.home_id != home_id) {
+        report_.error("%s of %s carries home ID %d, earlier messages carried %d", where,
+                      name(txn).c_str(), home_id, txn.home_id);
+    }
+}
+
+bool HomeModel::answers_done(const Txn& txn) const {
+    for (auto& [agent, op] : txn.snoops) {
+        auto it = txn.answers.find(agent);
+        if (it == txn.answers.end() || it->second == A_NONE) return false;
+    }
+    return true;
+}
+
+void HomeModel::apply(LineRec& line, Txn& txn, const Event& event) {
+    (void)line;
+    auto belongs = [&](int dest, int id, const char* what) {
+        if (dest == txn.req.src && id == txn.req.txn) return true;
+        report_.error("%s to agent %d txn %d arrived while %s is the line's head", what, dest, id,
+                      name(txn).c_str());
+        return false;
+    };
+
+    switch (event.kind) {
+        case EV_SNP:
+            apply_snp(txn, event.snp, event.cycle);
+            break;
+        case EV_RSP:
+            if (belongs(event.rsp.dest, event.rsp.txn, rsp_op_name(event.rsp.op)))
+                apply_rsp(txn, event.rsp, event.cycle);
+            break;
+        case EV_DOUT:
+            if (belongs(event.delivery.dest, event.delivery.txn, "data-out"))
+                apply_data(txn, event.delivery, true, event.cycle);
+            break;
+        case EV_FWD_DATA:
+            if (belongs(event.delivery.dest, event.delivery.txn, "forwarded data"))
+                apply_data(txn, event.delivery, false, event.cycle);
+            break;
+        case EV_SRSP:
+            apply_srsp(txn, event.srsp, event.cycle);
+            break;
+        case EV_DIN:
+            apply_din(txn, event.din, event.cycle);
+            break;
+    }
+}
+
+void HomeModel::apply_snp(Txn& txn, const Snp& snp, uint64_t cycle) {
+    if (snp.attempt != 0)
+        report_.error("%s: attempt %d, but every snoop is answered so none is resent",
+                      describe(snp).c_str(), snp.attempt);
+    auto it = txn.snoops.find(snp.dest);
+    if (it == txn.snoops.end()) {
+        report_.error("unexpected %s while %s is the line's head", describe(snp).c_str(),
+                      name(txn).c_str());
+        return;
+    }
+    if (txn.snooped.count(snp.dest)) {
+        report_.error("second %s for %s", describe(snp).c_str(), name(txn).c_str());
+        return;
+    }
+    if (it->second != snp.op)
+        report_.error("%s for %s, expected %s", describe(snp).c_str(), name(txn).c_str(),
+                      snp_op_name(it->second));
+    if (is_forward(snp.op) && (snp.fwd_agent != txn.req.src || snp.fwd_txn != txn.req.txn))
+        report_.error("%s for %s names the wrong requester", describe(snp).c_str(),
+                      name(txn).c_str());
+    txn.snooped.insert(snp.dest);
+    txn.answers[snp.dest] = A_NONE;
+    bind_home_id(txn, snp.owner, "snoop", cycle);
+}
+
+void HomeModel::apply_rsp(Txn& txn, const Rsp& rsp, uint64_t cycle) {
+    bind_home_id(txn, rsp.home_id, rsp_op_name(rsp.op), cycle);
+    if (rsp.result != 0 && rsp.op != RSP_AMO_RESULT)
+        report_.error("%s for %s carries a non-zero result", describe(rsp).c_str(),
+                      name(txn).c_str());
+    if (rsp.grant != GRANT_I && txn.kind != K_CU_COMP)
+        report_.error("%s for %s grants a state without data", describe(rsp).c_str(),
+                      name(txn).c_str());
+    if (rsp.status != STATUS_OK && txn.kind != K_ATOMIC)
+        report_.error("%s for %s has status %d", describe(rsp).c_str(), name(txn).c_str(),
+                      rsp.status);
+
+    auto complete = [&]() {
+        if (txn.completed)
+            report_.error("second completion %s for %s", describe(rsp).c_str(),
+                          name(txn).c_str());
+        txn.completed = true;
+        txn.completion_cycle = cycle;
+    };
+    auto after_answers = [&]() {
+        if (!answers_done(txn) || cycle <= txn.last_answer_cycle)
+            report_.error("%s for %s sent before the last snoop answer", describe(rsp).c_str(),
+                          name(txn).c_str());
+    };
+
+    switch (txn.kind) {
+        case K_WB_DBID:
+            if (rsp.op != RSP_COMP_DBID)
+                report_.error("%s for %s, the owner's writeback expects CompDBID",
+                              describe(rsp).c_str(), name(txn).c_str());
+            txn.dbid_seen = true;
+            complete();
+            break;
+        case K_COMP:
+            if (rsp.op != RSP_COMP)
+                report_.error("%s for %s, expected Comp without DBID", describe(rsp).c_str(),
+                              name(txn).c_str());
+            complete();
+            break;
+        case K_CU_COMP:
+            if (rsp.op != RSP_COMP || rsp.grant != GRANT_E)
+                report_.error("%s for %s, expected Comp with grant E", describe(rsp).c_str(),
+                              name(txn).c_str());
+            after_answers();
+            complete();
+            break;
+        case K_WRITE_NOSNP:
+            if (rsp.op == RSP_DBID) {
+                if (txn.dbid_seen)
+                    report_.error("second DBID for %s", name(txn).c_str());
+                txn.dbid_seen = true;
+            } else if (rsp.op == RSP_COMP) {
+                if (!txn.dbid_seen || !txn.write_seen || cycle <= txn.write_cycle)
+                    report_.error("Comp for %s before its write data arrived", name(txn).c_str());
+                after_answers();
+                complete();
+            } else {
+                report_.error("%s for %s, expected DBID then Comp", describe(rsp).c_str(),
+                              name(txn).c_str());
+            }
+            break;
+        case K_ATOMIC:
+            if (rsp.op != RSP_COMP && rsp.op != RSP_AMO_RESULT)
+                report_.error("%s for %s", describe(rsp).c_str(), name(txn).c_str());
+            if (rsp.op == RSP_COMP && rsp.status != STATUS_ERROR)
+                report_.error("%s for %s: the atomic unit is not built, so the completion must "
+                              "carry an error", describe(rsp).c_str(), name(txn).c_str());
+            complete();
+            break;
+        default:
+            report_.error("%s for %s, which completes with data", describe(rsp).c_str(),
+                          name(txn).c_str());
+            break;
+    }
+}
+
+void HomeModel::apply_data(Txn& txn, const DeliveryLine& delivery, bool from_home,
+                           uint64_t cycle) {
+    const char* source = from_home ? "data-out" : "forwarded data";
+    if (delivery.grant != txn.grant)
+        report_.error("%s for %s grants %s, expected %s", source, name(txn).c_str(),
+                      grant_name(delivery.grant), grant_name(txn.grant));
+
+    if (!from_home) {
+        if (txn.kind != K_FORWARD)
+            report_.error("forwarded data for %s, which was not forwarded", name(txn).c_str());
+    } else {
+        bind_home_id(txn, delivery.home_id, "data-out", cycle);
+        switch (txn.kind) {
+            case K_READ_HOME:
+            case K_READ_RECALL:
+                if (!txn.snoops.empty() && (!answers_done(txn) || cycle <= txn.last_answer_cycle))
+                    report_.error("data-out for %s sent before the last snoop answer",
+                                  name(txn).c_str());
+                break;
+            case K_FORWARD: {
+                auto answer = txn.answers.find(txn.snoops.begin()->first);
+                if (answer == txn.answers.end() || answer->second == A_NONE ||
+                    cycle <= txn.last_answer_cycle)
+                    report_.error("data-out for %s before the owner answered the forward",
+                                  name(txn).c_str());
+                else if (answer->second != A_NO_COPY)
+                    report_.error("data-out for %s although the owner served the forward",
+                                  name(txn).c_str());
+                break;
+            }
+            default:
+                report_.error("data-out for %s, which completes without data", name(txn).c_str());
+                break;
+        }
+    }
+    if (txn.completed) {
+        report_.error("second data for %s", name(txn).c_str());
+        return;
+    }
+    txn.completed = true;
+    txn.completion_cycle = cycle;
+}
+
+void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
+    if (srsp.op == SRSP_COMP_ACK) {
+        if (srsp.src != txn.req.src || !txn.needs_compack || !txn.completed || txn.compack_seen)
+            report_.error("%s does not fit %s", describe(srsp).c_str(), name(txn).c_str());
+        if (srsp.owner != txn.home_id)
+            report_.error("%s for %s, home ID %d", describe(srsp).c_str(), name(txn).c_str(),
+                          txn.home_id);
+        txn.compack_seen = true;
+        return;
+    }
+    auto snooped = txn.snoops.find(srsp.src);
+    if (snooped == txn.snoops.end() || !txn.snooped.count(srsp.src) ||
+        txn.answers[srsp.src] != A_NONE) {
+        report_.error("testbench: %s does not fit %s", describe(srsp).c_str(), name(txn).c_str());
+        return;
+    }
+    Answer answer = srsp.op == SRSP_INV_ACK   ? A_INV_ACK
+                    : srsp.op == SRSP_NO_COPY ? A_NO_COPY
+                                              : A_FWD_DONE;
+    if (answer == A_NO_COPY && is_forward(snooped->second)) ++forwards_no_copy;
+    txn.answers[srsp.src] = answer;
+    txn.last_answer_cycle = cycle;
+}
+
+void HomeModel::apply_din(Txn& txn, const DinLine& din, uint64_t cycle) {
+    if (din.kind == DIN_WRITE) {
+        if ((txn.kind != K_WB_DBID && txn.kind != K_WRITE_NOSNP) || !txn.dbid_seen ||
+            txn.write_seen || din.src != txn.req.src) {
+            report_.error("testbench: write data from agent %d does not fit %s", din.src,
+                          name(txn).c_str());
+            return;
+        }
+        txn.write_seen = true;
+        txn.write = din;
+        txn.write_cycle = cycle;
+        return;
+    }
+    auto snooped = txn.snoops.find(din.src);
+    if (snooped == txn.snoops.end() || !txn.snooped.count(din.src) ||
+        txn.answers[din.src] != A_NONE) {
+        report_.error("testbench: snoop data from agent %d does not fit %s", din.src,
+                      name(txn).c_str());
+        return;
+    }
+    txn.answers[din.src] = A_DATA;
+    txn.last_answer_cycle = cycle;
+    txn.have_dirty = true;
+    txn.dirty = din;
+}
+
+bool HomeModel::only_completion_missing(const Txn& txn) const {
+    if (txn.completed || !answers_done(txn)) return false;
+    switch (txn.kind) {
+        case K_COMP:
+        case K_ATOMIC:
+            return true;
+        case K_WRITE_NOSNP:
+            return txn.dbid_seen && txn.write_seen;
+        case K_READ_HOME:
+        case K_READ_RECALL:
+            return txn.req.op == REQ_READ_NOSNP;
+        default:
+            return false;
+    }
+}
+
+void HomeModel::complete_late(Txn* txn, const Event& event) {
+    Event stamped = event;
+    if (!stamped.cycle) stamped.cycle = now_;
+    const int saved_home_id = txn->home_id;
+    if (event.kind == EV_RSP) {
+        if (saved_home_id >= 0 && event.rsp.home_id != saved_home_id)
+            report_.error("%s for %s, earlier messages carried home ID %d",
+                          describe(event.rsp).c_str(), name(*txn).c_str(), saved_home_id);
+        Rsp rsp = event.rsp;
+        txn->home_id = rsp.home_id;
+        apply_rsp(*txn, rsp, stamped.cycle);
+    } else {
+        if (saved_home_id >= 0 && event.delivery.home_id != saved_home_id)
+            report_.error("data-out for %s carries home ID %d, earlier messages carried %d",
+                          name(*txn).c_str(), event.delivery.home_id, saved_home_id);
+        txn->home_id = event.delivery.home_id;
+        apply_data(*txn, event.delivery, true, stamped.cycle);
+    }
+    if (!txn->completed) return;
+    if (txn->kind == K_WRITE_NOSNP && !txn->write_seen)
+        report_.error("%s completed without its write data", name(*txn).c_str());
+    by_key_.erase(Key{txn->req.src, txn->req.txn});
+}
+
+bool HomeModel::retire_ready(const Txn& txn) const {
+    if (!txn.completed || !answers_done(txn)) return false;
+    if (txn.needs_compack && !txn.compack_seen) return false;
+    if ((txn.kind == K_WB_DBID || txn.kind == K_WRITE_NOSNP) && !txn.write_seen) return false;
+    return true;
+}
+
+void HomeModel::retire(LineRec& line, Txn* txn) {
+    ExpectedWrite write;
+    bool writes = false;
+    if (txn->kind == K_WB_DBID) {
+        write.data = txn->write.data;
+        write.strb = txn->write.mask;
+        write.cause = "writeback";
+        writes = true;
+    } else if ((txn->kind == K_FORWARD || txn->kind == K_READ_RECALL) && txn->have_dirty) {
+        write.data = txn->dirty.data;
+        write.strb = txn->dirty.mask;
+        write.cause = txn->kind == K_FORWARD ? "dirty copy of a forward" : "recalled dirty bytes";
+        writes = true;
+    } else if (txn->kind == K_WRITE_NOSNP) {
+        write.cause = "non-coherent write";
+        write.data = txn->have_dirty ? txn->dirty.data : LineData{};
+        write.strb = txn->have_dirty ? txn->dirty.mask : LineMask{0, 0};
+        for (int beat = 0; beat < BEATS; ++beat) {
+            write.data.poison[beat] = txn->have_dirty && txn->dirty.mask[beat] &&
+                                      txn->dirty.data.poison[beat];
+            write.data.poison[beat] =
+                write.data.poison[beat] || (txn->write.mask[beat] && txn->write.data.poison[beat]);
+        }
+        apply_write(write.data, txn->write.data, txn->write.mask, write.data.poison);
+        for (int beat = 0; beat < BEATS; ++beat) write.strb[beat] |= txn->write.mask[beat];
+        writes = true;
+    }
+    if (writes) {
+        line.expected_writes.push_back(write);
+        match_writes(txn->line);
+    }
+
+    // the write takes effect at its place in the line's order
+    if (txn->kind == K_WRITE_NOSNP) {
+        golden_.write(txn->line, txn->write.data, txn->write.mask, txn->write.data.poison);
+        report_.debug("model: %s applied, line now %s", name(*txn).c_str(),
+                      hex_line(golden_.get(txn->line)).c_str());
+    }
+
+    completions.push_back({txn->retired_early ? now_ : txn->completion_cycle, txn->req.op});
+    if (txn->home_id >= 0) {
+        auto it = by_home_id_.find(txn->home_id);
+        if (it != by_home_id_.end() && it->second == txn) by_home_id_.erase(it);
+    }
+    line.order.pop_front();
+    if (!txn->retired_early) by_key_.erase(Key{txn->req.src, txn->req.txn});
+}
+
+void HomeModel::match_writes(uint64_t line_addr) {
+    LineRec& line = rec(line_addr);
+    while (!line.expected_writes.empty() && !line.seen_writes.empty()) {
+        const ExpectedWrite expected = line.expected_writes.front();
+        const MemWrite seen = line.seen_writes.front();
+        line.expected_writes.pop_front();
+        line.seen_writes.pop_front();
+        for (int beat = 0; beat < BEATS; ++beat) {
+            if (seen.strb[beat] != expected.strb[beat]) {
+                report_.error("memory write (%s) line 0x%llx beat %d: strobes %08x, expected "
+                              "%08x", expected.cause.c_str(),
+                              static_cast<unsigned long long>(line_addr), beat, seen.strb[beat],
+                              expected.strb[beat]);
+                continue;
+            }
+            if (seen.strb[beat] && seen.data.poison[beat] != expected.data.poison[beat])
+                report_.error("memory write (%s) line 0x%llx beat %d: WUSER %d, expected %d",
+                              expected.cause.c_str(), static_cast<unsigned long long>(line_addr),
+                              beat, seen.data.poison[beat], expected.data.poison[beat]);
+            for (int i = 0; i < BEAT_BYTES; ++i) {
+                const int index = beat * BEAT_BYTES + i;
+                if (((seen.strb[beat] >> i) & 1u) &&
+                    seen.data.bytes[index] != expected.data.bytes[index]) {
+                    report_.error("memory write (%s) line 0x%llx byte %d: 0x%02x, expected "
+                                  "0x%02x", expected.cause.c_str(),
+                                  static_cast<unsigned long long>(line_addr), index,
+                                  seen.data.bytes[index], expected.data.bytes[index]);
+                    break;
+                }
+            }
+        }
+    }
+}
+
+bool HomeModel::idle() const {
+    if (!by_key_.empty()) return false;
+    for (auto& [addr, line] : lines_)
+        if (!line.order.empty() || !line.events.empty() || !line.expected_writes.empty() ||
+            !line.seen_writes.empty())
+            return false;
+    return true;
+}
+
+void HomeModel::final_check() {
+    for (auto& [addr, line] : lines_) {
+        for (Txn* txn : line.order)
+            report_.error("%s never completed%s", name(*txn).c_str(),
+                          txn->decided ? "" : " (no response seen at all)");
+        if (!line.events.empty())
+            report_.error("line 0x%llx: %zu port events never matched a request",
+                          static_cast<unsigned long long>(addr), line.events.size());
+        for (auto& write : line.expected_writes)
+            report_.error("line 0x%llx: memory write (%s) never issued",
+                          static_cast<unsigned long long>(addr), write.cause.c_str());
+        for (auto& write : line.seen_writes)
+            report_.error("line 0x%llx: memory write on id %d that no request explains",
+                          static_cast<unsigned long long>(addr), write.id);
+    }
+    for (auto& [key, txn] : by_key_) {
+        if (txn->must_retry)
+            report_.error("%s had a payload parity error and was never retried",
+                          name(*txn).c_str());
+        if (txn->presumed_retried)
+            report_.error("%s was overtaken on its line and never retried", name(*txn).c_str());
+        if (txn->retired_early)
+            report_.error("%s never got its completion", name(*txn).c_str());
+    }
+    for (int agent = 0; agent < AGENTS; ++agent)
+        for (int cls = 0; cls < 2; ++cls) {
+            if (owed_[agent][cls] > 0)
+                report_.error("agent %d class %d: %d credits still owed at the end", agent, cls,
+                              owed_[agent][cls]);
+            if (owed_[agent][cls] < 0)
+                report_.error("agent %d class %d: %d credit grants that no Retry explains", agent,
+                              cls, -owed_[agent][cls]);
+            if (granted_[agent][cls])
+                report_.error("agent %d class %d: %d granted credits never used", agent, cls,
+                              granted_[agent][cls]);
+        }
+}
+
+void HomeModel::dump_pending() const {
+    int shown = 0;
+    for (auto& [key, txn] : by_key_) {
+        if (!txn->must_retry && !txn->presumed_retried && !txn->retired_early) continue;
+        if (++shown > 12) break;
+        std::printf("    %s waits for %s\n", name(*txn).c_str(),
+                    txn->retired_early ? "its completion or a Retry" : "its Retry");
+    }
+    shown = 0;
+    for (auto& [addr, line] : lines_) {
+        if (line.order.empty() && line.events.empty() && line.expected_writes.empty() &&
+            line.seen_writes.empty())
+            continue;
+        if (++shown > 12) {
+            std::printf("    ...\n");
+            break;
+        }
+        std::printf("    line 0x%llx dir %s presence %llx: %zu requests, %zu events, %zu writes "
+                    "due, %zu unexplained\n",
+                    static_cast<unsigned long long>(addr), dir_name(line.state),
+                    static_cast<unsigned long long>(line.presence), line.order.size(),
+                    line.events.size(), line.expected_writes.size(), line.seen_writes.size());
+        if (!line.order.empty()) {
+            const Txn& head = *line.order.front();
+            std::printf("      head %s decided %d completed %d compack %d snoops %zu/%zu home "
+                        "%d\n",
+                        name(head).c_str(), head.decided, head.completed, head.compack_seen,
+                        head.snooped.size(), head.snoops.size(), head.home_id);
+        }
+    }
+}
+
+}  // namespace lhn

@@ -1,0 +1,208 @@
+// Transaction-level model of the home and the scoreboard built on it
+#pragma once
+
+#include <deque>
+#include <map>
+#include <memory>
+#include <set>
+#include <vector>
+
+#include "common.h"
+
+namespace lhn {
+
+enum DirState { DIR_I = 0, DIR_S = 1, DIR_O = 2 };
+
+using AgentSet = uint64_t;
+
+inline AgentSet agent_bit(int agent) { return 1ull << agent; }
+
+// a data-in message, both beats, as the home saw it
+struct DinLine {
+    int kind = 0;
+    int src = 0;
+    int owner = 0;
+    int attempt = 0;
+    LineData data;
+    LineMask mask{};
+};
+
+// what the sender of a request or answer knows and the home cannot
+struct ReqMeta {
+    bool bad_header = false;
+    bool bad_payload = false;
+};
+
+struct DeliveryLine {
+    int dest = 0;
+    int txn = 0;
+    int home_id = 0;
+    int grant = 0;
+    LineData data;
+};
+
+// Only the head of a line acts, so every port event of a line is checked against its
+// head, in the order the home accepted the requests.
+class HomeModel {
+public:
+    HomeModel(Report& report, Golden& golden, const uint64_t& now)
+        : report_(report), golden_(golden), now_(now) {}
+
+    // inputs, at their handshake
+    void on_req(const Req& req, const ReqMeta& meta);
+    void on_srsp(const Srsp& srsp, uint64_t line, bool expected_by_sender);
+    void on_din(const DinLine& din, uint64_t line, bool expected_by_sender);
+
+    // outputs
+    void on_rsp(const Rsp& rsp);
+    void on_snp(const Snp& snp);
+    void on_dout(const DeliveryLine& line);
+
+    // agent-to-agent data of a forward, when it reaches the requester
+    void on_forward_data(const DeliveryLine& delivery, uint64_t line);
+
+    // memory writes seen on AXI, in issue order
+    void on_mem_write(const MemWrite& write);
+
+    void reset();
+    bool idle() const;
+    void final_check();
+    void dump_pending() const;
+
+    // statistics
+    struct Completion {
+        uint64_t cycle;
+        int op;
+    };
+    std::vector<Completion> completions;
+    int retries[2] = {0, 0};
+    int grants[2] = {0, 0};
+    int credit_misuse = 0;
+    int early_grants = 0;
+    // completions that left after the next request on their line had started
+    int late_completions = 0;
+    int forwards_no_copy = 0;
+    int stale_writebacks = 0;
+    std::map<std::string, int> rows;  // table rows exercised
+
+    // directory state of a line, for directed tests
+    DirState dir_state(uint64_t line) const;
+    AgentSet dir_presence(uint64_t line) const;
+
+private:
+    enum Kind {
+        K_READ_HOME,     // data from memory after any invalidations
+        K_FORWARD,       // owner sends data unless it has no copy
+        K_CU_COMP,       // dataless completion after invalidations
+        K_WB_DBID,       // CompDBID, then write data
+        K_COMP,          // plain completion (stale writeback, Evict)
+        K_READ_RECALL,   // ReadNoSnp of an owned line
+        K_WRITE_NOSNP,   // DBID, data, completion after data and answers
+        K_ATOMIC
+    };
+
+    enum Answer { A_NONE, A_INV_ACK, A_NO_COPY, A_FWD_DONE, A_DATA };
+
+    struct Txn {
+        uint64_t serial = 0;
+        Req req;
+        uint64_t line = 0;
+        int cls = 0;
+        uint64_t accept_cycle = 0;
+        bool decided = false;
+        bool misuse = false;
+        bool must_retry = false;
+        bool presumed_retried = false;
+        bool retired_early = false;
+        bool looked_up = false;
+
+        Kind kind = K_COMP;
+        int grant = GRANT_I;
+        bool needs_compack = false;
+        std::map<int, int> snoops;  // agent -> expected snoop
+        std::set<int> snooped;
+        std::map<int, Answer> answers;
+        uint64_t last_answer_cycle = 0;
+        bool have_dirty = false;
+        DinLine dirty;
+        int home_id = -1;
+        uint64_t bind_cycle = 0;
+
+        bool completed = false;
+        uint64_t completion_cycle = 0;
+        bool dbid_seen = false;
+        bool write_seen = false;
+        uint64_t write_cycle = 0;
+        DinLine write;
+        bool compack_seen = false;
+        std::string row;
+    };
+
+    enum EventKind { EV_SNP, EV_RSP, EV_DOUT, EV_FWD_DATA, EV_SRSP, EV_DIN };
+
+    struct Event {
+        EventKind kind;
+        uint64_t cycle = 0;
+        Snp snp;
+        Rsp rsp;
+        DeliveryLine delivery;
+        Srsp srsp;
+        DinLine din;
+    };
+
+    struct ExpectedWrite {
+        LineData data;
+        LineMask strb{};
+        std::string cause;
+    };
+
+    struct LineRec {
+        DirState state = DIR_I;
+        AgentSet presence = 0;
+        int owner = -1;
+        std::deque<Txn*> order;
+        std::deque<Event> events;
+        std::deque<ExpectedWrite> expected_writes;
+        std::deque<MemWrite> seen_writes;
+    };
+
+    using Key = std::pair<int, int>;
+
+    LineRec& rec(uint64_t line) { return lines_[line]; }
+    void drain(uint64_t line);
+    enum Decision { D_DECIDED, D_GONE, D_WAIT };
+    Decision decide_head(LineRec& rec);
+    void lookup(LineRec& rec, Txn& txn);
+    void apply(LineRec& rec, Txn& txn, const Event& event);
+    void apply_snp(Txn& txn, const Snp& snp, uint64_t cycle);
+    void apply_rsp(Txn& txn, const Rsp& rsp, uint64_t cycle);
+    void apply_data(Txn& txn, const DeliveryLine& delivery, bool from_home, uint64_t cycle);
+    void apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle);
+    void apply_din(Txn& txn, const DinLine& din, uint64_t cycle);
+    void bind_home_id(Txn& txn, int home_id, const char* where, uint64_t cycle);
+    bool answers_done(const Txn& txn) const;
+    bool retire_ready(const Txn& txn) const;
+    bool only_completion_missing(const Txn& txn) const;
+    void complete_late(Txn* txn, const Event& event);
+    void retire(LineRec& rec, Txn* txn);
+    void match_writes(uint64_t line);
+    void enqueue(uint64_t line, const Event& event);
+    std::string name(const Txn& txn) const;
+
+    Report& report_;
+    Golden& golden_;
+    const uint64_t& now_;
+    uint64_t serial_ = 0;
+
+    std::map<uint64_t, LineRec> lines_;
+    std::map<Key, std::unique_ptr<Txn>> by_key_;
+    std::map<int, Txn*> by_home_id_;
+    std::set<Key> dropped_keys_;
+
+    int owed_[AGENTS][2] = {};
+    int granted_[AGENTS][2] = {};
+    // read grants passed out while a writeback credit stays owed
+    int read_grants_over_writeback_ = 0;
+};
+
+}  // namespace lhn

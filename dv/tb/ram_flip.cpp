@@ -1,0 +1,16 @@
+#include "ram_flip.h"
+
+namespace lhn {
+RamFlips ram_flips;
+}
+
+// Called by the RAM models on every read; the answer is the bit to flip, or -1.
+extern "C" int lhn_ram_flip(int ram_id, int addr, int width) {
+    (void)addr;
+    lhn::RamFlips& flips = lhn::ram_flips;
+    ++flips.reads;
+    if (!flips.enabled || width <= 0 || !flips.rng.chance(flips.rate)) return -1;
+    ++flips.flips;
+    if (ram_id >= 0 && ram_id < 16) ++flips.per_ram[ram_id];
+    return flips.rng.range(0, width - 1);
+}

@@ -1,0 +1,53 @@
+# Top-level testbench: the C++ harness around lhn_top, on Verilator and on the simulator
+
+TB_DIR := dv/tb
+TB_BUILD := build/tb
+TB_JOBS ?= 8
+TB_FILELIST ?= rtl/lhn36.f
+TB_CHECKERS ?= $(sort $(wildcard dv/checkers/*.sv))
+VERILATOR_COVERAGE ?= verilator_coverage
+
+TB_SRCS := $(addprefix $(TB_DIR)/,tb_main.cpp env.cpp agent.cpp home_model.cpp \
+  ddr_model.cpp msg.cpp common.cpp tests.cpp ram_flip.cpp)
+TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.h) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv \
+  rtl/*/*.f) $(TB_CHECKERS)
+
+# the same options go to Verilator and to the simulator's verilate mode
+TB_VFLAGS := --cc --exe --build -j $(TB_JOBS) --top-module lhn_top --assert \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  +define+LHN_RAM_FLIP_HOOK -f $(TB_FILELIST) $(TB_CHECKERS) \
+  -CFLAGS "-O2 -std=c++17 -I$(abspath $(TB_DIR))" -o Vlhn_top
+
+TB_RUN := python3 $(TB_DIR)/run_tests.py --jobs $(TB_JOBS) --known $(TB_DIR)/known_failures.txt
+
+.PHONY: test-top test-top-sim coverage-top
+
+$(TB_BUILD)/obj/Vlhn_top: $(TB_DEPS)
+	mkdir -p $(TB_BUILD)/obj
+	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_BUILD)/obj $(abspath $(TB_SRCS))
+
+$(TB_BUILD)/sim_obj/Vlhn_top: $(TB_DEPS)
+	mkdir -p $(TB_BUILD)/sim_obj
+	$(SIM_VERILATE) $(TB_VFLAGS) --Mdir $(TB_BUILD)/sim_obj $(abspath $(TB_SRCS))
+
+$(TB_BUILD)/cov_obj/Vlhn_top: $(TB_DEPS)
+	mkdir -p $(TB_BUILD)/cov_obj
+	$(VERILATOR) $(TB_VFLAGS) --coverage --Mdir $(TB_BUILD)/cov_obj $(abspath $(TB_SRCS))
+
+test-top: $(TB_BUILD)/obj/Vlhn_top
+	$(TB_RUN) --bin $< --logs $(TB_BUILD)/logs
+
+test-top-sim: $(TB_BUILD)/sim_obj/Vlhn_top
+	$(TB_RUN) --bin $< --logs $(TB_BUILD)/sim_logs
+
+# one coverage file per test, merged into coverage.dat
+coverage-top: $(TB_BUILD)/cov_obj/Vlhn_top
+	rm -rf $(TB_BUILD)/cov
+	mkdir -p $(TB_BUILD)/cov
+	-$(TB_RUN) --bin $< --logs $(TB_BUILD)/cov_logs \
+	  +verilator+coverage+file+$(abspath $(TB_BUILD))/cov/{name}.dat
+	$(VERILATOR_COVERAGE) --write $(TB_BUILD)/coverage.dat $(TB_BUILD)/cov/*.dat
+	$(VERILATOR_COVERAGE) --report summary $(TB_BUILD)/coverage.dat \
+	  | tee $(TB_BUILD)/coverage_summary.txt
+	$(VERILATOR_COVERAGE) --annotate $(TB_BUILD)/coverage_annotated --annotate-min 1 \
+	  $(TB_BUILD)/coverage.dat >/dev/null
