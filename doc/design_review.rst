@@ -43,12 +43,13 @@ test or run that covers it, or says plainly that none is written yet.
        nothing read memory, so the line hung.
      - high
      - A no-copy answer to a forward makes the home read memory and send the data.
-     - message model; ``dr04_evict_crosses_forward``
+     - message model; ``dr04_evict_crosses_forward`` (pass)
    * - DR-05
      - Two writes to one line on different AXI IDs could land out of order.
      - medium
      - A write to a line with a write in flight reuses its AXI ID.
-     - ``dr05_write_after_write``
+     - ``dr05_write_after_write`` and ``dr05_read_after_write`` (pass);
+       ``dr05_read_behind_two_writes`` fails, see the README's known issues
    * - DR-06
      - A replay for a full victim buffer waited for its own set, which never
        freed.
@@ -63,8 +64,8 @@ test or run that covers it, or says plainly that none is written yet.
      - medium
      - Held trackers count as taken, and a freed tracker goes to owed writebacks
        first.
-     - ``dr07_reserve`` in the ingress testbench and at the top level, and the
-       ingress checker's reserve assertion
+     - ``ingress_dr07`` in the ingress testbench, ``dr07_reserve`` at the top level,
+       and the ingress checker's reserve assertion (pass)
    * - DR-08
      - A quarantined owner's dirty line was later returned from memory as good, and
        a writeback whose data never came hung its tracker.
@@ -86,13 +87,14 @@ test or run that covers it, or says plainly that none is written yet.
      - high
      - Four banks, a same-set read skip with the bypassed row, and a D0 arbiter that
        offers only free banks.
-     - ``dir_same_set_burst``, ``random_throughput``
+     - ``dir_same_set_burst`` (1.000 lookups per cycle), ``dr10_same_set_burst``,
+       ``random_throughput`` (0.605 line requests per cycle)
    * - DR-11
      - The compare stage held the bypass mux, tag compares, state update and the
        entry encode in series.
      - high
      - The encode moves to D4 and the bypass select comes from flops.
-     - ``make synth``
+     - ``make synth`` (worst setup slack +4.5 ps)
    * - DR-12
      - Hot-line atomics serialized on the wait chain.
      - high
@@ -109,7 +111,7 @@ test or run that covers it, or says plainly that none is written yet.
        read port free.
      - medium
      - Merge reads take priority in their bank and data-in has a skid buffer.
-     - ``dr14_partial_recall_merge``
+     - ``dr14_partial_recall_merge`` (pass)
    * - R-1
      - An owner's writeback waited behind a ReadUnique. The owner answered the
        forward with no copy, the home served memory data, and the stale writeback
@@ -117,20 +119,23 @@ test or run that covers it, or says plainly that none is written yet.
      - high
      - An agent answers every snoop with its dirty data until its writeback
        completes. No-copy is allowed only without dirty data.
-     - message model; ``review_writeback_crosses_forward``
+     - message model (the unfixed rule fails); ``review_writeback_crosses_forward``
+       (pass)
    * - R-2
      - The requester's CompAck arrived before the owner's dirty copy and settled the
        forward, so the copy was dropped as a duplicate and memory kept old data.
      - high
      - Only the owner's answer settles a forward. The tracker waits for both.
-     - message model; ``review_compack_before_dirty_copy``
+     - message model (the unfixed rule fails); ``review_compack_before_dirty_copy``
+       (pass)
    * - R-3
      - In lhn128 a coarse group bit made a requester whose copy had been invalidated
        look like a sharer, so its CleanUnique got ownership without data.
      - high
      - CleanUnique on a coarse entry is served as ReadUnique, and an Evict leaves the
        group bit set.
-     - not yet written (lhn128 top-level tests not built)
+     - ``dir_table`` in the directory testbench checks coarse CleanUnique and Evict
+       at unit level; no lhn128 top-level test yet
    * - R-4
      - In a broadcast set the requester's own dirty line was left out of the
        broadcast, so its writeback was treated as stale and an atomic ran on stale
