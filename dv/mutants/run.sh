@@ -8,7 +8,7 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
-units=dv/mutants/units.txt
+units=${MUTANT_UNITS:-dv/mutants/units.txt}
 work=build/mutants
 jobs=${MUTANT_JOBS:-$(nproc)}
 wall=${MUTANT_WALL_SECONDS:-1200}
