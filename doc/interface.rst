@@ -853,9 +853,9 @@ payload-then-flag handoff between cores is safe.
        the line is queued. A non-atomic request makes the cache drain the line's
        queued operations, write the line to memory and drop it, and then proceeds.
    * - memory IDs
-     - A read of a line with a write in flight waits for the response of every
-       write to that line that was accepted before it, including a write that its
-       own tracker issues while the read is still queued. A
+     - A read of a line is not issued while any write to that line is in flight,
+       including a write that its own tracker started after the read was
+       requested. It waits for the response of the last of them. A
        write of a line with a write in flight uses the same AXI ID, so memory applies
        them in order. Everything else is order free.
    * - credits
