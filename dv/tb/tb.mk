@@ -12,11 +12,14 @@ TB_SRCS := $(addprefix $(TB_DIR)/,tb_main.cpp env.cpp agent.cpp home_model.cpp \
 TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.h) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv \
   rtl/*/*.f) $(TB_CHECKERS)
 
+# -Os and -O2 take minutes on some of the generated files, -O1 seconds
+TB_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1
+
 # the same options go to Verilator and to the simulator's verilate mode
 TB_VFLAGS := --cc --exe --build -j $(TB_JOBS) --top-module lhn_top --assert \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
   +define+LHN_RAM_FLIP_HOOK -f $(TB_FILELIST) $(TB_CHECKERS) \
-  -CFLAGS "-O2 -std=c++17 -I$(abspath $(TB_DIR))" -o Vlhn_top
+  -CFLAGS "-std=c++17 -I$(abspath $(TB_DIR))" $(TB_OPT) -o Vlhn_top
 
 TB_RUN := python3 $(TB_DIR)/run_tests.py --jobs $(TB_JOBS) --known $(TB_DIR)/known_failures.txt
 
@@ -30,9 +33,11 @@ $(TB_BUILD)/sim_obj/Vlhn_top: $(TB_DEPS)
 	mkdir -p $(TB_BUILD)/sim_obj
 	$(SIM_VERILATE) $(TB_VFLAGS) --Mdir $(TB_BUILD)/sim_obj $(abspath $(TB_SRCS))
 
+# the coverage counters make a few generated functions too large to optimize in time
 $(TB_BUILD)/cov_obj/Vlhn_top: $(TB_DEPS)
 	mkdir -p $(TB_BUILD)/cov_obj
-	$(VERILATOR) $(TB_VFLAGS) --coverage --Mdir $(TB_BUILD)/cov_obj $(abspath $(TB_SRCS))
+	$(VERILATOR) $(TB_VFLAGS) --coverage -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
+	  --Mdir $(TB_BUILD)/cov_obj $(abspath $(TB_SRCS))
 
 test-top: $(TB_BUILD)/obj/Vlhn_top
 	$(TB_RUN) --bin $< --logs $(TB_BUILD)/logs

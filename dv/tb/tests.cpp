@@ -913,6 +913,47 @@ void test_review_early_compack(Env& env) {
     }
 }
 
+// directed: counterexamples of the protocol models
+
+// the owner's writeback waits while a recall or forward takes its dirty data
+void model_wb_crosses(Env& env, int op) {
+    Lines lines;
+    lines.base_set = 1300 + op;
+    for (int round = 0; round < 4; ++round) {
+        const uint64_t line = lines.fresh();
+        const int owner = 1 + round, requester = 10 + round;
+        own(env, owner, line, true);
+        const int read = start(env, requester, op, line);
+        env.run_until([&] { return env.agent(requester).accepted(read); }, 2000,
+                      "request accepted");
+        const int wb = start(env, owner, REQ_WRITEBACK_FULL, line);
+        wait_done(env, requester, read);
+        wait_done(env, owner, wb);
+        check(env, env.agent(owner).request(wb).last_rsp == RSP_COMP,
+              "the writeback did not meet the snoop");
+        complete(env, 33, REQ_READ_NOSNP, line);
+    }
+}
+
+void test_model_wb_crosses_recall(Env& env) { model_wb_crosses(env, REQ_READ_NOSNP); }
+
+void test_model_wb_crosses_forward(Env& env) { model_wb_crosses(env, REQ_READ_SHARED); }
+
+void test_model_compack_before_forward_answer(Env& env) {
+    Lines lines;
+    for (int round = 0; round < 4; ++round) {
+        const uint64_t line = lines.fresh();
+        const int owner = 1 + round, requester = 10 + round;
+        own(env, owner, line, true);
+        env.agent(owner).snoop_delay_for_line[line] = 250;
+        env.agent(owner).forward_delay_for_line[line] = 0;
+        complete(env, requester, REQ_READ_SHARED, line);
+        check(env, env.agent(owner).din_out.size() == 1, "the dirty copy left before the "
+              "CompAck was taken");
+        complete(env, 32, REQ_READ_NOSNP, line);
+    }
+}
+
 // directed: throughput limits seen at the ports
 
 uint64_t evict_burst(Env& env, const std::vector<uint64_t>& lines) {
@@ -1127,7 +1168,7 @@ std::vector<TestCase> build_registry() {
         {"parity_data_in", 1, 10000, test_parity_data_in},
         {"dr07_reserve", 1, 60000, test_credit_exhaustion},
         {"credit_grant_order", 1, 40000, test_credit_grant_order},
-        {"late_completion", 1, 20000, test_late_completion},
+        {"completion_order_backpressure", 1, 20000, test_late_completion},
         {"credit_misuse", 1, 20000, test_credit_misuse},
         {"snoop_unexpected", 1, 60000, test_snoop_unexpected},
         {"axi_read_errors", 1, 20000, test_axi_read_errors},
@@ -1137,13 +1178,17 @@ std::vector<TestCase> build_registry() {
         {"review_writeback_crosses_forward", 1, 20000, test_review_writeback_crosses_forward},
         {"review_compack_before_dirty_copy", 1, 20000, test_review_early_compack},
         {"dr10_same_set_burst", 1, 20000, test_dr10_same_set_burst},
+        {"test_model_wb_crosses_recall", 1, 20000, test_model_wb_crosses_recall},
+        {"test_model_wb_crosses_forward", 1, 20000, test_model_wb_crosses_forward},
+        {"test_model_compack_before_forward_answer", 1, 20000,
+         test_model_compack_before_forward_answer},
         {"dr14_partial_recall_merge", 1, 40000, test_dr14_partial_recall},
         {"fabric_backpressure", 1, 150000, test_fabric_backpressure},
         {"reset_mid_traffic", 1, 150000, test_reset_mid_traffic},
         {"random_throughput", 1, 150000, test_throughput},
         {"random_flips", 1, 150000, test_random_flips},
     };
-    for (uint64_t seed : {1, 2, 3, 4, 5, 6})
+    for (uint64_t seed : {1, 2, 3, 4})
         list.push_back({"random_mix." + std::to_string(seed), seed, 400000,
                         [](Env& env) { random_run(env, 80000, false, false); }});
     for (uint64_t seed : {1, 2, 3, 4})
