@@ -80,6 +80,11 @@ Directed tests
    * - ``review_compack_before_dirty_copy``
      - Review case R-2. The requester's CompAck arrives before the owner's dirty
        copy, the copy is still written to memory, and a third reader gets it.
+   * - ``dr05_read_behind_two_writes``
+     - A read of a line waits for the last of two writes in flight to it.
+   * - ``test_model_wb_crosses_recall``, ``test_model_wb_crosses_forward``,
+       ``test_model_compack_before_forward_answer``
+     - Counterexamples of the message model that need no resend or victim entry.
    * - ``dr10_same_set_burst``
      - A burst of requests to one set at the ports.
    * - ``dr14_partial_recall_merge``
@@ -94,7 +99,7 @@ Random tests and measurements
 -----------------------------
 
 ``random_mix`` runs 32 requesters on a mixed footprint with sharing on four fixed
-seeds. ``random_backpressure`` adds withheld credits and AXI stalls, and
+seeds, and ``random_hot`` concentrates the traffic on a few lines. ``random_backpressure`` adds withheld credits and AXI stalls, and
 ``random_errors`` adds injected memory errors and poisoned data. ``random_throughput``
 measures completed line requests per cycle over a steady-state window with the
 40-cycle memory model and no backpressure, against the target of 0.45.

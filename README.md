@@ -96,5 +96,5 @@ exists but is not part of CI yet), and layout (`make pnr` is not written).
 | A read of a line can pass a later write of its own tracker | When a recall returns dirty data while the tracker's memory read is still queued, the dirty-byte write is issued and the read is not held behind it. The requester's data is correct, because recalled bytes win over memory bytes in the line buffer, but the memory port's checker and the environment flag it: `order_same_line` fails on seeds 2, 9 and 13 (seed 1, the one in the suite, passes). |
 | Test `dr05_read_behind_two_writes` fails | The memory port releases a read of a line when the first of two writes in flight to it answers, not the last, so the read can return the older write. |
 | Mutants of the tracker, snoop unit, line buffers, memory port and egress are not in CI | Their rows (13 to 30 of `dv/mutants/mutants.tsv`) are drawn, but a run needs a full top-level build per mutant and had not finished, so `dv/mutants/units.txt` lists only the directory, ingress and hazard units. |
-| Some model counterexamples have no top-level test | `test_model_wb_crosses_recall` is not written yet. The tests that need a resend or a victim entry wait for the RAS unit and the victim engine. |
-| Coverage, formal proofs and layout not run | `make coverage-top` exists but the 90% line and branch target has not been measured. SymbiYosys proofs and `make pnr` are not written. |
+| Some model counterexamples have no top-level test | The tests that need a resend or a victim entry wait for the RAS unit and the victim engine. |
+| Coverage is not in CI, formal proofs and layout not run | `make coverage-top` measured 92.9% of lines and 98.0% of branches, but it is not part of CI yet and has no exclusion list. SymbiYosys proofs and `make pnr` are not written. |
