@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Runs every test suite, prints one PASS or FAIL line per test and the closing count.
-# A failing test named in a known-failures list (one name a line, then its reason) is
-# counted as failed but does not fail the run.
+# A failing test named in dv/tb/known_failures.txt (one name a line, then its reason)
+# is counted as failed but does not fail the run.
 set -u
 cd "$(dirname "$0")/.."
 
@@ -32,8 +32,7 @@ done
 passed=$(cat "$log_dir"/*.log | grep -cE '^PASS ' || true)
 failed=$(cat "$log_dir"/*.log | grep -cE '^FAIL ' || true)
 
-known_lists=(dv/tb/known_failures.txt)
-known_names=$(cat "${known_lists[@]}" | grep -v '^#' | awk 'NF { print $1 }')
+known_names=$(grep -v '^#' dv/tb/known_failures.txt | awk 'NF { print $1 }')
 while read -r name; do
   [ -z "$name" ] && continue
   if grep -qxF "$name" <<<"$known_names"; then
