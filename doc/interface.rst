@@ -997,18 +997,125 @@ leaves the group bit set, because other agents of the group may hold copies.
 Atomics
 -------
 
-Atomics run at home. A head atomic recalls the owner or invalidates the sharers and
-reads memory in parallel. The operand is taken from the dirty and memory beats as
-they arrive, dirty bytes winning. The line is then installed in the atomic line cache
-(16 lines), and later atomics on the line are executed there in order. Integer
-operations and FP min and max take one ALU stage, FP32 and FP64 add three, with the
-result forwarded to the next operation on the same word. FP adds round to nearest even
-and keep subnormals. A value-returning atomic gets AtomicResult with the old value. A
-posted atomic gets Comp. Both carry the status.
+Atomics run at home, in the order of their line. A head atomic recalls the owner or
+invalidates every sharer, the requester included, and reads memory in parallel. The
+operand is taken from the dirty and memory beats as they arrive, dirty bytes winning,
+and the operation executes as soon as its word is complete. The line is then installed
+in the atomic line cache, which holds 16 lines owned by the home, and later atomics on
+the line execute there without a directory lookup.
 
-The atomic ALU and the atomic line cache are not built yet. Until they are, an atomic
-completes with Comp of status error, without being applied and without touching the
-directory.
+Operations
+^^^^^^^^^^
+
+``addr`` is the byte address of the operand and must be aligned to its size
+(``addr[1:0]`` zero for 32 bits, ``addr[2:0]`` zero for 64 bits). Memory is
+little-endian: the operand occupies bytes ``addr`` to ``addr`` + size - 1 of the line,
+least significant byte first, in beat ``addr[5]``. ``old`` is the value in memory
+order before the operation and ``opnd`` is ``amo_operand[63:0]`` (bits 31:0 for 32
+bits). The new value is written only where the table gives one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 46 30
+
+   * - ``amo_op``
+     - Operation
+     - New value
+     - Notes
+   * - 0
+     - add
+     - ``old + opnd``, modulo 2\ :sup:`32` or 2\ :sup:`64`
+     -
+   * - 1, 2, 3
+     - and, or, xor
+     - ``old & opnd``, ``old | opnd``, ``old ^ opnd``
+     -
+   * - 4
+     - swap
+     - ``opnd``
+     -
+   * - 5, 6
+     - signed min, max
+     - the smaller or larger of ``old`` and ``opnd`` as two's complement numbers
+     -
+   * - 7, 8
+     - unsigned min, max
+     - the smaller or larger as unsigned numbers
+     -
+   * - 9
+     - compare-and-swap
+     - ``opnd`` if ``old`` equals the compare value, else nothing is written
+     - compare value in ``amo_operand[127:64]`` (bits 95:64 for 32 bits)
+   * - 10
+     - FP add
+     - ``old + opnd`` in binary32 (32 bits) or binary64 (64 bits)
+     - see FP rules
+   * - 11, 12
+     - FP min, max
+     - the smaller or larger of ``old`` and ``opnd``
+     - see FP rules
+
+Every operation returns ``old``. A value-returning atomic receives AtomicResult with
+``old`` in ``result`` (a 32-bit value zero-extended to 64 bits) and status OK. A posted
+atomic (``amo_posted`` set) receives Comp with ``result`` zero. Neither has a CompAck.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Answer
+   * - Normal
+     - AtomicResult (``old``) or Comp, status OK
+   * - The beat holding the operand is poisoned, in memory, in recalled data or in the
+       atomic line cache
+     - AtomicResult or Comp, status error, ``result`` zero. Nothing is written.
+   * - ``amo_op`` 13 to 15, or ``addr`` not aligned to the size
+     - Comp or AtomicResult as for the posted flag, status error, ``result`` zero.
+       The request keeps its place in the line order but neither looks up the
+       directory nor touches the line.
+
+FP rules
+^^^^^^^^
+
+FP add follows IEEE 754 for binary32 and binary64 with round to nearest, ties to even.
+Subnormal operands and results are kept, never flushed to zero. An exact zero sum of
+operands of opposite sign is +0, and -0 plus -0 is -0. A sum that overflows becomes an
+infinity of its sign. Any NaN operand, quiet or signaling, and the sum of two
+infinities of opposite sign give the canonical quiet NaN (``0x7FC00000`` or
+``0x7FF8000000000000``). No exception flags are kept.
+
+FP min and max order -0 below +0. When exactly one operand is a NaN the result is the
+other operand, and when both are NaNs the result is the canonical quiet NaN.
+Signaling and quiet NaNs are treated alike.
+
+Atomic line cache
+^^^^^^^^^^^^^^^^^
+
+A line enters the cache when a head atomic on it has executed with status OK, and the
+directory is left at I. Atomics on a cached line are executed in acceptance order, one
+new operation per cycle, and each completes as it leaves the ALU. An integer operation
+on the same word as the one before it finishes one cycle later, and an FP add three
+cycles later, because the result is forwarded.
+
+A non-atomic request for a cached line, of any type, makes the cache finish the
+operations queued ahead of it, write the whole line to memory (all strobes, poison
+kept) and drop it. The request then proceeds as an ordinary request from directory
+state I. A writeback that meets a cached line is therefore stale and gets Comp without
+DBID.
+
+A line is evicted by pseudo-LRU among lines with no queued operation when a new line
+is installed, and written to memory the same way. When every line has operations
+queued, the new line is not installed, and its atomic writes the merged line to
+memory before it retires. A line whose merged data has a poisoned beat is never
+installed.
+
+An uncorrectable error in the cache RAM poisons its beat. The operation on it
+completes with status error and writes nothing, and the line is written to memory with
+the beat poisoned and dropped from the cache. A correctable error is corrected and
+counted.
+
+Memory is therefore current for a line only while the line is not in the cache. A
+non-coherent read of the line, like any other request, flushes it first.
 
 Reset
 -----
@@ -1189,10 +1296,10 @@ The README gives the measured values with the make target that ran them.
      - ``dir_same_set_burst`` in the directory testbench, ``make test``
    * - 32 requesters on one fetch-add line
      - an integer atomic every two cycles, an FP64 add every four
-     - not measured: the atomic units are not built
+     - ``atomic_hot_int`` and ``atomic_hot_fp64`` in ``make test``
    * - Atomic on a line owned dirty elsewhere
      - at most 14 cycles of home time
-     - not measured: the atomic units are not built
+     - ``atomic_home_time`` in ``make test``
    * - Single-bit SRAM flips at one per 1,000 accesses
      - no scoreboard mismatch, under 5% throughput loss
      - ``random_flips`` in ``make test``

@@ -300,11 +300,13 @@ package lhn_pkg;
   } snp_job_t;
 
   // snoop job summary, snoop unit to owner
+  // lost: a target was quarantined before it answered, so dirty data may be gone
   typedef struct packed {
     owner_t owner;
     logic got_data;
     logic fwd_done;
     logic no_copy;
+    logic lost;
   } snp_done_t;
 
   // line send, tracker to line buffers
@@ -343,7 +345,7 @@ package lhn_pkg;
     logic poison;
   } lb_wdata_t;
 
-  // error events toward the RAS logs
+  // error events toward the RAS logs and counters
   typedef enum logic [4:0] {
     EVT_REQ_HEADER_PARITY  = 5'd0,
     EVT_REQ_PAYLOAD_PARITY = 5'd1,
@@ -360,8 +362,27 @@ package lhn_pkg;
     EVT_LB_UNCORRECTABLE   = 5'd12,
     EVT_AXI_READ_ERROR     = 5'd13,
     EVT_AXI_WRITE_ERROR    = 5'd14,
-    EVT_LOST_LINE          = 5'd15
+    EVT_LOST_LINE          = 5'd15,
+    EVT_ALC_CORRECTABLE    = 5'd16,
+    EVT_ALC_UNCORRECTABLE  = 5'd17,
+    EVT_SNOOP_DUPLICATE    = 5'd18,
+    EVT_SNOOP_TIMEOUT      = 5'd19,
+    EVT_SNOOP_RESEND       = 5'd20,
+    EVT_QUARANTINE         = 5'd21,
+    EVT_QUARANTINE_DROP    = 5'd22,
+    EVT_REQ_QUARANTINED    = 5'd23,
+    EVT_WATCHDOG           = 5'd24,
+    EVT_CREDIT_RECLAIM     = 5'd25,
+    EVT_BCAST_OVERFLOW     = 5'd26,
+    EVT_RETRY              = 5'd27
   } evt_kind_e;
+
+  localparam int EVT_KINDS = 28;
+
+  // One strobe per event kind raised by a unit in a cycle, beside the log record.
+  // A unit that can raise one kind twice in a cycle gives the second one a cycle
+  // later, so the RAS counters see every event.
+  typedef logic [EVT_KINDS-1:0] evt_count_t;
 
   typedef struct packed {
     evt_kind_e kind;
@@ -373,6 +394,50 @@ package lhn_pkg;
     logic [1:0] detail;
     line_t line;
   } evt_t;
+
+  // broadcast-set table, directory to RAS
+  localparam int BCAST_SETS = 8;
+  localparam int BCAST_INDEX_W = 3;
+
+  typedef struct packed {
+    logic     valid;
+    set_t     set;
+    way_vec_t disabled;
+  } bcast_entry_t;
+
+  // atomic ALU operation, atomic line cache to ALU
+  // tag names the 64-bit word: line cache slot and word in the line
+  localparam int ALC_LINES = 16;
+  localparam int ALC_SLOT_W = 4;
+  localparam int LINE_WORDS = 8;
+  localparam int LINE_WORD_W = 3;
+  localparam int ALU_TAG_W = ALC_SLOT_W + LINE_WORD_W;
+  localparam int ALU_FWD_DEPTH = 3;
+
+  typedef logic [ALU_TAG_W-1:0] alu_tag_t;
+  typedef logic [63:0] word_t;
+
+  typedef struct packed {
+    owner_t   owner;
+    alu_tag_t tag;
+    amo_op_e  op;
+    logic     size64;
+    logic     upper;
+    word_t    operand;
+    word_t    compare;
+    word_t    old;
+    logic     old_poison;
+  } alu_op_t;
+
+  // ALU result: the new word to write, the value returned to the requester
+  typedef struct packed {
+    owner_t   owner;
+    alu_tag_t tag;
+    word_t    word;
+    word_t    result;
+    logic     write;
+    status_e  status;
+  } alu_result_t;
 
   // parity helpers, even parity over the covered fields
   // Each helper takes the whole message and covers part of it.

@@ -510,6 +510,7 @@ module lhn_snoop
       snp_trk_done.got_data <= |(got_data_q & done_grant);
       snp_trk_done.fwd_done <= |(fwd_done_q & done_grant);
       snp_trk_done.no_copy  <= |(no_copy_q & done_grant);
+      snp_trk_done.lost     <= 1'b0;
     end
   end
 

@@ -591,7 +591,8 @@ module lhn_tracker
                            din_msg.din.mask, din_msg.din.data, ing_alloc_req.amo_op,
                            ing_alloc_req.amo_size64, ing_alloc_req.amo_posted,
                            ing_alloc_req.amo_operand, ing_alloc_req.credit_used,
-                           ing_alloc_req.addr[LINE_OFFSET_W-1:0], snp_trk_done.no_copy};
+                           ing_alloc_req.addr[LINE_OFFSET_W-1:0], snp_trk_done.no_copy,
+                           snp_trk_done.lost};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
