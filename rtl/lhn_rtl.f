@@ -32,4 +32,8 @@ rtl/axi/lhn_axi_write.sv
 rtl/axi/lhn_axi.sv
 rtl/egress/lhn_egress_channel.sv
 rtl/egress/lhn_egress.sv
+rtl/amo/lhn_amo_int.sv
+rtl/amo/lhn_amo_fminmax.sv
+rtl/amo/lhn_amo_fadd.sv
+rtl/amo/lhn_amo_alu.sv
 rtl/lhn_top.sv
