@@ -38,6 +38,7 @@ include dv/common_tests/common_tests.mk
 include dv/unit/dir/dir_tests.mk
 include dv/unit/ingress/ingress_tests.mk
 include dv/unit/hazard/hazard_tests.mk
+include dv/unit/amo_alu/amo_alu_tests.mk
 include dv/tb/tb.mk
 include model/model.mk
 include syn/synth.mk

@@ -2,9 +2,9 @@ Test plan
 =========
 
 The block is tested at three levels. Generic blocks and the hardest units (the
-directory pipeline, the ingress credit manager and the hazard chains) have
-testbenches of their own, each against a model written from the rules rather than
-from the RTL. Everything else is tested at the top level by a C++ harness that drives
+directory pipeline, the ingress credit manager, the hazard chains and the atomic
+ALU) have testbenches of their own, each against a model written from the rules
+rather than from the RTL. Everything else is tested at the top level by a C++ harness that drives
 lhn_top through its ports. Bound checker modules carry the concurrent assertions of
 every unit, and they are compiled into every test. ``make test`` runs all of it and
 ends with ``N passed, N failed``.
@@ -125,6 +125,12 @@ Unit testbenches
        quarantine, reset
    * - ``test-hazard``
      - directed chains, random same-line traffic with random retire order, reset
+   * - ``test-amo-alu``
+     - every operation at both widths and in both halves, compare-and-swap hit and
+       miss, FP min and max, FP32 and FP64 add against softfloatpy (zeros, subnormals,
+       infinities, NaNs, ties, cancellation, overflow and random pairs), forwarding
+       from each history depth and just past it, one operation per cycle, poison in
+       and forwarded, opcodes 13 to 15, reset with results in flight
 
 Review and model cases not yet testable
 ---------------------------------------
