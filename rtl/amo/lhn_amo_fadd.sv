@@ -23,7 +23,6 @@ module lhn_amo_fadd #(
   localparam int SUM_W = MANT_W + 4;
   localparam int SHIFT_W = $clog2(ALIGN_W);
   localparam int ZEROS_W = $clog2(ALIGN_W);
-  localparam logic [SHIFT_W-1:0] SHIFT_LIMIT = SHIFT_W'(MANT_W + 2);
   localparam logic [EXP_W-1:0] EXP_ONES = '1;
   localparam logic [EXP_W-1:0] EXP_ONE = EXP_W'(1);
   localparam logic [WIDTH-1:0] CANONICAL_NAN = {1'b0, EXP_ONES, 1'b1, {(FRAC_W - 1) {1'b0}}};
@@ -75,16 +74,15 @@ module lhn_amo_fadd #(
   assign zero_sign_s0 = old_sign_s0 && operand_sign_s0;
 
   // Order by exponent
-  logic [    EXP_W:0] old_minus_operand_s0;
-  logic [    EXP_W:0] operand_minus_old_s0;
-  logic               old_big_s0;
-  logic               big_sign_s0;
-  logic               small_sign_s0;
-  logic [  EXP_W-1:0] big_exp_s0;
-  logic [ MANT_W-1:0] big_mant_s0;
-  logic [ MANT_W-1:0] small_mant_s0;
-  logic [  EXP_W-1:0] exp_difference_s0;
-  logic [SHIFT_W-1:0] align_shift_s0;
+  logic [   EXP_W:0] old_minus_operand_s0;
+  logic [   EXP_W:0] operand_minus_old_s0;
+  logic              old_big_s0;
+  logic              big_sign_s0;
+  logic              small_sign_s0;
+  logic [ EXP_W-1:0] big_exp_s0;
+  logic [MANT_W-1:0] big_mant_s0;
+  logic [MANT_W-1:0] small_mant_s0;
+  logic [ EXP_W-1:0] exp_difference_s0;
 
   assign old_minus_operand_s0 = {1'b0, old_exp_s0} - {1'b0, operand_exp_s0};
   assign operand_minus_old_s0 = {1'b0, operand_exp_s0} - {1'b0, old_exp_s0};
@@ -98,21 +96,41 @@ module lhn_amo_fadd #(
   assign exp_difference_s0 = old_big_s0 ? old_minus_operand_s0[EXP_W-1:0] :
       operand_minus_old_s0[EXP_W-1:0];
 
-  // Any shift past the round bit leaves the whole significand in sticky
-  assign align_shift_s0 = (exp_difference_s0 > EXP_W'(SHIFT_LIMIT)) ? SHIFT_LIMIT :
-      exp_difference_s0[SHIFT_W-1:0];
+  // With equal exponents the operand taken as small can have the larger significand,
+  // and its difference then is negative. We find that case here, beside the exponent
+  // subtract, so that stage 1 can pick its result without waiting for a carry out.
+  logic swap_s0;
+
+  assign swap_s0 = (old_exp_s0 == operand_exp_s0) && (operand_mant_s0 > old_mant_s0);
 
   // Align
-  logic [MANT_W+ALIGN_W-1:0] align_full_s0;
-  logic [       ALIGN_W-1:0] small_aligned_s0;
+  // The shifter takes the low bits of the difference and is wide enough that no bit
+  // falls off its end. A difference past its range only needs the sticky bit, so we
+  // test the high bits beside the shift instead of clamping the amount before it.
+  localparam int ALIGN_FULL_W = MANT_W + (1 << SHIFT_W);
 
-  assign align_full_s0 = {small_mant_s0, {ALIGN_W{1'b0}}} >> align_shift_s0;
-  assign small_aligned_s0 = {align_full_s0[MANT_W+ALIGN_W-1-:ALIGN_W-1], |align_full_s0[MANT_W:0]};
+  logic                    align_far_s0;
+  logic [ALIGN_FULL_W-1:0] align_full_s0;
+  logic [     ALIGN_W-1:0] small_aligned_s0;
+
+  assign align_far_s0 = exp_difference_s0[EXP_W-1:SHIFT_W] != '0;
+  assign align_full_s0 = {small_mant_s0, {(1 << SHIFT_W) {1'b0}}} >> exp_difference_s0[SHIFT_W-1:0];
+
+  always_comb begin
+    if (align_far_s0) begin
+      small_aligned_s0 = {{(ALIGN_W - 1) {1'b0}}, small_mant_s0 != '0};
+    end else begin
+      small_aligned_s0 = {
+        align_full_s0[ALIGN_FULL_W-1-:ALIGN_W-1], |align_full_s0[ALIGN_FULL_W-ALIGN_W:0]
+      };
+    end
+  end
 
   // Stage 1 registers
   logic               special_s1;
   logic [  WIDTH-1:0] special_value_s1;
   logic               zero_sign_s1;
+  logic               swap_s1;
   logic               big_sign_s1;
   logic               small_sign_s1;
   logic [  EXP_W-1:0] big_exp_s1;
@@ -124,6 +142,7 @@ module lhn_amo_fadd #(
       special_s1       <= special_s0;
       special_value_s1 <= special_value_s0;
       zero_sign_s1     <= zero_sign_s0;
+      swap_s1          <= swap_s0;
       big_sign_s1      <= big_sign_s0;
       small_sign_s1    <= small_sign_s0;
       big_exp_s1       <= big_exp_s0;
@@ -133,13 +152,11 @@ module lhn_amo_fadd #(
   end
 
   // Add or subtract
-  // With equal exponents the smaller operand can have the larger significand. We
-  // compute the reversed difference beside the forward one rather than after it,
-  // because it is exact then and a negate would put a second carry chain in series.
+  // The reversed difference is exact, because it only occurs with equal exponents.
   logic             subtract_s1;
   logic [SUM_W-1:0] big_extended_s1;
   logic [SUM_W-1:0] small_extended_s1;
-  logic [  SUM_W:0] forward_s1;
+  logic [SUM_W-1:0] forward_s1;
   logic [SUM_W-1:0] reverse_s1;
   logic             negative_s1;
   logic [SUM_W-1:0] magnitude_s1;
@@ -149,11 +166,11 @@ module lhn_amo_fadd #(
   assign big_extended_s1 = {1'b0, big_mant_s1, 3'b000};
   assign small_extended_s1 = {1'b0, small_aligned_s1};
 
-  assign forward_s1 = subtract_s1 ? ({1'b0, big_extended_s1} - {1'b0, small_extended_s1}) :
-      ({1'b0, big_extended_s1} + {1'b0, small_extended_s1});
+  assign forward_s1 = subtract_s1 ? (big_extended_s1 - small_extended_s1) :
+      (big_extended_s1 + small_extended_s1);
   assign reverse_s1 = small_extended_s1 - big_extended_s1;
-  assign negative_s1 = subtract_s1 && forward_s1[SUM_W];
-  assign magnitude_s1 = negative_s1 ? reverse_s1 : forward_s1[SUM_W-1:0];
+  assign negative_s1 = subtract_s1 && swap_s1;
+  assign magnitude_s1 = negative_s1 ? reverse_s1 : forward_s1;
   assign sign_s1 = negative_s1 ? small_sign_s1 : big_sign_s1;
 
   // Stage 2 registers
