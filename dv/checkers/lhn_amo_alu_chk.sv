@@ -4,12 +4,17 @@
 module lhn_amo_alu_chk
   import lhn_pkg::*;
 (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        alc_alu_valid,
-    input alu_op_t     alc_alu_op,
-    input logic        alu_alc_result_valid,
-    input alu_result_t alu_alc_result
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               alc_alu_valid,
+    input alu_op_t                                            alc_alu_op,
+    input logic                                               alu_alc_result_valid,
+    input alu_result_t                                        alu_alc_result,
+    input logic                                               fp32_load_s0,
+    input logic                                               fp32_load_s1,
+    input logic                                               fp64_load_s0,
+    input logic                                               fp64_load_s1,
+    input logic        [$bits(owner_t)+$bits(alu_tag_t)+66:0] fadd_side_s1
 );
 
   // Assertions are disabled by the asynchronous reset on purpose
@@ -163,5 +168,38 @@ module lhn_amo_alu_chk
         !(accepted_q[1].valid && accepted_q[1].fadd && accepted_q[1].tag == alc_alu_op.tag) &&
         !(accepted_q[2].valid && accepted_q[2].fadd && accepted_q[2].tag == alc_alu_op.tag))
   else $error("amo_alu: operation on tag %0h while an FP add on it is in flight", alc_alu_op.tag);
+
+  // Register enables
+  // The FP add stages hold their registers unless an FP add of their width enters,
+  // so that the clock of an idle adder can be gated.
+  logic accepted_fadd;
+
+  assign accepted_fadd = alc_alu_valid && alc_alu_op.op == AMO_FADD;
+
+  fp32_stage1_load_only_for_fp32_add :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fp32_load_s0 |-> accepted_fadd && !alc_alu_op.size64)
+  else $error("amo_alu: FP32 stage 1 loaded without an FP32 add");
+
+  fp64_stage1_load_only_for_fp64_add :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fp64_load_s0 |-> accepted_fadd && alc_alu_op.size64)
+  else $error("amo_alu: FP64 stage 1 loaded without an FP64 add");
+
+  fp32_stage2_load_only_for_fp32_add :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fp32_load_s1 |-> accepted_q[1].valid && accepted_q[1].fadd && !accepted_q[1].size64)
+  else $error("amo_alu: FP32 stage 2 loaded without an FP32 add in stage 1");
+
+  fp64_stage2_load_only_for_fp64_add :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fp64_load_s1 |-> accepted_q[1].valid && accepted_q[1].fadd && accepted_q[1].size64)
+  else $error("amo_alu: FP64 stage 2 loaded without an FP64 add in stage 1");
+
+  fadd_side_held_without_fp_add :
+  assert property (@(posedge clk) disable iff (!rst_n) !accepted_fadd |=> fadd_side_s1 === $past(
+      fadd_side_s1
+  ))
+  else $error("amo_alu: FP add stage 1 registers changed without an FP add");
 
 endmodule
