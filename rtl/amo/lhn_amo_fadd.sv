@@ -34,6 +34,8 @@ module lhn_amo_fadd #(
   logic [ EXP_W-1:0] operand_exp_s0;
   logic [MANT_W-1:0] old_mant_s0;
   logic [MANT_W-1:0] operand_mant_s0;
+  logic              old_exp_ones_s0;
+  logic              operand_exp_ones_s0;
   logic              old_nan_s0;
   logic              operand_nan_s0;
   logic              old_inf_s0;
@@ -48,10 +50,12 @@ module lhn_amo_fadd #(
   assign old_mant_s0 = {old_value_s0[WIDTH-2:FRAC_W] != '0, old_value_s0[FRAC_W-1:0]};
   assign operand_mant_s0 = {operand_s0[WIDTH-2:FRAC_W] != '0, operand_s0[FRAC_W-1:0]};
 
-  assign old_nan_s0 = (old_value_s0[WIDTH-2:FRAC_W] == EXP_ONES) && (old_value_s0[FRAC_W-1:0] != '0);
-  assign operand_nan_s0 = (operand_s0[WIDTH-2:FRAC_W] == EXP_ONES) && (operand_s0[FRAC_W-1:0] != '0);
-  assign old_inf_s0 = (old_value_s0[WIDTH-2:FRAC_W] == EXP_ONES) && (old_value_s0[FRAC_W-1:0] == '0);
-  assign operand_inf_s0 = (operand_s0[WIDTH-2:FRAC_W] == EXP_ONES) && (operand_s0[FRAC_W-1:0] == '0);
+  assign old_exp_ones_s0 = old_value_s0[WIDTH-2:FRAC_W] == EXP_ONES;
+  assign operand_exp_ones_s0 = operand_s0[WIDTH-2:FRAC_W] == EXP_ONES;
+  assign old_nan_s0 = old_exp_ones_s0 && (old_value_s0[FRAC_W-1:0] != '0);
+  assign operand_nan_s0 = operand_exp_ones_s0 && (operand_s0[FRAC_W-1:0] != '0);
+  assign old_inf_s0 = old_exp_ones_s0 && (old_value_s0[FRAC_W-1:0] == '0);
+  assign operand_inf_s0 = operand_exp_ones_s0 && (operand_s0[FRAC_W-1:0] == '0);
 
   // Special results
   logic             special_s0;
@@ -238,7 +242,8 @@ module lhn_amo_fadd #(
   // largest exponent gives infinity with a zero fraction.
   assign round_up_s2 = round_guard_s2 && (round_sticky_s2 || round_mant_s2[0]);
   assign overflow_s2 = round_exp_s2 >= {1'b0, EXP_ONES};
-  assign rounded_s2 = {round_exp_s2[EXP_W-1:0], round_mant_s2[FRAC_W-1:0]} + (WIDTH - 1)'(round_up_s2);
+  assign rounded_s2 = {round_exp_s2[EXP_W-1:0], round_mant_s2[FRAC_W-1:0]} +
+      (WIDTH - 1)'(round_up_s2);
 
   // Cancellation path, exact
   // Two or more leading zeros only follow a subtract with exponents at most one
