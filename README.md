@@ -46,7 +46,8 @@ with per-line ordering, and credit-based egress.
 Not built yet:
 
 - directory victim engine (victim buffer, back-invalidation, broadcast-set table)
-- atomic ALU and atomic line cache (an atomic completes with status error)
+- atomic line cache (an atomic completes with status error). The atomic ALU that it
+  will drive is built and tested on its own, but nothing in the top uses it yet.
 - RAS unit (registers read 0, no snoop timeouts, resend or quarantine, no interrupt)
 
 ## Building and testing
@@ -73,8 +74,9 @@ Each figure was measured by the make target named beside it, on lhn36.
 | single-bit RAM flips, one per 1,000 reads | no mismatch, under 5% throughput loss | no mismatch, 0.606 with flips against 0.595 without (no loss) | `make test` (`random_flips`) |
 | same-set burst of directory hits | one lookup per cycle | 1.000 lookups per cycle | `make test` (`dir_same_set_burst` in `test-dir`) |
 | clock | 360 MHz at the slow corner | worst setup slack +4.5 ps before layout (236,867 cells, 50 RAM macros) | `make synth` |
+| clock, atomic ALU alone | 360 MHz at the slow corner | worst setup slack -83.4 ps before layout, -3.3 ps by the layout estimate (6,250 cells) | `make synth SYN_NAME=amo_alu SYN_TOP=lhn_amo_alu SYN_FILE_LIST=rtl/lhn36.f SYN_SDC=syn/lhn36.sdc` |
 | protocol models | each run under five minutes | message model 200 s, pipeline model 44 s, all runs pass | `make model` |
-| mutants of the units with their own tests | every mutant killed | 12 of 12 killed | `make mutants` |
+| mutants of the units with their own tests | every mutant killed | 15 of 15 killed | `make mutants` |
 
 Not measured yet: the hot-line atomic rates and the atomic home time (the atomic units
 are not built), line and branch coverage against the 90% target (`make coverage-top`
@@ -85,16 +87,17 @@ exists but is not part of CI yet), and layout (`make pnr` is not written).
 | issue | reason |
 | --- | --- |
 | Victim engine not built | A miss in a set with no invalid way replays until an Evict, writeback or non-coherent request frees a way. Tests keep at most 16 lines per set. DR-03, DR-06 and R-4 have no top-level test. |
-| Atomic ALU and atomic line cache not built | An atomic completes with status error. The hot-line and atomic home-time targets are not measured. DR-01, DR-02, DR-12, DR-13 and R-6 have no test. |
+| Atomic line cache not built | An atomic completes with status error, and the atomic ALU is tested by its own testbench only. The hot-line and atomic home-time targets are not measured. DR-01, DR-02, DR-12, DR-13 and R-6 have no test. |
 | RAS unit not built | Registers read 0 and ignore writes, and the interrupt stays low. Error events are raised inside the block but not logged or counted. There are no snoop timeouts, resends or quarantine, so a lost answer or lost write data hangs its tracker. DR-08, DR-09 and R-5 have no test. |
 | lhn128 and the layout build are not tested at the top level | Both are linted and elaborated. The directory testbench runs all three builds on the simulator, which covers the lhn128 presence format (R-3) at unit level only. |
 | A lost line's memory write is not poisoned | The memory write request carries no poison flag. It only matters once quarantine exists. |
 | Secondary error events can be dropped | A unit with two events in one cycle keeps the more severe one. |
 | A credited request with a header parity error leaks its held tracker | The header cannot be trusted, so the held tracker is not released. |
 | Two-line message model checks ReadShared, WriteBack and Evict only | The full model at three agents and two lines runs past five minutes, so recall, the other requests and resends are checked on one line. |
+| The atomic ALU alone misses 360 MHz by a few ps | Synthesis builds the 57-bit significand adder of the FP64 add as a ripple chain, because it trades spare time for area, and ends 3.3 ps short by its layout estimate. The figure before layout (-83.4 ps) is the alignment stage from the operation port, under the block's 30% input budget, although the line cache will drive that port from a register. |
 | Timing is met by a small margin | The worst path (ingress credit arbiter, +4.5 ps) varies by about 100 ps between synthesis runs, and layout has not been run. |
 | A read of a line can pass a later write of its own tracker | When a recall returns dirty data while the tracker's memory read is still queued, the dirty-byte write is issued and the read is not held behind it. The requester's data is correct, because recalled bytes win over memory bytes in the line buffer, but the memory port's checker and the environment flag it: `order_same_line` fails on seeds 2, 9 and 13 (seed 1, the one in the suite, passes). |
 | Test `dr05_read_behind_two_writes` fails | The memory port releases a read of a line when the first of two writes in flight to it answers, not the last, so the read can return the older write. |
-| Mutants of the tracker, snoop unit, line buffers, memory port and egress are not in CI | Their rows (13 to 30 of `dv/mutants/mutants.tsv`) are drawn, but a run needs a full top-level build per mutant and had not finished, so `dv/mutants/units.txt` lists only the directory, ingress and hazard units. |
+| Mutants of the tracker, snoop unit, line buffers, memory port and egress are not in CI | Their rows (13 to 30 of `dv/mutants/mutants.tsv`) are drawn, but a run needs a full top-level build per mutant and had not finished, so `dv/mutants/units.txt` lists only the directory, ingress, hazard and atomic ALU units. |
 | Some model counterexamples have no top-level test | The tests that need a resend or a victim entry wait for the RAS unit and the victim engine. |
 | Coverage is not in CI, formal proofs and layout not run | `make coverage-top` measured 92.9% of lines and 98.0% of branches, but it is not part of CI yet and has no exclusion list. SymbiYosys proofs and `make pnr` are not written. |
