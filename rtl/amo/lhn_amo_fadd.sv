@@ -130,16 +130,24 @@ module lhn_amo_fadd #(
     end
   end
 
+  // For a subtract the small operand enters the adder inverted, with a carry in
+  logic             subtract_s0;
+  logic [SUM_W-1:0] small_term_s0;
+
+  assign subtract_s0   = old_sign_s0 != operand_sign_s0;
+  assign small_term_s0 = {1'b0, small_aligned_s0} ^ {SUM_W{subtract_s0}};
+
   // Stage 1 registers
-  logic               special_s1;
-  logic [  WIDTH-1:0] special_value_s1;
-  logic               zero_sign_s1;
-  logic               swap_s1;
-  logic               big_sign_s1;
-  logic               small_sign_s1;
-  logic [  EXP_W-1:0] big_exp_s1;
-  logic [ MANT_W-1:0] big_mant_s1;
-  logic [ALIGN_W-1:0] small_aligned_s1;
+  logic              special_s1;
+  logic [ WIDTH-1:0] special_value_s1;
+  logic              zero_sign_s1;
+  logic              swap_s1;
+  logic              big_sign_s1;
+  logic              small_sign_s1;
+  logic [ EXP_W-1:0] big_exp_s1;
+  logic [MANT_W-1:0] big_mant_s1;
+  logic              subtract_s1;
+  logic [ SUM_W-1:0] small_term_s1;
 
   always_ff @(posedge clk) begin
     if (load_s0) begin
@@ -151,28 +159,24 @@ module lhn_amo_fadd #(
       small_sign_s1    <= small_sign_s0;
       big_exp_s1       <= big_exp_s0;
       big_mant_s1      <= big_mant_s0;
-      small_aligned_s1 <= small_aligned_s0;
+      subtract_s1      <= subtract_s0;
+      small_term_s1    <= small_term_s0;
     end
   end
 
   // Add or subtract
   // The reversed difference is exact, because it only occurs with equal exponents.
-  logic             subtract_s1;
   logic [SUM_W-1:0] big_extended_s1;
-  logic [SUM_W-1:0] small_extended_s1;
   logic [SUM_W-1:0] forward_s1;
   logic [SUM_W-1:0] reverse_s1;
   logic             negative_s1;
   logic [SUM_W-1:0] magnitude_s1;
   logic             sign_s1;
 
-  assign subtract_s1 = big_sign_s1 != small_sign_s1;
   assign big_extended_s1 = {1'b0, big_mant_s1, 3'b000};
-  assign small_extended_s1 = {1'b0, small_aligned_s1};
 
-  assign forward_s1 = subtract_s1 ? (big_extended_s1 - small_extended_s1) :
-      (big_extended_s1 + small_extended_s1);
-  assign reverse_s1 = small_extended_s1 - big_extended_s1;
+  assign forward_s1 = big_extended_s1 + small_term_s1 + SUM_W'(subtract_s1);
+  assign reverse_s1 = ~small_term_s1 - big_extended_s1;
   assign negative_s1 = subtract_s1 && swap_s1;
   assign magnitude_s1 = negative_s1 ? reverse_s1 : forward_s1;
   assign sign_s1 = negative_s1 ? small_sign_s1 : big_sign_s1;

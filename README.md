@@ -74,7 +74,7 @@ Each figure was measured by the make target named beside it, on lhn36.
 | single-bit RAM flips, one per 1,000 reads | no mismatch, under 5% throughput loss | no mismatch, 0.606 with flips against 0.595 without (no loss) | `make test` (`random_flips`) |
 | same-set burst of directory hits | one lookup per cycle | 1.000 lookups per cycle | `make test` (`dir_same_set_burst` in `test-dir`) |
 | clock | 360 MHz at the slow corner | worst setup slack +4.5 ps before layout (236,867 cells, 50 RAM macros) | `make synth` |
-| clock, atomic ALU alone | 360 MHz at the slow corner | worst setup slack -83.4 ps before layout, -3.3 ps by the layout estimate (6,250 cells) | `make synth SYN_NAME=amo_alu SYN_TOP=lhn_amo_alu SYN_FILE_LIST=rtl/lhn36.f SYN_SDC=syn/lhn36.sdc` |
+| clock, atomic ALU alone | 360 MHz at the slow corner | worst setup slack -88.3 ps before layout, +9.4 ps by the layout estimate (6,242 cells) | `make synth SYN_NAME=amo_alu SYN_TOP=lhn_amo_alu SYN_FILE_LIST=rtl/lhn36.f SYN_SDC=syn/lhn36.sdc` |
 | protocol models | each run under five minutes | message model 200 s, pipeline model 44 s, all runs pass | `make model` |
 | mutants of the units with their own tests | every mutant killed | 15 of 15 killed | `make mutants` |
 
@@ -94,7 +94,7 @@ exists but is not part of CI yet), and layout (`make pnr` is not written).
 | Secondary error events can be dropped | A unit with two events in one cycle keeps the more severe one. |
 | A credited request with a header parity error leaks its held tracker | The header cannot be trusted, so the held tracker is not released. |
 | Two-line message model checks ReadShared, WriteBack and Evict only | The full model at three agents and two lines runs past five minutes, so recall, the other requests and resends are checked on one line. |
-| The atomic ALU alone misses 360 MHz by a few ps | Synthesis builds the 57-bit significand adder of the FP64 add as a ripple chain, because it trades spare time for area, and ends 3.3 ps short by its layout estimate. The figure before layout (-83.4 ps) is the alignment stage from the operation port, under the block's 30% input budget, although the line cache will drive that port from a register. |
+| The atomic ALU meets 360 MHz only by the layout estimate | Synthesis trades spare time for area, so the significand adder of the FP64 add is a ripple chain and the margin is 9.4 ps. The figure before layout (-88.3 ps) is the alignment stage, timed from the operation port under the block's 30% input budget and with its shift amount unbuffered, although the line cache will drive that port from a register. |
 | Timing is met by a small margin | The worst path (ingress credit arbiter, +4.5 ps) varies by about 100 ps between synthesis runs, and layout has not been run. |
 | A read of a line can pass a later write of its own tracker | When a recall returns dirty data while the tracker's memory read is still queued, the dirty-byte write is issued and the read is not held behind it. The requester's data is correct, because recalled bytes win over memory bytes in the line buffer, but the memory port's checker and the environment flag it: `order_same_line` fails on seeds 2, 9 and 13 (seed 1, the one in the suite, passes). |
 | Test `dr05_read_behind_two_writes` fails | The memory port releases a read of a line when the first of two writes in flight to it answers, not the last, so the read can return the older write. |
