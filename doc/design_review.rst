@@ -47,9 +47,10 @@ test or run that covers it, or says plainly that none is written yet.
    * - DR-05
      - Two writes to one line on different AXI IDs could land out of order.
      - medium
-     - A write to a line with a write in flight reuses its AXI ID.
-     - ``dr05_write_after_write`` and ``dr05_read_after_write`` (pass);
-       ``dr05_read_behind_two_writes`` fails, see the README's known issues
+     - A write to a line with a write in flight reuses its AXI ID, and a read
+       goes to AR only once no write to its line is held or in flight.
+     - ``dr05_write_after_write``, ``dr05_read_after_write`` and
+       ``dr05_read_behind_two_writes`` (pass)
    * - DR-06
      - A replay for a full victim buffer waited for its own set, which never
        freed.

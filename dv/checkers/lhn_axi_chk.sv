@@ -339,6 +339,83 @@ module lhn_axi_chk
   assert property (@(posedge clk) disable iff (!rst_n) ar_fire |-> !ar_line_in_flight)
   else $error("axi: read of line %0h while a write to it is in flight", ar_line);
 
+  // Writes taken from the trackers, held until their B
+  // A write counts from the cycle after the port takes it, before it has an AW, so
+  // a read offered on AR must not find its line here. A write taken while the read
+  // is already offered is later than the read and is not held against it.
+  localparam int HELD_WRITES = AXI_WRITES + 4;
+
+  logic  [HELD_WRITES-1:0] held_valid_q;
+  line_t                   held_line_q        [HELD_WRITES];
+  logic                    held_overflow_q;
+  logic                    held_b_unmatched_q;
+  logic                    ar_offered_q;
+  logic                    ar_first;
+  logic                    ar_line_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid_q       <= '0;
+      held_overflow_q    <= 1'b0;
+      held_b_unmatched_q <= 1'b0;
+    end else begin
+      automatic logic [HELD_WRITES-1:0] valid = held_valid_q;
+      automatic logic placed = 1'b0;
+      automatic logic removed = 1'b0;
+      if (b_fire) begin
+        for (int entry = 0; entry < HELD_WRITES; entry++) begin
+          if (!removed && held_valid_q[entry] &&
+              held_line_q[entry] == write_line_q[m_axi_bid]) begin
+            valid[entry] = 1'b0;
+            removed = 1'b1;
+          end
+        end
+        held_b_unmatched_q <= !removed;
+      end else begin
+        held_b_unmatched_q <= 1'b0;
+      end
+      if (trk_axi_wr_valid && axi_trk_wr_ready) begin
+        for (int entry = 0; entry < HELD_WRITES; entry++) begin
+          if (!placed && !held_valid_q[entry]) begin
+            valid[entry] = 1'b1;
+            held_line_q[entry] <= trk_axi_wr.line;
+            placed = 1'b1;
+          end
+        end
+        held_overflow_q <= !placed;
+      end
+      held_valid_q <= valid;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_offered_q <= 1'b0;
+    end else begin
+      ar_offered_q <= m_axi_arvalid && !m_axi_arready;
+    end
+  end
+
+  assign ar_first = m_axi_arvalid && !ar_offered_q;
+
+  always_comb begin
+    ar_line_held = 1'b0;
+    for (int entry = 0; entry < HELD_WRITES; entry++) begin
+      if (held_valid_q[entry] && held_line_q[entry] == ar_line) begin
+        ar_line_held = 1'b1;
+      end
+    end
+  end
+
+  ar_behind_held_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) ar_first |-> !ar_line_held)
+  else $error("axi: read of line %0h offered while a write to it taken earlier has no B", ar_line);
+
+  held_writes_tracked :
+  assert property (@(posedge clk) disable iff (!rst_n) !held_overflow_q && !held_b_unmatched_q)
+  else
+    $error("axi: held writes overflow %0b, B unmatched %0b", held_overflow_q, held_b_unmatched_q);
+
   // Tracker side, one read and one write at a time per owner
   logic [OWNER_IDS-1:0] rd_pending_q;
   logic [OWNER_IDS-1:0] wr_pending_q;

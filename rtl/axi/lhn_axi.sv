@@ -1,7 +1,7 @@
 // AXI4 memory port. Reads and writes run in separate halves that share only the
-// per-line ordering check. A read waits for the B of every write to its line that
-// was in flight when it arrived, and writes to one line share an AWID. Every burst
-// is one line of two 32-byte INCR beats.
+// per-line ordering check. A read goes to AR only when no write to its line is held
+// or in flight, however late that write arrived, and writes to one line share an
+// AWID. Every burst is one line of two 32-byte INCR beats.
 
 module lhn_axi
   import lhn_pkg::*;
@@ -72,27 +72,27 @@ module lhn_axi
 );
 
   localparam int WRITE_ID_W = $clog2(AXI_WRITES);
-  localparam int WRITE_COUNT_W = $clog2(AXI_WRITES + 1);
   localparam logic [7:0] BURST_LEN = 8'(BEATS - 1);
   localparam logic [2:0] BURST_SIZE = 3'($clog2(BEAT_BYTES));
   localparam logic [1:0] BURST_INCR = 2'b01;
 
-  logic                      port_enable_q;
+  logic                   port_enable_q;
 
-  line_t                     read_check_line;
-  logic                      read_check_stall;
-  logic  [   WRITE_ID_W-1:0] read_check_id;
-  logic  [WRITE_COUNT_W-1:0] read_check_count;
-  logic                      write_retire_valid;
-  logic  [   WRITE_ID_W-1:0] write_retire_id;
+  line_t                  read_check_line;
+  logic                   read_check_busy;
+  logic                   read_check_hit;
+  logic  [WRITE_ID_W-1:0] read_check_id;
+  logic  [AXI_WRITES-1:0] write_id_busy;
+  logic                   read_issue_valid;
+  line_t                  read_issue_line;
 
-  logic                      read_evt_valid;
-  evt_t                      read_evt;
-  logic                      read_evt_taken;
-  logic                      write_evt_valid;
-  evt_t                      write_evt;
-  logic                      write_evt_taken;
-  logic                      last_pick_write_q;
+  logic                   read_evt_valid;
+  evt_t                   read_evt;
+  logic                   read_evt_taken;
+  logic                   write_evt_valid;
+  evt_t                   write_evt;
+  logic                   write_evt_taken;
+  logic                   last_pick_write_q;
 
   // Every ready stays low until the first cycle after reset.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -131,11 +131,12 @@ module lhn_axi
       .lb_axi_rbeat_ready   (lb_axi_rbeat_ready),
       .axi_lb_rbeat         (axi_lb_rbeat),
       .read_check_line      (read_check_line),
-      .read_check_stall     (read_check_stall),
+      .read_check_busy      (read_check_busy),
+      .read_check_hit       (read_check_hit),
       .read_check_id        (read_check_id),
-      .read_check_count     (read_check_count),
-      .write_retire_valid   (write_retire_valid),
-      .write_retire_id      (write_retire_id),
+      .write_id_busy        (write_id_busy),
+      .read_issue_valid     (read_issue_valid),
+      .read_issue_line      (read_issue_line),
       .m_axi_arid           (m_axi_arid),
       .m_axi_araddr         (m_axi_araddr),
       .m_axi_arvalid        (m_axi_arvalid),
@@ -166,11 +167,12 @@ module lhn_axi
       .lb_axi_wdata_valid    (lb_axi_wdata_valid),
       .lb_axi_wdata          (lb_axi_wdata),
       .read_check_line       (read_check_line),
-      .read_check_stall      (read_check_stall),
+      .read_check_busy       (read_check_busy),
+      .read_check_hit        (read_check_hit),
       .read_check_id         (read_check_id),
-      .read_check_count      (read_check_count),
-      .write_retire_valid    (write_retire_valid),
-      .write_retire_id       (write_retire_id),
+      .write_id_busy         (write_id_busy),
+      .read_issue_valid      (read_issue_valid),
+      .read_issue_line       (read_issue_line),
       .m_axi_awid            (m_axi_awid),
       .m_axi_awaddr          (m_axi_awaddr),
       .m_axi_awvalid         (m_axi_awvalid),

@@ -1,15 +1,15 @@
-// Read side of the memory port. A read first learns how many writes to its line
-// are in flight, then takes the lowest free read ID as its slot and counts down
-// those B responses before it joins a round-robin AR issue. R beats find their
-// slot by RID and go to the line buffers with the slot's owner, and the second
-// beat frees the slot with a read-done pulse.
+// Read side of the memory port. A read takes the lowest free read ID as its slot
+// and joins a round-robin pick into a candidate register, where its line is checked
+// against every write the port holds. A clear candidate moves on to AR, and a
+// blocked one goes back to its slot to wait until the write ID of its line is idle.
+// R beats find their slot by RID and go to the line buffers with the slot's owner,
+// and the second beat frees the slot with a read-done pulse.
 
 module lhn_axi_read
   import lhn_pkg::*;
 #(
-    localparam int READ_ID_W     = $clog2(AXI_READS),
-    localparam int WRITE_ID_W    = $clog2(AXI_WRITES),
-    localparam int WRITE_COUNT_W = $clog2(AXI_WRITES + 1)
+    localparam int READ_ID_W  = $clog2(AXI_READS),
+    localparam int WRITE_ID_W = $clog2(AXI_WRITES)
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,12 +30,13 @@ module lhn_axi_read
     output lb_rbeat_t axi_lb_rbeat,
 
     // ordering check against the write side
-    output line_t                     read_check_line,
-    input  logic                      read_check_stall,
-    input  logic  [   WRITE_ID_W-1:0] read_check_id,
-    input  logic  [WRITE_COUNT_W-1:0] read_check_count,
-    input  logic                      write_retire_valid,
-    input  logic  [   WRITE_ID_W-1:0] write_retire_id,
+    output line_t                  read_check_line,
+    input  logic                   read_check_busy,
+    input  logic                   read_check_hit,
+    input  logic  [WRITE_ID_W-1:0] read_check_id,
+    input  logic  [AXI_WRITES-1:0] write_id_busy,
+    output logic                   read_issue_valid,
+    output line_t                  read_issue_line,
 
     // AXI read channels
     output logic [  AXI_ID_W-1:0] m_axi_arid,
@@ -60,7 +61,6 @@ module lhn_axi_read
 
   typedef logic [READ_ID_W-1:0] read_id_t;
   typedef logic [WRITE_ID_W-1:0] write_id_t;
-  typedef logic [WRITE_COUNT_W-1:0] write_count_t;
 
   // R beat with its slot looked up. Its resp field merges the errors seen so far.
   typedef struct packed {
@@ -73,61 +73,61 @@ module lhn_axi_read
   } r_entry_t;
 
   // request queue
-  logic                             request_valid;
-  axi_req_t                         request;
-  logic                             request_take;
-  logic                             push_ready;
-
-  // check register
-  logic                             check_valid_q;
-  axi_req_t                         check_request_q;
-  write_id_t                        check_wait_id_q;
-  write_count_t                     check_count_q;
-  logic                             check_take;
-  logic                             check_retire_seen;
-  write_count_t                     check_count_now;
+  logic                          request_valid;
+  axi_req_t                      request;
+  logic                          request_take;
+  logic                          push_ready;
 
   // slots
-  logic         [    AXI_READS-1:0] slot_busy_q;
-  logic         [    AXI_READS-1:0] slot_issue_q;
-  logic         [    AXI_READS-1:0] slot_wait_q;
-  logic         [    AXI_READS-1:0] slot_beat_q;
-  logic         [              1:0] slot_resp_q       [AXI_READS];
-  owner_t                           slot_owner_q      [AXI_READS];
-  line_t                            slot_line_q       [AXI_READS];
-  write_id_t                        slot_wait_id_q    [AXI_READS];
-  write_count_t                     slot_wait_count_q [AXI_READS];
-  logic                             slot_free_found;
-  logic         [    AXI_READS-1:0] slot_free_onehot;
+  logic      [    AXI_READS-1:0] slot_busy_q;
+  logic      [    AXI_READS-1:0] slot_issue_q;
+  logic      [    AXI_READS-1:0] slot_wait_q;
+  logic      [    AXI_READS-1:0] slot_beat_q;
+  logic      [              1:0] slot_resp_q       [AXI_READS];
+  owner_t                        slot_owner_q      [AXI_READS];
+  line_t                         slot_line_q       [AXI_READS];
+  write_id_t                     slot_wait_id_q    [AXI_READS];
+  logic                          slot_free_found;
+  logic      [    AXI_READS-1:0] slot_free_onehot;
+
+  // pick and candidate
+  logic      [    AXI_READS-1:0] ar_grant;
+  read_id_t                      ar_grant_index;
+  logic                          ar_grant_valid;
+  line_t                         ar_grant_line;
+  logic                          pick;
+  logic                          candidate_valid_q;
+  read_id_t                      candidate_slot_q;
+  line_t                         candidate_line_q;
+  logic                          candidate_free;
+  logic                          candidate_leave;
+  logic                          candidate_bounce;
 
   // AR
-  logic         [    AXI_READS-1:0] ar_grant;
-  read_id_t                         ar_grant_index;
-  logic                             ar_grant_valid;
-  logic                             ar_load;
-  line_t                            ar_grant_line;
-  logic                             ar_valid_q;
-  read_id_t                         ar_id_q;
-  line_t                            ar_line_q;
+  logic                          ar_free;
+  logic                          ar_load;
+  logic                          ar_valid_q;
+  read_id_t                      ar_id_q;
+  line_t                         ar_line_q;
 
   // R
-  read_id_t                         r_in_slot;
-  logic                             r_in_known;
-  logic                             r_in_fire;
-  logic         [              1:0] r_in_resp;
-  r_entry_t                         r_push_entry;
-  logic                             r_push_ready;
-  logic                             r_valid;
-  r_entry_t                         r_entry;
-  logic                             r_error;
-  logic                             r_take;
-  logic                             r_last_take;
+  read_id_t                      r_in_slot;
+  logic                          r_in_known;
+  logic                          r_in_fire;
+  logic      [              1:0] r_in_resp;
+  r_entry_t                      r_push_entry;
+  logic                          r_push_ready;
+  logic                          r_valid;
+  r_entry_t                      r_entry;
+  logic                          r_error;
+  logic                          r_take;
+  logic                          r_last_take;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Queue counts and the free-slot index are not needed here.
-  logic         [QUEUE_COUNT_W-1:0] request_count;
-  logic         [QUEUE_COUNT_W-1:0] r_count;
-  read_id_t                         slot_free_index;
+  logic      [QUEUE_COUNT_W-1:0] request_count;
+  logic      [QUEUE_COUNT_W-1:0] r_count;
+  read_id_t                      slot_free_index;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Request queue
@@ -148,43 +148,6 @@ module lhn_axi_read
 
   assign axi_trk_rd_ready = port_enable && push_ready;
 
-  // Write check
-  // The write side answers for the queue head, and the answer is registered with
-  // the read before it reaches the slots. While the read waits here it counts B
-  // responses in the same way as a slot.
-  assign read_check_line = request.line;
-  assign check_take = check_valid_q && slot_free_found;
-  assign request_take = request_valid && !read_check_stall && (!check_valid_q || check_take);
-
-  assign check_retire_seen = check_valid_q && (check_count_q != '0) && write_retire_valid &&
-      (check_wait_id_q == write_retire_id);
-  assign check_count_now = check_count_q - write_count_t'(check_retire_seen);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_valid_q <= 1'b0;
-    end else if (request_take || check_take) begin
-      check_valid_q <= request_take;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      check_count_q <= '0;
-    end else if (request_take) begin
-      check_count_q <= read_check_count;
-    end else if (check_retire_seen) begin
-      check_count_q <= check_count_now;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (request_take) begin
-      check_request_q <= request;
-      check_wait_id_q <= read_check_id;
-    end
-  end
-
   // Slot allocation
   lhn_ffs #(
       .N(AXI_READS)
@@ -195,28 +158,24 @@ module lhn_axi_read
       .index (slot_free_index)
   );
 
-  // AR issue
+  assign request_take = request_valid && slot_free_found;
+
+  // Pick into the candidate register
   lhn_rr_arb #(
       .N(AXI_READS)
   ) u_ar_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (slot_issue_q & ~slot_wait_q),
-      .advance    (ar_load),
+      .advance    (pick),
       .grant      (ar_grant),
       .grant_index(ar_grant_index),
       .grant_valid(ar_grant_valid)
   );
 
-  assign ar_load = ar_grant_valid && (!ar_valid_q || m_axi_arready);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ar_valid_q <= 1'b0;
-    end else if (ar_load || m_axi_arready) begin
-      ar_valid_q <= ar_load;
-    end
-  end
+  assign ar_free = !ar_valid_q || m_axi_arready;
+  assign candidate_free = !candidate_valid_q || ar_free;
+  assign pick = ar_grant_valid && candidate_free;
 
   // The line is picked with the one-hot grant, which keeps the index encoder off
   // this path.
@@ -227,16 +186,54 @@ module lhn_axi_read
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_valid_q <= 1'b0;
+    end else if (candidate_free) begin
+      candidate_valid_q <= ar_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick) begin
+      candidate_slot_q <= ar_grant_index;
+      candidate_line_q <= ar_grant_line;
+    end
+  end
+
+  // Write check
+  // The write side looks for the candidate's line in its ID table, its request
+  // register and the write on offer from the trackers. A candidate leaves only
+  // when AR has room, either into AR or back to its slot. Checking here rather than
+  // when the read arrives also holds a read behind writes started after it.
+  assign read_check_line  = candidate_line_q;
+  assign candidate_leave  = candidate_valid_q && ar_free;
+  assign candidate_bounce = candidate_leave && read_check_busy;
+  assign ar_load          = candidate_leave && !read_check_busy;
+
+  // AR issue
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+    end else if (ar_load || m_axi_arready) begin
+      ar_valid_q <= ar_load;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (ar_load) begin
-      ar_id_q   <= ar_grant_index;
-      ar_line_q <= ar_grant_line;
+      ar_id_q   <= candidate_slot_q;
+      ar_line_q <= candidate_line_q;
     end
   end
 
   assign m_axi_arvalid = ar_valid_q;
   assign m_axi_arid = AXI_ID_W'(ar_id_q);
   assign m_axi_araddr = {ar_line_q, LINE_OFFSET_W'(0)};
+
+  // The write side holds back a write of this line until AR has taken it.
+  assign read_issue_valid = ar_valid_q;
+  assign read_issue_line = ar_line_q;
 
   // R beats, looked up by RID on the way into the queue
   // A beat for a slot with no read issued is taken and dropped here, and flagged
@@ -294,17 +291,18 @@ module lhn_axi_read
   // Slot state
   for (genvar slot = 0; slot < AXI_READS; slot++) begin : gen_slot
     logic slot_alloc;
-    logic slot_issued;
+    logic slot_picked;
+    logic slot_bounced;
     logic slot_push;
     logic slot_done;
-    logic slot_retire_seen;
+    logic slot_write_idle;
 
-    assign slot_alloc = check_take && slot_free_onehot[slot];
-    assign slot_issued = ar_load && ar_grant[slot];
+    assign slot_alloc = request_take && slot_free_onehot[slot];
+    assign slot_picked = pick && ar_grant[slot];
+    assign slot_bounced = candidate_bounce && (candidate_slot_q == read_id_t'(slot));
     assign slot_push = r_in_fire && (r_in_slot == read_id_t'(slot));
     assign slot_done = r_last_take && (r_entry.slot == read_id_t'(slot));
-    assign slot_retire_seen = slot_wait_q[slot] && write_retire_valid &&
-        (slot_wait_id_q[slot] == write_retire_id);
+    assign slot_write_idle = slot_wait_q[slot] && !write_id_busy[slot_wait_id_q[slot]];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -317,21 +315,19 @@ module lhn_axi_read
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_issue_q[slot] <= 1'b0;
-      end else if (slot_alloc || slot_issued) begin
-        slot_issue_q[slot] <= slot_alloc;
+      end else if (slot_alloc || slot_picked || slot_bounced) begin
+        slot_issue_q[slot] <= slot_alloc || slot_bounced;
       end
     end
 
+    // A line has at most one busy write ID and every write of the line joins it,
+    // so the line is clear of writes once that ID goes idle. The ID stays idle for
+    // at least a cycle before a new line can take it, so the wait never misses it.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        slot_wait_q[slot]       <= 1'b0;
-        slot_wait_count_q[slot] <= '0;
-      end else if (slot_alloc) begin
-        slot_wait_q[slot]       <= check_count_now != '0;
-        slot_wait_count_q[slot] <= check_count_now;
-      end else if (slot_retire_seen) begin
-        slot_wait_q[slot]       <= slot_wait_count_q[slot] != write_count_t'(1);
-        slot_wait_count_q[slot] <= slot_wait_count_q[slot] - write_count_t'(1);
+        slot_wait_q[slot] <= 1'b0;
+      end else if (slot_alloc || slot_bounced || slot_write_idle) begin
+        slot_wait_q[slot] <= slot_bounced && read_check_hit;
       end
     end
 
@@ -350,9 +346,11 @@ module lhn_axi_read
 
     always_ff @(posedge clk) begin
       if (slot_alloc) begin
-        slot_owner_q[slot]   <= check_request_q.owner;
-        slot_line_q[slot]    <= check_request_q.line;
-        slot_wait_id_q[slot] <= check_wait_id_q;
+        slot_owner_q[slot] <= request.owner;
+        slot_line_q[slot]  <= request.line;
+      end
+      if (slot_bounced) begin
+        slot_wait_id_q[slot] <= read_check_id;
       end
     end
   end

@@ -2,8 +2,8 @@
 // an ID, queue space and two reserved W buffer beats, and a write to a line whose
 // ID is still busy joins that ID so AXI keeps the two in order. Both beats are
 // read from the line buffers into the W buffer, which reports the write as taken
-// and feeds W in AW order. Reads ask here how many writes to their line are in
-// flight.
+// and feeds W in AW order. Reads ask here whether a write to their line is held
+// or in flight.
 
 module lhn_axi_write
   import lhn_pkg::*;
@@ -31,12 +31,13 @@ module lhn_axi_write
     input  lb_wdata_t lb_axi_wdata,
 
     // ordering check for the read side
-    input  line_t                     read_check_line,
-    output logic                      read_check_stall,
-    output logic  [   WRITE_ID_W-1:0] read_check_id,
-    output logic  [WRITE_COUNT_W-1:0] read_check_count,
-    output logic                      write_retire_valid,
-    output logic  [   WRITE_ID_W-1:0] write_retire_id,
+    input  line_t                  read_check_line,
+    output logic                   read_check_busy,
+    output logic                   read_check_hit,
+    output logic  [WRITE_ID_W-1:0] read_check_id,
+    output logic  [AXI_WRITES-1:0] write_id_busy,
+    input  logic                   read_issue_valid,
+    input  line_t                  read_issue_line,
 
     // AXI write channels
     output logic [  AXI_ID_W-1:0] m_axi_awid,
@@ -89,8 +90,8 @@ module lhn_axi_write
   logic                             admit;
 
   // ID table
-  write_count_t                     id_count_q       [AXI_WRITES];
-  line_t                            id_line_q        [AXI_WRITES];
+  write_count_t                     id_count_q        [AXI_WRITES];
+  line_t                            id_line_q         [AXI_WRITES];
   logic         [   AXI_WRITES-1:0] id_busy;
   write_count_t                     outstanding_q;
 
@@ -102,12 +103,14 @@ module lhn_axi_write
   write_id_t                        free_id;
   write_id_t                        admit_id;
   logic                             admit_room;
+  logic                             admit_behind_read;
 
   // read check
   logic         [   AXI_WRITES-1:0] check_hit;
+  logic                             check_found;
   write_id_t                        check_id;
-  write_count_t                     check_count;
-  write_count_t                     id_count_left    [AXI_WRITES];
+  logic                             check_request;
+  logic                             check_offer;
 
   // B stage
   logic                             b_take;
@@ -141,7 +144,6 @@ module lhn_axi_write
   logic         [   AXI_WRITES-1:0] admit_hit_onehot;
   logic         [   AXI_WRITES-1:0] check_onehot;
   logic                             free_found;
-  logic                             check_found;
   logic         [QUEUE_COUNT_W-1:0] aw_count;
   logic         [QUEUE_COUNT_W-1:0] wread_count;
   logic         [    RESERVE_W-1:0] tag_count;
@@ -205,9 +207,12 @@ module lhn_axi_write
 
   // Admission
   // With fewer than AXI_WRITES writes outstanding at least one ID has a zero
-  // count, so free_found needs no separate test.
+  // count, so free_found needs no separate test. A write waits while AR offers a
+  // read of its line, because that read passed its check before the write came.
+  assign admit_behind_read = read_issue_valid && (read_issue_line == request_q.line);
   assign admit_room = (outstanding_q != write_count_t'(AXI_WRITES)) && aw_push_ready &&
-      wread_push_ready && (reserved_q <= RESERVE_W'(W_BUFFER_BEATS - BEATS));
+      wread_push_ready && (reserved_q <= RESERVE_W'(W_BUFFER_BEATS - BEATS)) &&
+      !admit_behind_read;
   assign admit = request_valid_q && admit_room;
   assign admit_id = admit_hit_found ? admit_hit_id : free_id;
 
@@ -236,8 +241,6 @@ module lhn_axi_write
   assign b_known = (b_id_q >> WRITE_ID_W) == '0 && id_busy[b_write_id];
   assign retire = b_valid_q && b_known;
   assign b_error = retire && b_resp_q[1];
-  assign write_retire_valid = retire;
-  assign write_retire_id = b_write_id;
 
   // Per-ID counts and lines
   for (genvar id = 0; id < AXI_WRITES; id++) begin : gen_id_table
@@ -246,7 +249,6 @@ module lhn_axi_write
 
     assign id_add = admit && (admit_id == write_id_t'(id));
     assign id_sub = retire && (b_write_id == write_id_t'(id));
-    assign id_count_left[id] = id_count_q[id] - write_count_t'(id_sub);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -274,20 +276,15 @@ module lhn_axi_write
   end
 
   // Read ordering check
-  // A read behind a write register entry of its line waits a cycle, so the write
-  // is admitted first and the read then counts it. A line has at most one busy ID,
-  // so the count is taken with the one-hot hit, and it leaves out a B that retires
-  // in this same cycle.
-  always_comb begin
-    check_count = '0;
-    for (int id = 0; id < AXI_WRITES; id++) begin
-      check_count |= check_hit[id] ? id_count_left[id] : '0;
-    end
-  end
+  // A write in the request register or on offer has no ID yet, so the read is
+  // only turned back and checks again later.
+  assign check_request = request_valid_q && (request_q.line == read_check_line);
+  assign check_offer = trk_axi_wr_valid && (trk_axi_wr.line == read_check_line);
 
-  assign read_check_stall = request_valid_q && (request_q.line == read_check_line);
+  assign read_check_busy = check_found || check_request || check_offer;
+  assign read_check_hit = check_found;
   assign read_check_id = check_id;
-  assign read_check_count = check_count;
+  assign write_id_busy = id_busy;
 
   // AW queue
   lhn_fifo #(

@@ -69,8 +69,8 @@ Each figure was measured by the make target named beside it, on lhn36.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| random traffic, 32 requesters, 40-cycle memory | at least 0.45 line requests per cycle | 0.605 line requests per cycle | `make test` (`random_throughput`) |
-| single-bit RAM flips, one per 1,000 reads | no mismatch, under 5% throughput loss | no mismatch, 0.606 with flips against 0.595 without (no loss) | `make test` (`random_flips`) |
+| random traffic, 32 requesters, 40-cycle memory | at least 0.45 line requests per cycle | 0.600 line requests per cycle | `make test` (`random_throughput`) |
+| single-bit RAM flips, one per 1,000 reads | no mismatch, under 5% throughput loss | no mismatch, 0.604 with flips against 0.593 without (no loss) | `make test` (`random_flips`) |
 | same-set burst of directory hits | one lookup per cycle | 1.000 lookups per cycle | `make test` (`dir_same_set_burst` in `test-dir`) |
 | clock | 360 MHz at the slow corner | worst setup slack +4.5 ps before layout (236,867 cells, 50 RAM macros) | `make synth` |
 | protocol models | each run under five minutes | message model 200 s, pipeline model 44 s, all runs pass | `make model` |
@@ -93,8 +93,6 @@ exists but is not part of CI yet), and layout (`make pnr` is not written).
 | A credited request with a header parity error leaks its held tracker | The header cannot be trusted, so the held tracker is not released. |
 | Two-line message model checks ReadShared, WriteBack and Evict only | The full model at three agents and two lines runs past five minutes, so recall, the other requests and resends are checked on one line. |
 | Timing is met by a small margin | The worst path (ingress credit arbiter, +4.5 ps) varies by about 100 ps between synthesis runs, and layout has not been run. |
-| A read of a line can pass a later write of its own tracker | When a recall returns dirty data while the tracker's memory read is still queued, the dirty-byte write is issued and the read is not held behind it. The requester's data is correct, because recalled bytes win over memory bytes in the line buffer, but the memory port's checker and the environment flag it: `order_same_line` fails on seeds 2, 9 and 13 (seed 1, the one in the suite, passes). |
-| Test `dr05_read_behind_two_writes` fails | The memory port releases a read of a line when the first of two writes in flight to it answers, not the last, so the read can return the older write. |
 | Mutants of the tracker, snoop unit, line buffers, memory port and egress are not in CI | Their rows (13 to 30 of `dv/mutants/mutants.tsv`) are drawn, but a run needs a full top-level build per mutant and had not finished, so `dv/mutants/units.txt` lists only the directory, ingress and hazard units. |
 | Some model counterexamples have no top-level test | The tests that need a resend or a victim entry wait for the RAS unit and the victim engine. |
 | Coverage is not in CI, formal proofs and layout not run | `make coverage-top` measured 92.9% of lines and 98.0% of branches, but it is not part of CI yet and has no exclusion list. SymbiYosys proofs and `make pnr` are not written. |
