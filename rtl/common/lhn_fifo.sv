@@ -74,7 +74,16 @@ module lhn_fifo #(
     end
   end
 
-  assign pop_data = storage_q[read_pointer_q];
-  assign count    = count_q;
+  // Head select over the real entries only. The pointer type reaches past the
+  // last entry when DEPTH is not a power of two, and an indexed read there would
+  // leave the value to the synthesis tool.
+  always_comb begin
+    pop_data = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      pop_data |= (read_pointer_q == POINTER_W'(entry)) ? storage_q[entry] : '0;
+    end
+  end
+
+  assign count = count_q;
 
 endmodule

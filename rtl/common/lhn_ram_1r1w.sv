@@ -190,24 +190,32 @@ module lhn_ram_1r1w #(
     assign rd_data = fresh_q ? fresh_data : held_q;
 `endif
   end else begin : gen_model
+    localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
+
     logic [WIDTH-1:0] memory[DEPTH];
 
     // A flipped bit is written back, so later reads see it until the word is
     // rewritten, as they would after a real upset. The write port is handled
-    // last, so a write in the same cycle wins over the flip.
+    // last, so a write in the same cycle wins over the flip. With DEPTH not a
+    // power of two the address type reaches past the last word, and such an
+    // address reads zero instead of a value left to the tools.
     always_ff @(posedge clk) begin
       if (rd_en) begin : read
+        if (rd_addr <= LAST_ADDR) begin : read_word
 `ifdef LHN_RAM_FLIP_HOOK
-        automatic int flip_bit = lhn_ram_flip(RAM_ID, int'(rd_addr), WIDTH);
-        automatic logic [WIDTH-1:0] word = memory[rd_addr];
-        if (flip_bit >= 0 && flip_bit < WIDTH) begin
-          word[flip_bit] = !word[flip_bit];
-          memory[rd_addr] <= word;
-        end
-        rd_data <= word;
+          automatic int flip_bit = lhn_ram_flip(RAM_ID, int'(rd_addr), WIDTH);
+          automatic logic [WIDTH-1:0] word = memory[rd_addr];
+          if (flip_bit >= 0 && flip_bit < WIDTH) begin
+            word[flip_bit] = !word[flip_bit];
+            memory[rd_addr] <= word;
+          end
+          rd_data <= word;
 `else
-        rd_data <= memory[rd_addr];
+          rd_data <= memory[rd_addr];
 `endif
+        end else begin : read_outside
+          rd_data <= '0;
+        end
       end
       if (wr_en) begin
         memory[wr_addr] <= wr_data;
