@@ -1117,6 +1117,18 @@ counted.
 Memory is therefore current for a line only while the line is not in the cache. A
 non-coherent read of the line, like any other request, flushes it first.
 
+A flushed or evicted line leaves the cache only once the memory port has taken its
+write. A request that finds the line flushing or being evicted waits until then and
+is served from directory state I, so its own memory read is ordered behind that write
+by the memory ID rule. A writeback of the line is copied whole into the line buffer of
+the tracker that writes it: the waiting request for a flush, the installing atomic for
+an eviction.
+
+An atomic with ``amo_op`` 13 to 15 or a misaligned address neither flushes a cached
+line nor enters the operation queue. It is answered once every request ahead of it on
+the line has retired or moved into the operation queue, so its answer can leave before
+the answers of queued operations ahead of it.
+
 Reset
 -----
 
