@@ -14,6 +14,7 @@ rtl/hazard/lhn_hazard.sv
 rtl/tracker/lhn_tracker_pkg.sv
 rtl/tracker/lhn_tracker_read_fsm.sv
 rtl/tracker/lhn_tracker_write_fsm.sv
+rtl/tracker/lhn_tracker_atomic_fsm.sv
 rtl/tracker/lhn_tracker_entry.sv
 rtl/tracker/lhn_tracker_issue.sv
 rtl/tracker/lhn_tracker.sv
@@ -27,6 +28,9 @@ rtl/snoop/lhn_snoop.sv
 rtl/linebuf/lhn_linebuf_pkg.sv
 rtl/linebuf/lhn_linebuf_bank.sv
 rtl/linebuf/lhn_linebuf.sv
+rtl/alc/lhn_alc_data.sv
+rtl/alc/lhn_alc_issue.sv
+rtl/alc/lhn_alc.sv
 rtl/axi/lhn_axi_read.sv
 rtl/axi/lhn_axi_write.sv
 rtl/axi/lhn_axi.sv

@@ -1,9 +1,10 @@
 // latacunga-hn home node slice.
 // Requests enter through ingress, are serialized per line by the hazard unit and
 // run in the tracker table, which drives the directory pipeline, the snoop unit,
-// the memory port and the line buffers. Egress arbitrates the three fabric output
-// channels under credits. The victim engine, the atomic ALU and line cache, and the
-// RAS unit are not built yet, so their outputs are tied to idle values here.
+// the memory port and the line buffers. Atomics run at home in the atomic line
+// cache and its ALU. Egress arbitrates the three fabric output channels under
+// credits. The victim engine and the RAS unit are not built yet, so their outputs
+// are tied to idle values here.
 module lhn_top
   import lhn_pkg::*;
 (
@@ -102,6 +103,11 @@ module lhn_top
 
   // hazard
   trk_vec_t haz_trk_head;
+  trk_vec_t haz_trk_queued;
+  logic haz_alc_enqueue_valid;
+  logic haz_alc_flush_valid;
+  trk_t haz_alc_trk;
+  alc_slot_t haz_alc_slot;
 
   // tracker
   trk_vec_t trk_retire;
@@ -119,6 +125,42 @@ module lhn_top
   rsp_t trk_egr_rsp;
   logic trk_ras_evt_valid;
   evt_t trk_ras_evt;
+  logic trk_alc_install_valid;
+  alc_install_t trk_alc_install;
+  logic trk_alc_flushed_valid;
+  trk_t trk_alc_flushed_trk;
+
+  // atomic line cache and ALU
+  alc_tag_t [ALC_TAGS-1:0] alc_haz_tags;
+  alc_tag_vec_t alc_haz_drop;
+  logic alc_haz_ready;
+  logic alc_haz_queued_valid;
+  trk_t alc_haz_queued_trk;
+  logic alc_trk_install_ready;
+  logic alc_trk_installed_valid;
+  trk_t alc_trk_installed_trk;
+  logic alc_trk_installed_writeback;
+  logic alc_trk_flush_valid;
+  trk_t alc_trk_flush_trk;
+  line_t alc_trk_flush_line;
+  logic alc_trk_done_valid;
+  trk_t alc_trk_done_trk;
+  logic alc_lb_read_valid;
+  owner_t alc_lb_read_line;
+  logic alc_lb_clear_valid;
+  owner_t alc_lb_clear_line;
+  logic alc_lb_copy_valid;
+  lb_copy_t alc_lb_copy;
+  logic alc_alu_valid;
+  alu_op_t alc_alu_op;
+  logic alu_alc_result_valid;
+  alu_result_t alu_alc_result;
+  logic alc_egr_rsp_valid;
+  rsp_t alc_egr_rsp;
+  logic egr_alc_rsp_ready;
+  logic alc_ras_evt_valid;
+  evt_t alc_ras_evt;
+  evt_count_t alc_ras_evt_count;
 
   // directory
   logic dir_init_done;
@@ -156,6 +198,11 @@ module lhn_top
   lb_wdata_t lb_axi_wdata;
   logic lb_ras_evt_valid;
   evt_t lb_ras_evt;
+  logic lb_alc_read_ready;
+  logic lb_alc_read_valid;
+  beat_data_t [BEATS-1:0] lb_alc_read_data;
+  logic [BEATS-1:0] lb_alc_read_poison;
+  logic lb_alc_copy_ready;
 
   // memory port
   logic axi_trk_rd_ready;
@@ -235,7 +282,17 @@ module lhn_top
       .ing_alloc_id   (ing_alloc_id),
       .ing_alloc_req  (ing_alloc_req),
       .trk_haz_retire (trk_retire),
-      .haz_trk_head   (haz_trk_head)
+      .haz_trk_head   (haz_trk_head),
+      .alc_haz_tags         (alc_haz_tags),
+      .alc_haz_drop         (alc_haz_drop),
+      .alc_haz_ready        (alc_haz_ready),
+      .haz_alc_enqueue_valid(haz_alc_enqueue_valid),
+      .haz_alc_flush_valid  (haz_alc_flush_valid),
+      .haz_alc_trk          (haz_alc_trk),
+      .haz_alc_slot         (haz_alc_slot),
+      .alc_haz_queued_valid (alc_haz_queued_valid),
+      .alc_haz_queued_trk   (alc_haz_queued_trk),
+      .haz_trk_queued       (haz_trk_queued)
   );
 
   lhn_tracker u_tracker (
@@ -281,6 +338,20 @@ module lhn_top
       .trk_egr_rsp_valid     (trk_egr_rsp_valid),
       .egr_trk_rsp_ready     (egr_trk_rsp_ready),
       .trk_egr_rsp           (trk_egr_rsp),
+      .haz_trk_queued             (haz_trk_queued),
+      .trk_alc_install_valid      (trk_alc_install_valid),
+      .alc_trk_install_ready      (alc_trk_install_ready),
+      .trk_alc_install            (trk_alc_install),
+      .alc_trk_installed_valid    (alc_trk_installed_valid),
+      .alc_trk_installed_trk      (alc_trk_installed_trk),
+      .alc_trk_installed_writeback(alc_trk_installed_writeback),
+      .alc_trk_flush_valid        (alc_trk_flush_valid),
+      .alc_trk_flush_trk          (alc_trk_flush_trk),
+      .alc_trk_flush_line         (alc_trk_flush_line),
+      .trk_alc_flushed_valid      (trk_alc_flushed_valid),
+      .trk_alc_flushed_trk        (trk_alc_flushed_trk),
+      .alc_trk_done_valid         (alc_trk_done_valid),
+      .alc_trk_done_trk           (alc_trk_done_trk),
       .trk_ras_evt_valid     (trk_ras_evt_valid),
       .trk_ras_evt           (trk_ras_evt)
   );
@@ -351,6 +422,17 @@ module lhn_top
       .axi_lb_wread          (axi_lb_wread),
       .lb_axi_wdata_valid    (lb_axi_wdata_valid),
       .lb_axi_wdata          (lb_axi_wdata),
+      .alc_lb_read_valid     (alc_lb_read_valid),
+      .lb_alc_read_ready     (lb_alc_read_ready),
+      .alc_lb_read_line      (alc_lb_read_line),
+      .lb_alc_read_valid     (lb_alc_read_valid),
+      .lb_alc_read_data      (lb_alc_read_data),
+      .lb_alc_read_poison    (lb_alc_read_poison),
+      .alc_lb_clear_valid    (alc_lb_clear_valid),
+      .alc_lb_clear_line     (alc_lb_clear_line),
+      .alc_lb_copy_valid     (alc_lb_copy_valid),
+      .lb_alc_copy_ready     (lb_alc_copy_ready),
+      .alc_lb_copy           (alc_lb_copy),
       .lb_ras_evt_valid      (lb_ras_evt_valid),
       .lb_ras_evt            (lb_ras_evt)
   );
@@ -412,6 +494,66 @@ module lhn_top
       .axi_ras_evt           (axi_ras_evt)
   );
 
+  lhn_alc u_alc (
+      .clk                        (clk),
+      .rst_n                      (rst_n_sync),
+      .ing_alloc_valid            (ing_alloc_valid),
+      .ing_alloc_id               (ing_alloc_id),
+      .ing_alloc_req              (ing_alloc_req),
+      .alc_haz_tags               (alc_haz_tags),
+      .alc_haz_drop               (alc_haz_drop),
+      .alc_haz_ready              (alc_haz_ready),
+      .haz_alc_enqueue_valid      (haz_alc_enqueue_valid),
+      .haz_alc_flush_valid        (haz_alc_flush_valid),
+      .haz_alc_trk                (haz_alc_trk),
+      .haz_alc_slot               (haz_alc_slot),
+      .alc_haz_queued_valid       (alc_haz_queued_valid),
+      .alc_haz_queued_trk         (alc_haz_queued_trk),
+      .trk_alc_install_valid      (trk_alc_install_valid),
+      .alc_trk_install_ready      (alc_trk_install_ready),
+      .trk_alc_install            (trk_alc_install),
+      .alc_trk_installed_valid    (alc_trk_installed_valid),
+      .alc_trk_installed_trk      (alc_trk_installed_trk),
+      .alc_trk_installed_writeback(alc_trk_installed_writeback),
+      .alc_trk_flush_valid        (alc_trk_flush_valid),
+      .alc_trk_flush_trk          (alc_trk_flush_trk),
+      .alc_trk_flush_line         (alc_trk_flush_line),
+      .trk_alc_flushed_valid      (trk_alc_flushed_valid),
+      .trk_alc_flushed_trk        (trk_alc_flushed_trk),
+      .alc_trk_done_valid         (alc_trk_done_valid),
+      .alc_trk_done_trk           (alc_trk_done_trk),
+      .alc_lb_read_valid          (alc_lb_read_valid),
+      .lb_alc_read_ready          (lb_alc_read_ready),
+      .alc_lb_read_line           (alc_lb_read_line),
+      .lb_alc_read_valid          (lb_alc_read_valid),
+      .lb_alc_read_data           (lb_alc_read_data),
+      .lb_alc_read_poison         (lb_alc_read_poison),
+      .alc_lb_clear_valid         (alc_lb_clear_valid),
+      .alc_lb_clear_line          (alc_lb_clear_line),
+      .alc_lb_copy_valid          (alc_lb_copy_valid),
+      .lb_alc_copy_ready          (lb_alc_copy_ready),
+      .alc_lb_copy                (alc_lb_copy),
+      .alc_alu_valid              (alc_alu_valid),
+      .alc_alu_op                 (alc_alu_op),
+      .alu_alc_result_valid       (alu_alc_result_valid),
+      .alu_alc_result             (alu_alc_result),
+      .alc_egr_rsp_valid          (alc_egr_rsp_valid),
+      .egr_alc_rsp_ready          (egr_alc_rsp_ready),
+      .alc_egr_rsp                (alc_egr_rsp),
+      .alc_ras_evt_valid          (alc_ras_evt_valid),
+      .alc_ras_evt                (alc_ras_evt),
+      .alc_ras_evt_count          (alc_ras_evt_count)
+  );
+
+  lhn_amo_alu u_amo_alu (
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      .alc_alu_valid       (alc_alu_valid),
+      .alc_alu_op          (alc_alu_op),
+      .alu_alc_result_valid(alu_alc_result_valid),
+      .alu_alc_result      (alu_alc_result)
+  );
+
   // response sources
   assign src_egr_rsp_valid[RSP_SRC_INGRESS] = ing_egr_rsp_valid;
   assign src_egr_rsp[RSP_SRC_INGRESS]       = ing_egr_rsp;
@@ -419,6 +561,9 @@ module lhn_top
   assign src_egr_rsp_valid[RSP_SRC_TRACKER] = trk_egr_rsp_valid;
   assign src_egr_rsp[RSP_SRC_TRACKER]       = trk_egr_rsp;
   assign egr_trk_rsp_ready                  = egr_src_rsp_ready[RSP_SRC_TRACKER];
+  assign src_egr_rsp_valid[RSP_SRC_ALC]     = alc_egr_rsp_valid;
+  assign src_egr_rsp[RSP_SRC_ALC]           = alc_egr_rsp;
+  assign egr_alc_rsp_ready                  = egr_src_rsp_ready[RSP_SRC_ALC];
 
   lhn_egress u_egress (
       .clk               (clk),
@@ -456,6 +601,7 @@ module lhn_top
   assign unused_evt = ^{ing_ras_evt_valid, ing_ras_evt, trk_ras_evt_valid, trk_ras_evt,
                         dir_ras_evt_valid, dir_ras_evt, snp_ras_evt_valid, snp_ras_evt,
                         lb_ras_evt_valid, lb_ras_evt, axi_ras_evt_valid, axi_ras_evt,
+                        alc_ras_evt_valid, alc_ras_evt, alc_ras_evt_count,
                         apb_paddr, apb_psel, apb_penable, apb_pwrite, apb_pwdata,
                         apb_pstrb, apb_pprot};
   /* verilator lint_on UNUSEDSIGNAL */

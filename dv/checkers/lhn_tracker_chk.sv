@@ -49,6 +49,8 @@ module lhn_tracker_chk
     input logic trk_egr_rsp_valid,
     input logic egr_trk_rsp_ready,
     input rsp_t trk_egr_rsp,
+    input logic alc_trk_done_valid,
+    input trk_t alc_trk_done_trk,
 
     input logic lookup_valid_q
 );
@@ -170,10 +172,12 @@ module lhn_tracker_chk
     assign compack_here = snp_trk_compack_valid && snp_trk_compack_owner == OWNER &&
         snp_trk_compack_agent == src_q;
 
-    // Completion is a Comp or CompDBID, the last data beat read out for the
-    // requester, or an owner's answer that it forwarded the line itself.
+    // Completion is a Comp, CompDBID or AtomicResult, the last data beat read out for
+    // the requester, an owner's answer that it forwarded the line itself, or the
+    // atomic line cache's answer.
     assign completion_here = (rsp_fire && trk_egr_rsp.home_id == OWNER &&
-                              trk_egr_rsp.op inside {RSP_COMP, RSP_COMP_DBID}) ||
+                              trk_egr_rsp.op inside {RSP_COMP, RSP_COMP_DBID, RSP_AMO_RESULT}) ||
+        (alc_trk_done_valid && alc_trk_done_trk == TRK_W'(index)) ||
         (lb_trk_send_done_valid && lb_trk_send_done_owner == OWNER) ||
         (done_here && snp_trk_done.fwd_done);
 

@@ -36,5 +36,7 @@ bind lhn_tracker lhn_tracker_chk tracker_chk (
     .trk_egr_rsp_valid     (trk_egr_rsp_valid),
     .egr_trk_rsp_ready     (egr_trk_rsp_ready),
     .trk_egr_rsp           (trk_egr_rsp),
+    .alc_trk_done_valid    (alc_trk_done_valid),
+    .alc_trk_done_trk      (alc_trk_done_trk),
     .lookup_valid_q        (lookup_valid_q)
 );

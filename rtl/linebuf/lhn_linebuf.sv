@@ -46,6 +46,19 @@ module lhn_linebuf
     output logic      lb_axi_wdata_valid,
     output lb_wdata_t lb_axi_wdata,
 
+    // atomic line cache: install reads, and line copies into a cleared line
+    input  logic                   alc_lb_read_valid,
+    output logic                   lb_alc_read_ready,
+    input  owner_t                 alc_lb_read_line,
+    output logic                   lb_alc_read_valid,
+    output beat_data_t [BEATS-1:0] lb_alc_read_data,
+    output logic       [BEATS-1:0] lb_alc_read_poison,
+    input  logic                   alc_lb_clear_valid,
+    input  owner_t                 alc_lb_clear_line,
+    input  logic                   alc_lb_copy_valid,
+    output logic                   lb_alc_copy_ready,
+    input  lb_copy_t               alc_lb_copy,
+
     // error events
     output logic lb_ras_evt_valid,
     output evt_t lb_ras_evt
@@ -105,6 +118,13 @@ module lhn_linebuf
   assign lb_axi_rbeat_ready = active_q && !(din_valid_a_q && (din_a.beat == axi_lb_rbeat.beat));
   assign rbeat_fire = axi_lb_rbeat_valid && lb_axi_rbeat_ready;
 
+  // Line cache copies take a bank only when neither a data-in nor a memory beat wants it
+  logic copy_fire;
+
+  assign lb_alc_copy_ready = active_q && !(din_valid_a_q && (din_a.beat == alc_lb_copy.beat)) &&
+      !(axi_lb_rbeat_valid && (axi_lb_rbeat.beat == alc_lb_copy.beat));
+  assign copy_fire = alc_lb_copy_valid && lb_alc_copy_ready;
+
   // Read port arbitration. A merge in either skid register blocks sends and W reads
   // for the cycle, because neither ready may look at which bank it would need. Sends
   // and W reads alternate when both wait.
@@ -129,7 +149,14 @@ module lhn_linebuf
 
   assign send_fire = trk_lb_send_valid && lb_trk_send_ready;
   assign wread_fire = axi_lb_wread_valid && lb_axi_wread_ready;
-  assign read_line = send_fire ? trk_lb_send.line_index : axi_lb_wread.owner;
+
+  // Install reads of the line cache come last, in a cycle that no send or W read wants
+  logic install_fire;
+
+  assign lb_alc_read_ready = active_q && ports_free && !trk_lb_send_valid && !axi_lb_wread_valid;
+  assign install_fire = alc_lb_read_valid && lb_alc_read_ready;
+  assign read_line = send_fire ? trk_lb_send.line_index :
+      wread_fire ? axi_lb_wread.owner : alc_lb_read_line;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,12 +178,16 @@ module lhn_linebuf
 
   for (genvar b = 0; b < BEATS; b++) begin : gen_bank
     logic din_here;
+    logic rbeat_here;
+    logic copy_here;
     logic apply_valid;
     logic read_valid;
 
     assign din_here = din_valid_a_q && (din_a.beat == 1'(b));
-    assign apply_valid = din_here ? din_applied_a : (rbeat_fire && (axi_lb_rbeat.beat == 1'(b)));
-    assign read_valid = send_fire || (wread_fire && (axi_lb_wread.beat == 1'(b)));
+    assign rbeat_here = rbeat_fire && (axi_lb_rbeat.beat == 1'(b));
+    assign copy_here = copy_fire && (alc_lb_copy.beat == 1'(b));
+    assign apply_valid = din_here ? din_applied_a : (rbeat_here || copy_here);
+    assign read_valid = send_fire || (wread_fire && (axi_lb_wread.beat == 1'(b))) || install_fire;
 
     lhn_linebuf_bank #(
         .BANK(b)
@@ -165,12 +196,17 @@ module lhn_linebuf
         .rst_n               (rst_n),
         .clear_valid         (ing_alloc_valid),
         .clear_line          (owner_t'(ing_alloc_id)),
+        .flush_clear_valid   (alc_lb_clear_valid),
+        .flush_clear_line    (alc_lb_clear_line),
         .apply_valid         (apply_valid),
-        .apply_line          (din_here ? din_a.owner : axi_lb_rbeat.owner),
-        .apply_rank          (din_here ? din_rank_a : RANK_MEMORY),
+        .apply_line          (din_here ? din_a.owner : rbeat_here ? axi_lb_rbeat.owner :
+                              alc_lb_copy.line),
+        .apply_rank          (din_here ? din_rank_a : rbeat_here ? RANK_MEMORY : RANK_WRITE),
         .apply_mask          (din_here ? din_a.mask : '1),
-        .apply_data          (din_here ? din_a.data : axi_lb_rbeat.data),
-        .apply_poison        (din_here ? din_a.poison : axi_lb_rbeat.poison),
+        .apply_data          (din_here ? din_a.data : rbeat_here ? axi_lb_rbeat.data :
+                              alc_lb_copy.data),
+        .apply_poison        (din_here ? din_a.poison : rbeat_here ? axi_lb_rbeat.poison :
+                              alc_lb_copy.poison),
         .apply_poison_force  (din_here && din_payload_bad_a),
         .merge_busy          (merge_busy[b]),
         .read_valid          (read_valid),
@@ -226,6 +262,27 @@ module lhn_linebuf
     if (wread_valid_r1_q) begin
       wread_beat_r2_q <= wread_beat_r1_q;
     end
+  end
+
+  // Install read result, two cycles after the read
+  logic install_valid_r1_q;
+  logic install_valid_r2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      install_valid_r1_q <= 1'b0;
+      install_valid_r2_q <= 1'b0;
+    end else begin
+      install_valid_r1_q <= install_fire;
+      install_valid_r2_q <= install_valid_r1_q;
+    end
+  end
+
+  assign lb_alc_read_valid = install_valid_r2_q;
+
+  for (genvar b = 0; b < BEATS; b++) begin : gen_install_out
+    assign lb_alc_read_data[b]   = read_data_r2[b];
+    assign lb_alc_read_poison[b] = read_poison_r2[b];
   end
 
   // Output slots, reserved when the send reads

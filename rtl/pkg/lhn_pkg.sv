@@ -47,11 +47,14 @@ package lhn_pkg;
   // RAM instance IDs for the bit-flip hook
   localparam int RAM_ID_DIR_BANK0 = 0;
   localparam int RAM_ID_LB_BEAT0 = 4;
+  localparam int RAM_ID_ALC_WORD0 = 8;
+  localparam int RAM_ID_ALC_OPERAND = 16;
 
   // egress sources
-  localparam int RSP_SOURCES = 2;
+  localparam int RSP_SOURCES = 3;
   localparam int RSP_SRC_INGRESS = 0;
   localparam int RSP_SRC_TRACKER = 1;
+  localparam int RSP_SRC_ALC = 2;
   localparam int SNP_SOURCES = 1;
   localparam int DOUT_SOURCES = 1;
 
@@ -443,6 +446,45 @@ package lhn_pkg;
     logic     write;
     status_e  status;
   } alu_result_t;
+
+  // atomic line cache toward the hazard unit: the slots, then the line being evicted
+  localparam int ALC_TAGS = ALC_LINES + 1;
+  localparam int ALC_TAG_W = $clog2(ALC_TAGS);
+  localparam int ALC_EVICT_TAG = ALC_LINES;
+
+  typedef logic [ALC_SLOT_W-1:0] alc_slot_t;
+  typedef logic [ALC_TAGS-1:0] alc_tag_vec_t;
+  typedef logic [ALC_TAG_W-1:0] alc_tag_index_t;
+
+  typedef struct packed {
+    logic  valid;
+    logic  flushing;
+    line_t line;
+  } alc_tag_t;
+
+  // head atomic asking for its merged line to be installed, tracker to line cache
+  typedef struct packed {
+    trk_t  trk;
+    line_t line;
+    logic  poison;
+  } alc_install_t;
+
+  // line beat copied from the atomic line cache into a line buffer
+  typedef struct packed {
+    owner_t     line;
+    logic       beat;
+    logic       poison;
+    beat_data_t data;
+  } lb_copy_t;
+
+  // An atomic is served by the line cache only when its opcode is known and its
+  // address is aligned to its size.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic amo_request_valid(req_t req);
+    return req.op == REQ_ATOMIC && req.amo_op inside {[AMO_ADD : AMO_FMAX]} &&
+        (req.amo_size64 ? req.addr[2:0] == 3'd0 : req.addr[1:0] == 2'd0);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // parity helpers, even parity over the covered fields
   // Each helper takes the whole message and covers part of it.

@@ -65,6 +65,22 @@ module lhn_tracker
     input  logic egr_trk_rsp_ready,
     output rsp_t trk_egr_rsp,
 
+    // atomic line cache
+    input  trk_vec_t     haz_trk_queued,
+    output logic         trk_alc_install_valid,
+    input  logic         alc_trk_install_ready,
+    output alc_install_t trk_alc_install,
+    input  logic         alc_trk_installed_valid,
+    input  trk_t         alc_trk_installed_trk,
+    input  logic         alc_trk_installed_writeback,
+    input  logic         alc_trk_flush_valid,
+    input  trk_t         alc_trk_flush_trk,
+    input  line_t        alc_trk_flush_line,
+    output logic         trk_alc_flushed_valid,
+    output trk_t         trk_alc_flushed_trk,
+    input  logic         alc_trk_done_valid,
+    input  trk_t         alc_trk_done_trk,
+
     output logic trk_ras_evt_valid,
     output evt_t trk_ras_evt
 );
@@ -72,6 +88,7 @@ module lhn_tracker
   localparam int AXI_REQ_W = $bits(axi_req_t);
   localparam int SEND_W = $bits(lb_send_t);
   localparam int RSP_W = $bits(rsp_t);
+  localparam int INSTALL_W = $bits(alc_install_t);
   // A lookup taken at D0 writes its bank at D4, so the lookup we load now meets
   // the one taken three cycles ago.
   localparam int LOOKUP_AHEAD = 3;
@@ -111,6 +128,20 @@ module lhn_tracker
   trk_vec_t                                        entry_ack_wait;
   trk_vec_t                                        entry_retire_ready;
   trk_vec_t                                        entry_record_valid;
+  trk_vec_t                                        entry_install_req;
+  trk_vec_t                                        entry_install_poison;
+  trk_vec_t                                        entry_flushed;
+  line_t                                           entry_write_line       [    TRACKERS];
+
+  // line cache events decoded per entry
+  trk_vec_t                                        install_grant;
+  trk_vec_t                                        installed_hit;
+  trk_vec_t                                        alc_flush_hit;
+  trk_vec_t                                        alc_done_hit;
+  logic          [    TRACKERS-1:0][INSTALL_W-1:0] install_payload;
+  logic          [   INSTALL_W-1:0]                install_out;
+  logic                                            flushed_found;
+  trk_vec_t                                        flushed_onehot;
 
   // events decoded per entry
   trk_vec_t                                        alloc_hit;
@@ -182,7 +213,9 @@ module lhn_tracker
           op: ing_alloc_req.op,
           src: ing_alloc_req.src,
           txn: ing_alloc_req.txn,
-          line: ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W]
+          line: ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W],
+          amo_valid: amo_request_valid(ing_alloc_req),
+          amo_posted: ing_alloc_req.amo_posted
       };
 
   assign outcome = '{
@@ -210,6 +243,11 @@ module lhn_tracker
   assign rsp_taken = (trk_egr_rsp_valid && egr_trk_rsp_ready) ? owner_decode(
       trk_egr_rsp.home_id
   ) : '0;
+  assign installed_hit = alc_trk_installed_valid ? owner_decode(
+      OWNER_W'(alc_trk_installed_trk)
+  ) : '0;
+  assign alc_flush_hit = alc_trk_flush_valid ? owner_decode(OWNER_W'(alc_trk_flush_trk)) : '0;
+  assign alc_done_hit = alc_trk_done_valid ? owner_decode(OWNER_W'(alc_trk_done_trk)) : '0;
 
   // Write data header, checked one cycle after the beat
   always_ff @(posedge clk or negedge rst_n) begin
@@ -271,6 +309,17 @@ module lhn_tracker
         .rsp_grant     (rsp_grant[index]),
         .rsp_taken     (rsp_taken[index]),
         .retire_grant  (retire_grant[index]),
+        .queued        (haz_trk_queued[index]),
+        .install_grant (install_grant[index]),
+        .installed     (installed_hit[index]),
+        .installed_writeback(alc_trk_installed_writeback),
+        .alc_flush     (alc_flush_hit[index]),
+        .alc_flush_line(alc_trk_flush_line),
+        .alc_done      (alc_done_hit[index]),
+        .install_req   (entry_install_req[index]),
+        .install_poison(entry_install_poison[index]),
+        .flushed       (entry_flushed[index]),
+        .write_line    (entry_write_line[index]),
         .request       (entry_request[index]),
         .lookup_req    (entry_lookup_req[index]),
         .rd_req        (entry_rd_req[index]),
@@ -299,7 +348,12 @@ module lhn_tracker
         };
     assign wr_payload[index] = axi_req_t'{
             owner: OWNER_W'(index),
-            line: entry_request[index].line
+            line: entry_write_line[index]
+        };
+    assign install_payload[index] = alc_install_t'{
+            trk: TRK_W'(index),
+            line: entry_request[index].line,
+            poison: entry_install_poison[index]
         };
     assign send_payload[index] = lb_send_t'{
             line_index: OWNER_W'(index),
@@ -468,6 +522,34 @@ module lhn_tracker
       .out_payload(rsp_out)
   );
 
+  lhn_tracker_issue #(
+      .N    (TRACKERS),
+      .WIDTH(INSTALL_W)
+  ) u_install_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (entry_install_req),
+      .payload    (install_payload),
+      .grant      (install_grant),
+      .out_valid  (trk_alc_install_valid),
+      .out_ready  (alc_trk_install_ready),
+      .out_payload(install_out)
+  );
+
+  assign trk_alc_install = alc_install_t'(install_out);
+
+  // Line cache writebacks taken by the memory port, one a cycle at most
+  lhn_ffs #(
+      .N(TRACKERS)
+  ) u_flushed_ffs (
+      .in    (entry_flushed),
+      .found (flushed_found),
+      .onehot(flushed_onehot),
+      .index (trk_alc_flushed_trk)
+  );
+
+  assign trk_alc_flushed_valid = flushed_found;
+
   assign trk_axi_rd  = axi_req_t'(rd_out);
   assign trk_axi_wr  = axi_req_t'(wr_out);
   assign trk_lb_send = lb_send_t'(send_out);
@@ -592,7 +674,7 @@ module lhn_tracker
                            ing_alloc_req.amo_size64, ing_alloc_req.amo_posted,
                            ing_alloc_req.amo_operand, ing_alloc_req.credit_used,
                            ing_alloc_req.addr[LINE_OFFSET_W-1:0], snp_trk_done.no_copy,
-                           snp_trk_done.lost};
+                           snp_trk_done.lost, flushed_onehot};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

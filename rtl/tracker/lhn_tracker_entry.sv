@@ -36,6 +36,19 @@ module lhn_tracker_entry
     input logic rsp_taken,
     input logic retire_grant,
 
+    // atomic line cache
+    input  logic  queued,
+    input  logic  install_grant,
+    input  logic  installed,
+    input  logic  installed_writeback,
+    input  logic  alc_flush,
+    input  line_t alc_flush_line,
+    input  logic  alc_done,
+    output logic  install_req,
+    output logic  install_poison,
+    output logic  flushed,
+    output line_t write_line,
+
     output trk_request_t  request,
     output logic          lookup_req,
     output logic          rd_req,
@@ -60,7 +73,8 @@ module lhn_tracker_entry
     ENTRY_LOOKUP_WAIT = 3'd3,
     ENTRY_REPLAY      = 3'd4,
     ENTRY_RUN         = 3'd5,
-    ENTRY_REJECT      = 3'd6
+    ENTRY_REJECT      = 3'd6,
+    ENTRY_QUEUED      = 3'd7
   } entry_state_e;
 
   entry_state_e  state_q;
@@ -88,6 +102,13 @@ module lhn_tracker_entry
   trk_response_t write_response;
   logic          write_wr_req;
   logic          write_finished;
+  logic          atomic_start;
+  logic          atomic_rd_req;
+  logic          atomic_finished;
+  logic          flush_wr_req_q;
+  logic          flush_wr_wait_q;
+  line_t         flush_line_q;
+  logic          queued_done_q;
 
   // Request
   always_ff @(posedge clk) begin
@@ -96,8 +117,8 @@ module lhn_tracker_entry
     end
   end
 
-  assign flow         = request_flow(request_q.op);
-  assign first_step   = request_flow(alloc_request.op) == FLOW_REJECT ? ENTRY_REJECT : ENTRY_LOOKUP;
+  assign flow         = request_flow(request_q);
+  assign first_step   = request_flow(alloc_request) == FLOW_REJECT ? ENTRY_REJECT : ENTRY_LOOKUP;
 
   // Front end: head, lookup and replays
   assign wake_hit     = wake_valid && wake_set == line_set(request_q.line);
@@ -107,7 +128,13 @@ module lhn_tracker_entry
     state_next = state_q;
     case (state_q)
       ENTRY_IDLE: if (alloc) state_next = head ? first_step : ENTRY_WAIT_HEAD;
-      ENTRY_WAIT_HEAD: if (head) state_next = flow == FLOW_REJECT ? ENTRY_REJECT : ENTRY_LOOKUP;
+      ENTRY_WAIT_HEAD: begin
+        if (head) begin
+          state_next = flow == FLOW_REJECT ? ENTRY_REJECT : ENTRY_LOOKUP;
+        end else if (queued) begin
+          state_next = ENTRY_QUEUED;
+        end
+      end
       ENTRY_LOOKUP: if (lookup_grant) state_next = ENTRY_LOOKUP_WAIT;
       ENTRY_LOOKUP_WAIT: begin
         if (result_final) begin
@@ -117,7 +144,7 @@ module lhn_tracker_entry
         end
       end
       ENTRY_REPLAY: if (wake_hit) state_next = ENTRY_LOOKUP;
-      ENTRY_RUN, ENTRY_REJECT: if (retire_grant) state_next = ENTRY_IDLE;
+      ENTRY_RUN, ENTRY_REJECT, ENTRY_QUEUED: if (retire_grant) state_next = ENTRY_IDLE;
       default: state_next = ENTRY_IDLE;
     endcase
   end
@@ -157,10 +184,9 @@ module lhn_tracker_entry
     end
   end
 
-  // Atomics are not built yet. They still hold their place in the line order
-  // and answer Comp with an error status, so the requester never waits forever.
-  // The request flop is set from the state register, a cycle after entry,
-  // which keeps the allocation decode out of its path.
+  // A rejected atomic answers with an error status. The request flop is set from
+  // the state register, a cycle after entry, which keeps the allocation decode out
+  // of its path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reject_rsp_q  <= 1'b0;
@@ -185,9 +211,42 @@ module lhn_tracker_entry
     end
   end
 
+  // Line cache writebacks
+  // The line cache copies a line into our line buffer and we write it to memory:
+  // while we wait for a flush of our own line, or as the head atomic whose install
+  // evicted a line or whose line went to the scratch row.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_wr_req_q  <= 1'b0;
+      flush_wr_wait_q <= 1'b0;
+    end else begin
+      if (alc_flush || wr_grant) flush_wr_req_q <= alc_flush;
+      if ((flush_wr_req_q && wr_grant) || wr_taken) flush_wr_wait_q <= !wr_taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alc_flush) begin
+      flush_line_q <= alc_flush_line;
+    end
+  end
+
+  assign flushed = flush_wr_wait_q && wr_taken;
+  assign write_line = (flush_wr_req_q || flush_wr_wait_q) ? flush_line_q : request_q.line;
+
+  // Queued atomics retire once the line cache has sent their answer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_done_q <= 1'b0;
+    end else if ((state_q == ENTRY_QUEUED && alc_done) || retire_grant) begin
+      queued_done_q <= !retire_grant;
+    end
+  end
+
   // Class flows
-  assign read_start  = state_q == ENTRY_LOOKUP_WAIT && result_final && flow == FLOW_READ;
-  assign write_start = state_q == ENTRY_LOOKUP_WAIT && result_final && flow == FLOW_WRITE;
+  assign read_start   = state_q == ENTRY_LOOKUP_WAIT && result_final && flow == FLOW_READ;
+  assign write_start  = state_q == ENTRY_LOOKUP_WAIT && result_final && flow == FLOW_WRITE;
+  assign atomic_start = state_q == ENTRY_LOOKUP_WAIT && result_final && flow == FLOW_ATOMIC;
 
   lhn_tracker_read_fsm u_read (
       .clk           (clk),
@@ -240,17 +299,42 @@ module lhn_tracker_entry
       .finished      (write_finished)
   );
 
+  lhn_tracker_atomic_fsm u_atomic (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start              (atomic_start),
+      .result             (result),
+      .retire             (retire_grant),
+      .snoop_done         (snoop_done),
+      .rd_grant           (rd_grant),
+      .rd_done            (rd_done),
+      .rd_error           (rd_error),
+      .install_grant      (install_grant),
+      .installed          (installed),
+      .installed_writeback(installed_writeback),
+      .alc_done           (alc_done),
+      .flushed            (flushed),
+      .rd_req             (atomic_rd_req),
+      .install_req        (install_req),
+      .install_poison     (install_poison),
+      .finished           (atomic_finished)
+  );
+
   // Requests toward the arbiters
   assign request    = request_q;
   assign lookup_req = state_q == ENTRY_LOOKUP;
-  assign rd_req     = read_rd_req;
-  assign wr_req     = read_wr_req || write_wr_req;
+  assign rd_req     = read_rd_req || atomic_rd_req;
+  assign wr_req     = read_wr_req || write_wr_req || flush_wr_req_q;
   assign send_req   = read_send_req;
   assign rsp_req    = read_rsp_req || write_rsp_req || reject_rsp_q;
 
   always_comb begin
     if (state_q == ENTRY_REJECT) begin
-      response = '{op: RSP_COMP, status: STATUS_ERROR, grant: GRANT_I};
+      response = '{
+          op: request_q.amo_posted ? RSP_COMP : RSP_AMO_RESULT,
+          status: STATUS_ERROR,
+          grant: GRANT_I
+      };
     end else if (flow == FLOW_WRITE) begin
       response = write_response;
     end else begin
@@ -261,8 +345,9 @@ module lhn_tracker_entry
   // Retire readiness is registered to keep the state decode out of the
   // 64-wide retire arbiter. It drops in the grant cycle, so a granted entry
   // never asks twice.
-  assign retire_now = !rsp_out_q && ((state_q == ENTRY_RUN && (read_finished || write_finished)) ||
-      (state_q == ENTRY_REJECT && reject_sent_q));
+  assign retire_now = !rsp_out_q && ((state_q == ENTRY_RUN &&
+      (read_finished || write_finished || atomic_finished)) ||
+      (state_q == ENTRY_REJECT && reject_sent_q) || (state_q == ENTRY_QUEUED && queued_done_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -10,6 +10,8 @@ package lhn_tracker_pkg;
     agent_t  src;
     txn_t    txn;
     line_t   line;
+    logic    amo_valid;
+    logic    amo_posted;
   } trk_request_t;
 
   // lookup result fields the entries act on
@@ -37,18 +39,22 @@ package lhn_tracker_pkg;
   typedef enum logic [1:0] {
     FLOW_READ   = 2'd0,
     FLOW_WRITE  = 2'd1,
-    FLOW_REJECT = 2'd2
+    FLOW_REJECT = 2'd2,
+    FLOW_ATOMIC = 2'd3
   } trk_flow_e;
 
-  // Atomics have no flow in this build, and ingress never passes an unknown
-  // opcode, so both land on the reject path rather than on a state machine.
-  function automatic trk_flow_e request_flow(req_op_e op);
-    case (op)
+  // A misaligned atomic or an unknown operation is answered with an error and never
+  // looks up. Ingress never passes an unknown opcode, so that lands here as well.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic trk_flow_e request_flow(trk_request_t request);
+    case (request.op)
       REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_READ_NOSNP: return FLOW_READ;
       REQ_WRITEBACK_FULL, REQ_WRITEBACK_PARTIAL, REQ_EVICT, REQ_WRITE_NOSNP: return FLOW_WRITE;
+      REQ_ATOMIC: return request.amo_valid ? FLOW_ATOMIC : FLOW_REJECT;
       default: return FLOW_REJECT;
     endcase
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic request_needs_compack(req_op_e op);
     return op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE};

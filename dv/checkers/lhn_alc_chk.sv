@@ -1,0 +1,183 @@
+// Checker for the atomic line cache: one copy of a line, no poisoned install, the
+// operation queue and the ALU issue rules.
+
+module lhn_alc_chk
+  import lhn_pkg::*;
+  import lhn_cfg_pkg::*;
+#(
+    parameter int ROWS = ALC_LINES + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input alc_tag_t [ALC_TAGS-1:0] alc_haz_tags,
+    input logic                    haz_alc_enqueue_valid,
+    input logic                    haz_alc_flush_valid,
+    input alc_slot_t               haz_alc_slot,
+    input logic                    install_push,
+    input logic [$clog2(ROWS)-1:0] install_row_q,
+    input logic [BEATS-1:0]        install_poison_q,
+    input logic                    push_valid,
+    input logic                    queue_push_ready,
+    input logic                    rsp_push_valid,
+    input logic                    rsp_push_ready,
+    input logic                    finish_valid,
+    input logic [$clog2(ROWS)-1:0] finish_row,
+    input logic                    line_rd_valid,
+    input logic [$clog2(ROWS)-1:0] job_row_q,
+    input logic [$clog2(TRACKERS+1)-1:0] row_count_q [ROWS],
+
+    input logic     trk_alc_install_valid,
+    input logic     alc_trk_install_ready,
+    input alc_install_t trk_alc_install,
+    input logic     alc_lb_read_valid,
+    input logic     lb_alc_read_ready,
+    input owner_t   alc_lb_read_line,
+    input logic     alc_lb_copy_valid,
+    input logic     lb_alc_copy_ready,
+    input lb_copy_t alc_lb_copy,
+    input logic     alc_egr_rsp_valid,
+    input logic     egr_alc_rsp_ready,
+    input rsp_t     alc_egr_rsp,
+
+    input logic    alc_alu_valid,
+    input alu_op_t alc_alu_op
+);
+
+  localparam logic [$clog2(ROWS)-1:0] SCRATCH_ROW = $clog2(ROWS)'(ALC_LINES);
+
+  // Assertions are disabled by the asynchronous reset on purpose
+  // verilator lint_off SYNCASYNCNET
+
+  // Handshakes
+  lhn_handshake_chk #(
+      .WIDTH($bits(alc_install_t))
+  ) u_install_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(trk_alc_install_valid),
+      .ready(alc_trk_install_ready),
+      .data (trk_alc_install)
+  );
+
+  lhn_handshake_chk #(
+      .WIDTH($bits(owner_t))
+  ) u_read_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(alc_lb_read_valid),
+      .ready(lb_alc_read_ready),
+      .data (alc_lb_read_line)
+  );
+
+  lhn_handshake_chk #(
+      .WIDTH($bits(lb_copy_t))
+  ) u_copy_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(alc_lb_copy_valid),
+      .ready(lb_alc_copy_ready),
+      .data (alc_lb_copy)
+  );
+
+  lhn_handshake_chk #(
+      .WIDTH($bits(rsp_t))
+  ) u_rsp_chk (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(alc_egr_rsp_valid),
+      .ready(egr_alc_rsp_ready),
+      .data (alc_egr_rsp)
+  );
+
+  // One copy of a line among the slots and the line being evicted
+  logic two_copies;
+
+  always_comb begin
+    two_copies = 1'b0;
+    for (int first = 0; first < ALC_TAGS; first++) begin
+      for (int second = first + 1; second < ALC_TAGS; second++) begin
+        if (alc_haz_tags[first].valid && alc_haz_tags[second].valid &&
+            alc_haz_tags[first].line == alc_haz_tags[second].line) begin
+          two_copies = 1'b1;
+        end
+      end
+    end
+  end
+
+  one_copy_of_a_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_copies)
+  else $error("alc: a line is held twice");
+
+  no_poisoned_install :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    install_push && install_row_q != SCRATCH_ROW |-> install_poison_q == '0)
+  else $error("alc: poisoned line installed in slot %0d", install_row_q);
+
+  // Queue and answers
+  queue_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> queue_push_ready)
+  else $error("alc: operation queue overflow");
+
+  answers_never_full :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_push_valid |-> rsp_push_ready)
+  else $error("alc: answer queue overflow");
+
+  enqueue_on_open_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    haz_alc_enqueue_valid |-> alc_haz_tags[haz_alc_slot].valid &&
+      !alc_haz_tags[haz_alc_slot].flushing)
+  else $error("alc: operation queued on slot %0d, which is closed", haz_alc_slot);
+
+  flush_on_open_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    haz_alc_flush_valid |-> alc_haz_tags[haz_alc_slot].valid &&
+      !alc_haz_tags[haz_alc_slot].flushing)
+  else $error("alc: second flush of slot %0d", haz_alc_slot);
+
+  finish_of_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    finish_valid |-> row_count_q[finish_row] != '0)
+  else $error("alc: operation finished on row %0d with nothing queued", finish_row);
+
+  line_read_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_rd_valid |-> row_count_q[job_row_q] == '0)
+  else $error("alc: row %0d read for writeback with operations queued", job_row_q);
+
+  // ALU issue rules
+  logic    valid_1_q;
+  logic    valid_2_q;
+  alu_op_t op_1_q;
+  alu_op_t op_2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_1_q <= 1'b0;
+      valid_2_q <= 1'b0;
+    end else begin
+      valid_1_q <= alc_alu_valid;
+      valid_2_q <= valid_1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    op_1_q <= alc_alu_op;
+    op_2_q <= op_1_q;
+  end
+
+  no_result_collision :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alc_alu_valid && alc_alu_op.op != AMO_FADD |-> !(valid_2_q && op_2_q.op == AMO_FADD))
+  else $error("alc: one-stage operation two cycles after an FP add");
+
+  no_word_in_fp_add :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alc_alu_valid |->
+      !(valid_1_q && op_1_q.op == AMO_FADD && op_1_q.tag == alc_alu_op.tag) &&
+      !(valid_2_q && op_2_q.op == AMO_FADD && op_2_q.tag == alc_alu_op.tag))
+  else $error("alc: operation on a word whose FP add is still in the ALU");
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule

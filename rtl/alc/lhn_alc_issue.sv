@@ -1,0 +1,349 @@
+// Operation queue and ALU issue of the atomic line cache.
+// Operations wait in one queue in the order they were queued, which keeps the order of
+// every line. The head issues when the ALU rules allow it (I0): the word is read from
+// the data store and the operand table, and the operation enters the ALU in the next
+// cycle (I1). The result is written back one cycle after it leaves the ALU, and the
+// answer to the requester goes out from a small queue of its own.
+
+module lhn_alc_issue
+  import lhn_pkg::*;
+  import lhn_cfg_pkg::*;
+#(
+    parameter int ROWS = ALC_LINES + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // atomic fields, kept per tracker
+    input logic ing_alloc_valid,
+    input trk_t ing_alloc_id,
+    input req_t ing_alloc_req,
+
+    // queue
+    input logic                    push_valid,
+    input trk_t                    push_trk,
+    input logic [$clog2(ROWS)-1:0] push_row,
+    input logic                    stall,
+
+    // data store
+    output logic                                   op_rd_valid,
+    output logic  [          $clog2(ROWS)-1:0]     op_rd_row,
+    output logic  [           LINE_WORD_W-1:0]     op_rd_word,
+    input  word_t [            LINE_WORDS-1:0]     rd_data,
+    input  logic  [            LINE_WORDS-1:0]     rd_correctable,
+    input  logic  [            LINE_WORDS-1:0]     rd_uncorrectable,
+    input  logic  [                   7:0]         rd_syndrome      [LINE_WORDS],
+    input  logic  [                  ROWS-1:0][BEATS-1:0] row_poison,
+    output logic                                   op_wr_valid,
+    output logic  [          $clog2(ROWS)-1:0]     op_wr_row,
+    output logic  [           LINE_WORD_W-1:0]     op_wr_word,
+    output word_t                                  op_wr_data,
+
+    // ALU
+    output logic        alc_alu_valid,
+    output alu_op_t     alc_alu_op,
+    input  logic        alu_alc_result_valid,
+    input  alu_result_t alu_alc_result,
+
+    // answers
+    output logic alc_egr_rsp_valid,
+    input  logic egr_alc_rsp_ready,
+    output rsp_t alc_egr_rsp,
+    output logic done_valid,
+    output trk_t done_trk,
+
+    // an operation has finished with its row, written or not
+    output logic                    finish_valid,
+    output logic [$clog2(ROWS)-1:0] finish_row,
+
+    // SECDED result of an operation's read
+    output logic                    ecc_valid,
+    output logic                    ecc_uncorrectable,
+    output logic [$clog2(ROWS)-1:0] ecc_row,
+    output logic [ LINE_WORD_W-1:0] ecc_word,
+    output logic [             7:0] ecc_syndrome,
+    output trk_t                    ecc_trk
+);
+
+  localparam int ROW_W = $clog2(ROWS);
+  localparam logic [ROW_W-1:0] SCRATCH_ROW = ROW_W'(ALC_LINES);
+  localparam int RSP_DEPTH = 8;
+  localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
+  localparam int PENDING_W = 3;
+  // A scratch operation keeps the ALU to itself, and the operations after it wait
+  // until its result has left the forwarding window.
+  localparam int SCRATCH_GAP = 2;
+
+  typedef struct packed {
+    agent_t  src;
+    txn_t    txn;
+    logic    posted;
+    amo_op_e op;
+    logic    size64;
+    logic [LINE_WORD_W-1:0] word;
+    logic    upper;
+  } amo_ctl_t;
+
+  typedef struct packed {
+    trk_t                   trk;
+    logic [ROW_W-1:0]       row;
+    amo_op_e                op;
+    logic                   size64;
+    logic [LINE_WORD_W-1:0] word;
+    logic                   upper;
+  } queue_entry_t;
+
+  // Per-tracker fields
+  amo_ctl_t ctl_q[TRACKERS];
+
+  always_ff @(posedge clk) begin
+    if (ing_alloc_valid) begin
+      ctl_q[ing_alloc_id] <= '{
+          src: ing_alloc_req.src,
+          txn: ing_alloc_req.txn,
+          posted: ing_alloc_req.amo_posted,
+          op: ing_alloc_req.amo_op,
+          size64: ing_alloc_req.amo_size64,
+          word: ing_alloc_req.addr[LINE_OFFSET_W-1:3],
+          upper: ing_alloc_req.addr[2]
+      };
+    end
+  end
+
+  // Queue, one entry per tracker at most
+  queue_entry_t queue_push;
+  queue_entry_t queue_head;
+  logic         queue_valid;
+  logic         queue_push_ready;
+  logic [$clog2(TRACKERS+1)-1:0] queue_count;
+
+  // Operand table
+  logic [AMO_OPERAND_W-1:0] operand_i1;
+  logic                     issue_i0;
+
+  lhn_ram_1r1w #(
+      .WIDTH (AMO_OPERAND_W),
+      .DEPTH (TRACKERS),
+      .RAM_ID(RAM_ID_ALC_OPERAND)
+  ) u_operand_ram (
+      .clk    (clk),
+      .rd_en  (issue_i0),
+      .rd_addr(queue_head.trk),
+      .rd_data(operand_i1),
+      .wr_en  (ing_alloc_valid),
+      .wr_addr(ing_alloc_id),
+      .wr_data(ing_alloc_req.amo_operand)
+  );
+
+  assign queue_push = '{
+          trk: push_trk,
+          row: push_row,
+          op: ctl_q[push_trk].op,
+          size64: ctl_q[push_trk].size64,
+          word: ctl_q[push_trk].word,
+          upper: ctl_q[push_trk].upper
+      };
+
+  lhn_fifo #(
+      .WIDTH($bits(queue_entry_t)),
+      .DEPTH(TRACKERS)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(push_valid),
+      .push_ready(queue_push_ready),
+      .push_data (queue_push),
+      .pop_valid (queue_valid),
+      .pop_ready (issue_i0),
+      .pop_data  (queue_head),
+      .count     (queue_count)
+  );
+
+  // I0: issue rules
+  logic                   valid_i1_q;
+  queue_entry_t           entry_i1_q;
+  logic                   fadd_i2_q;
+  logic [ROW_W-1:0]       fadd_row_i2_q;
+  logic [LINE_WORD_W-1:0] fadd_word_i2_q;
+  logic [PENDING_W-1:0]   pending_q;
+  logic [RSP_COUNT_W-1:0] rsp_count;
+  logic                   result_seen_q;
+  logic                   scratch_busy_q;
+  logic [1:0]             scratch_gap_q;
+  logic                   head_scratch;
+  logic                   same_word_i1;
+  logic                   same_word_i2;
+  logic                   fadd_block;
+  logic                   scratch_block;
+  logic                   rsp_block;
+
+  assign head_scratch = queue_head.row == SCRATCH_ROW;
+  assign same_word_i1 = entry_i1_q.row == queue_head.row && entry_i1_q.word == queue_head.word;
+  assign same_word_i2 = fadd_row_i2_q == queue_head.row && fadd_word_i2_q == queue_head.word;
+
+  // An FP add accepted in the last two cycles holds its word, and one accepted two
+  // cycles ago also holds the result port against a one-stage operation.
+  assign fadd_block = (valid_i1_q && entry_i1_q.op == AMO_FADD && same_word_i1) ||
+      (fadd_i2_q && (same_word_i2 || queue_head.op != AMO_FADD));
+
+  assign scratch_block = scratch_busy_q || (scratch_gap_q != '0) ||
+      (head_scratch && (pending_q != '0 || alu_alc_result_valid || result_seen_q));
+
+  assign rsp_block = int'(rsp_count) + int'(pending_q) >= RSP_DEPTH;
+
+  assign issue_i0 = queue_valid && !stall && !fadd_block && !scratch_block && !rsp_block;
+  assign op_rd_valid = issue_i0;
+  assign op_rd_row = queue_head.row;
+  assign op_rd_word = queue_head.word;
+
+  // I1: into the ALU
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_i1_q <= 1'b0;
+      fadd_i2_q  <= 1'b0;
+    end else begin
+      valid_i1_q <= issue_i0;
+      fadd_i2_q  <= valid_i1_q && entry_i1_q.op == AMO_FADD;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_i0) begin
+      entry_i1_q <= queue_head;
+    end
+    if (valid_i1_q) begin
+      fadd_row_i2_q  <= entry_i1_q.row;
+      fadd_word_i2_q <= entry_i1_q.word;
+    end
+  end
+
+  logic old_poison_i1;
+
+  assign old_poison_i1 = rd_uncorrectable[entry_i1_q.word] ||
+      row_poison[entry_i1_q.row][entry_i1_q.word[LINE_WORD_W-1]];
+
+  assign alc_alu_valid = valid_i1_q;
+  assign alc_alu_op = '{
+          owner: OWNER_W'(entry_i1_q.trk),
+          tag: {entry_i1_q.row[ALC_SLOT_W-1:0], entry_i1_q.word},
+          op: entry_i1_q.op,
+          size64: entry_i1_q.size64,
+          upper: entry_i1_q.upper,
+          operand: operand_i1[63:0],
+          compare: operand_i1[127:64],
+          old: rd_data[entry_i1_q.word],
+          old_poison: old_poison_i1
+      };
+
+  assign ecc_valid = valid_i1_q &&
+      (rd_correctable[entry_i1_q.word] || rd_uncorrectable[entry_i1_q.word]);
+  assign ecc_uncorrectable = rd_uncorrectable[entry_i1_q.word];
+  assign ecc_row = entry_i1_q.row;
+  assign ecc_word = entry_i1_q.word;
+  assign ecc_syndrome = rd_syndrome[entry_i1_q.word];
+  assign ecc_trk = entry_i1_q.trk;
+
+  // Operations in the ALU, and the scratch row's turn
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q      <= '0;
+      result_seen_q  <= 1'b0;
+      scratch_busy_q <= 1'b0;
+      scratch_gap_q  <= '0;
+    end else begin
+      pending_q <= pending_q + PENDING_W'(issue_i0) - PENDING_W'(alu_alc_result_valid);
+      result_seen_q <= alu_alc_result_valid;
+      if ((issue_i0 && head_scratch) || (scratch_busy_q && alu_alc_result_valid)) begin
+        scratch_busy_q <= issue_i0 && head_scratch;
+      end
+      if (scratch_busy_q && alu_alc_result_valid) begin
+        scratch_gap_q <= 2'(SCRATCH_GAP);
+      end else if (scratch_gap_q != '0) begin
+        scratch_gap_q <= scratch_gap_q - 2'd1;
+      end
+    end
+  end
+
+  // Write back, one cycle after the result
+  logic [ROW_W-1:0] result_row;
+  logic             finish_q;
+  logic             write_q;
+  logic [ROW_W-1:0] row_q;
+  logic [LINE_WORD_W-1:0] word_q;
+  word_t            data_q;
+
+  assign result_row = scratch_busy_q ? SCRATCH_ROW : ROW_W'(alu_alc_result.tag[ALU_TAG_W-1-:ALC_SLOT_W]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      finish_q <= 1'b0;
+      write_q  <= 1'b0;
+    end else begin
+      finish_q <= alu_alc_result_valid;
+      write_q  <= alu_alc_result_valid && alu_alc_result.write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alu_alc_result_valid) begin
+      row_q  <= result_row;
+      word_q <= alu_alc_result.tag[LINE_WORD_W-1:0];
+      data_q <= alu_alc_result.word;
+    end
+  end
+
+  assign op_wr_valid  = write_q;
+  assign op_wr_row    = row_q;
+  assign op_wr_word   = word_q;
+  assign op_wr_data   = data_q;
+  assign finish_valid = finish_q;
+  assign finish_row   = row_q;
+
+  // Answers
+  trk_t     result_trk;
+  amo_ctl_t result_ctl;
+  rsp_t     rsp_push;
+  logic     rsp_push_ready;
+
+  assign result_trk = trk_t'(alu_alc_result.owner);
+  assign result_ctl = ctl_q[result_trk];
+  assign rsp_push = '{
+          op: result_ctl.posted ? RSP_COMP : RSP_AMO_RESULT,
+          dest: result_ctl.src,
+          txn: result_ctl.txn,
+          home_id: alu_alc_result.owner,
+          status: alu_alc_result.status,
+          credit_class: CLASS_READ,
+          grant: GRANT_I,
+          result: result_ctl.posted ? '0 : alu_alc_result.result
+      };
+
+  lhn_fifo #(
+      .WIDTH($bits(rsp_t)),
+      .DEPTH(RSP_DEPTH)
+  ) u_rsp_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(alu_alc_result_valid),
+      .push_ready(rsp_push_ready),
+      .push_data (rsp_push),
+      .pop_valid (alc_egr_rsp_valid),
+      .pop_ready (egr_alc_rsp_ready),
+      .pop_data  (alc_egr_rsp),
+      .count     (rsp_count)
+  );
+
+  assign done_valid = alc_egr_rsp_valid && egr_alc_rsp_ready;
+  assign done_trk   = trk_t'(alc_egr_rsp.home_id);
+
+  // Space is reserved at issue, so the bound checker watches these readies
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_ready;
+  assign unused_ready = ^{queue_push_ready, rsp_push_ready, queue_count,
+                          result_ctl.op, result_ctl.size64, result_ctl.word, result_ctl.upper,
+                          ing_alloc_req.op, ing_alloc_req.credit_used,
+                          ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W],
+                          ing_alloc_req.addr[1:0]};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
