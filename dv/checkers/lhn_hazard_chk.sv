@@ -9,8 +9,20 @@ module lhn_hazard_chk
     input logic     rst_n,
     input logic     ing_alloc_valid,
     input trk_t     ing_alloc_id,
+    input line_t    ing_alloc_req_line,
     input trk_vec_t trk_haz_retire,
     input trk_vec_t haz_trk_head,
+    input alc_tag_t [ALC_TAGS-1:0] alc_haz_tags,
+    input logic     alc_haz_ready,
+    input logic     haz_alc_enqueue_valid,
+    input logic     haz_alc_flush_valid,
+    input trk_t     haz_alc_trk,
+    input alc_slot_t haz_alc_slot,
+    input trk_vec_t install_leave,
+    input trk_vec_t queued_q,
+    input trk_vec_t check_q,
+    input trk_vec_t alc_wait_q,
+    input trk_vec_t atomic_entry,
     input trk_vec_t active_q,
     input trk_vec_t tail_q,
     input trk_vec_t waiting_q,
@@ -24,8 +36,21 @@ module lhn_hazard_chk
   trk_vec_t heads;
   trk_vec_t alloc_onehot;
 
-  assign heads        = active_q & ~waiting_q;
+  // A tracker at the front of its line that is still being checked against the line
+  // cache, waits for a line cache drop or has just moved into the op queue is no head.
+  assign heads        = active_q & ~waiting_q & ~check_q & ~alc_wait_q & ~queued_q;
   assign alloc_onehot = ing_alloc_valid ? trk_vec_t'(1) << ing_alloc_id : '0;
+
+  // Trackers that left their chain for the line cache queue and have not retired
+  trk_vec_t left_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      left_q <= '0;
+    end else begin
+      left_q <= (left_q | queued_q | install_leave) & ~trk_haz_retire;
+    end
+  end
 
   // Acceptance numbers
   longint unsigned sequence_q;
@@ -116,12 +141,50 @@ module lhn_hazard_chk
 
   // Retire and allocation
   retire_of_head :
-  assert property (@(posedge clk) disable iff (!rst_n) (trk_haz_retire & ~heads) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (trk_haz_retire & ~heads & ~left_q) == '0)
   else $error("hazard: retire %0h of a tracker that is not a head", trk_haz_retire & ~heads);
 
   retire_after_head_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) (trk_haz_retire & ~head_given_q) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trk_haz_retire & ~head_given_q & ~left_q) == '0)
   else $error("hazard: retire before the head pulse");
+
+  // Line cache actions
+  line_t picked_line;
+
+  assign picked_line = alloc_onehot[haz_alc_trk] ? ing_alloc_req_line : line_q[haz_alc_trk];
+
+  one_cache_action :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(haz_alc_enqueue_valid && haz_alc_flush_valid))
+  else $error("hazard: enqueue and flush in one cycle");
+
+  cache_action_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (haz_alc_enqueue_valid || haz_alc_flush_valid) |-> alc_haz_ready)
+  else $error("hazard: line cache action while the cache is not ready");
+
+  enqueue_only_atomics :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    haz_alc_enqueue_valid |-> atomic_entry[haz_alc_trk])
+  else $error("hazard: tracker %0d queued but is no atomic", haz_alc_trk);
+
+  flush_only_others :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    haz_alc_flush_valid |-> !atomic_entry[haz_alc_trk])
+  else $error("hazard: atomic tracker %0d asked for a flush", haz_alc_trk);
+
+  cache_action_on_cached_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (haz_alc_enqueue_valid || haz_alc_flush_valid) |->
+      alc_haz_tags[haz_alc_slot].valid && !alc_haz_tags[haz_alc_slot].flushing &&
+      alc_haz_tags[haz_alc_slot].line == picked_line)
+  else $error("hazard: line cache action on slot %0d, which does not hold the line",
+              haz_alc_slot);
+
+  queued_left_chain :
+  assert property (@(posedge clk) disable iff (!rst_n) (queued_q & ~active_q) == '0)
+  else $error("hazard: queue move of a tracker outside any chain");
 
   alloc_of_idle :
   assert property (@(posedge clk) disable iff (!rst_n)

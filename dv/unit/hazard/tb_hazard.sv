@@ -20,14 +20,36 @@ module tb_hazard;
   trk_vec_t trk_haz_retire;
   trk_vec_t haz_trk_head;
 
+  // line cache side
+  alc_tag_t [ALC_TAGS-1:0] alc_haz_tags;
+  alc_tag_vec_t            alc_haz_drop;
+  logic                    alc_haz_ready;
+  logic                    haz_alc_enqueue_valid;
+  logic                    haz_alc_flush_valid;
+  trk_t                    haz_alc_trk;
+  alc_slot_t               haz_alc_slot;
+  logic                    alc_haz_queued_valid;
+  trk_t                    alc_haz_queued_trk;
+  trk_vec_t                haz_trk_queued;
+
   lhn_hazard dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ing_alloc_valid(ing_alloc_valid),
-      .ing_alloc_id   (ing_alloc_id),
-      .ing_alloc_req  (ing_alloc_req),
-      .trk_haz_retire (trk_haz_retire),
-      .haz_trk_head   (haz_trk_head)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ing_alloc_valid      (ing_alloc_valid),
+      .ing_alloc_id         (ing_alloc_id),
+      .ing_alloc_req        (ing_alloc_req),
+      .trk_haz_retire       (trk_haz_retire),
+      .haz_trk_head         (haz_trk_head),
+      .alc_haz_tags         (alc_haz_tags),
+      .alc_haz_drop         (alc_haz_drop),
+      .alc_haz_ready        (alc_haz_ready),
+      .haz_alc_enqueue_valid(haz_alc_enqueue_valid),
+      .haz_alc_flush_valid  (haz_alc_flush_valid),
+      .haz_alc_trk          (haz_alc_trk),
+      .haz_alc_slot         (haz_alc_slot),
+      .alc_haz_queued_valid (alc_haz_queued_valid),
+      .alc_haz_queued_trk   (alc_haz_queued_trk),
+      .haz_trk_queued       (haz_trk_queued)
   );
 
   initial clk = 1'b0;
@@ -335,6 +357,11 @@ module tb_hazard;
     ing_alloc_id     = '0;
     ing_alloc_req    = '0;
     trk_haz_retire   = '0;
+    alc_haz_tags     = '0;
+    alc_haz_drop     = '0;
+    alc_haz_ready    = 1'b1;
+    alc_haz_queued_valid = 1'b0;
+    alc_haz_queued_trk   = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
