@@ -51,6 +51,9 @@ module lhn_tracker_chk
     input rsp_t trk_egr_rsp,
     input logic alc_trk_done_valid,
     input trk_t alc_trk_done_trk,
+    input logic alc_trk_installed_valid,
+    input trk_t alc_trk_installed_trk,
+    input logic alc_trk_installed_writeback,
 
     input logic lookup_valid_q
 );
@@ -172,6 +175,8 @@ module lhn_tracker_chk
     assign compack_here = snp_trk_compack_valid && snp_trk_compack_owner == OWNER &&
         snp_trk_compack_agent == src_q;
 
+    // Recalled dirty data of an atomic goes to the line cache, and the line cache
+    // hands the tracker a line to write when it evicts or does not install.
     // Completion is a Comp, CompDBID or AtomicResult, the last data beat read out for
     // the requester, an owner's answer that it forwarded the line itself, or the
     // atomic line cache's answer.
@@ -238,7 +243,9 @@ module lhn_tracker_chk
 
         if ((result_here && !dir_trk_result.replay && !dir_trk_result.stale &&
              op_q inside {REQ_WRITEBACK_FULL, REQ_WRITEBACK_PARTIAL, REQ_WRITE_NOSNP}) ||
-            (done_here && snp_trk_done.got_data)) begin
+            (done_here && snp_trk_done.got_data && op_q != REQ_ATOMIC) ||
+            (alc_trk_installed_valid && alc_trk_installed_trk == TRK_W'(index) &&
+             alc_trk_installed_writeback)) begin
           write_owed_q <= 1'b1;
         end
         if (axi_trk_wr_taken_valid && axi_trk_wr_taken_owner == OWNER) write_taken_q <= 1'b1;

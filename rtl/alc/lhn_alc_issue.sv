@@ -94,19 +94,13 @@ module lhn_alc_issue
   } queue_entry_t;
 
   // Per-tracker fields
-  amo_ctl_t ctl_q[TRACKERS];
+  amo_ctl_t ctl_q     [TRACKERS];
+  amo_ctl_t alloc_ctl;
+  amo_ctl_t push_ctl;
 
   always_ff @(posedge clk) begin
     if (ing_alloc_valid) begin
-      ctl_q[ing_alloc_id] <= '{
-          src: ing_alloc_req.src,
-          txn: ing_alloc_req.txn,
-          posted: ing_alloc_req.amo_posted,
-          op: ing_alloc_req.amo_op,
-          size64: ing_alloc_req.amo_size64,
-          word: ing_alloc_req.addr[LINE_OFFSET_W-1:3],
-          upper: ing_alloc_req.addr[2]
-      };
+      ctl_q[ing_alloc_id] <= alloc_ctl;
     end
   end
 
@@ -135,13 +129,25 @@ module lhn_alc_issue
       .wr_data(ing_alloc_req.amo_operand)
   );
 
+  // A new atomic can be queued in its allocation cycle, before its fields are kept
+  assign alloc_ctl = '{
+          src: ing_alloc_req.src,
+          txn: ing_alloc_req.txn,
+          posted: ing_alloc_req.amo_posted,
+          op: ing_alloc_req.amo_op,
+          size64: ing_alloc_req.amo_size64,
+          word: ing_alloc_req.addr[LINE_OFFSET_W-1:3],
+          upper: ing_alloc_req.addr[2]
+      };
+  assign push_ctl = (ing_alloc_valid && ing_alloc_id == push_trk) ? alloc_ctl : ctl_q[push_trk];
+
   assign queue_push = '{
           trk: push_trk,
           row: push_row,
-          op: ctl_q[push_trk].op,
-          size64: ctl_q[push_trk].size64,
-          word: ctl_q[push_trk].word,
-          upper: ctl_q[push_trk].upper
+          op: push_ctl.op,
+          size64: push_ctl.size64,
+          word: push_ctl.word,
+          upper: push_ctl.upper
       };
 
   lhn_fifo #(
