@@ -1107,7 +1107,8 @@ A line is evicted by pseudo-LRU among lines with no queued operation when a new 
 is installed, and written to memory the same way. When every line has operations
 queued, the new line is not installed, and its atomic writes the merged line to
 memory before it retires. A line whose merged data has a poisoned beat is never
-installed.
+installed. A line that is not installed is written whole, with all strobes and its
+beat poison, whether or not its atomic succeeded.
 
 An uncorrectable error in the cache RAM poisons its beat. The operation on it
 completes with status error and writes nothing, and the line is written to memory with
@@ -1116,6 +1117,10 @@ counted.
 
 Memory is therefore current for a line only while the line is not in the cache. A
 non-coherent read of the line, like any other request, flushes it first.
+
+The answers of the operations of one line, the installing atomic's first, leave in
+queue order. Each carries the home ID of the tracker that accepted the atomic, and
+that tracker is held until its answer has been handed to the output arbitration.
 
 A flushed or evicted line leaves the cache only once the memory port has taken its
 write. A request that finds the line flushing or being evicted waits until then and
