@@ -191,8 +191,9 @@ module lhn_alc
     alc_haz_tags[ALC_EVICT_TAG] = '{valid: evict_valid_q, flushing: 1'b1, line: evict_line_q};
   end
 
-  // The install's own queue push takes the cycle
-  assign alc_haz_ready = !install_push;
+  // The install's own queue push takes the cycle. While an install picks its slot the
+  // slot states must hold still, so no new operation or flush can reach a victim.
+  assign alc_haz_ready = !install_push && install_state_q != INSTALL_PLACE;
 
   // Queue pushes
   assign install_push = install_state_q == INSTALL_DONE;
