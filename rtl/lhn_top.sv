@@ -108,6 +108,7 @@ module lhn_top
   logic haz_alc_flush_valid;
   trk_t haz_alc_trk;
   alc_slot_t haz_alc_slot;
+  logic [ALC_LINES-1:0] haz_alc_slot_busy;
 
   // tracker
   trk_vec_t trk_retire;
@@ -292,7 +293,8 @@ module lhn_top
       .haz_alc_slot         (haz_alc_slot),
       .alc_haz_queued_valid (alc_haz_queued_valid),
       .alc_haz_queued_trk   (alc_haz_queued_trk),
-      .haz_trk_queued       (haz_trk_queued)
+      .haz_trk_queued       (haz_trk_queued),
+      .haz_alc_slot_busy    (haz_alc_slot_busy)
   );
 
   lhn_tracker u_tracker (
@@ -507,6 +509,7 @@ module lhn_top
       .haz_alc_flush_valid        (haz_alc_flush_valid),
       .haz_alc_trk                (haz_alc_trk),
       .haz_alc_slot               (haz_alc_slot),
+      .haz_alc_slot_busy          (haz_alc_slot_busy),
       .alc_haz_queued_valid       (alc_haz_queued_valid),
       .alc_haz_queued_trk         (alc_haz_queued_trk),
       .trk_alc_install_valid      (trk_alc_install_valid),

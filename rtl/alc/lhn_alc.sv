@@ -27,6 +27,7 @@ module lhn_alc
     input  logic                        haz_alc_flush_valid,
     input  trk_t                        haz_alc_trk,
     input  alc_slot_t                   haz_alc_slot,
+    input  logic         [ALC_LINES-1:0] haz_alc_slot_busy,
     output logic                        alc_haz_queued_valid,
     output trk_t                        alc_haz_queued_trk,
 
@@ -221,7 +222,7 @@ module lhn_alc
     assign slot_free[slot] = !slot_valid_q[slot] && !flush_pending_q[slot] &&
         !(evict_valid_q && job_row_q == ROW_W'(slot));
     assign slot_idle[slot] = slot_valid_q[slot] && !slot_flushing_q[slot] &&
-        !flush_pending_q[slot] && row_count_q[slot] == '0;
+        !flush_pending_q[slot] && row_count_q[slot] == '0 && !haz_alc_slot_busy[slot];
   end
 
   lhn_ffs #(

@@ -347,6 +347,7 @@ module lhn_alc_issue
   logic unused_ready;
   assign unused_ready = ^{queue_push_ready, rsp_push_ready, queue_count,
                           result_ctl.op, result_ctl.size64, result_ctl.word, result_ctl.upper,
+                          push_ctl.src, push_ctl.txn, push_ctl.posted,
                           ing_alloc_req.op, ing_alloc_req.credit_used,
                           ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W],
                           ing_alloc_req.addr[1:0]};

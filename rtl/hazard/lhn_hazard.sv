@@ -29,7 +29,8 @@ module lhn_hazard
     output alc_slot_t                   haz_alc_slot,
     input  logic                        alc_haz_queued_valid,
     input  trk_t                        alc_haz_queued_trk,
-    output trk_vec_t                    haz_trk_queued
+    output trk_vec_t                    haz_trk_queued,
+    output logic     [ALC_LINES-1:0]    haz_alc_slot_busy
 );
 
   // Chain state per tracker
@@ -134,6 +135,16 @@ module lhn_hazard
     end
 
     assign cache_hit[entry] = |tag_hit && !entry_bypass;
+  end
+
+  // Slots with requests still on their way, which the line cache must not evict
+  always_comb begin
+    haz_alc_slot_busy = '0;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      if (active_q[entry] && cache_hit[entry] && cache_tag[entry] < ALC_TAG_W'(ALC_LINES)) begin
+        haz_alc_slot_busy[cache_tag[entry][ALC_SLOT_W-1:0]] = 1'b1;
+      end
+    end
   end
 
   // One line cache action per cycle, the others try again next cycle

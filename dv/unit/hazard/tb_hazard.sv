@@ -31,6 +31,7 @@ module tb_hazard;
   logic                    alc_haz_queued_valid;
   trk_t                    alc_haz_queued_trk;
   trk_vec_t                haz_trk_queued;
+  logic    [ALC_LINES-1:0] haz_alc_slot_busy;
 
   lhn_hazard dut (
       .clk                  (clk),
@@ -49,7 +50,8 @@ module tb_hazard;
       .haz_alc_slot         (haz_alc_slot),
       .alc_haz_queued_valid (alc_haz_queued_valid),
       .alc_haz_queued_trk   (alc_haz_queued_trk),
-      .haz_trk_queued       (haz_trk_queued)
+      .haz_trk_queued       (haz_trk_queued),
+      .haz_alc_slot_busy    (haz_alc_slot_busy)
   );
 
   initial clk = 1'b0;
@@ -335,6 +337,223 @@ module tb_hazard;
     idle_cycle();
   endtask
 
+  // Line cache traffic. The testbench plays the line cache: line n of the test is
+  // cached in slot n, a head atomic installs its line and leaves its chain a cycle
+  // later, queued atomics retire a few cycles after their move, and a flush drops the
+  // line after a random delay. Every action of the hazard unit is checked against the
+  // rules: only the front tracker of a line acts, an atomic on an open cached line is
+  // queued, any other request on it asks for a flush, and a head pulse goes only to a
+  // request whose line is not cached or to a rejected atomic.
+  typedef enum int {
+    KIND_ATOMIC,
+    KIND_OTHER,
+    KIND_BYPASS
+  } kind_e;
+
+  typedef enum int {
+    CACHE_IDLE,
+    CACHE_CHAINED,
+    CACHE_HEAD,
+    CACHE_QUEUED,
+    CACHE_FLUSHING
+  } cache_state_e;
+
+  task automatic run_cache(int cycles, int lines_used);
+    cache_state_e state        [TRACKERS];
+    kind_e        kind         [TRACKERS];
+    int           line_of      [TRACKERS];
+    int           timer        [TRACKERS];
+    int           chain        [LINES_MAX] [$];
+    bit           cached       [LINES_MAX];
+    bit           flushing     [LINES_MAX];
+    int           drop_timer   [LINES_MAX];
+    int           flusher      [LINES_MAX];
+    bit           cached_prev  [LINES_MAX];
+    int           install_next;
+    int           counts       [5];
+    bit           draining;
+
+    for (int entry = 0; entry < TRACKERS; entry++) state[entry] = CACHE_IDLE;
+    for (int line = 0; line < LINES_MAX; line++) begin
+      cached[line]      = 1'b0;
+      flushing[line]    = 1'b0;
+      cached_prev[line] = 1'b0;
+      drop_timer[line]  = 0;
+    end
+    install_next = -1;
+    for (int index = 0; index < 5; index++) counts[index] = 0;
+    draining = 1'b0;
+
+    for (int count = 0; count < cycles + 40 * TRACKERS; count++) begin
+      trk_vec_t retire;
+      int       entry;
+      int       line;
+      req_t     request;
+      int       action_trk;
+      bit       enqueue;
+      bit       flush;
+
+      @(posedge clk);
+      draining = count >= cycles;
+
+      // Actions of the cycle that ends at this edge
+      enqueue    = haz_alc_enqueue_valid;
+      flush      = haz_alc_flush_valid;
+      action_trk = int'(haz_alc_trk);
+      if (enqueue || flush) begin
+        line = line_of[action_trk];
+        if (chain[line].size() == 0 || chain[line][0] != action_trk) begin
+          model.fail($sformatf("line cache action by tracker %0d, not the front of its line",
+                               action_trk));
+        end else if (!cached[line] || flushing[line] || int'(haz_alc_slot) != line) begin
+          model.fail($sformatf("line cache action by tracker %0d on a closed line", action_trk));
+        end else if (enqueue) begin
+          if (kind[action_trk] != KIND_ATOMIC) model.fail("queue move of a non-atomic");
+          void'(chain[line].pop_front());
+          state[action_trk] = CACHE_QUEUED;
+          timer[action_trk] = 2 + int'($urandom_range(6));
+          counts[0]++;
+        end else begin
+          if (kind[action_trk] != KIND_OTHER) model.fail("flush request by an atomic");
+          flushing[line]    = 1'b1;
+          flusher[line]     = action_trk;
+          drop_timer[line]  = 2 + int'($urandom_range(8));
+          state[action_trk] = CACHE_FLUSHING;
+          counts[1]++;
+        end
+      end
+
+      // Head pulses decided in the cycle before, against the tags of that cycle
+      for (int index = 0; index < TRACKERS; index++) begin
+        if (haz_trk_head[index]) begin
+          line = line_of[index];
+          if (state[index] != CACHE_CHAINED && state[index] != CACHE_FLUSHING) begin
+            model.fail($sformatf("head pulse to tracker %0d in state %s", index,
+                                 state[index].name()));
+          end else if (chain[line].size() == 0 || chain[line][0] != index) begin
+            model.fail($sformatf("head pulse to tracker %0d, not the front", index));
+          end else if (cached_prev[line] && kind[index] != KIND_BYPASS) begin
+            model.fail($sformatf("head pulse to tracker %0d on a cached line", index));
+          end
+          state[index] = CACHE_HEAD;
+          timer[index] = 1 + int'($urandom_range(5));
+          counts[2]++;
+        end
+      end
+      for (int index = 0; index < LINES_MAX; index++) cached_prev[index] = cached[index];
+
+      // Line cache side for the next cycle
+      alc_haz_drop         <= '0;
+      alc_haz_queued_valid <= 1'b0;
+      if (install_next >= 0) begin
+        alc_haz_queued_valid <= 1'b1;
+        alc_haz_queued_trk   <= trk_t'(install_next);
+        void'(chain[line_of[install_next]].pop_front());
+        state[install_next] = CACHE_QUEUED;
+        timer[install_next] = 2 + int'($urandom_range(6));
+        install_next        = -1;
+      end
+      for (int index = 0; index < LINES_MAX; index++) begin
+        if (flushing[index] && drop_timer[index] > 0) begin
+          drop_timer[index]--;
+          if (drop_timer[index] == 0) begin
+            alc_haz_drop[index] <= 1'b1;
+            cached[index]       = 1'b0;
+            flushing[index]     = 1'b0;
+            state[flusher[index]] = CACHE_CHAINED;
+            counts[3]++;
+          end
+        end
+      end
+
+      // Heads finish: a valid atomic mostly installs its line, the others retire
+      retire = '0;
+      for (int index = 0; index < TRACKERS; index++) begin
+        if (state[index] == CACHE_HEAD || state[index] == CACHE_QUEUED) begin
+          if (timer[index] > 0) timer[index]--;
+          if (timer[index] == 0) begin
+            line = line_of[index];
+            if (state[index] == CACHE_HEAD && kind[index] == KIND_ATOMIC && !cached[line] &&
+                install_next < 0 && $urandom_range(3) != 0) begin
+              cached[line] = 1'b1;
+              install_next = index;
+              counts[4]++;
+            end else if (state[index] != CACHE_HEAD || install_next != index) begin
+              retire[index] = 1'b1;
+              if (state[index] == CACHE_HEAD) void'(chain[line].pop_front());
+              state[index] = CACHE_IDLE;
+            end
+          end
+        end
+      end
+      for (int index = 0; index < LINES_MAX; index++) begin
+        alc_haz_tags[index] <= '{
+            valid: cached[index],
+            flushing: flushing[index],
+            line: model.lines[index]
+        };
+      end
+      alc_haz_ready <= (install_next < 0) && ($urandom_range(4) != 0);
+      trk_haz_retire <= retire;
+
+      // New request
+      entry = -1;
+      if (!draining && $urandom_range(99) < 60) begin
+        int idle[$];
+        for (int index = 0; index < TRACKERS; index++) begin
+          if (state[index] == CACHE_IDLE && !retire[index]) idle.push_back(index);
+        end
+        if (idle.size() != 0) entry = idle[$urandom_range(idle.size() - 1)];
+      end
+      ing_alloc_valid <= entry >= 0;
+      if (entry >= 0) begin
+        line = int'($urandom_range(lines_used - 1));
+        request = req_t'({
+          $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+        });
+        request.addr = {model.lines[line], LINE_OFFSET_W'($urandom())};
+        case ($urandom_range(9))
+          0: begin
+            kind[entry] = KIND_BYPASS;
+            request.op = REQ_ATOMIC;
+            request.amo_op = amo_op_e'(13 + $urandom_range(2));
+          end
+          1, 2, 3, 4, 5: begin
+            kind[entry] = KIND_ATOMIC;
+            request.op = REQ_ATOMIC;
+            request.amo_op = amo_op_e'($urandom_range(12));
+            request.amo_size64 = 1'b1;
+            request.addr[2:0] = 3'd0;
+          end
+          default: begin
+            kind[entry] = KIND_OTHER;
+            request.op = req_op_e'($urandom_range(7));
+          end
+        endcase
+        line_of[entry] = line;
+        chain[line].push_back(entry);
+        state[entry]     = CACHE_CHAINED;
+        ing_alloc_id  <= trk_t'(entry);
+        ing_alloc_req <= request;
+      end
+    end
+
+    for (int line = 0; line < LINES_MAX; line++) begin
+      if (chain[line].size() != 0) model.fail($sformatf("line %0d still chained", line));
+    end
+    for (int index = 0; index < TRACKERS; index++) begin
+      if (state[index] != CACHE_IDLE) begin
+        model.fail($sformatf("tracker %0d stuck in %s", index, state[index].name()));
+      end
+    end
+    model.cycle = cycles;
+    $display("queue moves %0d, flushes %0d, head pulses %0d, drops %0d, installs %0d",
+             counts[0], counts[1], counts[2], counts[3], counts[4]);
+    if (counts[0] == 0 || counts[1] == 0 || counts[3] == 0 || counts[4] == 0) begin
+      model.fail("line cache traffic missed a case");
+    end
+  endtask
+
   function automatic bit corners_seen(bit need_reuse, bit need_multi);
     return model.seen_alloc_at_tail_retire != 0 && model.seen_alloc_at_head_retire != 0 &&
         model.seen_back_to_back != 0 && model.seen_long_chain != 0 &&
@@ -395,6 +614,9 @@ module tb_hazard;
         apply_reset();
         run_random(3000, 70, 4);
         drain();
+      end
+      "hazard_cache": begin
+        run_cache(20000, 4);
       end
       default: model.fail($sformatf("unknown test %s", test_name));
     endcase
