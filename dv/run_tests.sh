@@ -5,7 +5,7 @@
 set -u
 cd "$(dirname "$0")/.."
 
-suites=(test-common test-dir test-ingress test-hazard test-top)
+suites=(test-common test-dir test-ingress test-hazard test-top test-fp)
 log_dir=build/test_logs
 mkdir -p "$log_dir"
 rm -f "$log_dir"/*.log

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 
+#include "amo_ref.h"
 #include "env.h"
 
 namespace lhn {
@@ -156,9 +157,12 @@ void Agent::present(Request& request, bool credit_used) {
     if (request.op == REQ_ATOMIC) {
         req.addr += static_cast<uint64_t>(request.options.offset);
         req.amo_op = request.options.amo_op;
-        req.amo_size64 = true;
-        for (int i = 0; i < 8; ++i)
+        req.amo_size64 = request.options.amo_size64;
+        req.amo_posted = request.options.posted;
+        for (int i = 0; i < 8; ++i) {
             req.amo_operand[i] = static_cast<uint8_t>(request.options.operand >> (8 * i));
+            req.amo_operand[8 + i] = static_cast<uint8_t>(request.options.compare >> (8 * i));
+        }
     }
     OutReq out;
     out.msg = make_req_msg(req);
@@ -286,6 +290,7 @@ void Agent::on_rsp(const Rsp& rsp) {
     request->home_id = rsp.home_id;
     request->status = rsp.status;
     request->last_rsp = rsp.op;
+    request->result = rsp.result;
     const uint64_t line = request->line;
     CacheLine& entry = cache_[line];
 
@@ -577,9 +582,15 @@ void Agent::tick() {
 }
 
 void Agent::generate() {
+    if (traffic.atomic_share > 0 && env_.rng.chance(traffic.atomic_share)) {
+        const auto& pool = traffic.atomic_lines ? *traffic.atomic_lines : *traffic.lines;
+        const uint64_t line = env_.rng.pick(pool);
+        if (!busy(line) && !env_.golden.held(line)) generate_atomic(line);
+        return;
+    }
     const bool hot = traffic.hot && !traffic.hot->empty() && env_.rng.chance(traffic.hot_share);
     const uint64_t line = hot ? env_.rng.pick(*traffic.hot) : env_.rng.pick(*traffic.lines);
-    if (busy(line)) return;
+    if (busy(line) || env_.golden.held(line)) return;
     if (coherent)
         generate_coherent(line);
     else
@@ -621,6 +632,43 @@ void Agent::generate_coherent(uint64_t line) {
                 issue(roll < 0.75 ? REQ_WRITEBACK_FULL : REQ_WRITEBACK_PARTIAL, line);
             break;
     }
+}
+
+// Operands lean on a few words and on boundary values, so chained operations meet
+// wrap-around, sign changes and FP specials.
+void Agent::generate_atomic(uint64_t line) {
+    static const uint64_t edges[] = {0,
+                                     1,
+                                     0x7fffffffull,
+                                     0x80000000ull,
+                                     0xffffffffull,
+                                     0x7fffffffffffffffull,
+                                     0x8000000000000000ull,
+                                     ~0ull,
+                                     0x3ff0000000000000ull,
+                                     0x7ff0000000000000ull,
+                                     0x0000000000000001ull,
+                                     0x3f800000ull,
+                                     0x7f800000ull,
+                                     0x00000001ull};
+    IssueOptions options;
+    options.amo_op = env_.rng.range(0, AMO_CODE_FMAX);
+    options.amo_size64 = env_.rng.chance(0.5);
+    options.posted = env_.rng.chance(0.4);
+    const int size = options.amo_size64 ? 8 : 4;
+    options.offset = env_.rng.chance(0.6) ? size * env_.rng.range(0, 1)
+                                          : size * env_.rng.range(0, LINE_BYTES / size - 1);
+    options.operand = env_.rng.chance(0.3) ? edges[env_.rng.range(0, 13)] : env_.rng.next();
+    if (options.amo_op == AMO_CODE_ADD && env_.rng.chance(0.5))
+        options.operand = static_cast<uint64_t>(env_.rng.range(1, 9));
+    options.compare = env_.rng.chance(0.5) ? edges[env_.rng.range(0, 13)] : env_.rng.next();
+    if (env_.rng.chance(traffic.bad_atomic_share)) {
+        if (env_.rng.chance(0.5))
+            options.amo_op = env_.rng.range(AMO_CODES, 15);
+        else
+            options.offset += env_.rng.range(1, size - 1);
+    }
+    issue(REQ_ATOMIC, line, options);
 }
 
 void Agent::generate_noncoherent(uint64_t line) {

@@ -51,6 +51,9 @@ struct IssueOptions {
     int amo_op = AMO_ADD;
     uint64_t operand = 0;
     int offset = 0;
+    bool amo_size64 = true;
+    bool posted = false;
+    uint64_t compare = 0;
 };
 
 struct Traffic {
@@ -63,6 +66,9 @@ struct Traffic {
     int capacity = 64;           // lines held before the L2 prefers to give some up
     double write_share = 0.5;    // non-coherent agents
     bool reads_only = false;     // non-coherent agents
+    double atomic_share = 0.0;   // chance that an action is an atomic
+    const std::vector<uint64_t>* atomic_lines = nullptr;  // atomics go here when set
+    double bad_atomic_share = 0.0;  // reserved op or misaligned address
 };
 
 class Agent {
@@ -98,6 +104,7 @@ public:
         int grant = -1;
         LineData received;
         bool got_data = false;
+        uint64_t result = 0;
     };
 
     Agent(Env& env, int id);
@@ -170,6 +177,7 @@ private:
     void generate();
     void generate_coherent(uint64_t line);
     void generate_noncoherent(uint64_t line);
+    void generate_atomic(uint64_t line);
     int delay(int low, int high);
 
     Env& env_;

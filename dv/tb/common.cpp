@@ -88,6 +88,32 @@ void Golden::write(uint64_t line, const LineData& data, const LineMask& mask,
 }
 
 bool Golden::check(uint64_t line, const LineData& data, const char* who, int agent, int txn) {
+    auto deferred = deferred_.find({agent, txn});
+    if (deferred != deferred_.end() && !deferred->second.arrived) {
+        deferred->second.arrived = true;
+        deferred->second.data = data;
+        deferred->second.who = who;
+        return true;
+    }
+    return check_now(line, data, who, agent, txn);
+}
+
+void Golden::run_deferred(int agent, int txn) {
+    auto it = deferred_.find({agent, txn});
+    if (it == deferred_.end()) return;
+    const Deferred entry = it->second;
+    deferred_.erase(it);
+    if (entry.arrived) check_now(entry.line, entry.data, entry.who.c_str(), agent, txn);
+}
+
+bool Golden::held(uint64_t line) const {
+    for (auto& [key, entry] : deferred_)
+        if (entry.line == line) return true;
+    return false;
+}
+
+bool Golden::check_now(uint64_t line, const LineData& data, const char* who, int agent,
+                       int txn) {
     LineData expected = get(line);
     auto later = later_.find({agent, txn});
     if (later != later_.end()) {

@@ -123,19 +123,36 @@ public:
     }
     void forget_later(int agent, int txn) { later_.erase({agent, txn}); }
 
+    // Data that reaches an agent while an undecided atomic ahead of it may still change
+    // the line is checked once the model has placed that atomic.
+    void defer(int agent, int txn, uint64_t line) { deferred_[{agent, txn}] = {line, false, {}, ""}; }
+    void run_deferred(int agent, int txn);
+    bool held(uint64_t line) const;
+
     void reset() {
         lines_.clear();
         tainted_.clear();
         later_.clear();
+        deferred_.clear();
     }
 
     const std::unordered_map<uint64_t, LineData>& lines() const { return lines_; }
 
 private:
+    struct Deferred {
+        uint64_t line = 0;
+        bool arrived = false;
+        LineData data;
+        std::string who;
+    };
+
+    bool check_now(uint64_t line, const LineData& data, const char* who, int agent, int txn);
+
     Report& report_;
     std::unordered_map<uint64_t, LineData> lines_;
     std::unordered_set<uint64_t> tainted_;
     std::map<std::pair<int, int>, LineData> later_;
+    std::map<std::pair<int, int>, Deferred> deferred_;
 };
 
 }  // namespace lhn

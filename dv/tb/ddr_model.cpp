@@ -147,6 +147,7 @@ void Ddr::update() {
                           "its response", in_.arid, static_cast<unsigned long long>(line));
         reads_[in_.arid].push_back(
             {in_.arid, line, now_ + config.latency + static_cast<uint64_t>(rng_.range(0, config.jitter))});
+        if (on_read) on_read(line);
         ++reads_outstanding_;
         if (reads_outstanding_ > max_reads_outstanding) max_reads_outstanding = reads_outstanding_;
         if (reads_outstanding_ > AXI_READS)
@@ -214,6 +215,7 @@ void Ddr::update() {
 
     if (r_fire_) {
         if (++r_beat_ == BEATS) {
+            if (on_read_done) on_read_done(r_line_);
             r_active_ = false;
             --reads_outstanding_;
             ++reads_done;

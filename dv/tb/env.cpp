@@ -65,7 +65,12 @@ Env::Env(Vlhn_top* top, VerilatedContext* context, uint64_t seed)
     for (Fabric* fabric : {&rsp_fabric, &snp_fabric, &dout_fabric}) fabric->reset();
 
     ddr.on_write = [this](const MemWrite& write) { model.on_mem_write(write); };
-    ddr.on_read_error = [this](uint64_t line, int, int) { golden.taint(line); };
+    ddr.on_read_error = [this](uint64_t line, int, int) {
+        golden.taint(line);
+        model.on_mem_read_error(line);
+    };
+    ddr.on_read = [this](uint64_t line) { model.on_mem_read(line); };
+    ddr.on_read_done = [this](uint64_t line) { model.on_mem_read_done(line); };
     context_->fatalOnError(false);
 
     // A falling edge on rst_n before the first clock edge resets the random start state,

@@ -35,6 +35,7 @@ void HomeModel::reset() {
     for (auto& row : owed_) row[0] = row[1] = 0;
     for (auto& row : granted_) row[0] = row[1] = 0;
     read_grants_over_writeback_ = 0;
+    atomic_lines_.clear();
 }
 
 DirState HomeModel::dir_state(uint64_t line) const {
@@ -69,6 +70,7 @@ void HomeModel::on_req(const Req& req, const ReqMeta& meta) {
     txn->cls = req_class(req.op);
     txn->accept_cycle = now_;
     by_key_[key] = std::move(owned);
+    if (req.op == REQ_ATOMIC) atomic_lines_.insert(txn->line);
 
     if (meta.bad_payload) {
         txn->must_retry = true;
@@ -203,13 +205,16 @@ void HomeModel::on_dout(const DeliveryLine& delivery) {
         complete_late(it->second.get(), event);
         return;
     }
-    enqueue(it->second->line, event);
+    const uint64_t line = it->second->line;
+    enqueue(line, event);
+    defer_behind_atomic(line, delivery.dest, delivery.txn);
 }
 
 void HomeModel::on_forward_data(const DeliveryLine& delivery, uint64_t line) {
     Event event{EV_FWD_DATA};
     event.delivery = delivery;
     enqueue(line, event);
+    defer_behind_atomic(line, delivery.dest, delivery.txn);
 }
 
 void HomeModel::on_srsp(const Srsp& srsp, uint64_t line, bool expected_by_sender) {
@@ -263,6 +268,9 @@ HomeModel::Decision HomeModel::decide_head(LineRec& line) {
             return D_DECIDED;
         }
     }
+    // An atomic changes the line, so its place in the order must be known before
+    // anything behind it is judged. It waits for its own Retry or completion.
+    if (head->req.op == REQ_ATOMIC) return D_WAIT;
     for (const Event& event : line.events) {
         int dest = -1, txn = -1;
         if (event.kind == EV_RSP) {
@@ -366,6 +374,7 @@ void HomeModel::drain(uint64_t line_addr) {
             head->retired_early = true;
             if (head->req.op == REQ_READ_NOSNP)
                 golden_.expect_later(head->req.src, head->req.txn, golden_.get(head->line));
+            if (head->kind == K_ATOMIC && !head->amo_executed) execute_atomic(line, *head, nullptr);
             retire(line, head);
             for (auto it = line.events.begin(); it != line.events.end(); ++it) {
                 const bool own =
@@ -397,6 +406,7 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
     const int owner = line.owner;
     const bool in_p = presence & self;
     std::string row = std::string(req_op_name(txn.req.op)) + "/" + dir_name(state);
+    if (txn.req.op != REQ_ATOMIC && line.cached) begin_flush(line);
 
     auto forward = [&](int op, int grant) {
         txn.kind = K_FORWARD;
@@ -517,7 +527,7 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
             break;
 
         case REQ_ATOMIC:
-            txn.kind = K_ATOMIC;
+            lookup_atomic(line, txn, row);
             break;
     }
     txn.row = row;
@@ -637,6 +647,7 @@ void HomeModel::apply_snp(Txn& txn, const Snp& snp, uint64_t cycle) {
                       name(txn).c_str());
     txn.snooped.insert(snp.dest);
     txn.answers[snp.dest] = A_NONE;
+    if (!txn.first_snoop_cycle) txn.first_snoop_cycle = cycle;
     bind_home_id(txn, snp.owner, "snoop", cycle);
 }
 
@@ -702,11 +713,7 @@ void HomeModel::apply_rsp(Txn& txn, const Rsp& rsp, uint64_t cycle) {
             }
             break;
         case K_ATOMIC:
-            if (rsp.op != RSP_COMP && rsp.op != RSP_AMO_RESULT)
-                report_.error("%s for %s", describe(rsp).c_str(), name(txn).c_str());
-            if (rsp.op == RSP_COMP && rsp.status != STATUS_ERROR)
-                report_.error("%s for %s: the atomic unit is not built, so the completion must "
-                              "carry an error", describe(rsp).c_str(), name(txn).c_str());
+            atomic_response(txn, rsp, cycle);
             complete();
             break;
         default:
@@ -719,6 +726,10 @@ void HomeModel::apply_rsp(Txn& txn, const Rsp& rsp, uint64_t cycle) {
 void HomeModel::apply_data(Txn& txn, const DeliveryLine& delivery, bool from_home,
                            uint64_t cycle) {
     const char* source = from_home ? "data-out" : "forwarded data";
+    golden_.run_deferred(delivery.dest, delivery.txn);
+    if (from_home && rec(txn.line).flush_due)
+        report_.error("data-out for %s before the atomic line cache wrote the line to memory",
+                      name(txn).c_str());
     if (delivery.grant != txn.grant)
         report_.error("%s for %s grants %s, expected %s", source, name(txn).c_str(),
                       grant_name(delivery.grant), grant_name(txn.grant));
@@ -896,21 +907,29 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
     }
 
     completions.push_back({txn->retired_early ? now_ : txn->completion_cycle, txn->req.op});
+    const bool atomic = txn->kind == K_ATOMIC;
     if (txn->home_id >= 0) {
         auto it = by_home_id_.find(txn->home_id);
         if (it != by_home_id_.end() && it->second == txn) by_home_id_.erase(it);
     }
     line.order.pop_front();
     if (!txn->retired_early) by_key_.erase(Key{txn->req.src, txn->req.txn});
+    if (atomic) settle_exits(line);
 }
 
 void HomeModel::match_writes(uint64_t line_addr) {
     LineRec& line = rec(line_addr);
-    while (!line.expected_writes.empty() && !line.seen_writes.empty()) {
+    while (true) {
+        if (absorb_cache_write(line)) continue;
+        if (line.expected_writes.empty() || line.seen_writes.empty()) break;
         const ExpectedWrite expected = line.expected_writes.front();
         const MemWrite seen = line.seen_writes.front();
         line.expected_writes.pop_front();
         line.seen_writes.pop_front();
+        if (expected.superset) {
+            check_superset_write(line_addr, expected, seen);
+            continue;
+        }
         for (int beat = 0; beat < BEATS; ++beat) {
             if (seen.strb[beat] != expected.strb[beat]) {
                 report_.error("memory write (%s) line 0x%llx beat %d: strobes %08x, expected "
@@ -948,6 +967,7 @@ bool HomeModel::idle() const {
 }
 
 void HomeModel::final_check() {
+    atomic_final_check();
     for (auto& [addr, line] : lines_) {
         for (Txn* txn : line.order)
             report_.error("%s never completed%s", name(*txn).c_str(),

@@ -64,6 +64,11 @@ public:
     // memory writes seen on AXI, in issue order
     void on_mem_write(const MemWrite& write);
 
+    // memory reads seen on AXI: address accepted, last beat taken, error response
+    void on_mem_read(uint64_t line);
+    void on_mem_read_done(uint64_t line);
+    void on_mem_read_error(uint64_t line);
+
     void reset();
     bool idle() const;
     void final_check();
@@ -88,6 +93,25 @@ public:
     // directory state of a line, for directed tests
     DirState dir_state(uint64_t line) const;
     AgentSet dir_presence(uint64_t line) const;
+
+    // Atomics as seen at the ports. Home time is acceptance to response less the union
+    // of the snoop round trip and the memory read.
+    struct AtomicRecord {
+        int agent = 0;
+        int op = 0;
+        bool size64 = false;
+        bool posted = false;
+        int status = 0;
+        bool from_cache = false;
+        bool recalled = false;
+        uint64_t accept_cycle = 0;
+        uint64_t response_cycle = 0;
+        int64_t home_time = 0;
+    };
+    std::vector<AtomicRecord> atomics;
+    int atomic_cache_writes = 0;  // flushes and evictions of the line cache
+    bool line_cached(uint64_t line) const;
+    const std::set<uint64_t>& atomic_lines() const { return atomic_lines_; }
 
 private:
     enum Kind {
@@ -136,6 +160,14 @@ private:
         DinLine write;
         bool compack_seen = false;
         std::string row;
+
+        // atomics
+        bool amo_bad = false;       // reserved op or misaligned, touches nothing
+        bool amo_cached = false;    // served by the atomic line cache
+        bool amo_executed = false;
+        int amo_status = STATUS_OK;
+        uint64_t amo_result = 0;
+        uint64_t first_snoop_cycle = 0;
     };
 
     enum EventKind { EV_SNP, EV_RSP, EV_DOUT, EV_FWD_DATA, EV_SRSP, EV_DIN };
@@ -154,6 +186,21 @@ private:
         LineData data;
         LineMask strb{};
         std::string cause;
+        // strobes may be any superset of strb, every strobed byte must match data
+        bool superset = false;
+    };
+
+    // the line's value after each atomic executed on it in the line cache
+    struct Version {
+        uint64_t serial = 0;
+        uint64_t accept_cycle = 0;
+        uint64_t completion_cycle = 0;  // 0 until the completion is seen
+        LineData value;
+    };
+
+    struct MemRead {
+        uint64_t issue = 0;
+        uint64_t done = 0;
     };
 
     struct LineRec {
@@ -164,11 +211,27 @@ private:
         std::deque<Event> events;
         std::deque<ExpectedWrite> expected_writes;
         std::deque<MemWrite> seen_writes;
+
+        uint64_t address = 0;
+
+        // atomic line cache
+        bool cached = false;
+        bool flush_due = false;     // a non-atomic head found the line cached
+        LineData flush_value;
+        std::deque<MemWrite> exits; // evictions waiting for their value check
+        std::deque<Version> versions;
+        std::deque<ExpectedWrite> optional_writes;  // the home may or may not make these
+        std::deque<MemRead> reads;
+        std::vector<uint64_t> read_errors;
     };
 
     using Key = std::pair<int, int>;
 
-    LineRec& rec(uint64_t line) { return lines_[line]; }
+    LineRec& rec(uint64_t line) {
+        LineRec& entry = lines_[line];
+        entry.address = line;
+        return entry;
+    }
     void drain(uint64_t line);
     enum Decision { D_DECIDED, D_GONE, D_WAIT };
     Decision decide_head(LineRec& rec);
@@ -189,6 +252,19 @@ private:
     void enqueue(uint64_t line, const Event& event);
     std::string name(const Txn& txn) const;
 
+    // atomics, in home_atomic.cpp
+    void lookup_atomic(LineRec& line, Txn& txn, std::string& row);
+    void begin_flush(LineRec& line);
+    bool same_as_cache(const MemWrite& write, const LineData& value) const;
+    void execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp);
+    void atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle);
+    bool absorb_cache_write(LineRec& line);
+    void settle_exits(LineRec& line);
+    void defer_behind_atomic(uint64_t line, int agent, int txn);
+    void check_superset_write(uint64_t line, const ExpectedWrite& expected, const MemWrite& seen);
+    static bool fits_superset(const ExpectedWrite& expected, const MemWrite& seen);
+    void atomic_final_check();
+
     Report& report_;
     Golden& golden_;
     const uint64_t& now_;
@@ -198,6 +274,8 @@ private:
     std::map<Key, std::unique_ptr<Txn>> by_key_;
     std::map<int, Txn*> by_home_id_;
     std::set<Key> dropped_keys_;
+
+    std::set<uint64_t> atomic_lines_;
 
     int owed_[AGENTS][2] = {};
     int granted_[AGENTS][2] = {};

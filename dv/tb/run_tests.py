@@ -15,6 +15,7 @@ def run_one(binary, name, logs, timeout, extra):
     command = [binary, f"+test={name}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     command += [arg.replace("{name}", name) for arg in extra]
     log = logs / f"{name}.log"
+    (logs / f"{name}.fp").unlink(missing_ok=True)
     try:
         with open(log, "w") as out:
             result = subprocess.run(command, stdout=out, stderr=subprocess.STDOUT,
@@ -85,6 +86,11 @@ def main():
             for line in (logs / f"{name}.log").read_text(errors="replace").splitlines():
                 if line.startswith("throughput"):
                     print(f"{name}: {line}")
+        else:
+            # target figures, printed by the tests under their own name
+            for line in (logs / f"{name}.log").read_text(errors="replace").splitlines():
+                if line.startswith(f"{name}: "):
+                    print(line)
     print(f"{passed} passed, {failed} failed")
     return 1 if unexpected else 0
 

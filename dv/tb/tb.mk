@@ -9,6 +9,7 @@ VERILATOR_COVERAGE ?= verilator_coverage
 
 TB_SRCS := $(addprefix $(TB_DIR)/,tb_main.cpp env.cpp agent.cpp home_model.cpp \
   ddr_model.cpp msg.cpp common.cpp tests.cpp ram_flip.cpp)
+TB_SRCS += $(addprefix $(TB_DIR)/,amo_ref.cpp home_atomic.cpp tests_atomic.cpp)
 TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.h) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv \
   rtl/*/*.f) $(TB_CHECKERS)
 
@@ -23,7 +24,11 @@ TB_VFLAGS := --cc --exe --build -j $(TB_JOBS) --top-module lhn_top --assert \
 
 TB_RUN := python3 $(TB_DIR)/run_tests.py --jobs $(TB_JOBS) --known $(TB_DIR)/known_failures.txt
 
-.PHONY: test-top test-top-sim coverage-top
+# FP atomics recorded by the harness, recomputed with softfloat
+TB_FP_LOG = +fp_log=$(abspath $(1))/{name}.fp
+TB_FP_CHECK := python3 $(TB_DIR)/fp_check.py --known $(TB_DIR)/known_failures.txt
+
+.PHONY: test-top test-top-sim coverage-top test-fp
 
 $(TB_BUILD)/obj/Vlhn_top: $(TB_DEPS)
 	mkdir -p $(TB_BUILD)/obj
@@ -40,7 +45,11 @@ $(TB_BUILD)/cov_obj/Vlhn_top: $(TB_DEPS)
 	  --Mdir $(TB_BUILD)/cov_obj $(abspath $(TB_SRCS))
 
 test-top: $(TB_BUILD)/obj/Vlhn_top
-	$(TB_RUN) --bin $< --logs $(TB_BUILD)/logs
+	$(TB_RUN) --bin $< --logs $(TB_BUILD)/logs $(call TB_FP_LOG,$(TB_BUILD)/logs)
+
+# reads the records of the last test-top run, it builds and runs nothing itself
+test-fp:
+	$(TB_FP_CHECK) --bin $(TB_BUILD)/obj/Vlhn_top --logs $(TB_BUILD)/logs
 
 test-top-sim: $(TB_BUILD)/sim_obj/Vlhn_top
 	$(TB_RUN) --bin $< --logs $(TB_BUILD)/sim_logs

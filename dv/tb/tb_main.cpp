@@ -6,6 +6,7 @@
 #include <string>
 
 #include "Vlhn_top.h"
+#include "amo_ref.h"
 #include "env.h"
 #include "tests.h"
 #include "verilated.h"
@@ -33,6 +34,11 @@ uint64_t name_hash(const std::string& text) {
 int main(int argc, char** argv) {
     using namespace lhn;
 
+    if (plusarg(argc, argv, "+list_fp")) {
+        for (const auto& test : all_tests())
+            if (test.fp_record) std::printf("%s\n", test.name.c_str());
+        return 0;
+    }
     if (plusarg(argc, argv, "+list")) {
         for (const auto& test : all_tests()) std::printf("%s\n", test.name.c_str());
         return 0;
@@ -49,6 +55,8 @@ int main(int argc, char** argv) {
         std::printf("FAIL %s (no such test)\n", name);
         return 2;
     }
+    const char* fp_path = plusarg(argc, argv, "+fp_log=");
+    if (fp_path && test->fp_record) fp_log_open(fp_path);
     uint64_t seed = test->seed;
     if (const char* text = plusarg(argc, argv, "+seed=")) seed = std::strtoull(text, nullptr, 0);
 
@@ -72,6 +80,7 @@ int main(int argc, char** argv) {
         env.report.error("testbench exception: %s", failure.what());
     }
     top->final();
+    fp_log_close();
 
 #if VM_COVERAGE
     context->coveragep()->write();

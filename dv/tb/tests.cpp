@@ -452,22 +452,6 @@ void test_rows_noncoherent(Env& env) {
                       "WriteNoSnp/I", "WriteNoSnp/S", "WriteNoSnp/O"});
 }
 
-void test_atomic_not_built(Env& env) {
-    Lines lines;
-    for (int posted = 0; posted < 2; ++posted) {
-        const uint64_t line = lines.fresh();
-        IssueOptions options;
-        options.amo_op = AMO_ADD;
-        options.operand = 5;
-        options.offset = 8;
-        const int h = complete(env, 32 + posted, REQ_ATOMIC, line, options);
-        const auto& request = env.agent(32 + posted).request(h);
-        env.report.info("atomic completed with %s status %d", rsp_op_name(request.last_rsp),
-                        request.status);
-        complete(env, 34, REQ_READ_NOSNP, line);
-    }
-}
-
 // directed: ordering
 
 void test_order_same_line(Env& env) {
@@ -1157,7 +1141,6 @@ std::vector<TestCase> build_registry() {
         {"rows_clean_unique", 1, 20000, test_rows_clean_unique},
         {"rows_writeback", 1, 20000, test_rows_writeback},
         {"rows_noncoherent", 1, 20000, test_rows_noncoherent},
-        {"atomic_not_built", 1, 10000, test_atomic_not_built},
         {"order_same_line", 1, 60000, test_order_same_line},
         {"order_same_set", 1, 60000, test_order_same_set},
         {"dr05_write_after_write", 1, 40000, test_dr05_write_order},
@@ -1200,6 +1183,7 @@ std::vector<TestCase> build_registry() {
     for (uint64_t seed : {1, 2})
         list.push_back({"random_hot." + std::to_string(seed), seed, 400000,
                         [](Env& env) { random_hot(env, 60000); }});
+    add_atomic_tests(list);
     return list;
 }
 

@@ -1,0 +1,390 @@
+// Atomics and the atomic line cache in the home model
+#include <algorithm>
+#include <cstdio>
+
+#include "amo_ref.h"
+#include "home_model.h"
+
+namespace lhn {
+
+namespace {
+
+bool full_strobes(const LineMask& mask) {
+    return mask[0] == 0xffffffffu && mask[1] == 0xffffffffu;
+}
+
+uint64_t read_word(const LineData& data, int offset, int size) {
+    uint64_t value = 0;
+    for (int i = size - 1; i >= 0; --i) value = (value << 8) | data.bytes[offset + i];
+    return value;
+}
+
+void write_word(LineData& data, int offset, int size, uint64_t value) {
+    for (int i = 0; i < size; ++i) data.bytes[offset + i] = static_cast<uint8_t>(value >> (8 * i));
+}
+
+uint64_t operand_field(const Req& req, int first_byte) {
+    uint64_t value = 0;
+    for (int i = 7; i >= 0; --i) value = (value << 8) | req.amo_operand[first_byte + i];
+    return value;
+}
+
+int operand_size(const Req& req) { return req.amo_size64 ? 8 : 4; }
+
+int operand_offset(const Req& req) { return static_cast<int>(req.addr & (LINE_BYTES - 1)); }
+
+unsigned long long hex(uint64_t value) { return static_cast<unsigned long long>(value); }
+
+}  // namespace
+
+bool HomeModel::line_cached(uint64_t line) const {
+    auto it = lines_.find(line);
+    return it != lines_.end() && it->second.cached;
+}
+
+// memory reads
+
+void HomeModel::on_mem_read(uint64_t line) {
+    auto& reads = rec(line).reads;
+    reads.push_back({now_, 0});
+    if (reads.size() > 8) reads.pop_front();
+}
+
+void HomeModel::on_mem_read_done(uint64_t line) {
+    for (auto& read : rec(line).reads) {
+        if (!read.done) {
+            read.done = now_;
+            break;
+        }
+    }
+}
+
+void HomeModel::on_mem_read_error(uint64_t line) { rec(line).read_errors.push_back(now_); }
+
+// lookup
+
+void HomeModel::lookup_atomic(LineRec& line, Txn& txn, std::string& row) {
+    txn.kind = K_ATOMIC;
+    const int size = operand_size(txn.req);
+    if (!amo_op_valid(txn.req.amo_op) || operand_offset(txn.req) % size != 0) {
+        // keeps its place in the order, touches neither directory nor line
+        txn.amo_bad = true;
+        row = "Atomic/bad";
+        return;
+    }
+    if (line.cached) {
+        txn.amo_cached = true;
+        row = "Atomic/cache";
+        return;
+    }
+    const int requester = txn.req.src;
+    if (line.state == DIR_S) {
+        row += (line.presence & agent_bit(requester)) ? "/R-in-P" : "/R-not-in-P";
+        for (int agent = 0; agent < AGENTS; ++agent)
+            if (line.presence & agent_bit(agent)) txn.snoops[agent] = SNP_INVALIDATE;
+    } else if (line.state == DIR_O) {
+        row += line.owner == requester ? "/R" : "/other";
+        txn.snoops[line.owner] = SNP_RECALL;
+    }
+    line.state = DIR_I;
+    line.presence = 0;
+    line.owner = -1;
+}
+
+// A non-atomic request found the line in the cache. Everything ahead of it has been
+// placed, so the value that the flush must write is known now.
+void HomeModel::begin_flush(LineRec& line) {
+    line.cached = false;
+    line.flush_due = true;
+    line.flush_value = golden_.get(line.address);
+    match_writes(line.address);
+}
+
+// execution
+
+void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp) {
+    txn.amo_executed = true;
+    txn.amo_result = 0;
+    if (txn.amo_bad) {
+        txn.amo_status = STATUS_ERROR;
+        return;
+    }
+    const Req& req = txn.req;
+    const int size = operand_size(req);
+    const int offset = operand_offset(req);
+    const int beat = offset / BEAT_BYTES;
+    LineData value = golden_.get(txn.line);
+
+    // an AXI read error poisons the memory bytes of both beats in the line buffer
+    bool read_error = false;
+    if (!txn.amo_cached)
+        for (uint64_t cycle : line.read_errors)
+            if (cycle >= txn.accept_cycle) read_error = true;
+    line.read_errors.erase(std::remove_if(line.read_errors.begin(), line.read_errors.end(),
+                                          [&](uint64_t cycle) { return cycle < txn.accept_cycle; }),
+                           line.read_errors.end());
+    std::array<bool, BEATS> poison = value.poison;
+    if (read_error)
+        for (int b = 0; b < BEATS; ++b)
+            if (!(txn.have_dirty && txn.dirty.mask[b] == 0xffffffffu)) poison[b] = true;
+
+    bool failed = poison[beat];
+    if (read_error && rsp) failed = rsp->status != STATUS_OK;
+
+    ExpectedWrite merged;
+    merged.superset = true;
+    merged.cause = "merged line of an atomic that is not installed";
+    if (txn.have_dirty) merged.strb = txn.dirty.mask;
+
+    if (failed) {
+        txn.amo_status = STATUS_ERROR;
+        report_.debug("model: %s finds its word poisoned, nothing written", name(txn).c_str());
+        if (!txn.amo_cached) {
+            merged.data = value;
+            merged.data.poison = poison;
+            if (!mask_empty(merged.strb)) {
+                line.expected_writes.push_back(merged);
+            } else {
+                line.optional_writes.push_back(merged);
+            }
+            match_writes(txn.line);
+        }
+        return;
+    }
+
+    const uint64_t old = read_word(value, offset, size);
+    const AmoOutcome outcome =
+        amo_execute(req.amo_op, req.amo_size64, old, operand_field(req, 0), operand_field(req, 8));
+    txn.amo_status = STATUS_OK;
+    txn.amo_result = old;
+    if (outcome.writes) {
+        write_word(value, offset, size, outcome.value);
+        golden_.set(txn.line, value);
+    }
+    if (amo_is_fp(req.amo_op))
+        fp_log(req.amo_op, req.amo_size64, old, operand_field(req, 0) & (req.amo_size64 ? ~0ull : 0xffffffffull),
+               outcome.writes ? outcome.value : old);
+    report_.debug("model: %s %s old 0x%llx, line now %s", name(txn).c_str(),
+                  amo_op_name(req.amo_op), hex(old), hex_line(value).c_str());
+
+    if (!txn.amo_cached) {
+        if (poison[0] || poison[1]) {
+            // a line with a poisoned beat is never installed
+            merged.data = value;
+            merged.data.poison = poison;
+            if (outcome.writes)
+                for (int i = 0; i < size; ++i)
+                    merged.strb[(offset + i) / BEAT_BYTES] |= 1u << ((offset + i) % BEAT_BYTES);
+            if (!mask_empty(merged.strb)) {
+                line.expected_writes.push_back(merged);
+            } else {
+                line.optional_writes.push_back(merged);
+            }
+            match_writes(txn.line);
+            return;
+        }
+        line.cached = true;
+    }
+    line.versions.push_back({txn.serial, txn.accept_cycle, 0, value});
+    if (line.versions.size() > 256) line.versions.pop_front();
+    match_writes(txn.line);
+}
+
+void HomeModel::atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
+    const bool posted = txn.req.amo_posted;
+    const int expected_op = posted ? RSP_COMP : RSP_AMO_RESULT;
+    if (rsp.op != expected_op)
+        report_.error("%s for %s, a %s atomic completes with %s", describe(rsp).c_str(),
+                      name(txn).c_str(), posted ? "posted" : "value-returning",
+                      rsp_op_name(expected_op));
+    if (!txn.snoops.empty() && (!answers_done(txn) || cycle <= txn.last_answer_cycle))
+        report_.error("%s for %s sent before the last snoop answer", describe(rsp).c_str(),
+                      name(txn).c_str());
+
+    LineRec& line = rec(txn.line);
+    if (!txn.amo_executed) execute_atomic(line, txn, &rsp);
+    if (rsp.status != txn.amo_status)
+        report_.error("%s for %s: status %d, expected %d", describe(rsp).c_str(),
+                      name(txn).c_str(), rsp.status, txn.amo_status);
+    const uint64_t result = txn.amo_status == STATUS_OK && !posted ? txn.amo_result : 0;
+    if (rsp.result != result)
+        report_.error("%s for %s: result 0x%llx, expected 0x%llx", describe(rsp).c_str(),
+                      name(txn).c_str(), hex(rsp.result), hex(result));
+
+    for (auto& version : line.versions)
+        if (version.serial == txn.serial) version.completion_cycle = cycle;
+
+    // home time: acceptance to response less the snoop round trip and the memory read
+    std::vector<std::pair<uint64_t, uint64_t>> waits;
+    if (txn.first_snoop_cycle && txn.last_answer_cycle >= txn.first_snoop_cycle)
+        waits.push_back({txn.first_snoop_cycle, txn.last_answer_cycle});
+    for (const MemRead& read : line.reads)
+        if (read.issue >= txn.accept_cycle && read.done && read.done <= cycle) {
+            waits.push_back({read.issue, read.done});
+            break;
+        }
+    std::sort(waits.begin(), waits.end());
+    uint64_t excluded = 0, covered_to = 0;
+    for (auto [from, to] : waits) {
+        from = std::max(from, covered_to);
+        if (to > from) excluded += to - from;
+        covered_to = std::max(covered_to, to);
+    }
+    AtomicRecord record;
+    record.agent = txn.req.src;
+    record.op = txn.req.amo_op;
+    record.size64 = txn.req.amo_size64;
+    record.posted = posted;
+    record.status = rsp.status;
+    record.from_cache = txn.amo_cached;
+    record.recalled = !txn.snoops.empty();
+    record.accept_cycle = txn.accept_cycle;
+    record.response_cycle = cycle;
+    record.home_time = static_cast<int64_t>(cycle - txn.accept_cycle) - static_cast<int64_t>(excluded);
+    atomics.push_back(record);
+}
+
+// memory writes of the line cache
+
+bool HomeModel::same_as_cache(const MemWrite& write, const LineData& value) const {
+    return write.data.bytes == value.bytes && write.data.poison == value.poison;
+}
+
+// A full-line write while the line is in the cache is a flush, an eviction, or the
+// write of a line the cache could not take. A flush has a known value. The others are
+// checked once every atomic accepted before the write has been placed.
+bool HomeModel::absorb_cache_write(LineRec& line) {
+    if (line.seen_writes.empty()) return false;
+    const MemWrite write = line.seen_writes.front();
+    if ((line.cached || line.flush_due) && full_strobes(write.strb)) {
+        line.seen_writes.pop_front();
+        ++atomic_cache_writes;
+        line.cached = false;
+        if (line.flush_due) {
+            line.flush_due = false;
+            line.versions.clear();
+            if (!same_as_cache(write, line.flush_value))
+                report_.error("line cache flush of line 0x%llx wrote %s, expected %s",
+                              hex(line.address), hex_line(write.data).c_str(),
+                              hex_line(line.flush_value).c_str());
+        } else {
+            line.exits.push_back(write);
+            settle_exits(line);
+        }
+        return true;
+    }
+    // A merged line that the home may write is matched by its data. One that did not
+    // come is dropped once a later expected write shows up instead.
+    while (!line.optional_writes.empty()) {
+        if (fits_superset(line.optional_writes.front(), write)) {
+            line.seen_writes.pop_front();
+            line.optional_writes.pop_front();
+            return true;
+        }
+        if (line.expected_writes.empty()) break;
+        line.optional_writes.pop_front();
+    }
+    return false;
+}
+
+bool HomeModel::fits_superset(const ExpectedWrite& expected, const MemWrite& seen) {
+    for (int beat = 0; beat < BEATS; ++beat) {
+        if (expected.strb[beat] & ~seen.strb[beat]) return false;
+        if (!seen.strb[beat]) continue;
+        if (seen.data.poison[beat] != expected.data.poison[beat]) return false;
+        for (int i = 0; i < BEAT_BYTES; ++i)
+            if (((seen.strb[beat] >> i) & 1u) &&
+                seen.data.bytes[beat * BEAT_BYTES + i] != expected.data.bytes[beat * BEAT_BYTES + i])
+                return false;
+    }
+    return true;
+}
+
+void HomeModel::settle_exits(LineRec& line) {
+    while (!line.exits.empty()) {
+        const MemWrite write = line.exits.front();
+        for (const Txn* txn : line.order)
+            if (txn->req.op == REQ_ATOMIC && !txn->amo_executed && txn->accept_cycle < write.cycle)
+                return;
+
+        // The value holds every operation that completed before the write and at most
+        // those accepted before it.
+        size_t first = 0;
+        for (size_t i = 0; i < line.versions.size(); ++i)
+            if (line.versions[i].completion_cycle && line.versions[i].completion_cycle < write.cycle)
+                first = i;
+        bool match = false;
+        for (size_t i = first; i < line.versions.size(); ++i) {
+            if (line.versions[i].accept_cycle >= write.cycle) break;
+            if (same_as_cache(write, line.versions[i].value)) match = true;
+        }
+        if (!match)
+            report_.error("line cache write of line 0x%llx at cycle %llu (%s) matches no value "
+                          "the line held in the cache", hex(line.address), hex(write.cycle),
+                          hex_line(write.data).c_str());
+        line.versions.erase(std::remove_if(line.versions.begin(), line.versions.end(),
+                                           [&](const Version& version) {
+                                               return version.accept_cycle < write.cycle;
+                                           }),
+                            line.versions.end());
+        line.exits.pop_front();
+    }
+}
+
+void HomeModel::check_superset_write(uint64_t line, const ExpectedWrite& expected,
+                                     const MemWrite& seen) {
+    for (int beat = 0; beat < BEATS; ++beat) {
+        if (expected.strb[beat] & ~seen.strb[beat])
+            report_.error("memory write (%s) line 0x%llx beat %d: strobes %08x do not cover "
+                          "%08x", expected.cause.c_str(), hex(line), beat, seen.strb[beat],
+                          expected.strb[beat]);
+        if (!seen.strb[beat]) continue;
+        if (seen.data.poison[beat] != expected.data.poison[beat])
+            report_.error("memory write (%s) line 0x%llx beat %d: WUSER %d, expected %d",
+                          expected.cause.c_str(), hex(line), beat, seen.data.poison[beat],
+                          expected.data.poison[beat]);
+        for (int i = 0; i < BEAT_BYTES; ++i) {
+            const int index = beat * BEAT_BYTES + i;
+            if (((seen.strb[beat] >> i) & 1u) &&
+                seen.data.bytes[index] != expected.data.bytes[index]) {
+                report_.error("memory write (%s) line 0x%llx byte %d: 0x%02x, expected 0x%02x",
+                              expected.cause.c_str(), hex(line), index, seen.data.bytes[index],
+                              expected.data.bytes[index]);
+                break;
+            }
+        }
+    }
+}
+
+void HomeModel::defer_behind_atomic(uint64_t address, int agent, int txn) {
+    LineRec& line = rec(address);
+    bool pending = false;
+    for (const Event& event : line.events)
+        if ((event.kind == EV_DOUT || event.kind == EV_FWD_DATA) && event.delivery.dest == agent &&
+            event.delivery.txn == txn)
+            pending = true;
+    if (!pending) return;
+    for (const Txn* ahead : line.order) {
+        if (ahead->req.src == agent && ahead->req.txn == txn) return;
+        if (ahead->req.op == REQ_ATOMIC) {
+            golden_.defer(agent, txn, address);
+            return;
+        }
+    }
+}
+
+void HomeModel::atomic_final_check() {
+    for (auto& [address, line] : lines_) {
+        settle_exits(line);
+        if (line.cached)
+            report_.error("line 0x%llx is still in the atomic line cache at the end; the test "
+                          "must flush it before memory is compared", hex(address));
+        if (line.flush_due)
+            report_.error("line 0x%llx: the line cache flush was never written", hex(address));
+        if (!line.exits.empty())
+            report_.error("line 0x%llx: %zu line cache writes never checked", hex(address),
+                          line.exits.size());
+    }
+}
+
+}  // namespace lhn
