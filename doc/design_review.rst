@@ -22,14 +22,16 @@ test or run that covers it, or says plainly that none is written yet.
        A posted atomic on a poisoned word also reported OK.
      - high
      - A posted atomic completes after its last ack and its execution, with status.
-     - not yet written (atomic units not built)
+     - ``dr01_posted_after_acks`` and ``atomic_descriptor_handoff`` (known failures
+       until the atomic units are in the RTL)
    * - DR-02
      - A ReadShared woken behind an installing atomic was only checked against the
        atomic line cache on arrival, so it read stale memory and got E while the
        cache held the line.
      - high
      - The cache check is made on arrival and on every wake-up.
-     - not yet written (atomic units not built)
+     - ``dr02_read_behind_install`` (known failure until the atomic units are in the
+       RTL)
    * - DR-03
      - A lookup one cycle behind a same-set miss that evicted its line missed both
        the victim buffer check and the bypassed row, and allocated the line again
@@ -99,13 +101,15 @@ test or run that covers it, or says plainly that none is written yet.
      - Hot-line atomics serialized on the wait chain.
      - high
      - Queued operations count as retired from the chain.
-     - not yet written (atomic units not built)
+     - ``dr12_hot_line_chain``, ``atomic_hot_int`` and ``atomic_hot_fp64`` (known
+       failures until the atomic units are in the RTL)
    * - DR-13
      - The atomic's result came 8 cycles after its last beat against a budget of 5.
      - high
      - The operand register loads from the beat registers, and the first snoop goes
        from D4 to the snoop unit.
-     - not yet written (atomic units not built)
+     - ``dr13_home_time`` and ``atomic_home_time`` (known failures until the atomic
+       units are in the RTL)
    * - DR-14
      - A partial recall beat after memory data needed a read-modify-write with no
        read port free.
@@ -157,4 +161,5 @@ test or run that covers it, or says plainly that none is written yet.
      - high
      - A line with a poisoned beat is never installed, and its merged bytes are
        written to memory with their poison before the tracker retires.
-     - not yet written (atomic units not built)
+     - ``r6_poisoned_line_not_installed`` (known failure until the atomic units are in
+       the RTL)

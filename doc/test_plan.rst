@@ -18,7 +18,9 @@ The harness in ``dv/tb`` runs on Verilator and on the simulator's verilate mode
 * MESI L2 models on agents 0 to 31 with voluntary full and partial writebacks,
   Evicts, silent shared drops, CompAck, write data only after a data-buffer ID,
   random snoop delays and answers that carry the attempt number. Agents 32 to 35
-  issue non-coherent reads and writes only.
+  issue non-coherent reads and writes. Every agent issues atomics of every operation,
+  width and flavor, and an L2 answers the recall or invalidation of a line it holds
+  while its own atomic on that line waits.
 * An AXI4 memory model with a 40-cycle latency, completion out of order across IDs,
   injected ``SLVERR`` and ``DECERR``, poison kept from ``WUSER`` to ``RUSER``, and
   random stalls on every channel.
@@ -26,6 +28,10 @@ The harness in ``dv/tb`` runs on Verilator and on the simulator's verilate mode
   beat and memory write. Every read must return the last write in the home's order,
   every request must complete exactly once, poisoned data must never come back as
   good, and the L2 models together must hold one owner or any number of sharers.
+  Atomics are executed by the model at their place in the line's order, and the
+  atomic line cache is followed through its writes at the memory port.
+* A record of every FP atomic the model executed, recomputed by ``fp_check.py`` with
+  softfloatpy (adds) and from the FP rules (min and max) after the top-level tests.
 * Fabric credits withheld on each output channel, reset in mid-traffic with the L2
   and memory models reset too, an access on every input in the first cycle after
   reset, and a random initial state for the design.
@@ -48,8 +54,6 @@ Directed tests
      - Every row of the request table, including requests from an agent already in
        the presence set, CleanUnique from a non-sharer, stale writebacks and
        Evicts of agents not in the set.
-   * - ``atomic_not_built``
-     - An atomic completes with status error and changes nothing.
    * - ``order_same_line``, ``order_same_set``
      - Back-to-back requests from several agents on one line and on one set.
    * - ``dr05_write_after_write``, ``dr05_read_after_write``
@@ -95,6 +99,115 @@ Directed tests
    * - ``reset_mid_traffic``
      - Reset in mid-traffic, then traffic again.
 
+Atomics
+-------
+
+An atomic runs at home in its line's order. The model reads the old value from the
+line as the order leaves it, applies the operation table of the specification and
+expects the old value in AtomicResult, or Comp with result zero for a posted atomic.
+FP add and FP min and max are computed bit by bit from the FP rules, so the model
+does not depend on the host's floating point. For example, a 64-bit FP add of
+``0x3ff0000000000001`` and ``0x3ca0000000000000`` is a tie and must round up to
+``0x3ff0000000000002``.
+
+The line cache is not visible at the ports except through memory writes. When a
+non-atomic request finds a line that the model holds as cached, a full-line write
+with the line's value must reach memory before the request's data leaves. Any other
+full-line write of a cached line is an eviction, or the write of a line the cache
+could not take. It must equal a value the line held between the last operation that
+completed before the write and the last one accepted before it. A line with a
+poisoned beat is never cached, and when a recall brought dirty data its merged bytes
+must be written with their poison. Every test that issues atomics reads all lines it
+touched before the end, so memory is current when it is compared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it shows
+   * - ``atomic_int_ops``, ``atomic_fp_ops``
+     - Every operation at both widths, posted and value-returning, on edge values:
+       wrap-around, signed and unsigned boundaries, compare-and-swap hit and miss,
+       ignored upper operand bits at 32 bits, zeros of both signs, subnormals,
+       infinities, quiet and signaling NaNs, ties, cancellation to zero and overflow.
+       The word is set by a swap or by a dirty owner (in some cases the requester
+       itself) and read back by a fetch-or of zero.
+   * - ``atomic_bad_requests``
+     - Reserved ``amo_op`` codes and misaligned addresses complete with status error
+       and result zero, and neither recall a dirty owner nor flush a cached line.
+   * - ``atomic_meets_writeback``
+     - An atomic meets the owner's voluntary writeback in flight, in both orders, full
+       and partial.
+   * - ``atomic_cas_poisoned``
+     - Compare-and-swap on a poisoned owner copy and on poisoned memory, hit and miss,
+       returns an error. An atomic on the clean beat succeeds and the line stays out of
+       the cache.
+   * - ``atomic_partial_recall``
+     - A recall returns partial dirty bytes that cover part of the operand word,
+       answered before and after the memory data.
+   * - ``atomic_cache_flush_read``
+     - A cached line is written back by another agent's read, which gets E, and is
+       read again. Every other request type flushes too.
+   * - ``atomic_cache_eviction``
+     - Twenty-four hot lines with operations queued, so installs evict and some lines
+       cannot be installed.
+   * - ``atomic_shared_line``
+     - Atomics on a line shared by five agents, from a sharer, a non-sharer and a
+       non-coherent agent. Every copy is invalidated and the completion waits for the
+       slowest ack.
+   * - ``dr01_posted_after_acks``
+     - DR-01. A posted swap of a shared flag completes only after a 150-cycle ack, and
+       a posted atomic on poisoned data returns status error.
+   * - ``dr02_read_behind_install``
+     - DR-02. A request of each non-atomic type right behind an installing atomic gets
+       the atomic's result (ReadShared gets E), for a line in I, owned dirty and
+       cached.
+   * - ``dr12_hot_line_chain``
+     - DR-12. 32 atomics issued together on one cached line complete within two cycles
+       each.
+   * - ``dr13_home_time``, ``atomic_home_time``
+     - DR-13 and the home-time target, see below.
+   * - ``r6_poisoned_line_not_installed``
+     - R-6. A owns a line dirty with beat 0 poisoned. B's compare-and-swap on beat 0
+       fails, a later read returns poison in beat 0 and A's data in beat 1, and memory
+       holds the same.
+   * - ``atomic_descriptor_handoff``
+     - Three producers and four consumers (one non-coherent) on a ring of eight
+       entries. A producer writes the payload through its L2, clears the next entry's
+       ownership with a far swap, then swaps the control word with the ownership bit.
+       Consumers poll with a fetch-or of zero or a plain load and check the payload.
+       Snoops are answered after up to 30 cycles.
+
+The targets for atomics are checked by these tests, which print their figures under
+their own name:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Test
+     - Measurement
+     - Target
+   * - ``atomic_hot_int``
+     - 32 requesters on one fetch-add line, posted and value-returning mixed, 2,000
+       completions after a 600-cycle warm-up
+     - at least 0.5 completions per cycle
+   * - ``atomic_hot_fp64``
+     - the same with FP64 adds
+     - at least 0.25 completions per cycle
+   * - ``atomic_home_time``, ``dr13_home_time``
+     - atomics on a line owned dirty elsewhere, the recall answered before and after
+       the memory data. Home time is acceptance to response less the union of the
+       recall round trip and the memory read (issue to last beat)
+     - at most 14 cycles
+   * - ``dr12_hot_line_chain``
+     - first to last completion of 32 atomics on one cached line
+     - at most 62 cycles
+
+Until the line cache and the tracker flow for atomics are in the RTL, every test in
+this section fails and is listed in ``dv/tb/known_failures.txt``.
+
 Random tests and measurements
 -----------------------------
 
@@ -105,6 +218,10 @@ measures completed line requests per cycle over a steady-state window with the
 40-cycle memory model and no backpressure, against the target of 0.45.
 ``random_flips`` flips one stored bit per 1,000 RAM reads through the RAM wrappers'
 hook and reports the throughput against the same run without flips.
+``random_mix_atomic``, ``random_backpressure_atomic``, ``random_errors_atomic`` and
+``random_hot_atomic`` run the same shapes with a quarter of the actions turned into
+atomics on the hot lines, some of them reserved or misaligned. The earlier seeds
+stay as they are.
 
 Unit testbenches
 ----------------
@@ -157,12 +274,6 @@ and each will get its directed test with the part.
      - Delay an invalidation ack past the timeout so that attempt 1 is sent, answer
        attempt 0, then reuse the home ID for another line. The late ack must be
        dropped. Needs the RAS unit.
-   * - R-6, failed atomic on a poisoned line
-     - A owns a line dirty with beat 0 poisoned, B's compare-and-swap on beat 0
-       fails, and a later read must return poison in beat 0 and A's data in beat 1.
-       Needs the atomic units.
-   * - DR-01, DR-02, DR-12, DR-13
-     - Atomic cases of the design review. Need the atomic units.
    * - DR-03, DR-06
      - Victim cases. Need the victim engine.
    * - DR-08, DR-09
