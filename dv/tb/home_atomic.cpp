@@ -279,6 +279,7 @@ bool HomeModel::absorb_cache_write(LineRec& line) {
         if (fits_superset(line.optional_writes.front(), write)) {
             line.seen_writes.pop_front();
             line.optional_writes.pop_front();
+            keep_written_poison(line.address, write);
             return true;
         }
         if (line.expected_writes.empty()) break;
@@ -331,8 +332,21 @@ void HomeModel::settle_exits(LineRec& line) {
     }
 }
 
+// memory now holds the poison of a merged line, so every later reader must see it
+void HomeModel::keep_written_poison(uint64_t address, const MemWrite& write) {
+    LineData value = golden_.get(address);
+    bool changed = false;
+    for (int beat = 0; beat < BEATS; ++beat)
+        if (write.strb[beat] && write.data.poison[beat] && !value.poison[beat]) {
+            value.poison[beat] = true;
+            changed = true;
+        }
+    if (changed) golden_.set(address, value);
+}
+
 void HomeModel::check_superset_write(uint64_t line, const ExpectedWrite& expected,
                                      const MemWrite& seen) {
+    keep_written_poison(line, seen);
     for (int beat = 0; beat < BEATS; ++beat) {
         if (expected.strb[beat] & ~seen.strb[beat])
             report_.error("memory write (%s) line 0x%llx beat %d: strobes %08x do not cover "

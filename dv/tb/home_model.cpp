@@ -374,7 +374,6 @@ void HomeModel::drain(uint64_t line_addr) {
             head->retired_early = true;
             if (head->req.op == REQ_READ_NOSNP)
                 golden_.expect_later(head->req.src, head->req.txn, golden_.get(head->line));
-            if (head->kind == K_ATOMIC && !head->amo_executed) execute_atomic(line, *head, nullptr);
             retire(line, head);
             for (auto it = line.events.begin(); it != line.events.end(); ++it) {
                 const bool own =
@@ -868,6 +867,7 @@ bool HomeModel::retire_ready(const Txn& txn) const {
 }
 
 void HomeModel::retire(LineRec& line, Txn* txn) {
+    if (txn->kind == K_ATOMIC && !txn->amo_executed) execute_atomic(line, *txn, nullptr);
     ExpectedWrite write;
     bool writes = false;
     if (txn->kind == K_WB_DBID) {

@@ -263,6 +263,7 @@ private:
     void defer_behind_atomic(uint64_t line, int agent, int txn);
     void check_superset_write(uint64_t line, const ExpectedWrite& expected, const MemWrite& seen);
     static bool fits_superset(const ExpectedWrite& expected, const MemWrite& seen);
+    void keep_written_poison(uint64_t address, const MemWrite& write);
     void atomic_final_check();
 
     Report& report_;

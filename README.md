@@ -85,7 +85,7 @@ exists but is not part of CI yet), and layout (`make pnr` is not written).
 | issue | reason |
 | --- | --- |
 | Victim engine not built | A miss in a set with no invalid way replays until an Evict, writeback or non-coherent request frees a way. Tests keep at most 16 lines per set. DR-03, DR-06 and R-4 have no top-level test. |
-| Atomic ALU and atomic line cache not built | An atomic completes with status error. The hot-line and atomic home-time targets are not measured. DR-01, DR-02, DR-12, DR-13 and R-6 have no test. |
+| Atomic ALU and atomic line cache not built | An atomic completes with status error. The hot-line and atomic home-time targets are not measured. The tests of DR-01, DR-02, DR-12, DR-13 and R-6 are written and fail until then. |
 | RAS unit not built | Registers read 0 and ignore writes, and the interrupt stays low. Error events are raised inside the block but not logged or counted. There are no snoop timeouts, resends or quarantine, so a lost answer or lost write data hangs its tracker. DR-08, DR-09 and R-5 have no test. |
 | lhn128 and the layout build are not tested at the top level | Both are linted and elaborated. The directory testbench runs all three builds on the simulator, which covers the lhn128 presence format (R-3) at unit level only. |
 | A lost line's memory write is not poisoned | The memory write request carries no poison flag. It only matters once quarantine exists. |
