@@ -116,8 +116,9 @@ with the line's value must reach memory before the request's data leaves. Any ot
 full-line write of a cached line is an eviction, or the write of a line the cache
 could not take. It must equal a value the line held between the last operation that
 completed before the write and the last one accepted before it. A line with a
-poisoned beat is never cached, and when a recall brought dirty data its merged bytes
-must be written with their poison. Every test that issues atomics reads all lines it
+poisoned beat is never cached and must be written whole with its beat poison. The
+answers of one line's atomics must leave in the line's order, except that a rejected
+atomic may overtake. Every test that issues atomics reads all lines it
 touched before the end, so memory is current when it is compared.
 
 .. list-table::

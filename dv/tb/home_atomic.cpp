@@ -131,24 +131,28 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp) {
     bool failed = poison[beat];
     if (read_error && rsp) failed = rsp->status != STATUS_OK;
 
-    ExpectedWrite merged;
-    merged.superset = true;
-    merged.cause = "merged line of an atomic that is not installed";
-    if (txn.have_dirty) merged.strb = txn.dirty.mask;
+    // A line with a poisoned beat is never installed and is written whole with its
+    // beat poison. Poison that only an AXI read error put there may sit in a beat the
+    // model cannot place exactly, so that write is matched when it comes.
+    auto write_back = [&](const LineData& merged_value) {
+        ExpectedWrite merged;
+        merged.cause = "merged line of an atomic that is not installed";
+        merged.data = merged_value;
+        merged.data.poison = poison;
+        merged.strb = full_mask();
+        if (value.poison[0] || value.poison[1]) {
+            line.expected_writes.push_back(merged);
+        } else {
+            merged.superset = true;
+            line.optional_writes.push_back(merged);
+        }
+        match_writes(txn.line);
+    };
 
     if (failed) {
         txn.amo_status = STATUS_ERROR;
         report_.debug("model: %s finds its word poisoned, nothing written", name(txn).c_str());
-        if (!txn.amo_cached) {
-            merged.data = value;
-            merged.data.poison = poison;
-            if (!mask_empty(merged.strb)) {
-                line.expected_writes.push_back(merged);
-            } else {
-                line.optional_writes.push_back(merged);
-            }
-            match_writes(txn.line);
-        }
+        if (!txn.amo_cached) write_back(value);
         return;
     }
 
@@ -169,18 +173,7 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp) {
 
     if (!txn.amo_cached) {
         if (poison[0] || poison[1]) {
-            // a line with a poisoned beat is never installed
-            merged.data = value;
-            merged.data.poison = poison;
-            if (outcome.writes)
-                for (int i = 0; i < size; ++i)
-                    merged.strb[(offset + i) / BEAT_BYTES] |= 1u << ((offset + i) % BEAT_BYTES);
-            if (!mask_empty(merged.strb)) {
-                line.expected_writes.push_back(merged);
-            } else {
-                line.optional_writes.push_back(merged);
-            }
-            match_writes(txn.line);
+            write_back(value);
             return;
         }
         line.cached = true;
@@ -202,6 +195,26 @@ void HomeModel::atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
                       name(txn).c_str());
 
     LineRec& line = rec(txn.line);
+
+    // The answers of one line's atomics leave in queue order. Only an atomic rejected
+    // for its opcode or alignment may overtake.
+    if (!txn.amo_bad) {
+        for (const Event& event : line.events) {
+            if (event.kind != EV_RSP || event.cycle >= cycle) continue;
+            for (const Txn* later : line.order) {
+                if (later == &txn || later->req.op != REQ_ATOMIC || later->serial < txn.serial ||
+                    later->req.src != event.rsp.dest || later->req.txn != event.rsp.txn)
+                    continue;
+                const int size = operand_size(later->req);
+                const bool rejected = !amo_op_valid(later->req.amo_op) ||
+                                      operand_offset(later->req) % size != 0;
+                if (event.rsp.op != RSP_RETRY && !rejected)
+                    report_.error("%s left before %s, which is ahead of it on the line",
+                                  describe(event.rsp).c_str(), name(txn).c_str());
+            }
+        }
+    }
+
     if (!txn.amo_executed) execute_atomic(line, txn, &rsp);
     if (rsp.status != txn.amo_status)
         report_.error("%s for %s: status %d, expected %d", describe(rsp).c_str(),

@@ -203,7 +203,7 @@ std::vector<Case> integer_cases(bool size64) {
         {AMO_CODE_UMAX, smax, smin | junk, 0},
         {AMO_CODE_UMAX, 0, mask | junk, 0},
         {AMO_CODE_UMAX, 7, 7 | junk, 0},
-        {AMO_CODE_CAS, 0x600dull, 0xbeefull | junk, 0x600dull | (junk >> 8)},  // hit
+        {AMO_CODE_CAS, 0x600dull, 0xbeefull | junk, 0x600dull | junk},  // hit
         {AMO_CODE_CAS, 0x600dull, 0xbeefull | junk, 0x600eull},                // miss
         {AMO_CODE_CAS, smin, 0, smin | (size64 ? 0 : 0x1ull << 40)},          // hit
         {AMO_CODE_CAS, mask, 1, smax},                                         // miss
@@ -410,8 +410,9 @@ void test_atomic_meets_writeback(Env& env) {
             // the writeback is ahead and lands first
             const int writeback = start(env, owner,
                                         partial ? REQ_WRITEBACK_PARTIAL : REQ_WRITEBACK_FULL, line);
-            const int handle = start(env, requester, REQ_ATOMIC, line,
-                                     amo(AMO_CODE_ADD, true, false, 16, 5));
+            IssueOptions options = amo(AMO_CODE_ADD, true, false, 16, 5);
+            options.not_before = env.now + 2;
+            const int handle = start(env, requester, REQ_ATOMIC, line, options);
             wait_done(env, owner, writeback);
             wait_done(env, requester, handle);
             check(env, env.agent(requester).request(handle).result ==
@@ -469,7 +470,7 @@ void test_atomic_partial_recall(Env& env) {
         const uint64_t line = lines.fresh();
         const int owner = round % 8, requester = round % 3 == 0 ? owner : 16 + round;
         const bool size64 = round % 2;
-        const int offset = round % 4 < 2 ? 0 : 36;
+        const int offset = round % 4 < 2 ? 0 : size64 ? 40 : 36;
         own(env, owner, line);
         // dirty bytes cover part of the operand word and a byte of the other beat
         env.agent(owner).store(line, offset + 2, {0xa1, 0xb2});
@@ -502,7 +503,7 @@ void test_atomic_cache_flush_read(Env& env) {
         check(env, env.model.atomic_cache_writes == writes + 1, "no flush before the read");
         complete(env, 33, REQ_READ_NOSNP, line);
         complete(env, 20 + round, REQ_READ_SHARED, line);
-        complete(env, 10 + round, REQ_EVICT, line);
+        complete(env, 20 + round, REQ_EVICT, line);
 
         // every other request type flushes too
         const std::vector<int> others = {REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_READ_NOSNP,
@@ -834,7 +835,8 @@ void test_descriptor_handoff(Env& env) {
     for (int i = 0; i < ENTRIES; ++i) ring->payload.push_back({lines.fresh(), lines.fresh()});
     ring->consumed.assign(SEQUENCES, false);
     ring->cleared.assign(SEQUENCES + 1, false);
-    for (int s = 0; s < ENTRIES; ++s) ring->cleared[s] = true;
+    // the producer of each sequence clears the next entry, so only the first starts clear
+    ring->cleared[0] = true;
     auto control_line = [ring](int s) { return ring->control[(s % ENTRIES) / 2]; };
     auto control_offset = [](int s) { return 8 * ((s % ENTRIES) % 2); };
     auto pattern = [](int s, int line, int byte) {
