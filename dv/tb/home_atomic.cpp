@@ -92,11 +92,25 @@ void HomeModel::lookup_atomic(LineRec& line, Txn& txn, std::string& row) {
 }
 
 // A non-atomic request found the line in the cache. Everything ahead of it has been
-// placed, so the value that the flush must write is known now.
-void HomeModel::begin_flush(LineRec& line) {
+// placed, so the value that the flush must write is known now. The write may already
+// have been seen, and an eviction before the request arrived leaves nothing to flush
+// unless a later atomic installed the line again.
+void HomeModel::begin_flush(LineRec& line, const Txn& txn) {
     line.cached = false;
+    const LineData value = golden_.get(line.address);
+    for (auto it = line.exits.begin(); it != line.exits.end(); ++it) {
+        if (it->cycle < txn.accept_cycle) continue;
+        if (!same_as_cache(*it, value))
+            report_.error("line cache flush of line 0x%llx wrote %s, expected %s",
+                          hex(line.address), hex_line(it->data).c_str(), hex_line(value).c_str());
+        line.exits.erase(it);
+        return;
+    }
+    uint64_t last_exit = 0;
+    for (const MemWrite& write : line.exits) last_exit = std::max(last_exit, write.cycle);
+    if (last_exit && line.last_install_accept < last_exit) return;
     line.flush_due = true;
-    line.flush_value = golden_.get(line.address);
+    line.flush_value = value;
     match_writes(line.address);
 }
 
@@ -178,8 +192,11 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp) {
         }
         line.cached = true;
     }
+    line.last_install_accept = txn.accept_cycle;
+    // An eviction write still waiting for its check can need values from before a
+    // later flush, so versions are only dropped by age.
     line.versions.push_back({txn.serial, txn.accept_cycle, 0, value});
-    if (line.versions.size() > 256) line.versions.pop_front();
+    if (line.versions.size() > 512) line.versions.pop_front();
     match_writes(txn.line);
 }
 
@@ -228,12 +245,18 @@ void HomeModel::atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
         if (version.serial == txn.serial) version.completion_cycle = cycle;
 
     // home time: acceptance to response less the snoop round trip and the memory read
+    AtomicRecord record;
     std::vector<std::pair<uint64_t, uint64_t>> waits;
-    if (txn.first_snoop_cycle && txn.last_answer_cycle >= txn.first_snoop_cycle)
+    if (txn.first_snoop_cycle && txn.last_answer_cycle >= txn.first_snoop_cycle) {
         waits.push_back({txn.first_snoop_cycle, txn.last_answer_cycle});
+        record.snoop_cycle = txn.first_snoop_cycle;
+        record.answer_cycle = txn.last_answer_cycle;
+    }
     for (const MemRead& read : line.reads)
         if (read.issue >= txn.accept_cycle && read.done && read.done <= cycle) {
             waits.push_back({read.issue, read.done});
+            record.read_cycle = read.issue;
+            record.read_done_cycle = read.done;
             break;
         }
     std::sort(waits.begin(), waits.end());
@@ -243,7 +266,6 @@ void HomeModel::atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
         if (to > from) excluded += to - from;
         covered_to = std::max(covered_to, to);
     }
-    AtomicRecord record;
     record.agent = txn.req.src;
     record.op = txn.req.amo_op;
     record.size64 = txn.req.amo_size64;
@@ -272,10 +294,8 @@ bool HomeModel::absorb_cache_write(LineRec& line) {
     if ((line.cached || line.flush_due) && full_strobes(write.strb)) {
         line.seen_writes.pop_front();
         ++atomic_cache_writes;
-        line.cached = false;
         if (line.flush_due) {
             line.flush_due = false;
-            line.versions.clear();
             if (!same_as_cache(write, line.flush_value))
                 report_.error("line cache flush of line 0x%llx wrote %s, expected %s",
                               hex(line.address), hex_line(write.data).c_str(),
@@ -332,15 +352,18 @@ void HomeModel::settle_exits(LineRec& line) {
             if (line.versions[i].accept_cycle >= write.cycle) break;
             if (same_as_cache(write, line.versions[i].value)) match = true;
         }
-        if (!match)
+        if (!match) {
             report_.error("line cache write of line 0x%llx at cycle %llu (%s) matches no value "
                           "the line held in the cache", hex(line.address), hex(write.cycle),
                           hex_line(write.data).c_str());
-        line.versions.erase(std::remove_if(line.versions.begin(), line.versions.end(),
-                                           [&](const Version& version) {
-                                               return version.accept_cycle < write.cycle;
-                                           }),
-                            line.versions.end());
+            for (size_t i = 0; i < line.versions.size(); ++i)
+                report_.info("    %s value accepted %llu completed %llu: %s",
+                             i >= first ? "candidate" : "older", hex(line.versions[i].accept_cycle),
+                             hex(line.versions[i].completion_cycle),
+                             hex_line(line.versions[i].value).c_str());
+        }
+        // the line left the cache here unless a later atomic installed it again
+        if (line.last_install_accept < write.cycle) line.cached = false;
         line.exits.pop_front();
     }
 }

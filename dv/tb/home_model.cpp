@@ -405,7 +405,7 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
     const int owner = line.owner;
     const bool in_p = presence & self;
     std::string row = std::string(req_op_name(txn.req.op)) + "/" + dir_name(state);
-    if (txn.req.op != REQ_ATOMIC && line.cached) begin_flush(line);
+    if (txn.req.op != REQ_ATOMIC && line.cached) begin_flush(line, txn);
 
     auto forward = [&](int op, int grant) {
         txn.kind = K_FORWARD;

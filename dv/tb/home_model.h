@@ -106,6 +106,8 @@ public:
         bool recalled = false;
         uint64_t accept_cycle = 0;
         uint64_t response_cycle = 0;
+        uint64_t snoop_cycle = 0, answer_cycle = 0;   // 0 without a snoop
+        uint64_t read_cycle = 0, read_done_cycle = 0; // 0 without a memory read
         int64_t home_time = 0;
     };
     std::vector<AtomicRecord> atomics;
@@ -219,6 +221,7 @@ private:
         bool flush_due = false;     // a non-atomic head found the line cached
         LineData flush_value;
         std::deque<MemWrite> exits; // evictions waiting for their value check
+        uint64_t last_install_accept = 0;  // last atomic that left the line cached
         std::deque<Version> versions;
         std::deque<ExpectedWrite> optional_writes;  // the home may or may not make these
         std::deque<MemRead> reads;
@@ -254,7 +257,7 @@ private:
 
     // atomics, in home_atomic.cpp
     void lookup_atomic(LineRec& line, Txn& txn, std::string& row);
-    void begin_flush(LineRec& line);
+    void begin_flush(LineRec& line, const Txn& txn);
     bool same_as_cache(const MemWrite& write, const LineData& value) const;
     void execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp);
     void atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle);

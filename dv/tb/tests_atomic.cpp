@@ -709,7 +709,7 @@ void test_dr12_hot_line_chain(Env& env) {
 // after the memory data
 int64_t measure_home_time(Env& env, Lines& lines, int op, bool size64, int rounds,
                           const char* label) {
-    int64_t worst = 0;
+    int64_t worst = -1;
     for (int round = 0; round < rounds; ++round) {
         const uint64_t line = lines.fresh();
         const int owner = round % 16, requester = 16 + round % 16;
@@ -728,7 +728,18 @@ int64_t measure_home_time(Env& env, Lines& lines, int op, bool size64, int round
         if (env.model.atomics.size() == before + 1) {
             const auto& record = env.model.atomics.back();
             check(env, record.recalled, "%s did not recall the owner", label);
-            worst = std::max(worst, record.home_time);
+            if (record.home_time > worst) {
+                worst = record.home_time;
+                auto at = [&](uint64_t cycle) {
+                    return cycle ? static_cast<long long>(cycle - record.accept_cycle) : -1ll;
+                };
+                env.report.info("%s: accepted, recall out at +%lld, answered at +%lld, memory "
+                                "read at +%lld to +%lld, response at +%lld, home time %lld",
+                                label, at(record.snoop_cycle), at(record.answer_cycle),
+                                at(record.read_cycle), at(record.read_done_cycle),
+                                at(record.response_cycle),
+                                static_cast<long long>(record.home_time));
+            }
         }
     }
     return worst;
