@@ -141,7 +141,8 @@ module lhn_hazard
   always_comb begin
     haz_alc_slot_busy = '0;
     for (int entry = 0; entry < TRACKERS; entry++) begin
-      if (active_q[entry] && cache_hit[entry] && cache_tag[entry] < ALC_TAG_W'(ALC_LINES)) begin
+      if ((active_q[entry] || alloc_onehot[entry]) && cache_hit[entry] &&
+          cache_tag[entry] < ALC_TAG_W'(ALC_LINES)) begin
         haz_alc_slot_busy[cache_tag[entry][ALC_SLOT_W-1:0]] = 1'b1;
       end
     end
