@@ -177,6 +177,7 @@ module lhn_alc_issue
   logic                   scratch_busy_q;
   logic [1:0]             scratch_gap_q;
   logic                   head_scratch;
+  logic                   same_row_i1;
   logic                   same_word_i1;
   logic                   same_word_i2;
   logic                   fadd_block;
@@ -184,12 +185,16 @@ module lhn_alc_issue
   logic                   rsp_block;
 
   assign head_scratch = queue_head.row == SCRATCH_ROW;
-  assign same_word_i1 = entry_i1_q.row == queue_head.row && entry_i1_q.word == queue_head.word;
+  assign same_row_i1 = entry_i1_q.row == queue_head.row;
+  assign same_word_i1 = same_row_i1 && entry_i1_q.word == queue_head.word;
   assign same_word_i2 = fadd_row_i2_q == queue_head.row && fadd_word_i2_q == queue_head.word;
 
   // An FP add accepted in the last two cycles holds its word, and one accepted two
-  // cycles ago also holds the result port against a one-stage operation.
-  assign fadd_block = (valid_i1_q && entry_i1_q.op == AMO_FADD && same_word_i1) ||
+  // cycles ago also holds the result port against a one-stage operation. A one-stage
+  // operation on the line of an FP add accepted in the cycle before would finish
+  // first, so it waits to keep the line's answers in queue order.
+  assign fadd_block = (valid_i1_q && entry_i1_q.op == AMO_FADD &&
+                       (same_word_i1 || (same_row_i1 && queue_head.op != AMO_FADD))) ||
       (fadd_i2_q && (same_word_i2 || queue_head.op != AMO_FADD));
 
   assign scratch_block = scratch_busy_q || (scratch_gap_q != '0) ||
