@@ -192,7 +192,9 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp) {
         }
         line.cached = true;
     }
+    // while a cache write waits to be placed, this atomic may be one it already holds
     line.last_install_accept = txn.accept_cycle;
+    if (line.exits.empty()) line.cache_may_write = true;
     // An eviction write still waiting for its check can need values from before a
     // later flush, so versions are only dropped by age.
     line.versions.push_back({txn.serial, txn.accept_cycle, 0, value});
@@ -287,12 +289,16 @@ bool HomeModel::same_as_cache(const MemWrite& write, const LineData& value) cons
 
 // A full-line write while the line is in the cache is a flush, an eviction, or the
 // write of a line the cache could not take. A flush has a known value. The others are
-// checked once every atomic accepted before the write has been placed.
+// checked once every atomic accepted before the write has been placed. After one such
+// write the cache writes the line again only once an atomic has cached it again, so a
+// full write of a non-atomic request that the model has not reached yet is not taken
+// for a second cache write.
 bool HomeModel::absorb_cache_write(LineRec& line) {
     if (line.seen_writes.empty()) return false;
     const MemWrite write = line.seen_writes.front();
-    if ((line.cached || line.flush_due) && full_strobes(write.strb)) {
+    if ((line.cache_may_write || line.flush_due) && full_strobes(write.strb)) {
         line.seen_writes.pop_front();
+        line.cache_may_write = false;
         ++atomic_cache_writes;
         if (line.flush_due) {
             line.flush_due = false;
@@ -363,7 +369,10 @@ void HomeModel::settle_exits(LineRec& line) {
                              hex_line(line.versions[i].value).c_str());
         }
         // the line left the cache here unless a later atomic installed it again
-        if (line.last_install_accept < write.cycle) line.cached = false;
+        if (line.last_install_accept < write.cycle)
+            line.cached = false;
+        else if (line.exits.size() == 1)
+            line.cache_may_write = true;
         line.exits.pop_front();
     }
 }
