@@ -59,7 +59,14 @@ void HomeModel::on_mem_read_done(uint64_t line) {
     }
 }
 
-void HomeModel::on_mem_read_error(uint64_t line) { rec(line).read_errors.push_back(now_); }
+void HomeModel::on_mem_read_error(uint64_t line) {
+    for (auto& read : rec(line).reads) {
+        if (!read.done) {
+            read.error = true;
+            break;
+        }
+    }
+}
 
 // lookup
 
@@ -116,7 +123,7 @@ void HomeModel::begin_flush(LineRec& line, const Txn& txn) {
 
 // execution
 
-void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp) {
+void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t end_cycle) {
     txn.amo_executed = true;
     txn.amo_result = 0;
     if (txn.amo_bad) {
@@ -129,14 +136,12 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp) {
     const int beat = offset / BEAT_BYTES;
     LineData value = golden_.get(txn.line);
 
-    // an AXI read error poisons the memory bytes of both beats in the line buffer
+    // An AXI read error poisons the memory bytes of both beats in the line buffer. The
+    // atomic's own read is the last one of its line issued before it completed.
     bool read_error = false;
-    if (!txn.amo_cached)
-        for (uint64_t cycle : line.read_errors)
-            if (cycle >= txn.accept_cycle) read_error = true;
-    line.read_errors.erase(std::remove_if(line.read_errors.begin(), line.read_errors.end(),
-                                          [&](uint64_t cycle) { return cycle < txn.accept_cycle; }),
-                           line.read_errors.end());
+    if (!end_cycle) end_cycle = now_;
+    for (const MemRead& read : line.reads)
+        if (read.issue >= txn.accept_cycle && read.issue <= end_cycle) read_error = read.error;
     std::array<bool, BEATS> poison = value.poison;
     if (read_error)
         for (int b = 0; b < BEATS; ++b)
@@ -234,7 +239,7 @@ void HomeModel::atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
         }
     }
 
-    if (!txn.amo_executed) execute_atomic(line, txn, &rsp);
+    if (!txn.amo_executed) execute_atomic(line, txn, &rsp, cycle);
     if (rsp.status != txn.amo_status)
         report_.error("%s for %s: status %d, expected %d", describe(rsp).c_str(),
                       name(txn).c_str(), rsp.status, txn.amo_status);

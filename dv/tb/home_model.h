@@ -203,6 +203,7 @@ private:
     struct MemRead {
         uint64_t issue = 0;
         uint64_t done = 0;
+        bool error = false;
     };
 
     struct LineRec {
@@ -226,7 +227,6 @@ private:
         std::deque<Version> versions;
         std::deque<ExpectedWrite> optional_writes;  // the home may or may not make these
         std::deque<MemRead> reads;
-        std::vector<uint64_t> read_errors;
     };
 
     using Key = std::pair<int, int>;
@@ -260,7 +260,7 @@ private:
     void lookup_atomic(LineRec& line, Txn& txn, std::string& row);
     void begin_flush(LineRec& line, const Txn& txn);
     bool same_as_cache(const MemWrite& write, const LineData& value) const;
-    void execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp);
+    void execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t end_cycle = 0);
     void atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle);
     bool absorb_cache_write(LineRec& line);
     void settle_exits(LineRec& line);
