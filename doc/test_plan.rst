@@ -206,8 +206,8 @@ their own name:
      - first to last completion of 32 atomics on one cached line
      - at most 62 cycles
 
-Until the line cache and the tracker flow for atomics are in the RTL, every test in
-this section fails and is listed in ``dv/tb/known_failures.txt``.
+A test here that fails on a known design issue is listed in
+``dv/tb/known_failures.txt`` with its reason.
 
 Random tests and measurements
 -----------------------------

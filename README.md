@@ -46,8 +46,6 @@ with per-line ordering, and credit-based egress.
 Not built yet:
 
 - directory victim engine (victim buffer, back-invalidation, broadcast-set table)
-- atomic line cache (an atomic completes with status error). The atomic ALU that it
-  will drive is built and tested on its own, but nothing in the top uses it yet.
 - RAS unit (registers read 0, no snoop timeouts, resend or quarantine, no interrupt)
 
 ## Building and testing
@@ -76,10 +74,12 @@ Each figure was measured by the make target named beside it, on lhn36.
 | clock | 360 MHz at the slow corner | worst setup slack +4.5 ps before layout (236,867 cells, 50 RAM macros) | `make synth` |
 | clock, atomic ALU alone | 360 MHz at the slow corner | worst setup slack -88.3 ps before layout, +9.4 ps by the layout estimate (6,242 cells) | `make synth SYN_NAME=amo_alu SYN_TOP=lhn_amo_alu SYN_FILE_LIST=rtl/lhn36.f SYN_SDC=syn/lhn36.sdc` |
 | protocol models | each run under five minutes | message model 200 s, pipeline model 44 s, all runs pass | `make model` |
+| 32 requesters on one fetch-add line, integer | an atomic every two cycles | 1.000 atomics per cycle | `make test` (`atomic_hot_int`) |
+| 32 requesters on one fetch-add line, FP64 add | an FP64 add every four cycles | 0.463 atomics per cycle | `make test` (`atomic_hot_fp64`) |
+| atomic on a line owned dirty elsewhere | at most 14 cycles of home time | 28 to 32 cycles (missed) | `make test` (`atomic_home_time`, `dr13_home_time`) |
 | mutants of the units with their own tests | every mutant killed | 15 of 15 killed | `make mutants` |
 
-Not measured yet: the hot-line atomic rates and the atomic home time (the atomic units
-are not built), line and branch coverage against the 90% target (`make coverage-top`
+Not measured yet: line and branch coverage against the 90% target (`make coverage-top`
 exists but is not part of CI yet), and layout (`make pnr` is not written).
 
 ## Known issues
@@ -87,7 +87,9 @@ exists but is not part of CI yet), and layout (`make pnr` is not written).
 | issue | reason |
 | --- | --- |
 | Victim engine not built | A miss in a set with no invalid way replays until an Evict, writeback or non-coherent request frees a way. Tests keep at most 16 lines per set. DR-03, DR-06 and R-4 have no top-level test. |
-| Atomic ALU and atomic line cache not built | An atomic completes with status error. The hot-line and atomic home-time targets are not measured. The tests of DR-01, DR-02, DR-12, DR-13 and R-6 are written and fail until then. |
+| Atomic home time missed | An atomic on a line owned dirty elsewhere takes 28 to 32 cycles of home time against 14. The memory read leaves after the recall instead of with it, and the result about 16 cycles after the last beat. |
+| Atomic answers out of line order | An integer atomic's answer can leave before that of an FP add queued ahead of it on the same line. The values are right. |
+| Line hang after a failed atomic with sharers | A failed atomic that invalidated sharers of a poisoned line answers but never writes the line, and every later request on the line hangs (`random_errors_atomic.1`). |
 | RAS unit not built | Registers read 0 and ignore writes, and the interrupt stays low. Error events are raised inside the block but not logged or counted. There are no snoop timeouts, resends or quarantine, so a lost answer or lost write data hangs its tracker. DR-08, DR-09 and R-5 have no test. |
 | lhn128 and the layout build are not tested at the top level | Both are linted and elaborated. The directory testbench runs all three builds on the simulator, which covers the lhn128 presence format (R-3) at unit level only. |
 | A lost line's memory write is not poisoned | The memory write request carries no poison flag. It only matters once quarantine exists. |
