@@ -59,7 +59,14 @@ void HomeModel::on_mem_read_done(uint64_t line) {
     }
 }
 
-void HomeModel::on_mem_read_error(uint64_t line) { rec(line).read_errors.push_back(now_); }
+void HomeModel::on_mem_read_error(uint64_t line) {
+    for (auto& read : rec(line).reads) {
+        if (!read.done) {
+            read.error = true;
+            break;
+        }
+    }
+}
 
 // lookup
 
@@ -116,7 +123,7 @@ void HomeModel::begin_flush(LineRec& line, const Txn& txn) {
 
 // execution
 
-void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp) {
+void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t end_cycle) {
     txn.amo_executed = true;
     txn.amo_result = 0;
     if (txn.amo_bad) {
@@ -129,14 +136,12 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp) {
     const int beat = offset / BEAT_BYTES;
     LineData value = golden_.get(txn.line);
 
-    // an AXI read error poisons the memory bytes of both beats in the line buffer
+    // An AXI read error poisons the memory bytes of both beats in the line buffer. The
+    // atomic's own read is the last one of its line issued before it completed.
     bool read_error = false;
-    if (!txn.amo_cached)
-        for (uint64_t cycle : line.read_errors)
-            if (cycle >= txn.accept_cycle) read_error = true;
-    line.read_errors.erase(std::remove_if(line.read_errors.begin(), line.read_errors.end(),
-                                          [&](uint64_t cycle) { return cycle < txn.accept_cycle; }),
-                           line.read_errors.end());
+    if (!end_cycle) end_cycle = now_;
+    for (const MemRead& read : line.reads)
+        if (read.issue >= txn.accept_cycle && read.issue <= end_cycle) read_error = read.error;
     std::array<bool, BEATS> poison = value.poison;
     if (read_error)
         for (int b = 0; b < BEATS; ++b)
@@ -192,7 +197,9 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp) {
         }
         line.cached = true;
     }
+    // while a cache write waits to be placed, this atomic may be one it already holds
     line.last_install_accept = txn.accept_cycle;
+    if (line.exits.empty()) line.cache_may_write = true;
     // An eviction write still waiting for its check can need values from before a
     // later flush, so versions are only dropped by age.
     line.versions.push_back({txn.serial, txn.accept_cycle, 0, value});
@@ -232,7 +239,7 @@ void HomeModel::atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
         }
     }
 
-    if (!txn.amo_executed) execute_atomic(line, txn, &rsp);
+    if (!txn.amo_executed) execute_atomic(line, txn, &rsp, cycle);
     if (rsp.status != txn.amo_status)
         report_.error("%s for %s: status %d, expected %d", describe(rsp).c_str(),
                       name(txn).c_str(), rsp.status, txn.amo_status);
@@ -287,12 +294,16 @@ bool HomeModel::same_as_cache(const MemWrite& write, const LineData& value) cons
 
 // A full-line write while the line is in the cache is a flush, an eviction, or the
 // write of a line the cache could not take. A flush has a known value. The others are
-// checked once every atomic accepted before the write has been placed.
+// checked once every atomic accepted before the write has been placed. After one such
+// write the cache writes the line again only once an atomic has cached it again, so a
+// full write of a non-atomic request that the model has not reached yet is not taken
+// for a second cache write.
 bool HomeModel::absorb_cache_write(LineRec& line) {
     if (line.seen_writes.empty()) return false;
     const MemWrite write = line.seen_writes.front();
-    if ((line.cached || line.flush_due) && full_strobes(write.strb)) {
+    if ((line.cache_may_write || line.flush_due) && full_strobes(write.strb)) {
         line.seen_writes.pop_front();
+        line.cache_may_write = false;
         ++atomic_cache_writes;
         if (line.flush_due) {
             line.flush_due = false;
@@ -363,7 +374,10 @@ void HomeModel::settle_exits(LineRec& line) {
                              hex_line(line.versions[i].value).c_str());
         }
         // the line left the cache here unless a later atomic installed it again
-        if (line.last_install_accept < write.cycle) line.cached = false;
+        if (line.last_install_accept < write.cycle)
+            line.cached = false;
+        else if (line.exits.size() == 1)
+            line.cache_may_write = true;
         line.exits.pop_front();
     }
 }
