@@ -840,14 +840,16 @@ payload-then-flag handoff between cores is safe.
    * - the same set, different lines
      - Order free. Lookups run back to back at one per cycle, and a lookup that
        follows another of its set within four cycles takes the newer row. A miss in a
-       set whose ways are all valid needs a victim (see Victim buffer); a miss whose
-       only candidate ways are held by active trackers is replayed and retried when a
-       tracker of that set retires.
+       set whose enabled ways are all valid evicts a victim (see Victim buffer). A miss
+       whose candidate ways are all busy, or that finds no victim entry, is replayed
+       with its cause.
    * - different lines
      - Order free.
    * - the victim buffer
-     - A request for a line in the victim buffer waits until the victim entry has
-       finished its back-invalidation and memory write, then looks up again.
+     - A victim entry is the head of its line until its snoops are answered and its
+       memory write is taken. A request for the line waits behind it, and a lookup
+       that finds the line in the victim buffer looks up again once the entry has
+       finished.
    * - a line in the atomic line cache
      - An atomic goes to the cache's operation queue once everything ahead of it on
        the line is queued. A non-atomic request makes the cache drain the line's
@@ -928,9 +930,8 @@ Errors
      - Corrected in flight, the row written back, logged (set, way, syndrome),
        counted. No effect on the transaction.
    * - Directory uncorrectable error in an entry
-     - Logged (set, way, syndrome), counted, interrupt. The way is not matched, not
-       allocated and not updated. With the victim engine, the way is disabled and the
-       set enters the broadcast-set table.
+     - Logged (set, way, syndrome), counted, interrupt. The way is disabled and the
+       set enters the broadcast-set table (see Broadcast sets).
    * - Directory uncorrectable error in the pLRU field
      - The field is rewritten to its reset value, logged, counted.
    * - Line-buffer correctable error
@@ -955,34 +956,164 @@ Errors
 
 Poison is never dropped: poisoned or uncorrectable data is never returned as good.
 
-Broadcast sets
-^^^^^^^^^^^^^^
-
-An uncorrectable error in an entry disables its way. The set is entered in the
-eight-entry broadcast-set table with the disabled-way mask, and an interrupt is raised.
-A lookup in a broadcast set that misses the enabled ways snoops every agent with
-recall or invalidate and merges any dirty data over memory before it proceeds as a
-miss. For writebacks, atomics and non-coherent requests the requester is included in
-that broadcast, because the requester's own dirty copy may be the only current one:
-a writeback that finds no entry returns the data-buffer ID and writes the data, and
-an atomic recalls the requester's copy before it executes. Updates aimed at a disabled
-way are dropped. A ninth broadcast set puts the whole directory in broadcast mode until
-software clears it. Software clears a table entry after flushing the caches, and the
-home then rewrites the way as invalid. This needs the victim engine, which is not
-built yet.
-
 Victim buffer
 ^^^^^^^^^^^^^
 
-A miss allocates an invalid way first, then the pseudo-LRU choice among ways that no
-active tracker or older lookup in flight holds. The victim's entry moves to the
-eight-entry victim buffer in the same write, and the victim engine invalidates its
-sharers or recalls its owner and writes dirty data to memory. Until that finishes the
-victim entry counts as the line's head, so requests for the line wait. The victim
-engine is not built yet. Until it is, a miss in a set with no invalid way is replayed
-and retried when a tracker of that set retires, which frees a way only if an Evict,
-writeback or non-coherent request left an entry invalid. Tests keep at most 16 lines
-per set for this reason.
+A lookup that must make an entry (ReadShared, ReadUnique or CleanUnique that misses)
+takes an invalid enabled way of its set first. When the set has none, it takes the
+pseudo-LRU choice among the enabled valid ways that are not busy. A way is busy when an
+active tracker holds it from its own lookup, or when an older lookup of the set that is
+still in the directory pipeline touched it. The entry found in the chosen way (the
+victim) moves to a victim entry in the same directory write that installs the new
+entry, and the lookup then proceeds as an ordinary miss. The requester never waits for
+the victim.
+
+The victim buffer has eight entries. A victim takes the lowest-numbered available
+entry, and the entry's home ID is trackers plus the entry number (64 to 71 in lhn36 and
+lhn128, 16 to 23 in the layout build). Its line buffer is the victim line of the same
+number. A line in the atomic line cache has no directory entry (its directory state is
+I), so it is never chosen as a victim.
+
+Each victim entry runs on its own, and several drain at once, so a slow owner holds up
+only its own entry. The entry sends the following, with its home ID in ``owner`` and
+attempt 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Victim state
+     - Snoops
+     - Memory write
+   * - S
+     - invalidate to every agent in P (for a coarse lhn128 entry, every agent of
+       every set group)
+     - none
+   * - O
+     - recall to the owner
+     - when the recall is answered with snoop data: one AXI write of the line with
+       ``WSTRB`` giving the dirty bytes and ``WUSER`` the poison of each beat
+       (a beat is written even if it has no dirty byte). No memory read is made.
+
+Quarantined agents get no victim snoop. The victim entry finishes when every snoop has
+been answered and its memory write, if any, has been taken by the memory port. Its home
+ID is then free for the next victim. The victim's line is not written back to the
+directory.
+
+Until it finishes, a victim entry is the head of its line. A request for the line that
+is accepted while the entry is active waits behind it, or behind the line's last
+tracker if there is one, and starts when its predecessor is done. A lookup that finds
+its own line in the victim buffer, either in the entries it checks one cycle after
+issue or as a victim carried by the row of an older lookup of its set still in the
+pipeline, changes nothing and is replayed. It looks up again once that victim entry has
+finished. A read of the line issued after that sees the victim's memory write, because
+the memory port orders it behind the write.
+
+A lookup that cannot make its entry is replayed with a cause, and its tracker looks up
+again on the following event.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Looks up again when
+   * - every enabled valid way of the set is busy
+     - a tracker or victim entry whose line is in the same set frees, including one
+       that frees while the lookup is still in the pipeline
+   * - a victim is needed and no victim entry is available
+     - a victim entry is handed to it (below)
+   * - its own line is in the victim buffer
+     - that victim entry has finished
+
+Full-buffer replays are kept in the order in which their lookups were replayed. A victim
+entry that frees while any of them waits is held for the oldest, and the other lookups
+cannot take it. The oldest then looks up again. If its lookup does not use the held entry
+(it now hits, finds an invalid way, or every way is busy), the entry goes to the next
+full-buffer replay, or becomes available when none waits. While a full-buffer replay
+waits, a lookup that needs a victim is itself replayed for a full buffer, so a stream
+of new lookups cannot starve the oldest.
+
+Broadcast sets
+^^^^^^^^^^^^^^
+
+An uncorrectable error in a directory entry disables its way, and the way is not
+matched, allocated or updated until software clears it. The error event is raised once,
+when the way is disabled. The set is entered in the eight-entry broadcast-set table
+(the lowest free entry) with the mask of its disabled ways, or the way is added to the
+mask of the set's existing entry. A set counts as a broadcast set while any of its ways
+is disabled.
+
+A lookup in a broadcast set that hits an enabled way is served from the entry as usual.
+A lookup that misses the enabled ways cannot tell who holds the line, so it sends a
+recall to every agent, merges any dirty data over memory, writes that data to memory
+and then proceeds as a miss. Recall rather than invalidate is used, because any agent
+may hold the line dirty.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Request
+     - Recalled agents
+     - Then
+   * - ReadShared, ReadUnique, CleanUnique
+     - every agent except R
+     - served as ReadUnique on I: data, E, the entry made O by R (a victim may be
+       needed)
+   * - ReadNoSnp
+     - every agent, R included
+     - data, grant none, no entry
+   * - WriteNoSnp
+     - every agent, R included
+     - DBID at once, written bytes win over recalled dirty bytes, Comp after the data
+       and the last answer, no entry
+   * - WriteBackFull, WriteBackPartial
+     - every agent, R included
+     - stale: Comp without DBID, sent after the last answer. R's dirty data reaches
+       home as its recall answer, so R has no copy when the Comp arrives.
+   * - Evict
+     - none
+     - Comp, nothing changes
+   * - Atomic
+     - every agent, R included
+     - executes on the merged line, as for an atomic on I
+
+The requester is included for writebacks, atomics and non-coherent requests because
+its own dirty copy may be the only current one.
+
+A ninth broadcast set, an uncorrectable error in a set that is not in the table while
+all eight entries are valid, puts the whole directory in broadcast mode
+(``CTRL`` bit 1) and raises the broadcast-overflow event. In broadcast mode every
+lookup that misses the enabled ways broadcasts as above, in every set.
+
+Software flushes the caches and then writes 0 to bit 31 of a ``BCAST_SET`` register.
+The home rewrites every disabled way of that set as invalid with good check bits,
+enables it and frees the table entry. The register reads valid until the rewrite has
+been made. Software ends broadcast mode by writing 0 to ``CTRL`` bit 1. A set whose
+disabled way was never entered in the table keeps its way disabled, and its next lookup
+tries to enter it again, which sets broadcast mode again while the table is full.
+
+An uncorrectable error can hit a set while transactions on it are in flight. Each one
+completes correctly.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Transaction
+     - What it does
+   * - A tracker that holds the disabled way from its own lookup
+     - Finishes exactly as its lookup result says (snoops, data, completion, memory
+       write). The entry it wrote is lost with the way, so the next lookup of its line
+       misses and broadcasts.
+   * - A tracker whose lookup of the set is still in the pipeline
+     - Sees the way disabled, because it takes the newer row. If its line was in that
+       way it misses and broadcasts.
+   * - A tracker replayed on the set
+     - Looks up again on its usual event and sees a broadcast set.
+   * - A victim entry of the set
+     - Holds its own copy of the entry and finishes normally.
+   * - The lookup that found the error
+     - If its line was in the disabled way it misses and broadcasts, otherwise it is
+       served as usual.
 
 lhn128 presence format
 ^^^^^^^^^^^^^^^^^^^^^^
