@@ -22,8 +22,10 @@ rtl/dir/lhn_dir_presence.sv
 rtl/dir/lhn_dir_plru.sv
 rtl/dir/lhn_dir_ecc.sv
 rtl/dir/lhn_dir_decide.sv
+rtl/dir/lhn_dir_bcast.sv
 rtl/dir/lhn_dir.sv
 rtl/snoop/lhn_snoop.sv
+rtl/victim/lhn_victim.sv
 rtl/linebuf/lhn_linebuf_pkg.sv
 rtl/linebuf/lhn_linebuf_bank.sv
 rtl/linebuf/lhn_linebuf.sv

@@ -1,10 +1,12 @@
 // latacunga-hn home node slice.
 // Requests enter through ingress, are serialized per line by the hazard unit and
 // run in the tracker table, which drives the directory pipeline, the snoop unit,
-// the memory port and the line buffers. Egress arbitrates the three fabric output
-// channels under credits. The victim engine, the atomic ALU and line cache, and the
-// RAS unit are not built yet, so their outputs are tied to idle values here.
+// the memory port and the line buffers. The victim engine drains entries that the
+// directory evicts. Egress arbitrates the three fabric output channels under
+// credits. The atomic ALU and line cache, and the RAS unit are not built yet, so
+// their outputs are tied to idle values here.
 module lhn_top
+  import lhn_cfg_pkg::*;
   import lhn_pkg::*;
 (
     input logic clk,
@@ -131,6 +133,36 @@ module lhn_top
   snp_job_t dir_snp_job;
   logic dir_ras_evt_valid;
   evt_t dir_ras_evt;
+  logic dir_vic_alloc_valid;
+  vic_alloc_t dir_vic_alloc;
+  bcast_entry_t [BCAST_SETS-1:0] dir_ras_bcast;
+  logic dir_ras_global_bcast;
+
+  // victim engine
+  victim_vec_t vic_dir_valid;
+  line_t [VICTIMS-1:0] vic_dir_line;
+  victim_vec_t vic_dir_free;
+  logic vic_dir_waiting;
+  victim_vec_t vic_dir_held;
+  owner_t [VICTIMS-1:0] vic_dir_held_owner;
+  logic vic_snp_job_valid;
+  snp_job_t vic_snp_job;
+  logic vic_lb_clear_valid;
+  owner_t vic_lb_clear_line;
+  logic vic_trk_wr_ready;
+  logic vic_axi_wr_valid;
+  axi_req_t vic_axi_wr;
+  logic vic_haz_alloc_valid;
+  victim_t vic_haz_alloc_index;
+  line_t vic_haz_alloc_line;
+  victim_vec_t vic_haz_retire;
+  logic vic_trk_wake_valid;
+  set_t vic_trk_wake_set;
+  logic vic_trk_grant_valid;
+  trk_t vic_trk_grant_id;
+  logic vic_ras_evt_valid;
+  evt_t vic_ras_evt;
+  evt_count_t vic_ras_evt_count;
 
   // snoop unit
   logic snp_egr_snp_valid;
@@ -180,8 +212,11 @@ module lhn_top
   logic egr_snp_snp_ready;
   logic egr_lb_dout_ready;
 
-  // units not built yet: RAS quarantine mask
+  // units not built yet: RAS quarantine mask and broadcast-set clears
   agent_vec_t ras_quarantine;
+  logic ras_dir_bcast_clear_valid;
+  logic [BCAST_INDEX_W-1:0] ras_dir_bcast_clear_index;
+  logic ras_dir_global_clear;
 
   // input channel fires
   logic answer_ready_q;
@@ -235,6 +270,10 @@ module lhn_top
       .ing_alloc_id   (ing_alloc_id),
       .ing_alloc_req  (ing_alloc_req),
       .trk_haz_retire (trk_retire),
+      .vic_haz_alloc_valid(vic_haz_alloc_valid),
+      .vic_haz_alloc_index(vic_haz_alloc_index),
+      .vic_haz_alloc_line(vic_haz_alloc_line),
+      .vic_haz_retire (vic_haz_retire),
       .haz_trk_head   (haz_trk_head)
   );
 
@@ -254,6 +293,11 @@ module lhn_top
       .trk_dir_busy_ways     (trk_dir_busy_ways),
       .dir_trk_result_valid  (dir_trk_result_valid),
       .dir_trk_result        (dir_trk_result),
+      .vic_trk_wake_valid    (vic_trk_wake_valid),
+      .vic_trk_wake_set      (vic_trk_wake_set),
+      .vic_trk_grant_valid   (vic_trk_grant_valid),
+      .vic_trk_grant_id      (vic_trk_grant_id),
+      .vic_trk_busy          (vic_dir_valid),
       .snp_trk_done_valid    (snp_trk_done_valid),
       .snp_trk_done          (snp_trk_done),
       .snp_trk_compack_valid (snp_trk_compack_valid),
@@ -269,7 +313,7 @@ module lhn_top
       .axi_trk_rd_done_owner (axi_trk_rd_done_owner),
       .axi_trk_rd_done_error (axi_trk_rd_done_error),
       .trk_axi_wr_valid      (trk_axi_wr_valid),
-      .axi_trk_wr_ready      (axi_trk_wr_ready),
+      .axi_trk_wr_ready      (vic_trk_wr_ready),
       .trk_axi_wr            (trk_axi_wr),
       .axi_trk_wr_taken_valid(axi_trk_wr_taken_valid),
       .axi_trk_wr_taken_owner(axi_trk_wr_taken_owner),
@@ -295,11 +339,24 @@ module lhn_top
       .dir_trk_bank_free   (dir_trk_bank_free),
       .dir_trk_busy_set    (dir_trk_busy_set),
       .trk_dir_busy_ways   (trk_dir_busy_ways),
+      .vic_dir_valid       (vic_dir_valid),
+      .vic_dir_line        (vic_dir_line),
+      .vic_dir_free        (vic_dir_free),
+      .vic_dir_waiting     (vic_dir_waiting),
+      .vic_dir_held        (vic_dir_held),
+      .vic_dir_held_owner  (vic_dir_held_owner),
+      .dir_vic_alloc_valid (dir_vic_alloc_valid),
+      .dir_vic_alloc       (dir_vic_alloc),
       .dir_trk_result_valid(dir_trk_result_valid),
       .dir_trk_result      (dir_trk_result),
       .dir_snp_job_valid   (dir_snp_job_valid),
       .dir_snp_job         (dir_snp_job),
       .ras_dir_quarantine  (ras_quarantine),
+      .dir_ras_bcast       (dir_ras_bcast),
+      .dir_ras_global_bcast(dir_ras_global_bcast),
+      .ras_dir_bcast_clear_valid(ras_dir_bcast_clear_valid),
+      .ras_dir_bcast_clear_index(ras_dir_bcast_clear_index),
+      .ras_dir_global_clear(ras_dir_global_clear),
       .dir_ras_evt_valid   (dir_ras_evt_valid),
       .dir_ras_evt         (dir_ras_evt)
   );
@@ -309,6 +366,8 @@ module lhn_top
       .rst_n                (rst_n_sync),
       .dir_snp_job_valid    (dir_snp_job_valid),
       .dir_snp_job          (dir_snp_job),
+      .vic_snp_job_valid    (vic_snp_job_valid),
+      .vic_snp_job          (vic_snp_job),
       .snp_egr_snp_valid    (snp_egr_snp_valid),
       .egr_snp_snp_ready    (egr_snp_snp_ready),
       .snp_egr_snp          (snp_egr_snp),
@@ -331,6 +390,8 @@ module lhn_top
       .rst_n                 (rst_n_sync),
       .ing_alloc_valid       (ing_alloc_valid),
       .ing_alloc_id          (ing_alloc_id),
+      .vic_lb_clear_valid    (vic_lb_clear_valid),
+      .vic_lb_clear_line     (vic_lb_clear_line),
       .din_fire              (din_fire),
       .din_msg               (din_msg),
       .snp_lb_din_accept     (snp_lb_din_accept),
@@ -361,9 +422,9 @@ module lhn_top
       .trk_axi_rd_valid      (trk_axi_rd_valid),
       .axi_trk_rd_ready      (axi_trk_rd_ready),
       .trk_axi_rd            (trk_axi_rd),
-      .trk_axi_wr_valid      (trk_axi_wr_valid),
+      .trk_axi_wr_valid      (vic_axi_wr_valid),
       .axi_trk_wr_ready      (axi_trk_wr_ready),
-      .trk_axi_wr            (trk_axi_wr),
+      .trk_axi_wr            (vic_axi_wr),
       .axi_trk_rd_done_valid (axi_trk_rd_done_valid),
       .axi_trk_rd_done_owner (axi_trk_rd_done_owner),
       .axi_trk_rd_done_error (axi_trk_rd_done_error),
@@ -412,6 +473,46 @@ module lhn_top
       .axi_ras_evt           (axi_ras_evt)
   );
 
+  lhn_victim u_victim (
+      .clk                   (clk),
+      .rst_n                 (rst_n_sync),
+      .dir_vic_alloc_valid   (dir_vic_alloc_valid),
+      .dir_vic_alloc         (dir_vic_alloc),
+      .dir_trk_result_valid  (dir_trk_result_valid),
+      .dir_trk_result        (dir_trk_result),
+      .vic_dir_valid         (vic_dir_valid),
+      .vic_dir_line          (vic_dir_line),
+      .vic_dir_free          (vic_dir_free),
+      .vic_dir_waiting       (vic_dir_waiting),
+      .vic_dir_held          (vic_dir_held),
+      .vic_dir_held_owner    (vic_dir_held_owner),
+      .vic_snp_job_valid     (vic_snp_job_valid),
+      .vic_snp_job           (vic_snp_job),
+      .snp_trk_done_valid    (snp_trk_done_valid),
+      .snp_trk_done          (snp_trk_done),
+      .vic_lb_clear_valid    (vic_lb_clear_valid),
+      .vic_lb_clear_line     (vic_lb_clear_line),
+      .trk_axi_wr_valid      (trk_axi_wr_valid),
+      .vic_trk_wr_ready      (vic_trk_wr_ready),
+      .trk_axi_wr            (trk_axi_wr),
+      .vic_axi_wr_valid      (vic_axi_wr_valid),
+      .axi_vic_wr_ready      (axi_trk_wr_ready),
+      .vic_axi_wr            (vic_axi_wr),
+      .axi_trk_wr_taken_valid(axi_trk_wr_taken_valid),
+      .axi_trk_wr_taken_owner(axi_trk_wr_taken_owner),
+      .vic_haz_alloc_valid   (vic_haz_alloc_valid),
+      .vic_haz_alloc_index   (vic_haz_alloc_index),
+      .vic_haz_alloc_line    (vic_haz_alloc_line),
+      .vic_haz_retire        (vic_haz_retire),
+      .vic_trk_wake_valid    (vic_trk_wake_valid),
+      .vic_trk_wake_set      (vic_trk_wake_set),
+      .vic_trk_grant_valid   (vic_trk_grant_valid),
+      .vic_trk_grant_id      (vic_trk_grant_id),
+      .vic_ras_evt_valid     (vic_ras_evt_valid),
+      .vic_ras_evt           (vic_ras_evt),
+      .vic_ras_evt_count     (vic_ras_evt_count)
+  );
+
   // response sources
   assign src_egr_rsp_valid[RSP_SRC_INGRESS] = ing_egr_rsp_valid;
   assign src_egr_rsp[RSP_SRC_INGRESS]       = ing_egr_rsp;
@@ -445,6 +546,9 @@ module lhn_top
 
   // RAS unit not built yet: no quarantine, registers read as zero, no interrupt
   assign ras_quarantine = '0;
+  assign ras_dir_bcast_clear_valid = 1'b0;
+  assign ras_dir_bcast_clear_index = '0;
+  assign ras_dir_global_clear = 1'b0;
   assign apb_prdata     = '0;
   assign apb_pready     = 1'b1;
   assign apb_pslverr    = 1'b0;
@@ -456,6 +560,8 @@ module lhn_top
   assign unused_evt = ^{ing_ras_evt_valid, ing_ras_evt, trk_ras_evt_valid, trk_ras_evt,
                         dir_ras_evt_valid, dir_ras_evt, snp_ras_evt_valid, snp_ras_evt,
                         lb_ras_evt_valid, lb_ras_evt, axi_ras_evt_valid, axi_ras_evt,
+                        vic_ras_evt_valid, vic_ras_evt, vic_ras_evt_count, dir_ras_bcast,
+                        dir_ras_global_bcast,
                         apb_paddr, apb_psel, apb_penable, apb_pwrite, apb_pwdata,
                         apb_pstrb, apb_pprot};
   /* verilator lint_on UNUSEDSIGNAL */

@@ -1,10 +1,13 @@
 // D3 of the directory pipeline: tag compare, request table and row update.
 // The hit entry is decoded with the quarantine mask applied, the request table
 // gives the home action and the entry after the lookup, and a miss that makes an
-// entry takes an invalid way chosen by pLRU. The new row goes to D4 to be encoded
-// and written, and to younger lookups of the same set through the bypass.
+// entry takes an invalid way chosen by pLRU, or evicts the pLRU choice among the
+// idle valid ways into a victim entry. A miss in a broadcast set recalls every
+// agent. The new row goes to D4 to be encoded and written, and to younger lookups
+// of the same set through the bypass, together with the victims it carries.
 
 module lhn_dir_decide
+  import lhn_cfg_pkg::*;
   import lhn_pkg::*;
   import lhn_dir_pkg::*;
 (
@@ -12,12 +15,23 @@ module lhn_dir_decide
     input  dir_row_t    row,
     input  way_vec_t    busy,
     input  agent_vec_t  quarantine,
+    input  carry_list_t carry,
+    input  logic        in_victim,
+    input  victim_t     in_victim_index,
+    input  victim_vec_t victim_free,
+    input  logic        bcast_all,
     output dir_result_t result,
     output logic        job_valid,
     output snp_job_t    job,
     output dir_row_t    row_new,
-    output way_vec_t    touched
+    output way_vec_t    touched,
+    output logic        evict,
+    output victim_t     evict_index,
+    output dir_entry_t  evict_entry,
+    output carry_list_t carry_new
 );
+
+  localparam agent_vec_t ALL_AGENTS = {AGENTS{1'b1}};
 
   tag_t   lookup_tag;
   agent_t requester;
@@ -59,6 +73,37 @@ module lhn_dir_decide
       end
     end
   end
+
+  // Own line carried as a victim of a lookup ahead
+  logic [CARRY-1:0] carry_match;
+  logic             carried;
+  victim_t          carried_index;
+
+  for (genvar slot = 0; slot < CARRY; slot++) begin : gen_carry
+    assign carry_match[slot] = carry[slot].valid && (carry[slot].tag == lookup_tag);
+  end
+
+  always_comb begin
+    carried_index = in_victim_index;
+    for (int slot = CARRY - 1; slot >= 0; slot--) begin
+      if (carry_match[slot]) begin
+        carried_index = carry[slot].index;
+      end
+    end
+  end
+
+  assign carried = |carry_match;
+
+  logic    victim_wait;
+  victim_t victim_wait_index;
+
+  assign victim_wait       = in_victim || carried;
+  assign victim_wait_index = carried ? carried_index : in_victim_index;
+
+  // Broadcast set: a way is disabled, or the whole directory broadcasts
+  logic bcast_miss;
+
+  assign bcast_miss = (bcast_all || (|row.bad)) && !hit;
 
   // Presence of the hit entry, quarantined agents stripped
   pres_op_e   pres_op;
@@ -219,30 +264,81 @@ module lhn_dir_decide
 
       default: ;
     endcase
+
+    // Nobody knows who holds a line missed in a broadcast set, so every agent is
+    // recalled. Coherent reads leave the requester out and continue as
+    // ReadUnique on I.
+    if (bcast_miss && lookup.op != REQ_EVICT) begin
+      snoop    = 1'b1;
+      snoop_op = SNP_RECALL;
+      targets  = ALL_AGENTS & ~quarantine;
+      forward  = 1'b0;
+      unique case (lookup.op)
+        REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE: begin
+          targets     = ALL_AGENTS & ~quarantine & ~requester_onehot;
+          mem_read    = 1'b1;
+          send_data   = 1'b1;
+          grant       = GRANT_E;
+          state_table = DIR_O;
+          pres_op     = PRES_ONLY;
+        end
+        default: ;
+      endcase
+      snoop = |targets;
+    end
   end
 
   assign state_after = (evict_remove && presence_empty) ? DIR_I : state_table;
 
-  // Way: the hit, or an invalid way for a miss that makes an entry
+  // Way: the hit, an invalid way, or a victim for a miss that makes an entry
   logic     need_way;
   way_vec_t free_ways;
   logic     free_found;
-  way_t     free_way;
+  way_vec_t idle_ways;
+  logic     idle_found;
+  way_vec_t candidates;
+  // verilator lint_off UNUSEDSIGNAL
+  // the pLRU reports found for the mux above it
+  logic     choice_found;
+  // verilator lint_on UNUSEDSIGNAL
+  way_t     choice;
+  logic     entry_found;
+  // verilator lint_off UNUSEDSIGNAL
+  victim_vec_t entry_onehot;
+  // verilator lint_on UNUSEDSIGNAL
   logic     replay;
   way_t     way;
   logic     way_kept;
-  logic     idle_found;
 
-  assign need_way   = !hit && (state_after != DIR_I);
+  assign need_way   = !hit && !victim_wait && (state_after != DIR_I);
   assign free_ways  = ~way_valid & ~row.bad;
-  assign replay     = need_way && !free_found;
-  assign way        = hit ? hit_way : free_way;
-  assign way_kept   = hit || (need_way && free_found);
+  assign free_found = |free_ways;
+  assign idle_ways  = way_valid & ~busy;
+  assign idle_found = |idle_ways;
+  assign candidates = free_found ? free_ways : idle_ways;
 
-  // A full set would hand the pLRU choice among its idle ways to the victim
-  // engine. That engine is not built, so the choice reduces to whether any valid
-  // way is idle, which picks the replay cause.
-  assign idle_found = |(way_valid & ~busy);
+  lhn_ffs #(
+      .N(VICTIMS)
+  ) u_victim_entry (
+      .in    (victim_free),
+      .found (entry_found),
+      .onehot(entry_onehot),
+      .index (evict_index)
+  );
+
+  assign evict    = need_way && !free_found && idle_found && entry_found;
+  assign replay   = victim_wait || (need_way && !free_found && !evict);
+  assign way      = hit ? hit_way : choice;
+  assign way_kept = !victim_wait && (hit || (need_way && !replay));
+
+  always_comb begin
+    evict_entry = '0;
+    for (int index = 0; index < WAYS; index++) begin
+      if (way_t'(index) == choice) begin
+        evict_entry = row.ways[index];
+      end
+    end
+  end
 
   // New entry and pLRU
   dir_entry_t entry_new;
@@ -256,9 +352,9 @@ module lhn_dir_decide
 
   lhn_dir_plru u_plru (
       .state     (row.plru),
-      .candidates(free_ways),
-      .found     (free_found),
-      .choice    (free_way),
+      .candidates(candidates),
+      .found     (choice_found),
+      .choice    (choice),
       .touch     (way_kept && (state_after != DIR_I)),
       .touch_way (way),
       .state_new (plru_new)
@@ -274,6 +370,14 @@ module lhn_dir_decide
 
   assign touched = way_kept ? way_vec_t'(1) << way : '0;
 
+  // Victims carried on to younger lookups, newest first
+  always_comb begin
+    carry_new = carry;
+    if (evict) begin
+      carry_new = {carry[CARRY-2:0], carry_t'{valid: 1'b1, age: '0, tag: evict_entry.tag, index: evict_index}};
+    end
+  end
+
   // Result and snoop job
   always_comb begin
     result                   = '0;
@@ -284,9 +388,16 @@ module lhn_dir_decide
     result.owner_agent       = owner;
     result.requester_present = requester_present;
     result.lost_line         = lost_line;
+    result.victim            = victim_wait_index;
     if (replay) begin
-      result.replay       = 1'b1;
-      result.replay_cause = idle_found ? REPLAY_VICTIM_FULL : REPLAY_BUSY_WAYS;
+      result.replay = 1'b1;
+      if (victim_wait) begin
+        result.replay_cause = REPLAY_IN_VICTIM;
+      end else if (idle_found) begin
+        result.replay_cause = REPLAY_VICTIM_FULL;
+      end else begin
+        result.replay_cause = REPLAY_BUSY_WAYS;
+      end
     end else begin
       result.way_valid = way_kept;
       result.snoop     = snoop;

@@ -74,8 +74,47 @@ package lhn_dir_pkg;
     syndrome_t syndrome;
   } dir_ecc_report_t;
 
+  // Entries moved to the victim buffer by the lookups ahead in a bypass chain.
+  // A lookup whose D3 comes four or more cycles after the evicting D3 ran its
+  // victim-buffer check after the entry was written, so a carried victim is
+  // dropped at that age and three slots always suffice.
+  localparam int CARRY = 3;
+  localparam int CARRY_AGE_W = 2;
+  localparam logic [CARRY_AGE_W-1:0] CARRY_LAST_AGE = 2'd3;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [CARRY_AGE_W-1:0] age;
+    tag_t                   tag;
+    victim_t                index;
+  } carry_t;
+
+  typedef carry_t [CARRY-1:0] carry_list_t;
+
+  // One cycle older, dropping what no later lookup can need
+  function automatic carry_list_t carry_age(carry_list_t carry);
+    carry_list_t aged;
+    aged = carry;
+    for (int slot = 0; slot < CARRY; slot++) begin
+      aged[slot].valid = carry[slot].valid && (carry[slot].age != CARRY_LAST_AGE);
+      aged[slot].age   = carry[slot].age + CARRY_AGE_W'(1);
+    end
+    return aged;
+  endfunction
+
+  // Work types in the pipeline. A clear rewrites the disabled ways of a
+  // broadcast set and has no result.
+  typedef enum logic [1:0] {
+    WORK_LOOKUP = 2'd0,
+    WORK_CLEAR  = 2'd1
+  } dir_work_e;
+
   function automatic row_addr_t set_row(set_t set);
     return row_addr_t'(set >> BANK_W);
+  endfunction
+
+  function automatic line_t tag_line(tag_t tag, set_t set);
+    return {tag[TAG_W-1-:TAG_HIGH_W], set, tag[INTERLEAVE_W-1:0]};
   endfunction
 
   // A row taken from the lookup three places ahead reuses the RAM word register,

@@ -3,6 +3,9 @@
 // allocation cycle. A hit links the new tracker behind that tail and a miss makes it
 // the head of a new chain, with its head pulse in the next cycle. When a head retires,
 // the tracker linked behind it gets its head pulse in the cycle after the retire.
+// A victim entry is the head of its line from the cycle after the directory moves
+// it, and a request that finds no tracker tail on its line but an active victim
+// entry waits behind that entry until it retires.
 
 module lhn_hazard
   import lhn_pkg::*;
@@ -14,6 +17,10 @@ module lhn_hazard
     input  trk_t     ing_alloc_id,
     input  req_t     ing_alloc_req,
     input  trk_vec_t trk_haz_retire,
+    input  logic        vic_haz_alloc_valid,
+    input  victim_t     vic_haz_alloc_index,
+    input  line_t       vic_haz_alloc_line,
+    input  victim_vec_t vic_haz_retire,
     output trk_vec_t haz_trk_head
 );
 
@@ -33,6 +40,19 @@ module lhn_hazard
   trk_t     tail_index;
   trk_vec_t wake;
   trk_vec_t head_next;
+
+  // Victim entries
+  victim_vec_t victim_active_q;
+  victim_vec_t victim_tail_q;
+  line_t       victim_line_q     [VICTIMS];
+  trk_vec_t    behind_victim_q;
+  victim_vec_t victim_alloc_onehot;
+  victim_vec_t victim_match;
+  logic        victim_found;
+  victim_vec_t victim_onehot;
+  victim_t     victim_index;
+  logic        link;
+  victim_vec_t victim_linked;
 
   assign alloc_line   = ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W];
   assign alloc_onehot = ing_alloc_valid ? trk_vec_t'(1) << ing_alloc_id : '0;
@@ -54,12 +74,50 @@ module lhn_hazard
       .index (tail_index)
   );
 
-  // Wake-up behind retiring heads
-  for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_wake
-    assign wake[entry] = active_q[entry] && waiting_q[entry] && trk_haz_retire[prev_q[entry]];
+  // Victim CAM, used only when no tracker tail matches
+  for (genvar entry = 0; entry < VICTIMS; entry++) begin : gen_victim_match
+    assign victim_match[entry] = victim_active_q[entry] && victim_tail_q[entry] &&
+        !vic_haz_retire[entry] && (victim_line_q[entry] == alloc_line);
   end
 
-  assign head_next = wake | (tail_found ? '0 : alloc_onehot);
+  lhn_ffs #(
+      .N(VICTIMS)
+  ) u_victim_ffs (
+      .in    (victim_match),
+      .found (victim_found),
+      .onehot(victim_onehot),
+      .index (victim_index)
+  );
+
+  assign link = tail_found || victim_found;
+  assign victim_linked = (ing_alloc_valid && !tail_found) ? victim_onehot : '0;
+  assign victim_alloc_onehot = vic_haz_alloc_valid ? victim_vec_t'(1) << vic_haz_alloc_index : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_active_q <= '0;
+      victim_tail_q   <= '0;
+    end else begin
+      victim_active_q <= (victim_active_q & ~vic_haz_retire) | victim_alloc_onehot;
+      victim_tail_q   <= (victim_tail_q & ~vic_haz_retire & ~victim_linked) | victim_alloc_onehot;
+    end
+  end
+
+  for (genvar entry = 0; entry < VICTIMS; entry++) begin : gen_victim
+    always_ff @(posedge clk) begin
+      if (victim_alloc_onehot[entry]) begin
+        victim_line_q[entry] <= vic_haz_alloc_line;
+      end
+    end
+  end
+
+  // Wake-up behind retiring heads
+  for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_wake
+    assign wake[entry] = active_q[entry] && waiting_q[entry] && (behind_victim_q[entry] ?
+        vic_haz_retire[victim_t'(prev_q[entry])] : trk_haz_retire[prev_q[entry]]);
+  end
+
+  assign head_next = wake | (link ? '0 : alloc_onehot);
 
   // Chain flags
   always_ff @(posedge clk or negedge rst_n) begin
@@ -67,10 +125,10 @@ module lhn_hazard
       active_q  <= '0;
       tail_q    <= '0;
       waiting_q <= '0;
-    end else if (ing_alloc_valid || (trk_haz_retire != '0)) begin
+    end else if (ing_alloc_valid || (trk_haz_retire != '0) || (vic_haz_retire != '0)) begin
       active_q <= (active_q & ~trk_haz_retire) | alloc_onehot;
       tail_q <= (tail_q & ~trk_haz_retire & ~(ing_alloc_valid ? tail_onehot : '0)) | alloc_onehot;
-      waiting_q <= (waiting_q & ~wake & ~trk_haz_retire) | (tail_found ? alloc_onehot : '0);
+      waiting_q <= (waiting_q & ~wake & ~trk_haz_retire) | (link ? alloc_onehot : '0);
     end
   end
 
@@ -78,8 +136,9 @@ module lhn_hazard
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_entry
     always_ff @(posedge clk) begin
       if (alloc_onehot[entry]) begin
-        line_q[entry] <= alloc_line;
-        prev_q[entry] <= tail_index;
+        line_q[entry]          <= alloc_line;
+        prev_q[entry]          <= tail_found ? tail_index : trk_t'(victim_index);
+        behind_victim_q[entry] <= !tail_found;
       end
     end
   end

@@ -15,6 +15,8 @@ module lhn_linebuf
     // allocation
     input logic ing_alloc_valid,
     input trk_t ing_alloc_id,
+    input logic   vic_lb_clear_valid,
+    input owner_t vic_lb_clear_line,
 
     // data-in
     input logic     din_fire,
@@ -165,6 +167,8 @@ module lhn_linebuf
         .rst_n               (rst_n),
         .clear_valid         (ing_alloc_valid),
         .clear_line          (owner_t'(ing_alloc_id)),
+        .victim_clear_valid  (vic_lb_clear_valid),
+        .victim_clear_line   (vic_lb_clear_line),
         .apply_valid         (apply_valid),
         .apply_line          (din_here ? din_a.owner : axi_lb_rbeat.owner),
         .apply_rank          (din_here ? din_rank_a : RANK_MEMORY),

@@ -18,6 +18,8 @@ module lhn_linebuf_bank
     // line cleared for a new owner
     input logic   clear_valid,
     input owner_t clear_line,
+    input logic   victim_clear_valid,
+    input owner_t victim_clear_line,
 
     // beat to rank and write
     input logic       apply_valid,
@@ -148,7 +150,8 @@ module lhn_linebuf_bank
     assign rank_apply_pick[line] = apply_hit[line] ? RANK_W'(rank_q[line]) : '0;
     assign rank_read_pick[line] = read_hit[line] ? RANK_W'(rank_q[line]) : '0;
 
-    assign clear_hit = clear_valid && (clear_line == owner_t'(line));
+    assign clear_hit = (clear_valid && (clear_line == owner_t'(line))) ||
+        (victim_clear_valid && (victim_clear_line == owner_t'(line)));
     assign write_hit = enter_a && apply_hit[line];
     assign poison_hit = (poison_a && apply_hit[line])
         || (valid_m1_q && flag_m1 && (op_m1_q.line == owner_t'(line)));

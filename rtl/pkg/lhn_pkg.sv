@@ -72,6 +72,8 @@ package lhn_pkg;
   typedef logic [PRESENCE_W-1:0] presence_t;
   typedef logic [BEAT_W-1:0] beat_data_t;
   typedef logic [BEAT_BYTES-1:0] beat_mask_t;
+  typedef logic [$clog2(VICTIMS)-1:0] victim_t;
+  typedef logic [VICTIMS-1:0] victim_vec_t;
 
   // request opcodes
   typedef enum logic [3:0] {
@@ -266,7 +268,8 @@ package lhn_pkg;
   typedef enum logic [1:0] {
     REPLAY_NONE        = 2'd0,
     REPLAY_BUSY_WAYS   = 2'd1,
-    REPLAY_VICTIM_FULL = 2'd2
+    REPLAY_VICTIM_FULL = 2'd2,
+    REPLAY_IN_VICTIM   = 2'd3
   } replay_cause_e;
 
   // directory result at D4, directory to tracker
@@ -274,6 +277,7 @@ package lhn_pkg;
     owner_t owner;
     logic replay;
     replay_cause_e replay_cause;
+    victim_t victim;
     set_t set;
     way_t way;
     logic way_valid;
@@ -288,6 +292,15 @@ package lhn_pkg;
     logic stale;
     logic lost_line;
   } dir_result_t;
+
+  // entry moved to the victim buffer at D4, directory to victim engine
+  typedef struct packed {
+    victim_t    index;
+    line_t      line;
+    dir_state_e state;
+    agent_vec_t targets;
+    logic       lost;
+  } vic_alloc_t;
 
   // snoop job, directory (or victim engine) to snoop unit
   typedef struct packed {

@@ -14,6 +14,10 @@ module lhn_snoop
     input logic     dir_snp_job_valid,
     input snp_job_t dir_snp_job,
 
+    // jobs from the victim engine, for the owner IDs past the trackers
+    input logic     vic_snp_job_valid,
+    input snp_job_t vic_snp_job,
+
     // snoops toward egress
     output logic snp_egr_snp_valid,
     input  logic egr_snp_snp_ready,
@@ -123,6 +127,15 @@ module lhn_snoop
 
   owner_vec_t                            job_write;
   logic                                  job_has_targets;
+  snp_job_t                              job_in              [OWNERS];
+
+  // victim jobs wait in their own queue and take turns with the others
+  logic                                  victim_push;
+  logic                                  victim_pop_valid;
+  logic                                  victim_pop;
+  owner_t                                victim_head;
+  logic                                  victim_turn_q;
+  owner_t                                pop_owner;
 
   // fan-out
   logic                                  queue_push;
@@ -135,6 +148,8 @@ module lhn_snoop
   fanout_t                               job_fanout;
   fanout_t                               job_fanout_rest;
   logic           [$clog2(OWNERS+1)-1:0] queue_count;
+  logic                                  victim_push_ready;
+  logic           [$clog2(VICTIMS+1)-1:0] victim_count;
 
   logic                                  work_valid_q;
   fanout_t                               work_q;
@@ -193,16 +208,23 @@ module lhn_snoop
   evt_t                                  evt_next;
 
   // Job arrival
-  assign job_write       = dir_snp_job_valid ? owner_decode(dir_snp_job.owner) : '0;
+  assign job_write = (dir_snp_job_valid ? owner_decode(dir_snp_job.owner) : '0) |
+      (vic_snp_job_valid ? owner_decode(vic_snp_job.owner) : '0);
   assign job_has_targets = |dir_snp_job.targets;
 
   for (genvar owner = 0; owner < OWNERS; owner++) begin : gen_job
+    if (owner >= TRACKERS) begin : gen_victim_owner
+      assign job_in[owner] = vic_snp_job;
+    end else begin : gen_tracker_owner
+      assign job_in[owner] = dir_snp_job;
+    end
+
     always_ff @(posedge clk) begin
       if (job_write[owner]) begin
-        job_op_q[owner]    <= dir_snp_job.op;
-        fwd_agent_q[owner] <= dir_snp_job.fwd_agent;
-        fwd_txn_q[owner]   <= dir_snp_job.fwd_txn;
-        job_line_q[owner]  <= dir_snp_job.line;
+        job_op_q[owner]    <= job_in[owner].op;
+        fwd_agent_q[owner] <= job_in[owner].fwd_agent;
+        fwd_txn_q[owner]   <= job_in[owner].fwd_txn;
+        job_line_q[owner]  <= job_in[owner].line;
       end
     end
 
@@ -234,9 +256,35 @@ module lhn_snoop
       .count     (queue_count)
   );
 
+  lhn_fifo #(
+      .WIDTH(OWNER_W),
+      .DEPTH(VICTIMS)
+  ) u_victim_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(victim_push),
+      .push_ready(victim_push_ready),
+      .push_data (vic_snp_job.owner),
+      .pop_valid (victim_pop_valid),
+      .pop_ready (victim_pop),
+      .pop_data  (victim_head),
+      .count     (victim_count)
+  );
+
+  assign victim_push = vic_snp_job_valid && (|vic_snp_job.targets);
+  assign pop_owner   = victim_pop ? victim_head : queue_head;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_turn_q <= 1'b0;
+    end else if (victim_pop || queue_pop) begin
+      victim_turn_q <= queue_pop;
+    end
+  end
+
   // A queued job has sent nothing yet, so its pending vector is still the
   // full target list.
-  assign queue_head_onehot = owner_decode(queue_head);
+  assign queue_head_onehot = owner_decode(pop_owner);
 
   always_comb begin
     queue_fanout = '0;
@@ -250,7 +298,7 @@ module lhn_snoop
         queue_fanout.line      = job_line_q[owner];
       end
     end
-    queue_fanout.owner = queue_head;
+    queue_fanout.owner = pop_owner;
   end
 
   assign job_fanout = '{
@@ -265,8 +313,8 @@ module lhn_snoop
 
   // A new job skips the queue and sends its first snoop at once when nothing
   // is ahead of it, which keeps the snoop unit to one cycle of latency.
-  assign candidate_from_job = !work_valid_q && !queue_pop_valid && dir_snp_job_valid &&
-      job_has_targets;
+  assign candidate_from_job = !work_valid_q && !queue_pop_valid && !victim_pop_valid &&
+      dir_snp_job_valid && job_has_targets;
   assign candidate_valid = work_valid_q || candidate_from_job;
   assign candidate = work_valid_q ? work_q : job_fanout;
 
@@ -297,14 +345,16 @@ module lhn_snoop
   // The work register keeps a flag for "one target left", so the end of a job
   // is known without waiting for the target search.
   assign work_frees     = !work_valid_q || (send_load && work_last_q);
-  assign queue_pop      = queue_pop_valid && work_frees;
-  assign job_to_work    = dir_snp_job_valid && job_has_targets && !queue_pop_valid && work_frees;
+  assign victim_pop     = victim_pop_valid && work_frees && (!queue_pop_valid || victim_turn_q);
+  assign queue_pop      = queue_pop_valid && work_frees && !victim_pop;
+  assign job_to_work    = dir_snp_job_valid && job_has_targets && !queue_pop_valid &&
+      !victim_pop_valid && work_frees;
   assign queue_push     = dir_snp_job_valid && job_has_targets && !job_to_work;
 
   always_comb begin
     if (work_valid_q && !work_frees) begin
       work_last_next = !three_or_more(work_q.remaining);
-    end else if (queue_pop) begin
+    end else if (queue_pop || victim_pop) begin
       work_last_next = !two_or_more(queue_fanout.remaining);
     end else if (job_sends_first) begin
       work_last_next = !three_or_more(dir_snp_job.targets);
@@ -318,9 +368,11 @@ module lhn_snoop
       work_valid_q <= 1'b0;
       work_last_q  <= 1'b0;
     end else begin
-      work_valid_q <= work_valid_q ? !work_frees || queue_pop || job_to_work
-                                   : queue_pop || (job_to_work && !(job_sends_first && job_single));
-      if ((work_valid_q && !work_frees && send_load) || queue_pop || job_to_work) begin
+      work_valid_q <= work_valid_q ? !work_frees || queue_pop || victim_pop || job_to_work
+                                   : queue_pop || victim_pop ||
+                                     (job_to_work && !(job_sends_first && job_single));
+      if ((work_valid_q && !work_frees && send_load) || queue_pop || victim_pop || job_to_work)
+      begin
         work_last_q <= work_last_next;
       end
     end
@@ -331,7 +383,7 @@ module lhn_snoop
       if (send_load) begin
         work_q.remaining <= candidate_rest;
       end
-    end else if (queue_pop) begin
+    end else if (queue_pop || victim_pop) begin
       work_q <= queue_fanout;
     end else if (job_to_work) begin
       work_q <= job_fanout_rest;
@@ -451,7 +503,7 @@ module lhn_snoop
       if (!rst_n) begin
         pending_q[owner] <= '0;
       end else if (job_write[owner] || pending_clear[owner] != '0) begin
-        pending_q[owner] <= job_write[owner] ? dir_snp_job.targets : pending_next[owner];
+        pending_q[owner] <= job_write[owner] ? job_in[owner].targets : pending_next[owner];
       end
     end
 
@@ -476,7 +528,8 @@ module lhn_snoop
       if (!rst_n) begin
         done_ready_q[owner] <= 1'b0;
       end else if (job_write[owner] || pending_drained[owner] || done_grant[owner]) begin
-        done_ready_q[owner] <= (job_write[owner] && !job_has_targets) || pending_drained[owner];
+        done_ready_q[owner] <= (job_write[owner] && !(|job_in[owner].targets)) ||
+            pending_drained[owner];
       end
     end
   end
@@ -556,7 +609,8 @@ module lhn_snoop
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   assign unused_inputs = ^{din_msg.payload_parity, din_msg.din.poison, din_msg.din.mask,
-                           din_msg.din.data, queue_push_ready, queue_count, target_found};
+                           din_msg.din.data, queue_push_ready, queue_count, target_found,
+                           victim_push_ready, victim_count};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

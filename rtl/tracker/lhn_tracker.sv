@@ -28,6 +28,13 @@ module lhn_tracker
     input  logic                    dir_trk_result_valid,
     input  dir_result_t             dir_trk_result,
 
+    // victim engine
+    input logic        vic_trk_wake_valid,
+    input set_t        vic_trk_wake_set,
+    input logic        vic_trk_grant_valid,
+    input trk_t        vic_trk_grant_id,
+    input victim_vec_t vic_trk_busy,
+
     // snoop unit
     input logic      snp_trk_done_valid,
     input snp_done_t snp_trk_done,
@@ -187,6 +194,8 @@ module lhn_tracker
 
   assign outcome = '{
           replay: dir_trk_result.replay,
+          replay_cause: dir_trk_result.replay_cause,
+          victim: dir_trk_result.victim,
           set: dir_trk_result.set,
           way: dir_trk_result.way,
           way_valid: dir_trk_result.way_valid,
@@ -256,6 +265,10 @@ module lhn_tracker
         .result        (outcome),
         .wake_valid    (wake_valid_q),
         .wake_set      (wake_set_q),
+        .victim_wake_valid(vic_trk_wake_valid),
+        .victim_wake_set(vic_trk_wake_set),
+        .victim_grant  (vic_trk_grant_valid && (vic_trk_grant_id == trk_t'(index))),
+        .victim_busy   (vic_trk_busy),
         .snoop_done    (snoop_done_hit[index]),
         .snoop_got_data(snp_trk_done.got_data),
         .snoop_fwd_done(snp_trk_done.fwd_done),
@@ -586,7 +599,7 @@ module lhn_tracker
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   assign unused_inputs = ^{dir_trk_result.state_before,
-                           dir_trk_result.requester_present, dir_trk_result.replay_cause,
+                           dir_trk_result.requester_present,
                            din_msg.payload_parity, din_msg.din.attempt, din_msg.din.poison,
                            din_msg.din.mask, din_msg.din.data, ing_alloc_req.amo_op,
                            ing_alloc_req.amo_size64, ing_alloc_req.amo_posted,

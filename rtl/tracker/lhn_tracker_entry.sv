@@ -1,7 +1,9 @@
 // One tracker entry: the request, the directory lookup with its replays, and
 // the class flow that runs on the lookup result. The entry keeps the (set, way)
 // its lookup was given until it retires, so the directory sees the way as busy.
-// A replayed lookup waits for a retire in its own set and is reissued then.
+// A replayed lookup waits for the event its cause names: a tracker or victim
+// entry of its set freeing, a victim entry held for it, or the victim entry that
+// holds its own line finishing.
 module lhn_tracker_entry
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -19,6 +21,10 @@ module lhn_tracker_entry
     input trk_outcome_t result,
     input logic         wake_valid,
     input set_t         wake_set,
+    input logic         victim_wake_valid,
+    input set_t         victim_wake_set,
+    input logic         victim_grant,
+    input victim_vec_t  victim_busy,
 
     input logic snoop_done,
     input logic snoop_got_data,
@@ -53,14 +59,16 @@ module lhn_tracker_entry
     output way_t          record_way
 );
 
-  typedef enum logic [2:0] {
-    ENTRY_IDLE        = 3'd0,
-    ENTRY_WAIT_HEAD   = 3'd1,
-    ENTRY_LOOKUP      = 3'd2,
-    ENTRY_LOOKUP_WAIT = 3'd3,
-    ENTRY_REPLAY      = 3'd4,
-    ENTRY_RUN         = 3'd5,
-    ENTRY_REJECT      = 3'd6
+  typedef enum logic [3:0] {
+    ENTRY_IDLE          = 4'd0,
+    ENTRY_WAIT_HEAD     = 4'd1,
+    ENTRY_LOOKUP        = 4'd2,
+    ENTRY_LOOKUP_WAIT   = 4'd3,
+    ENTRY_REPLAY        = 4'd4,
+    ENTRY_RUN           = 4'd5,
+    ENTRY_REJECT        = 4'd6,
+    ENTRY_REPLAY_FULL   = 4'd7,
+    ENTRY_REPLAY_VICTIM = 4'd8
   } entry_state_e;
 
   entry_state_e  state_q;
@@ -70,6 +78,8 @@ module lhn_tracker_entry
   entry_state_e  first_step;
   logic          wake_hit;
   logic          wake_seen_q;
+  victim_t       victim_q;
+  entry_state_e  replay_step;
   logic          result_final;
   logic          reject_rsp_q;
   logic          reject_sent_q;
@@ -100,8 +110,19 @@ module lhn_tracker_entry
   assign first_step   = request_flow(alloc_request.op) == FLOW_REJECT ? ENTRY_REJECT : ENTRY_LOOKUP;
 
   // Front end: head, lookup and replays
-  assign wake_hit     = wake_valid && wake_set == line_set(request_q.line);
+  assign wake_hit     = (wake_valid && wake_set == line_set(request_q.line)) ||
+      (victim_wake_valid && victim_wake_set == line_set(request_q.line));
   assign result_final = result_valid && !result.replay;
+
+  // Where a replay waits. A victim entry that finished before the result came
+  // is already free, so the lookup goes straight back.
+  always_comb begin
+    unique case (result.replay_cause)
+      REPLAY_VICTIM_FULL: replay_step = ENTRY_REPLAY_FULL;
+      REPLAY_IN_VICTIM:   replay_step = victim_busy[result.victim] ? ENTRY_REPLAY_VICTIM : ENTRY_LOOKUP;
+      default:            replay_step = (wake_seen_q || wake_hit) ? ENTRY_LOOKUP : ENTRY_REPLAY;
+    endcase
+  end
 
   always_comb begin
     state_next = state_q;
@@ -113,10 +134,12 @@ module lhn_tracker_entry
         if (result_final) begin
           state_next = ENTRY_RUN;
         end else if (result_valid) begin
-          state_next = (wake_seen_q || wake_hit) ? ENTRY_LOOKUP : ENTRY_REPLAY;
+          state_next = replay_step;
         end
       end
       ENTRY_REPLAY: if (wake_hit) state_next = ENTRY_LOOKUP;
+      ENTRY_REPLAY_FULL: if (victim_grant) state_next = ENTRY_LOOKUP;
+      ENTRY_REPLAY_VICTIM: if (!victim_busy[victim_q]) state_next = ENTRY_LOOKUP;
       ENTRY_RUN, ENTRY_REJECT: if (retire_grant) state_next = ENTRY_IDLE;
       default: state_next = ENTRY_IDLE;
     endcase
@@ -138,6 +161,12 @@ module lhn_tracker_entry
       wake_seen_q <= 1'b0;
     end else if (lookup_grant || (state_q == ENTRY_LOOKUP_WAIT && wake_hit)) begin
       wake_seen_q <= !lookup_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == ENTRY_LOOKUP_WAIT && result_valid) begin
+      victim_q <= result.victim;
     end
   end
 

@@ -14,7 +14,9 @@ package lhn_tracker_pkg;
 
   // lookup result fields the entries act on
   typedef struct packed {
-    logic    replay;
+    logic          replay;
+    replay_cause_e replay_cause;
+    victim_t       victim;
     set_t    set;
     way_t    way;
     logic    way_valid;

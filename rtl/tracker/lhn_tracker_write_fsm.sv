@@ -56,6 +56,8 @@ module lhn_tracker_write_fsm
   logic         rsp_start;
   logic         wr_start;
   logic         dbid_out;
+  logic         comp_late;
+  logic         comp_late_q;
 
   assign takes_data = op == REQ_WRITE_NOSNP ||
       (op inside {REQ_WRITEBACK_FULL, REQ_WRITEBACK_PARTIAL} && !result_stale);
@@ -68,7 +70,10 @@ module lhn_tracker_write_fsm
   // nor a snoop answer are outstanding.
   assign data_ready = state_q == WRITE_DATA && !rsp_req_q && !data_wait_q && !snoop_wait_q;
   assign wr_start = data_ready && (takes_data_q || got_data_q);
-  assign rsp_start = start || (data_ready && no_snoop_write_q);
+  // A stale writeback that recalls in a broadcast set sends its Comp only after
+  // the recall is answered, because the requester's dirty copy is taken by it.
+  assign comp_late = !takes_data && op != REQ_EVICT && result_snoop;
+  assign rsp_start = (start && !comp_late) || (data_ready && (no_snoop_write_q || comp_late_q));
 
   // State
   always_ff @(posedge clk or negedge rst_n) begin
@@ -83,6 +88,7 @@ module lhn_tracker_write_fsm
     if (start) begin
       no_snoop_write_q <= op == REQ_WRITE_NOSNP;
       takes_data_q     <= takes_data;
+      comp_late_q      <= comp_late;
     end
   end
 
