@@ -1044,9 +1044,12 @@ is disabled.
 
 A lookup in a broadcast set that hits an enabled way is served from the entry as usual.
 A lookup that misses the enabled ways cannot tell who holds the line, so it sends a
-recall to every agent, merges any dirty data over memory, writes that data to memory
-and then proceeds as a miss. Recall rather than invalidate is used, because any agent
-may hold the line dirty.
+recall to every agent of the build (0 to 35 in lhn36, non-coherent requesters
+included), merges any dirty data over memory, writes that data to memory and then
+proceeds as a miss. Recall rather than invalidate is used, because any agent may hold
+the line dirty. This applies to the lookup whose own read finds the error as well.
+When every way of the set is disabled, a miss that would make an entry is served
+without one, since every later lookup of the set broadcasts anyway.
 
 .. list-table::
    :header-rows: 1

@@ -11,5 +11,12 @@ bind lhn_hazard lhn_hazard_chk hazard_chk (
     .tail_q         (tail_q),
     .waiting_q      (waiting_q),
     .line_q         (line_q),
-    .prev_q         (prev_q)
+    .prev_q         (prev_q),
+    .vic_haz_alloc_valid(vic_haz_alloc_valid),
+    .vic_haz_alloc_index(vic_haz_alloc_index),
+    .vic_haz_retire (vic_haz_retire),
+    .victim_active_q(victim_active_q),
+    .victim_tail_q  (victim_tail_q),
+    .victim_line_q  (victim_line_q),
+    .behind_victim_q(behind_victim_q)
 );

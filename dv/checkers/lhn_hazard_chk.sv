@@ -15,7 +15,16 @@ module lhn_hazard_chk
     input trk_vec_t tail_q,
     input trk_vec_t waiting_q,
     input line_t    line_q         [TRACKERS],
-    input trk_t     prev_q         [TRACKERS]
+    input trk_t     prev_q         [TRACKERS],
+
+    // victim entries
+    input logic        vic_haz_alloc_valid,
+    input victim_t     vic_haz_alloc_index,
+    input victim_vec_t vic_haz_retire,
+    input victim_vec_t victim_active_q,
+    input victim_vec_t victim_tail_q,
+    input line_t       victim_line_q    [VICTIMS],
+    input trk_vec_t    behind_victim_q
 );
 
   // Assertions are disabled by the asynchronous reset on purpose
@@ -64,6 +73,7 @@ module lhn_hazard_chk
     int   heads_on_line        [  line_t];
     int   tails_on_line        [  line_t];
     int   successors           [TRACKERS];
+    int   victim_successors    [VICTIMS];
     logic found_two_heads;
     logic found_two_tails;
     logic found_two_successors;
@@ -73,6 +83,7 @@ module lhn_hazard_chk
     found_two_successors = 1'b0;
     found_bad_link       = 1'b0;
     for (int entry = 0; entry < TRACKERS; entry++) successors[entry] = 0;
+    for (int entry = 0; entry < VICTIMS; entry++) victim_successors[entry] = 0;
     for (int entry = 0; entry < TRACKERS; entry++) begin
       if (heads[entry]) begin
         if (heads_on_line.exists(line_q[entry])) found_two_heads = 1'b1;
@@ -82,7 +93,14 @@ module lhn_hazard_chk
         if (tails_on_line.exists(line_q[entry])) found_two_tails = 1'b1;
         tails_on_line[line_q[entry]] = 1;
       end
-      if (active_q[entry] && waiting_q[entry]) begin
+      if (active_q[entry] && waiting_q[entry] && behind_victim_q[entry]) begin
+        if (!victim_active_q[victim_t'(prev_q[entry])] ||
+            victim_line_q[victim_t'(prev_q[entry])] != line_q[entry]) begin
+          found_bad_link = 1'b1;
+        end
+        if (victim_successors[victim_t'(prev_q[entry])] != 0) found_two_successors = 1'b1;
+        victim_successors[victim_t'(prev_q[entry])] = 1;
+      end else if (active_q[entry] && waiting_q[entry]) begin
         if (!active_q[prev_q[entry]] || line_q[prev_q[entry]] != line_q[entry] ||
             accepted_q[prev_q[entry]] >= accepted_q[entry]) begin
           found_bad_link = 1'b1;
@@ -127,6 +145,16 @@ module lhn_hazard_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     ing_alloc_valid |-> !active_q[ing_alloc_id] && !trk_haz_retire[ing_alloc_id])
   else $error("hazard: allocation of active tracker %0d", ing_alloc_id);
+
+  // Victim entries
+  victim_alloc_of_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    vic_haz_alloc_valid |-> !victim_active_q[vic_haz_alloc_index])
+  else $error("hazard: victim entry %0d moved in while active", vic_haz_alloc_index);
+
+  victim_retire_of_active :
+  assert property (@(posedge clk) disable iff (!rst_n) (vic_haz_retire & ~victim_active_q) == '0)
+  else $error("hazard: retire %0h of an idle victim entry", vic_haz_retire & ~victim_active_q);
 
   // Head pulses
   head_pulse_to_head :

@@ -13,6 +13,8 @@ module lhn_snoop_chk
 
     input logic     dir_snp_job_valid,
     input snp_job_t dir_snp_job,
+    input logic     vic_snp_job_valid,
+    input snp_job_t vic_snp_job,
 
     input logic snp_egr_snp_valid,
     input logic egr_snp_snp_ready,
@@ -130,7 +132,12 @@ module lhn_snoop_chk
     logic       job_prev_q;
     int         drained_cycles_q;
 
-    assign job_here   = dir_snp_job_valid && dir_snp_job.owner == OWNER;
+    logic     job_from_victim;
+    snp_job_t job_new;
+
+    assign job_from_victim = vic_snp_job_valid && vic_snp_job.owner == OWNER;
+    assign job_here   = (dir_snp_job_valid && dir_snp_job.owner == OWNER) || job_from_victim;
+    assign job_new    = job_from_victim ? vic_snp_job : dir_snp_job;
     assign snoop_here = snoop_fire && snp_egr_snp.owner == OWNER;
     assign done_here  = snp_trk_done_valid && snp_trk_done.owner == OWNER;
 
@@ -159,9 +166,9 @@ module lhn_snoop_chk
 
     always_ff @(posedge clk) begin
       if (job_here) begin
-        targets_q <= dir_snp_job.targets;
-        op_q      <= dir_snp_job.op;
-        line_q    <= dir_snp_job.line;
+        targets_q <= job_new.targets;
+        op_q      <= job_new.op;
+        line_q    <= job_new.line;
       end
     end
 
@@ -186,6 +193,11 @@ module lhn_snoop_chk
         drained_cycles_q <= 0;
       end
     end
+
+    victim_jobs_for_victims :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      job_here |-> job_from_victim == (index >= TRACKERS))
+    else $error("snoop: owner %0d got a job from the wrong source", index);
 
     one_job_per_owner :
     assert property (@(posedge clk) disable iff (!rst_n) job_here |-> !job_open_q)

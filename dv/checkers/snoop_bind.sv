@@ -5,6 +5,8 @@ bind lhn_snoop lhn_snoop_chk snoop_chk (
     .rst_n             (rst_n),
     .dir_snp_job_valid (dir_snp_job_valid),
     .dir_snp_job       (dir_snp_job),
+    .vic_snp_job_valid (vic_snp_job_valid),
+    .vic_snp_job       (vic_snp_job),
     .snp_egr_snp_valid (snp_egr_snp_valid),
     .egr_snp_snp_ready (egr_snp_snp_ready),
     .snp_egr_snp       (snp_egr_snp),

@@ -72,6 +72,7 @@ module ram_test #(
   logic [2:0] part_done;
 `ifdef LHN_RAM_FLIP_HOOK
   int flips;
+  int flips_of [2];
 `endif
 
   task automatic fail(string message);
@@ -107,6 +108,7 @@ module ram_test #(
     lhn_ram_flip_arm(ram_id, addr, answer);
     if (answer >= 0 && answer < width) begin
       flips++;
+      flips_of[ram_id == SINGLE_ID ? 0 : 1]++;
       return answer;
     end
     return -1;
@@ -171,9 +173,10 @@ module ram_test #(
     single_en = 1'b0;
     if (reads < CYCLES / 4) fail($sformatf("only %0d one-port reads", reads));
 `ifdef LHN_RAM_FLIP_HOOK
-    if (lhn_ram_flip_calls(SINGLE_ID) != reads) begin
-      fail($sformatf("1p hook called %0d times for %0d reads", lhn_ram_flip_calls(SINGLE_ID), reads
-           ));
+    // the model asks once more after each flip it applies
+    if (lhn_ram_flip_calls(SINGLE_ID) != reads + flips_of[0]) begin
+      fail($sformatf("1p hook called %0d times for %0d reads and %0d flips", lhn_ram_flip_calls(
+           SINGLE_ID), reads, flips_of[0]));
     end
 `endif
     part_done[0] = 1'b1;
@@ -239,9 +242,9 @@ module ram_test #(
     dual_wr_en = 1'b0;
     if (collisions == 0) fail("no read met a write of its address");
 `ifdef LHN_RAM_FLIP_HOOK
-    if (lhn_ram_flip_calls(DUAL_ID) != reads) begin
-      fail($sformatf("1r1w hook called %0d times for %0d reads", lhn_ram_flip_calls(DUAL_ID), reads
-           ));
+    if (lhn_ram_flip_calls(DUAL_ID) != reads + flips_of[1]) begin
+      fail($sformatf("1r1w hook called %0d times for %0d reads and %0d flips", lhn_ram_flip_calls(
+           DUAL_ID), reads, flips_of[1]));
     end
 `endif
     part_done[1] = 1'b1;
@@ -252,6 +255,7 @@ module ram_test #(
     done   = 1'b0;
 `ifdef LHN_RAM_FLIP_HOOK
     flips = 0;
+    flips_of = '{0, 0};
 `endif
     part_done[2] = 1'b1;
     #1;

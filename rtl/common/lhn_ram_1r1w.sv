@@ -198,10 +198,18 @@ module lhn_ram_1r1w #(
     always_ff @(posedge clk) begin
       if (rd_en) begin : read
 `ifdef LHN_RAM_FLIP_HOOK
-        automatic int flip_bit = lhn_ram_flip(RAM_ID, int'(rd_addr), WIDTH);
+        // The hook is asked again after every flip it answers, so one read
+        // can carry several flips (at most 64).
         automatic logic [WIDTH-1:0] word = memory[rd_addr];
-        if (flip_bit >= 0 && flip_bit < WIDTH) begin
+        automatic int flip_bit = lhn_ram_flip(RAM_ID, int'(rd_addr), WIDTH);
+        automatic int asked = 1;
+        while (flip_bit >= 0 && flip_bit < WIDTH) begin
           word[flip_bit] = !word[flip_bit];
+          if (asked == 64) break;
+          flip_bit = lhn_ram_flip(RAM_ID, int'(rd_addr), WIDTH);
+          asked++;
+        end
+        if (word != memory[rd_addr]) begin
           memory[rd_addr] <= word;
         end
         rd_data <= word;

@@ -310,7 +310,9 @@ module lhn_dir_decide
   way_t     way;
   logic     way_kept;
 
-  assign need_way   = !hit && !victim_wait && (state_after != DIR_I);
+  // A set with every way disabled makes no entry at all. Its lookups all
+  // broadcast, so the copies are still found.
+  assign need_way   = !hit && !victim_wait && (state_after != DIR_I) && !(&row.bad);
   assign free_ways  = ~way_valid & ~row.bad;
   assign free_found = |free_ways;
   assign idle_ways  = way_valid & ~busy;

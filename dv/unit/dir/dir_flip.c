@@ -39,9 +39,16 @@ void dir_flip_clear(void) {
 
 int dir_flip_overflow(void) { return read_overflow; }
 
-/* Every read is logged with the bit it flipped, or -1. */
+/* Every read is logged with the bit it flipped, or -1. The RAM model asks again
+   after a flip within the same read, and that follow-up call is not a read. */
+static int follow_up;
+
 int lhn_ram_flip(int ram_id, int addr, int width) {
   int bit_index = -1;
+  if (follow_up) {
+    follow_up = 0;
+    return -1;
+  }
   for (int i = 0; i < armed_count; i++) {
     if (armed[i].ram_id == ram_id && armed[i].addr == addr) {
       bit_index = armed[i].bit_index;
@@ -53,6 +60,7 @@ int lhn_ram_flip(int ram_id, int addr, int width) {
   if (bit_index >= width) {
     bit_index = -1;
   }
+  follow_up = bit_index >= 0;
   if (read_count < READ_LOG_MAX) {
     int slot = (read_head + read_count) % READ_LOG_MAX;
     read_log[slot].ram_id = ram_id;

@@ -1,0 +1,32 @@
+// Checker for the victim engine
+
+bind lhn_victim lhn_victim_chk u_lhn_victim_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .dir_vic_alloc_valid   (dir_vic_alloc_valid),
+    .dir_vic_alloc         (dir_vic_alloc),
+    .dir_trk_result_valid  (dir_trk_result_valid),
+    .dir_trk_result        (dir_trk_result),
+    .vic_snp_job_valid     (vic_snp_job_valid),
+    .vic_snp_job           (vic_snp_job),
+    .snp_trk_done_valid    (snp_trk_done_valid),
+    .snp_trk_done          (snp_trk_done),
+    .vic_axi_wr_valid      (vic_axi_wr_valid),
+    .axi_vic_wr_ready      (axi_vic_wr_ready),
+    .vic_axi_wr            (vic_axi_wr),
+    .axi_trk_wr_taken_valid(axi_trk_wr_taken_valid),
+    .axi_trk_wr_taken_owner(axi_trk_wr_taken_owner),
+    .vic_haz_retire        (vic_haz_retire),
+    .vic_trk_grant_valid   (vic_trk_grant_valid),
+    .vic_trk_grant_id      (vic_trk_grant_id),
+    .valid_q               (valid_q),
+    .line_q                (line_q),
+    .snoop_wait_q          (snoop_wait_q),
+    .write_req_q           (write_req_q),
+    .write_wait_q          (write_wait_q),
+    .held_q                (held_q),
+    .held_owner_q          (held_owner_q),
+    .hold_onehot           (hold_onehot),
+    .replay_waiting        (replay_waiting),
+    .replay_head           (replay_head)
+);
