@@ -3,6 +3,7 @@
 // verilator lint_off UNUSEDSIGNAL
 // the checker looks at a few fields of each struct
 module lhn_dir_chk
+  import lhn_cfg_pkg::*;
   import lhn_pkg::*;
 (
     input logic clk,
@@ -18,9 +19,24 @@ module lhn_dir_chk
     input logic                    dir_snp_job_valid,
     input snp_job_t                dir_snp_job,
     input logic                    dir_ras_evt_valid,
+    input evt_t                    dir_ras_evt,
+
+    // victim buffer and broadcast sets
+    input victim_vec_t                vic_dir_valid,
+    input line_t       [VICTIMS-1:0]  vic_dir_line,
+    input victim_vec_t                vic_dir_free,
+    input logic                       vic_dir_waiting,
+    input victim_vec_t                vic_dir_held,
+    input owner_t      [VICTIMS-1:0]  vic_dir_held_owner,
+    input logic                       dir_vic_alloc_valid,
+    input vic_alloc_t                 dir_vic_alloc,
+    input bcast_entry_t [BCAST_SETS-1:0] dir_ras_bcast,
+    input logic                       dir_ras_global_bcast,
 
     // internals
     input logic       fire_d0,
+    input logic       lookup_fire_d0,
+    input way_vec_t   busy_in_d3,
     input logic       read_d0,
     input logic [3:0] ahead_d0,
     input logic       valid_d1,
@@ -66,7 +82,7 @@ module lhn_dir_chk
 
   // Fixed latency, in order
   result_after_lookup :
-  assert property (fire_d0 |-> ##4 dir_trk_result_valid && dir_trk_result.owner == $past(
+  assert property (lookup_fire_d0 |-> ##4 dir_trk_result_valid && dir_trk_result.owner == $past(
       trk_dir_lookup.owner, 4
   ) && dir_trk_result.set == $past(
       line_set(trk_dir_lookup.line), 4
@@ -74,7 +90,7 @@ module lhn_dir_chk
   else $error("dir: result missing or out of order");
 
   result_from_lookup :
-  assert property (dir_trk_result_valid |-> $past(fire_d0, 4))
+  assert property (dir_trk_result_valid |-> $past(lookup_fire_d0, 4))
   else $error("dir: result without a lookup");
 
   // Result fields
@@ -112,8 +128,113 @@ module lhn_dir_chk
   else $error("dir: forward to other than one owner");
 
   event_with_result :
-  assert property (dir_ras_evt_valid |-> dir_trk_result_valid)
+  assert property (dir_ras_evt_valid && dir_ras_evt.kind != EVT_BCAST_OVERFLOW |->
+                   dir_trk_result_valid)
   else $error("dir: event without a lookup");
+
+  // Victim moves: with a result that takes the way, into an entry the lookup
+  // was allowed to take, never out of a busy way
+  line_t lookup_line_d4;
+
+  assign lookup_line_d4 = $past(trk_dir_lookup.line, 4);
+
+  move_with_result :
+  assert property (dir_vic_alloc_valid |-> dir_trk_result_valid && !dir_trk_result.replay &&
+                   dir_trk_result.way_valid && dir_vic_alloc.state inside {DIR_S, DIR_O})
+  else $error("dir: victim move without a result that takes the way");
+
+  victim_vec_t free_q;
+  logic        waiting_q;
+  victim_vec_t held_q;
+  owner_t      held_owner_q [VICTIMS];
+
+  always_ff @(posedge clk) begin
+    free_q    <= vic_dir_free;
+    waiting_q <= vic_dir_waiting;
+    held_q    <= vic_dir_held;
+    for (int index = 0; index < VICTIMS; index++) begin
+      held_owner_q[index] <= vic_dir_held_owner[index];
+    end
+  end
+
+  move_into_available :
+  assert property (dir_vic_alloc_valid |->
+                   (free_q[dir_vic_alloc.index] && !waiting_q) ||
+                   (held_q[dir_vic_alloc.index] &&
+                    held_owner_q[dir_vic_alloc.index] == dir_trk_result.owner))
+  else $error("dir: victim moved into entry %0d that was not available", dir_vic_alloc.index);
+
+  move_not_twice :
+  assert property (dir_vic_alloc_valid && $past(dir_vic_alloc_valid) |->
+                   dir_vic_alloc.index != $past(dir_vic_alloc.index))
+  else $error("dir: two victims moved into entry %0d", dir_vic_alloc.index);
+
+  way_vec_t busy_q;
+
+  always_ff @(posedge clk) begin
+    busy_q <= busy_in_d3;
+  end
+
+  move_not_busy :
+  assert property (dir_vic_alloc_valid |-> !busy_q[dir_trk_result.way])
+  else $error("dir: victim taken from busy way %0d", dir_trk_result.way);
+
+  move_same_set :
+  assert property (dir_vic_alloc_valid |-> line_set(dir_vic_alloc.line) == dir_trk_result.set)
+  else $error("dir: victim line of another set");
+
+  // One live entry per line: a lookup that takes a way never names a line held
+  // by the victim buffer
+  logic line_in_victim_d4;
+
+  always_comb begin
+    line_in_victim_d4 = 1'b0;
+    for (int index = 0; index < VICTIMS; index++) begin
+      line_in_victim_d4 |= vic_dir_valid[index] && (vic_dir_line[index] == lookup_line_d4);
+    end
+  end
+
+  no_entry_for_victim_line :
+  assert property (dir_trk_result_valid && line_in_victim_d4 |-> dir_trk_result.replay &&
+                   dir_trk_result.replay_cause == REPLAY_IN_VICTIM)
+  else $error("dir: lookup of line %h acted while the line is in the victim buffer",
+              lookup_line_d4);
+
+  // Broadcast-set table: one entry per set, valid entries have a disabled way
+  logic table_twice;
+
+  always_comb begin
+    table_twice = 1'b0;
+    for (int first = 0; first < BCAST_SETS; first++) begin
+      for (int second = first + 1; second < BCAST_SETS; second++) begin
+        table_twice |= dir_ras_bcast[first].valid && dir_ras_bcast[second].valid &&
+            dir_ras_bcast[first].set == dir_ras_bcast[second].set;
+      end
+    end
+  end
+
+  table_one_entry_per_set :
+  assert property (!table_twice)
+  else $error("dir: a set twice in the broadcast-set table");
+
+  for (genvar index = 0; index < BCAST_SETS; index++) begin : gen_table
+    table_entry_has_way :
+    assert property (dir_ras_bcast[index].valid |-> dir_ras_bcast[index].disabled != '0)
+    else $error("dir: broadcast-set entry %0d without a disabled way", index);
+  end
+
+  logic table_full;
+
+  always_comb begin
+    table_full = 1'b1;
+    for (int index = 0; index < BCAST_SETS; index++) begin
+      table_full &= dir_ras_bcast[index].valid;
+    end
+  end
+
+  global_only_when_full :
+  assert property ($rose(dir_ras_global_bcast) |-> $past(table_full))
+  else $error("dir: broadcast mode with a free table entry");
 
   // RAM port: a read never meets the write slot of its bank, and a row is never
   // read while a newer version of it waits to be written

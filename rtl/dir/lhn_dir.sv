@@ -461,7 +461,7 @@ module lhn_dir
       evt_d3.kind  = EVT_LOST_LINE;
       evt_d3.agent = result_d3.owner_agent;
       evt_d3.way   = result_d3.way;
-    end else if (report_d3.valid) begin
+    end else if (report_d3.valid && !report_d3.uncorrectable) begin
       evt_valid_d3 = 1'b1;
       evt_d3.kind  = EVT_DIR_CORRECTABLE;
     end

@@ -44,6 +44,20 @@ package dir_bench_pkg;
     int way;
   } armed_t;
 
+  // victim-buffer inputs as driven in one cycle
+  typedef struct {
+    victim_vec_t valid;
+    line_t       line [VICTIMS];
+    victim_vec_t free;
+  } victim_drive_t;
+
+  typedef struct {
+    int      fire_cycle;
+    set_t    set;
+    line_t   line;
+    victim_t index;
+  } eviction_t;
+
   function automatic line_t make_line(set_t set, int index);
     tag_t tag;
     tag = tag_t'(index * 7 + 3);
@@ -63,6 +77,9 @@ package dir_bench_pkg;
     if (!copy.snoop) begin
       copy.snoop_op = SNP_FWD_SHARED;
     end
+    if (!(copy.replay && copy.replay_cause == REPLAY_IN_VICTIM)) begin
+      copy.victim = '0;
+    end
     return copy;
   endfunction
 
@@ -79,6 +96,8 @@ package dir_bench_pkg;
     snp_job_t                job;
     bit                      evt_valid;
     evt_t                    evt;
+    bit                      alloc_valid;
+    vic_alloc_t              alloc;
     int                      cycle;
 
     // DUT inputs, driven after each cycle's decisions
@@ -88,6 +107,31 @@ package dir_bench_pkg;
     agent_vec_t              quarantine;
     int                      backdoor_set;
     int                      backdoor_bit;
+    victim_vec_t             vic_valid;
+    line_t                   vic_line             [VICTIMS];
+    victim_vec_t             vic_free;
+    bit                      vic_waiting;
+    victim_vec_t             vic_held;
+    owner_t                  vic_held_owner       [VICTIMS];
+
+    // victim buffer emulation
+    int                      vic_free_at          [VICTIMS];
+    bit                      vic_alloc_pending;
+    vic_alloc_t              vic_alloc_next;
+    victim_drive_t           drive_history        [int];
+    int                      alloc_history        [int];
+    eviction_t               evictions            [$];
+    int                      victim_min;
+    int                      victim_max;
+
+    // broadcast-set table as the model sees it
+    way_vec_t                table_mask           [set_t];
+    bit                      global_bcast;
+    int                      global_since;
+    int                      overflows;
+    int                      evicts;
+    int                      victim_waits;
+    int                      bcast_lookups;
 
     dir_ref                  model;
     string                   test_name;
@@ -118,6 +162,9 @@ package dir_bench_pkg;
     snp_job_t                last_job;
     bit                      last_evt_valid;
     evt_t                    last_evt;
+    bit                      last_alloc_valid;
+    vic_alloc_t              last_alloc;
+    bit                      free_reads;
 
     // traffic
     set_t                    footprint            [       $];
@@ -150,6 +197,9 @@ package dir_bench_pkg;
       single_permille = 0;
       double_permille = 0;
       quarantine_on   = 1'b0;
+      free_reads      = 1'b0;
+      victim_min      = 2;
+      victim_max      = 30;
       clear_state();
     endfunction
 
@@ -199,7 +249,7 @@ package dir_bench_pkg;
     endfunction
 
     function bit busy_with_lookups();
-      return pending.size() != 0 || any_active();
+      return pending.size() != 0 || any_active() || !victims_idle();
     endfunction
 
     function void clear_state();
@@ -216,6 +266,108 @@ package dir_bench_pkg;
       end
       backdoor_set = -1;
       dir_flip_clear();
+      vic_valid         = '0;
+      vic_free          = '1;
+      vic_waiting       = 1'b0;
+      vic_held          = '0;
+      vic_alloc_pending = 1'b0;
+      for (int index = 0; index < VICTIMS; index++) begin
+        vic_line[index]       = '0;
+        vic_held_owner[index] = '0;
+        vic_free_at[index]    = 0;
+      end
+      drive_history.delete();
+      alloc_history.delete();
+      evictions.delete();
+      table_mask.delete();
+      global_bcast = 1'b0;
+      global_since = 0;
+      overflows    = 0;
+      evicts       = 0;
+      victim_waits = 0;
+      bcast_lookups = 0;
+    endfunction
+
+    // Victim inputs for this cycle, kept for the checks at D1 and D3
+    function void drive_victims();
+      victim_drive_t drive;
+      vic_free = ~vic_valid & ~vic_held;
+      drive.valid = vic_valid;
+      drive.free  = vic_free;
+      for (int index = 0; index < VICTIMS; index++) begin
+        drive.line[index] = vic_line[index];
+      end
+      drive_history[cycle] = drive;
+      if (drive_history.exists(cycle - 16)) begin
+        drive_history.delete(cycle - 16);
+      end
+      if (alloc_history.exists(cycle - 16)) begin
+        alloc_history.delete(cycle - 16);
+      end
+    endfunction
+
+    // What the lookup fired in fire_cycle saw of the victim buffer
+    function ref_victim_view_t victim_view(dir_lookup_t request, int fire_cycle);
+      ref_victim_view_t view;
+      victim_drive_t    at_d1;
+      set_t             set;
+      set = line_set(request.line);
+      view.in_victim = 1'b0;
+      view.in_victim_index = '0;
+      view.available = '0;
+      view.global_bcast = global_bcast && cycle >= global_since;
+      if (drive_history.exists(fire_cycle + 1)) begin
+        at_d1 = drive_history[fire_cycle+1];
+        for (int index = VICTIMS - 1; index >= 0; index--) begin
+          if (at_d1.valid[index] && at_d1.line[index] == request.line) begin
+            view.in_victim = 1'b1;
+            view.in_victim_index = victim_t'(index);
+          end
+        end
+      end
+      // victims carried by the rows of the three lookups ahead
+      foreach (evictions[i]) begin
+        if (evictions[i].set == set && evictions[i].fire_cycle >= fire_cycle - 3 &&
+            evictions[i].fire_cycle < fire_cycle && evictions[i].line == request.line) begin
+          view.in_victim = 1'b1;
+          view.in_victim_index = evictions[i].index;
+        end
+      end
+      if (drive_history.exists(fire_cycle + 3)) begin
+        view.available = drive_history[fire_cycle+3].free;
+        if (vic_waiting) begin
+          view.available = '0;
+        end
+        for (int index = 0; index < VICTIMS; index++) begin
+          if (vic_held[index] && vic_held_owner[index] == request.owner) begin
+            view.available[index] = 1'b1;
+          end
+        end
+        if (alloc_history.exists(fire_cycle + 3) && alloc_history[fire_cycle+3] >= 0) begin
+          view.available[alloc_history[fire_cycle+3]] = 1'b0;
+        end
+      end
+      return view;
+    endfunction
+
+    // Victim entries: a move becomes visible the cycle after D4, and entries
+    // drain after a random time
+    function void step_victims();
+      if (vic_alloc_pending) begin
+        vic_valid[vic_alloc_next.index] = 1'b1;
+        vic_line[vic_alloc_next.index]  = vic_alloc_next.line;
+        vic_free_at[vic_alloc_next.index] = cycle + $urandom_range(victim_min, victim_max);
+        vic_alloc_pending = 1'b0;
+      end
+      for (int index = 0; index < VICTIMS; index++) begin
+        if (vic_valid[index] && vic_free_at[index] <= cycle) begin
+          vic_valid[index] = 1'b0;
+        end
+      end
+    endfunction
+
+    function bit victims_idle();
+      return vic_valid == '0 && !vic_alloc_pending;
     endfunction
 
     function void check_idle();
@@ -244,6 +396,8 @@ package dir_bench_pkg;
       bit       plru_double;
       bit       single;
       int       single_way;
+      ref_victim_view_t view;
+      bit       new_bad;
 
       set         = line_set(entry.lookup.line);
       key         = ram_key(set);
@@ -272,6 +426,23 @@ package dir_bench_pkg;
       end
       bad_way = entry.read ? model.lowest_bad(set) : -1;
 
+      // a disabled way is reported once, when it enters the table
+      new_bad = 1'b0;
+      if (bad_way >= 0) begin
+        if (!table_mask.exists(set)) begin
+          new_bad = 1'b1;
+          if (table_mask.size() < BCAST_SETS) begin
+            table_mask[set] = model.bad[set];
+          end else if (!global_bcast) begin
+            global_bcast = 1'b1;
+            global_since = cycle + 2;
+          end
+        end else if ((model.bad[set] & ~table_mask[set]) != '0) begin
+          new_bad = 1'b1;
+          table_mask[set] |= model.bad[set];
+        end
+      end
+
       // busy: tracker snapshot plus the ways of the four lookups just ahead
       busy = entry.busy;
       foreach (history[i]) begin
@@ -281,7 +452,29 @@ package dir_bench_pkg;
         end
       end
 
-      model.lookup(entry.lookup, quarantine, busy, expected);
+      view = victim_view(entry.lookup, entry.fire_cycle);
+      model.lookup(entry.lookup, quarantine, busy, view, expected);
+
+      if (alloc_valid !== expected.evict) begin
+        fail($sformatf("victim move %0b, want %0b", alloc_valid, expected.evict));
+      end else if (expected.evict && alloc !== expected.alloc) begin
+        fail($sformatf("victim move\n  got  %p\n  want %p", alloc, expected.alloc));
+      end
+      if (expected.evict) begin
+        evicts++;
+        vic_alloc_pending = 1'b1;
+        vic_alloc_next    = expected.alloc;
+        evictions.push_back('{fire_cycle: entry.fire_cycle, set: set, line: expected.alloc.line,
+                              index: expected.alloc.index});
+        while (evictions.size() > 16) begin
+          void'(evictions.pop_front());
+        end
+      end
+      alloc_history[cycle] = expected.evict ? int'(expected.alloc.index) : -1;
+      victim_waits += int'(expected.result.replay &&
+                           expected.result.replay_cause == REPLAY_IN_VICTIM);
+      bcast_lookups += int'(expected.job_valid && expected.job.op == SNP_RECALL &&
+                            (view.global_bcast || model.bad[set] != '0));
 
       if (cycle - entry.fire_cycle != 4) begin
         fail($sformatf("result %0d cycles after the lookup", cycle - entry.fire_cycle));
@@ -315,17 +508,17 @@ package dir_bench_pkg;
       want.set   = set;
       want.line  = entry.lookup.line;
       want.agent = entry.lookup.src;
-      if (bad_way >= 0) begin
+      if (bad_way >= 0 && new_bad) begin
         want.kind = EVT_DIR_UNCORRECTABLE;
         want.way  = way_t'(bad_way);
-      end else if (plru_double) begin
+      end else if (bad_way < 0 && plru_double) begin
         want.kind   = EVT_DIR_UNCORRECTABLE;
         want.detail = 2'd1;
       end else if (expected.result.lost_line) begin
         want.kind  = EVT_LOST_LINE;
         want.agent = expected.result.owner_agent;
         want.way   = expected.result.way;
-      end else if (single) begin
+      end else if (bad_way < 0 && single) begin
         want.kind = EVT_DIR_CORRECTABLE;
         if (single_way == PLRU_WAY) begin
           want.detail = 2'd1;
@@ -386,6 +579,13 @@ package dir_bench_pkg;
       if (!rst_n) begin
         return;
       end
+      step_victims();
+
+      // the table overflow is reported in a cycle of its own choosing
+      if (evt_valid && evt.kind == EVT_BCAST_OVERFLOW) begin
+        overflows++;
+        evt_valid = 1'b0;
+      end
 
       // results
       if (result_valid) begin
@@ -411,16 +611,24 @@ package dir_bench_pkg;
           last_job       = job;
           last_evt_valid = evt_valid;
           last_evt       = evt;
+          last_alloc_valid = alloc_valid;
+          last_alloc     = alloc;
         end
-      end else if (job_valid || evt_valid) begin
-        fail("snoop job or event without a result");
+      end else if (job_valid || evt_valid || alloc_valid) begin
+        fail("snoop job, victim move or event without a result");
+      end
+      if (!result_valid) begin
+        alloc_history[cycle] = -1;
       end
 
       // RAM reads at the edge just passed belong to the lookup that fired there
       while (dir_flip_read_pop(
           ram_id, addr, bit_index
       ) != 0) begin
-        if (pending.size() == 0 || pending[$].fire_cycle != cycle - 1 || pending[$].read) begin
+        if (free_reads && (pending.size() == 0 || pending[$].fire_cycle != cycle - 1)) begin
+          // a rewrite of a cleared broadcast set reads its row
+        end else if (pending.size() == 0 || pending[$].fire_cycle != cycle - 1 ||
+                     pending[$].read) begin
           fail($sformatf("RAM read of bank %0d row %0d without a lookup", ram_id, addr));
         end else if (ram_id != RAM_ID_DIR_BANK0 + int'(set_bank(
                 line_set(pending[$].lookup.line)
@@ -436,6 +644,7 @@ package dir_bench_pkg;
       if (dir_flip_overflow() != 0) begin
         fail("read log overflow");
       end
+      drive_victims();
 
       // retirements
       for (int id = 0; id < TRACKERS; id++) begin
@@ -610,9 +819,9 @@ package dir_bench_pkg;
 
     function void report();
       $display(
-          "%s: %0d lookups, %0d replays (%0d for busy ways), %0d snoop jobs, events: %0d correctable, %0d uncorrectable, %0d lost line",
-          test_name, fired, replays, replays_busy, snoops, events_correctable,
-          events_uncorrectable, events_lost);
+          "%s: %0d lookups, %0d replays (%0d for busy ways, %0d for a line in the victim buffer), %0d snoop jobs, %0d victims, %0d broadcasts, events: %0d correctable, %0d uncorrectable, %0d lost line, %0d overflow",
+          test_name, fired, replays, replays_busy, victim_waits, snoops, evicts, bcast_lookups,
+          events_correctable, events_uncorrectable, events_lost, overflows);
       for (int op = 0; op <= REQ_ATOMIC; op++) begin
         req_op_e name;
         name = req_op_e'(op);

@@ -19,7 +19,17 @@ package dir_ref_pkg;
     dir_result_t result;
     bit          job_valid;
     snp_job_t    job;
+    bit          evict;
+    vic_alloc_t  alloc;
   } ref_out_t;
+
+  // What the lookup knows of the victim buffer and the broadcast state
+  typedef struct {
+    bit          in_victim;
+    victim_t     in_victim_index;
+    victim_vec_t available;
+    bit          global_bcast;
+  } ref_victim_view_t;
 
   function automatic agent_vec_t agent_bit(agent_t agent);
     agent_vec_t vector;
@@ -167,7 +177,7 @@ package dir_ref_pkg;
 
     // One lookup, in pipeline order
     function void lookup(dir_lookup_t request, agent_vec_t quarantine, way_vec_t busy,
-                         output ref_out_t out);
+                         ref_victim_view_t view, output ref_out_t out);
       set_t       set;
       bit         hit;
       ref_entry_t entry;
@@ -198,6 +208,12 @@ package dir_ref_pkg;
       bit         replay;
       int         way;
       way_vec_t   free_ways;
+      way_vec_t   idle_ways;
+      bit         bcast_miss;
+      bit         evict;
+      int         evict_index;
+      line_t      evict_line;
+      ref_entry_t evict_entry;
 
       set       = line_set(request.line);
       requester = request.src;
@@ -344,13 +360,42 @@ package dir_ref_pkg;
         end
       end
 
-      // way
-      allocate = !hit && after != DIR_I;
-      free_ways = ~used[set] & ~bad[set];
-      replay = allocate && free_ways == '0;
-      way = hit ? entry.way : (allocate && !replay) ? plru_pick(set, free_ways) : 0;
+      // A miss in a broadcast set recalls every agent, the requester too unless it
+      // is a coherent read, which then continues as ReadUnique on I.
+      bcast_miss = (view.global_bcast || bad[set] != '0) && !hit && request.op != REQ_EVICT;
+      if (bcast_miss) begin
+        snoop    = 1'b1;
+        snoop_op = SNP_RECALL;
+        forward  = 1'b0;
+        targets  = ~quarantine;
+        if (request.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE}) begin
+          targets      = ~quarantine & ~agent_bit(requester);
+          mem_read     = 1'b1;
+          send_data    = 1'b1;
+          grant        = GRANT_E;
+          after        = DIR_O;
+          agents_after = agent_bit(requester);
+          coarse_after = 1'b0;
+        end
+        snoop = targets != '0;
+      end
 
-      out = '{result: '0, job_valid: 1'b0, job: '0};
+      // way: the hit, an invalid way, or a victim
+      allocate  = !hit && after != DIR_I && !view.in_victim && bad[set] != '1;
+      free_ways = ~used[set] & ~bad[set];
+      idle_ways = used[set] & ~bad[set] & ~busy;
+      evict     = allocate && free_ways == '0 && idle_ways != '0 && view.available != '0;
+      replay    = view.in_victim || (allocate && free_ways == '0 && !evict);
+      way       = 0;
+      if (hit) begin
+        way = entry.way;
+      end else if (allocate && free_ways != '0) begin
+        way = plru_pick(set, free_ways);
+      end else if (evict) begin
+        way = plru_pick(set, idle_ways);
+      end
+
+      out = '{result: '0, job_valid: 1'b0, job: '0, evict: 1'b0, alloc: '0};
       out.result.owner = request.owner;
       out.result.set = set;
       out.result.way = way_t'(way);
@@ -361,12 +406,35 @@ package dir_ref_pkg;
 
       if (replay) begin
         out.result.replay = 1'b1;
-        out.result.replay_cause =
-            ((used[set] & ~bad[set] & ~busy) != '0) ? REPLAY_VICTIM_FULL : REPLAY_BUSY_WAYS;
+        if (view.in_victim) begin
+          out.result.replay_cause = REPLAY_IN_VICTIM;
+          out.result.victim       = view.in_victim_index;
+        end else begin
+          out.result.replay_cause = (idle_ways != '0) ? REPLAY_VICTIM_FULL : REPLAY_BUSY_WAYS;
+        end
         return;
       end
 
-      out.result.way_valid = hit || allocate;
+      // the victim leaves the row in the same write
+      if (evict) begin
+        evict_line  = way_line[int'(set)*WAYS+way];
+        evict_entry = entries[evict_line];
+        evict_index = 0;
+        while (!view.available[evict_index]) begin
+          evict_index++;
+        end
+        entries.delete(evict_line);
+        used[set][way]  = 1'b0;
+        out.evict       = 1'b1;
+        out.alloc.index = victim_t'(evict_index);
+        out.alloc.line  = evict_line;
+        out.alloc.state = evict_entry.state;
+        out.alloc.targets = evict_entry.agents & ~quarantine;
+        out.alloc.lost  = evict_entry.state == DIR_O &&
+            quarantine[lowest_agent(evict_entry.agents)];
+      end
+
+      out.result.way_valid = hit || (allocate && !replay);
       out.result.snoop     = snoop;
       out.result.snoop_op  = snoop_op;
       out.result.mem_read  = mem_read;

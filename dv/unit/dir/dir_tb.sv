@@ -27,6 +27,19 @@ module dir_tb;
   agent_vec_t              ras_dir_quarantine;
   logic                    dir_ras_evt_valid;
   evt_t                    dir_ras_evt;
+  victim_vec_t             vic_dir_valid;
+  line_t       [VICTIMS-1:0] vic_dir_line;
+  victim_vec_t             vic_dir_free;
+  logic                    vic_dir_waiting;
+  victim_vec_t             vic_dir_held;
+  owner_t      [VICTIMS-1:0] vic_dir_held_owner;
+  logic                    dir_vic_alloc_valid;
+  vic_alloc_t              dir_vic_alloc;
+  bcast_entry_t [BCAST_SETS-1:0] dir_ras_bcast;
+  logic                    dir_ras_global_bcast;
+  logic                    ras_dir_bcast_clear_valid;
+  logic [BCAST_INDEX_W-1:0] ras_dir_bcast_clear_index;
+  logic                    ras_dir_global_clear;
   int                      cycle;
 
   lhn_dir dut (
@@ -39,11 +52,24 @@ module dir_tb;
       .dir_trk_bank_free   (dir_trk_bank_free),
       .dir_trk_busy_set    (dir_trk_busy_set),
       .trk_dir_busy_ways   (trk_dir_busy_ways),
+      .vic_dir_valid       (vic_dir_valid),
+      .vic_dir_line        (vic_dir_line),
+      .vic_dir_free        (vic_dir_free),
+      .vic_dir_waiting     (vic_dir_waiting),
+      .vic_dir_held        (vic_dir_held),
+      .vic_dir_held_owner  (vic_dir_held_owner),
+      .dir_vic_alloc_valid (dir_vic_alloc_valid),
+      .dir_vic_alloc       (dir_vic_alloc),
       .dir_trk_result_valid(dir_trk_result_valid),
       .dir_trk_result      (dir_trk_result),
       .dir_snp_job_valid   (dir_snp_job_valid),
       .dir_snp_job         (dir_snp_job),
       .ras_dir_quarantine  (ras_dir_quarantine),
+      .dir_ras_bcast       (dir_ras_bcast),
+      .dir_ras_global_bcast(dir_ras_global_bcast),
+      .ras_dir_bcast_clear_valid(ras_dir_bcast_clear_valid),
+      .ras_dir_bcast_clear_index(ras_dir_bcast_clear_index),
+      .ras_dir_global_clear(ras_dir_global_clear),
       .dir_ras_evt_valid   (dir_ras_evt_valid),
       .dir_ras_evt         (dir_ras_evt)
   );
@@ -76,6 +102,8 @@ module dir_tb;
     bench.job           = dir_snp_job;
     bench.evt_valid     = dir_ras_evt_valid;
     bench.evt           = dir_ras_evt;
+    bench.alloc_valid   = dir_vic_alloc_valid;
+    bench.alloc         = dir_vic_alloc;
     bench.cycle         = cycle;
     bench.sample_cycle();
   endtask
@@ -87,6 +115,14 @@ module dir_tb;
       busy_next      = bench.busy_next;
     end
     ras_dir_quarantine = bench.quarantine;
+    vic_dir_valid      = bench.vic_valid;
+    vic_dir_free       = bench.vic_free;
+    vic_dir_waiting    = bench.vic_waiting;
+    vic_dir_held       = bench.vic_held;
+    for (int index = 0; index < VICTIMS; index++) begin
+      vic_dir_line[index]       = bench.vic_line[index];
+      vic_dir_held_owner[index] = bench.vic_held_owner[index];
+    end
     if (bench.backdoor_set >= 0) begin
       backdoor_flip(set_t'(bench.backdoor_set), bench.backdoor_bit);
       bench.backdoor_set = -1;
@@ -330,12 +366,13 @@ module dir_tb;
     end
     lookup_once(REQ_READ_SHARED, a, make_line(set, 40));
     bench.expect_that(
-        bench.last_result.replay && bench.last_result.replay_cause == REPLAY_VICTIM_FULL,
-        "a full set replays for the victim buffer");
-    lookup_once(REQ_EVICT, a, make_line(set, 5));
-    lookup_once(REQ_READ_SHARED, a, make_line(set, 40));
-    bench.expect_that(!bench.last_result.replay && bench.last_result.way_valid,
-                      "the freed way is taken");
+        !bench.last_result.replay && bench.last_result.way_valid && bench.last_alloc_valid &&
+            bench.last_alloc.targets != '0,
+        "a full set moves the pLRU way to the victim buffer");
+    lookup_once(REQ_EVICT, a, make_line(set, 40));
+    lookup_once(REQ_READ_SHARED, b, make_line(set, 41));
+    bench.expect_that(!bench.last_result.replay && bench.last_result.way_valid &&
+                      !bench.last_alloc_valid, "the way freed by an Evict is taken");
 
     if (PRESENCE_POINTERS) begin
       run_table_coarse();
@@ -485,6 +522,202 @@ module dir_tb;
     end
   endtask
 
+  // Victims
+  // Offer a lookup as soon as its bank is free, without waiting for the result
+  task automatic offer_now(int owner, req_op_e op, int src, line_t line);
+    dir_lookup_t lookup;
+    lookup = '{
+        owner: owner_t'(owner < 0 ? bench.free_tracker() : owner),
+        op: op,
+        src: agent_t'(src),
+        txn: txn_t'(src),
+        line: line
+    };
+    tick();
+    while (!bench.bank_free(
+        line_set(line)
+    )) begin
+      commit();
+      tick();
+    end
+    bench.offer(lookup);
+    commit();
+  endtask
+
+  task automatic fill_set(set_t set, int lines);
+    for (int index = 0; index < lines; index++) begin
+      lookup_once(REQ_READ_SHARED, 1 + index % 3, make_line(set, index));
+    end
+    drain();
+  endtask
+
+  function automatic line_t next_victim(set_t set);
+    return bench.model.way_line[int'(set)*WAYS+bench.model.plru_pick(set, bench.model.used[set])];
+  endfunction
+
+  // A miss in a full set evicts while a lookup for the victim follows one to six
+  // cycles behind: up to three behind it finds the victim carried in the row,
+  // later ones in the buffer, and each waits for it (DR-03).
+  task automatic run_victim();
+    set_t  set;
+    line_t victim;
+    int    waits_before;
+    int    moves_before;
+    int    first;
+    real   rate;
+    bench.hold_max   = 0;
+    bench.victim_min = 60;
+    bench.victim_max = 80;
+    for (int gap = 1; gap <= 6; gap++) begin
+      set = set_t'(40 + gap * 4);
+      fill_set(set, WAYS);
+      victim       = next_victim(set);
+      waits_before = bench.victim_waits;
+      offer_now(-1, REQ_READ_UNIQUE, 2, make_line(set, 100 + gap));
+      repeat (gap - 1) idle_cycle();
+      offer_now(-1, REQ_READ_SHARED, 3, victim);
+      drain();
+      if (bench.victim_waits != waits_before + 1) begin
+        bench.fail($sformatf("the lookup %0d cycles behind the eviction did not wait for it", gap));
+      end
+    end
+
+    // eight evicting misses on one set, one per cycle
+    set = set_t'(80);
+    fill_set(set, WAYS);
+    moves_before = bench.evicts;
+    first = cycle;
+    for (int index = 0; index < VICTIMS; index++) begin
+      offer_now(-1, REQ_READ_UNIQUE, 4, make_line(set, 200 + index));
+    end
+    rate = real'(VICTIMS) / real'(cycle - first);
+    drain();
+    $display("dir_victim: %0.3f evicting lookups per cycle on one set", rate);
+    if (bench.evicts != moves_before + VICTIMS || rate < 1.0) begin
+      bench.fail("a same-set burst of evicting misses did not run at one per cycle");
+    end
+  endtask
+
+  // A victim entry held for the oldest full-buffer replay goes to that tracker
+  // only (DR-06)
+  task automatic run_victim_hold();
+    set_t set;
+    set = set_t'(90);
+    bench.hold_max = 0;
+    fill_set(set, WAYS);
+    bench.vic_waiting       = 1'b1;
+    bench.vic_held[5]       = 1'b1;
+    bench.vic_held_owner[5] = owner_t'(7);
+    offer_now(9, REQ_READ_SHARED, 2, make_line(set, 50));
+    drain();
+    bench.expect_that(
+        bench.last_result.replay && bench.last_result.replay_cause == REPLAY_VICTIM_FULL,
+        "a lookup without the held entry replays for a full buffer");
+    offer_now(7, REQ_READ_SHARED, 2, make_line(set, 50));
+    tick();
+    while (!bench.last_valid) begin
+      commit();
+      tick();
+    end
+    bench.vic_held    = '0;
+    bench.vic_waiting = 1'b0;
+    commit();
+    bench.expect_that(!bench.last_result.replay && bench.last_alloc_valid &&
+                      bench.last_alloc.index == victim_t'(5),
+                      "the tracker the entry is held for moves its victim into it");
+    drain();
+  endtask
+
+  // Broadcast sets
+  // Two flips in one entry make it uncorrectable on the next read
+  task automatic plant_double(set_t set, int way);
+    @(negedge clk);
+    backdoor_flip(set, way * CODE_W + 3);
+    backdoor_flip(set, way * CODE_W + 11);
+    bench.model.mark_bad(set, way);
+  endtask
+
+  task automatic run_bcast();
+    set_t  set;
+    line_t lost;
+    int    way;
+    int    limit;
+    agent_vec_t everyone;
+    everyone = '1;
+    bench.hold_max = 0;
+    set = set_t'(120);
+    fill_set(set, 3);
+    lost = make_line(set, 1);
+    way  = bench.model.entries[lost].way;
+    plant_double(set, way);
+
+    lookup_once(REQ_READ_SHARED, 2, lost);
+    bench.expect_that(
+        bench.last_job_valid && bench.last_job.op == SNP_RECALL &&
+            bench.last_job.targets == (everyone & ~one(2)) && bench.last_result.mem_read &&
+            bench.last_result.grant == GRANT_E && bench.last_evt_valid &&
+            bench.last_evt.kind == EVT_DIR_UNCORRECTABLE,
+        "the read that finds the error recalls every agent but the requester");
+    idle_cycle();
+    bench.expect_that(dir_ras_bcast[0].valid && dir_ras_bcast[0].set == set &&
+                      dir_ras_bcast[0].disabled == way_vec_t'(1) << way,
+                      "the set enters the broadcast-set table");
+
+    lookup_once(REQ_WRITEBACK_FULL, 4, make_line(set, 30));
+    bench.expect_that(bench.last_result.stale && bench.last_job_valid &&
+                      bench.last_job.op == SNP_RECALL && bench.last_job.targets == everyone &&
+                      !bench.last_evt_valid,
+                      "a writeback that misses recalls every agent, the requester included");
+    lookup_once(REQ_EVICT, 5, make_line(set, 31));
+    bench.expect_that(!bench.last_job_valid, "an Evict that misses does not broadcast");
+    lookup_once(REQ_READ_SHARED, 6, make_line(set, 0));
+    bench.expect_that(bench.last_job_valid && bench.last_job.op == SNP_FWD_SHARED,
+                      "a hit on an enabled way is served from its entry");
+
+    // software clears the entry, the disabled way is rewritten as invalid
+    bench.free_reads = 1'b1;
+    @(negedge clk);
+    ras_dir_bcast_clear_valid = 1'b1;
+    ras_dir_bcast_clear_index = '0;
+    idle_cycle();
+    ras_dir_bcast_clear_valid = 1'b0;
+    limit = cycle + 50;
+    while (dir_ras_bcast[0].valid && cycle < limit) begin
+      idle_cycle();
+    end
+    repeat (4) idle_cycle();
+    bench.free_reads = 1'b0;
+    bench.expect_that(!dir_ras_bcast[0].valid, "the cleared entry is freed after the rewrite");
+    bench.model.bad[set] = '0;
+    bench.table_mask.delete(set);
+    lookup_once(REQ_READ_SHARED, 2, make_line(set, 32));
+    bench.expect_that(!bench.last_job_valid && bench.last_result.way_valid,
+                      "a cleared set no longer broadcasts");
+
+    // a ninth set puts the directory in broadcast mode
+    for (int index = 0; index <= BCAST_SETS; index++) begin
+      set = set_t'(140 + index * 4);
+      fill_set(set, 1);
+      plant_double(set, bench.model.entries[make_line(set, 0)].way);
+      lookup_once(REQ_READ_NOSNP, 3, make_line(set, 9));
+    end
+    repeat (4) idle_cycle();
+    bench.expect_that(dir_ras_global_bcast && bench.overflows == 1,
+                      "a ninth broadcast set turns on broadcast mode");
+    lookup_once(REQ_READ_UNIQUE, 2, make_line(set_t'(300), 1));
+    bench.expect_that(bench.last_job_valid && bench.last_job.op == SNP_RECALL,
+                      "in broadcast mode a miss in a clean set broadcasts");
+    @(negedge clk);
+    ras_dir_global_clear = 1'b1;
+    idle_cycle();
+    ras_dir_global_clear = 1'b0;
+    bench.global_bcast = 1'b0;
+    repeat (2) idle_cycle();
+    lookup_once(REQ_READ_UNIQUE, 2, make_line(set_t'(300), 2));
+    bench.expect_that(!bench.last_job_valid && !dir_ras_global_bcast,
+                      "software ends broadcast mode");
+  endtask
+
   // Init, reset
   task automatic run_init(int init_cycles);
     dir_lookup_t lookup;
@@ -562,6 +795,15 @@ module dir_tb;
     trk_dir_lookup = '0;
     busy_next = '0;
     ras_dir_quarantine = '0;
+    vic_dir_valid = '0;
+    vic_dir_line = '0;
+    vic_dir_free = '1;
+    vic_dir_waiting = 1'b0;
+    vic_dir_held = '0;
+    vic_dir_held_owner = '0;
+    ras_dir_bcast_clear_valid = 1'b0;
+    ras_dir_bcast_clear_index = '0;
+    ras_dir_global_clear = 1'b0;
 
     reset_and_init(init_cycles);
     commit();
@@ -571,6 +813,9 @@ module dir_tb;
       "dir_table": run_table();
       "dir_same_set_burst": run_burst();
       "dir_busy": run_busy();
+      "dir_victim": run_victim();
+      "dir_victim_hold": run_victim_hold();
+      "dir_bcast": run_bcast();
       "dir_random": begin
         bench.setup_footprint(4, 20, PRESENCE_POINTERS ? 24 : 8);
         bench.quarantine_on = 1'b1;
