@@ -478,6 +478,7 @@ module lhn_dir
       job_valid_d4  <= 1'b0;
       evt_valid_d4  <= 1'b0;
       superseded_d4 <= 1'b0;
+      evict_d4      <= 1'b0;
     end else begin
       valid_d4      <= valid_d3;
       job_valid_d4  <= valid_d3 && (work_d3 == WORK_LOOKUP) && job_valid_d3;
