@@ -512,6 +512,11 @@ void Agent::answer_data(const Snp& snp, int kind, const CacheLine& entry) {
 
 void Agent::on_snp(const Snp& snp) {
     if (!coherent) {
+        // a broadcast reaches every agent, and the home model judges whether it may
+        if (snp.op == SNP_RECALL || snp.op == SNP_INVALIDATE) {
+            answer(snp, SRSP_NO_COPY);
+            return;
+        }
         env_.report.error("%s to non-coherent agent %d", describe(snp).c_str(), id);
         return;
     }

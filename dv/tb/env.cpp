@@ -225,6 +225,7 @@ void Env::final_checks() {
                                  "last write", index, static_cast<unsigned long long>(line));
             }
         }
+        check_presence(line);
         if (dirty_elsewhere) continue;
         const LineData memory = ddr.read_line(line);
         for (int beat = 0; beat < BEATS; ++beat) {
@@ -682,8 +683,17 @@ void Env::check_invariants() {
             report.error("line 0x%llx has %d owners and %d sharers:%s",
                          static_cast<unsigned long long>(line), owners, sharers, holders.c_str());
         }
+        check_presence(line);
     }
     touched_.clear();
+}
+
+void Env::check_presence(uint64_t line) {
+    for (int index = 0; index < COHERENT_AGENTS; ++index)
+        if (agents[index]->state(line) != Agent::I && !model.presence_covers(line, index))
+            report.error("agent %d holds line 0x%llx in %s outside the directory's presence set",
+                         index, static_cast<unsigned long long>(line),
+                         state_name(agents[index]->state(line)));
 }
 
 void Env::diagnose(const char* why) {

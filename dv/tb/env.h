@@ -138,6 +138,7 @@ private:
     void consume_credit(Fabric& fabric);
     void settle_credits(Fabric& fabric);
     void check_invariants();
+    void check_presence(uint64_t line);
     void reset_models();
     void diagnose(const char* why);
 

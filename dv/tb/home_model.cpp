@@ -21,6 +21,11 @@ bool is_forward(int op) { return op == SNP_FWD_SHARED || op == SNP_FWD_UNIQUE; }
 
 std::string HomeModel::name(const Txn& txn) const {
     char text[200];
+    if (txn.victim) {
+        std::snprintf(text, sizeof text, "victim entry %d line 0x%llx (%s)", txn.home_id,
+                      static_cast<unsigned long long>(txn.line), txn.row.c_str());
+        return text;
+    }
     std::snprintf(text, sizeof text, "%s src %d txn %d line 0x%llx (%s)",
                   req_op_name(txn.req.op), txn.req.src, txn.req.txn,
                   static_cast<unsigned long long>(txn.line), txn.row.c_str());
@@ -35,6 +40,9 @@ void HomeModel::reset() {
     for (auto& row : owed_) row[0] = row[1] = 0;
     for (auto& row : granted_) row[0] = row[1] = 0;
     read_grants_over_writeback_ = 0;
+    victim_entries_.clear();
+    broadcast_sets_.clear();
+    global_broadcast_ = false;
 }
 
 DirState HomeModel::dir_state(uint64_t line) const {
@@ -316,6 +324,7 @@ HomeModel::Decision HomeModel::decide_head(LineRec& line) {
 void HomeModel::drain(uint64_t line_addr) {
     LineRec& line = rec(line_addr);
     while (true) {
+        if (victim_at_front(line) || crossing_completion(line)) continue;
         if (line.order.empty()) {
             while (!line.events.empty()) {
                 const Event& event = line.events.front();
@@ -390,6 +399,9 @@ void HomeModel::drain(uint64_t line_addr) {
 
 void HomeModel::lookup(LineRec& line, Txn& txn) {
     txn.looked_up = true;
+    txn.state_before = line.state;
+    txn.presence_before = line.presence;
+    txn.owner_before = line.owner;
     const int r = txn.req.src;
     const AgentSet self = agent_bit(r);
     const DirState state = line.state;
@@ -522,20 +534,23 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
     }
     txn.row = row;
     ++rows[row];
+    if (broadcast_possible(txn.line)) open_broadcast(line, txn);
 }
 
 void HomeModel::bind_home_id(Txn& txn, int home_id, const char* where, uint64_t cycle) {
+    const bool in_range = txn.victim ? home_id >= TRACKERS && home_id < OWNERS
+                                     : home_id >= 0 && home_id < TRACKERS;
     if (txn.home_id < 0 && only_completion_missing(txn) && txn.snooped.empty()) {
         // its only message may leave after the ID went to the next request
-        if (home_id < 0 || home_id >= TRACKERS)
+        if (!in_range)
             report_.error("%s of %s carries home ID %d, outside the trackers", where,
                           name(txn).c_str(), home_id);
         txn.home_id = home_id;
         return;
     }
-    if (home_id < 0 || home_id >= TRACKERS) {
-        report_.error("%s of %s carries home ID %d, outside the trackers", where,
-                      name(txn).c_str(), home_id);
+    if (!in_range) {
+        report_.error("%s of %s carries home ID %d, outside the %s", where, name(txn).c_str(),
+                      home_id, txn.victim ? "victim entries" : "trackers");
         return;
     }
     if (txn.home_id < 0) {
@@ -582,7 +597,16 @@ bool HomeModel::answers_done(const Txn& txn) const {
 }
 
 void HomeModel::apply(LineRec& line, Txn& txn, const Event& event) {
-    (void)line;
+    txn.events_applied = true;
+    if (txn.bcast_open &&
+        (event.kind == EV_RSP || event.kind == EV_DOUT || event.kind == EV_FWD_DATA)) {
+        // a completion settles whether the lookup hit or broadcast: only the hit's snoops
+        // were sent, or more
+        bool hit = true;
+        for (int agent : txn.snooped) hit = hit && txn.snoops.count(agent);
+        for (auto& [agent, op] : txn.snoops) hit = hit && txn.snooped.count(agent);
+        settle_broadcast(line, txn, !hit);
+    }
     auto belongs = [&](int dest, int id, const char* what) {
         if (dest == txn.req.src && id == txn.req.txn) return true;
         report_.error("%s to agent %d txn %d arrived while %s is the line's head", what, dest, id,
@@ -619,6 +643,14 @@ void HomeModel::apply_snp(Txn& txn, const Snp& snp, uint64_t cycle) {
     if (snp.attempt != 0)
         report_.error("%s: attempt %d, but every snoop is answered so none is resent",
                       describe(snp).c_str(), snp.attempt);
+    if (txn.victim && (txn.optional & agent_bit(snp.dest))) {
+        // the crossing Evict came after the victim, so its agent is snooped too
+        txn.snoops[snp.dest] = snp.op;
+        txn.optional = 0;
+        txn.crossing = nullptr;
+    }
+    if ((txn.bcast_open || txn.broadcast) && broadcast_snoop(rec(txn.line), txn, snp, cycle))
+        return;
     auto it = txn.snoops.find(snp.dest);
     if (it == txn.snoops.end()) {
         report_.error("unexpected %s while %s is the line's head", describe(snp).c_str(),
@@ -757,6 +789,7 @@ void HomeModel::apply_data(Txn& txn, const DeliveryLine& delivery, bool from_hom
     }
     txn.completed = true;
     txn.completion_cycle = cycle;
+    txn.home_data = from_home;
 }
 
 void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
@@ -850,6 +883,7 @@ void HomeModel::complete_late(Txn* txn, const Event& event) {
 }
 
 bool HomeModel::retire_ready(const Txn& txn) const {
+    if (txn.victim) return answers_done(txn) && !txn.optional && !txn.snooped.empty();
     if (!txn.completed || !answers_done(txn)) return false;
     if (txn.needs_compack && !txn.compack_seen) return false;
     if ((txn.kind == K_WB_DBID || txn.kind == K_WRITE_NOSNP) && !txn.write_seen) return false;
@@ -857,6 +891,10 @@ bool HomeModel::retire_ready(const Txn& txn) const {
 }
 
 void HomeModel::retire(LineRec& line, Txn* txn) {
+    if (txn->victim) {
+        retire_victim(line, txn);
+        return;
+    }
     ExpectedWrite write;
     bool writes = false;
     if (txn->kind == K_WB_DBID) {
@@ -882,6 +920,11 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         apply_write(write.data, txn->write.data, txn->write.mask, write.data.poison);
         for (int beat = 0; beat < BEATS; ++beat) write.strb[beat] |= txn->write.mask[beat];
         writes = true;
+    } else if (txn->broadcast && txn->have_dirty) {
+        write.data = txn->dirty.data;
+        write.strb = txn->dirty.mask;
+        write.cause = "dirty bytes of a broadcast";
+        writes = true;
     }
     if (writes) {
         line.expected_writes.push_back(write);
@@ -895,7 +938,9 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
                       hex_line(golden_.get(txn->line)).c_str());
     }
 
-    completions.push_back({txn->retired_early ? now_ : txn->completion_cycle, txn->req.op});
+    completions.push_back(
+        {txn->retired_early ? now_ : txn->completion_cycle, txn->req.op,
+         txn->home_data || (txn->retired_early && txn->req.op == REQ_READ_NOSNP)});
     if (txn->home_id >= 0) {
         auto it = by_home_id_.find(txn->home_id);
         if (it != by_home_id_.end() && it->second == txn) by_home_id_.erase(it);
@@ -950,7 +995,8 @@ bool HomeModel::idle() const {
 void HomeModel::final_check() {
     for (auto& [addr, line] : lines_) {
         for (Txn* txn : line.order)
-            report_.error("%s never completed%s", name(*txn).c_str(),
+            report_.error("%s never %s%s", name(*txn).c_str(),
+                          txn->victim ? "finished" : "completed",
                           txn->decided ? "" : " (no response seen at all)");
         if (!line.events.empty())
             report_.error("line 0x%llx: %zu port events never matched a request",

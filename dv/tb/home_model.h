@@ -61,6 +61,15 @@ public:
     // agent-to-agent data of a forward, when it reaches the requester
     void on_forward_data(const DeliveryLine& delivery, uint64_t line);
 
+    // broadcast sets, as the tests plant uncorrectable entries and clear them
+    void mark_broadcast_set(int set);
+    void clear_broadcast_set(int set);
+    void set_global_broadcast(bool on) { global_broadcast_ = on; }
+    bool broadcast_possible(uint64_t line) const;
+
+    // an agent's copy must be in the presence set or still wait for a snoop answer
+    bool presence_covers(uint64_t line, int agent) const;
+
     // memory writes seen on AXI, in issue order
     void on_mem_write(const MemWrite& write);
 
@@ -73,6 +82,7 @@ public:
     struct Completion {
         uint64_t cycle;
         int op;
+        bool home_data;  // the requester got its line on data-out
     };
     std::vector<Completion> completions;
     int retries[2] = {0, 0};
@@ -84,6 +94,13 @@ public:
     int forwards_no_copy = 0;
     int stale_writebacks = 0;
     std::map<std::string, int> rows;  // table rows exercised
+    int victims = 0;
+    int victims_dirty = 0;
+    int victims_before_request = 0;  // victim taken ahead of a request already accepted
+    int victim_crossings = 0;        // victim that met an Evict of one of its sharers
+    int broadcasts = 0;
+    int broadcasts_with_requester = 0;
+    std::map<int, int> broadcasts_per_set;
 
     // directory state of a line, for directed tests
     DirState dir_state(uint64_t line) const;
@@ -98,7 +115,8 @@ private:
         K_COMP,          // plain completion (stale writeback, Evict)
         K_READ_RECALL,   // ReadNoSnp of an owned line
         K_WRITE_NOSNP,   // DBID, data, completion after data and answers
-        K_ATOMIC
+        K_ATOMIC,
+        K_VICTIM         // back-invalidation of an evicted entry, no request
     };
 
     enum Answer { A_NONE, A_INV_ACK, A_NO_COPY, A_FWD_DONE, A_DATA };
@@ -136,6 +154,23 @@ private:
         DinLine write;
         bool compack_seen = false;
         std::string row;
+
+        bool events_applied = false;
+        bool home_data = false;
+        DirState state_before = DIR_I;
+        AgentSet presence_before = 0;
+        int owner_before = -1;
+
+        // victim entry
+        bool victim = false;
+        AgentSet optional = 0;     // sharers that an Evict crossing the victim may take out
+        Txn* crossing = nullptr;   // that Evict, queued behind the victim
+
+        // broadcast set: the lookup may hit, or miss and snoop every agent
+        bool bcast_open = false;
+        bool broadcast = false;
+        AgentSet bcast_targets = 0;
+        AgentSet bcast_optional = 0;
     };
 
     enum EventKind { EV_SNP, EV_RSP, EV_DOUT, EV_FWD_DATA, EV_SRSP, EV_DIN };
@@ -157,6 +192,7 @@ private:
     };
 
     struct LineRec {
+        uint64_t addr = 0;
         DirState state = DIR_I;
         AgentSet presence = 0;
         int owner = -1;
@@ -168,7 +204,11 @@ private:
 
     using Key = std::pair<int, int>;
 
-    LineRec& rec(uint64_t line) { return lines_[line]; }
+    LineRec& rec(uint64_t line) {
+        LineRec& found = lines_[line];
+        found.addr = line;
+        return found;
+    }
     void drain(uint64_t line);
     enum Decision { D_DECIDED, D_GONE, D_WAIT };
     Decision decide_head(LineRec& rec);
@@ -186,6 +226,16 @@ private:
     void complete_late(Txn* txn, const Event& event);
     void retire(LineRec& rec, Txn* txn);
     void match_writes(uint64_t line);
+
+    // victim entries and broadcast lookups
+    bool victim_at_front(LineRec& line);
+    bool crossing_completion(LineRec& line);
+    void start_victim(LineRec& line, const Snp& snp, Txn* behind);
+    void undo_lookup(LineRec& line, Txn& txn);
+    void open_broadcast(const LineRec& line, Txn& txn);
+    bool broadcast_snoop(LineRec& line, Txn& txn, const Snp& snp, uint64_t cycle);
+    void settle_broadcast(LineRec& line, Txn& txn, bool broadcast);
+    void retire_victim(LineRec& line, Txn* txn);
     void enqueue(uint64_t line, const Event& event);
     std::string name(const Txn& txn) const;
 
@@ -198,6 +248,10 @@ private:
     std::map<Key, std::unique_ptr<Txn>> by_key_;
     std::map<int, Txn*> by_home_id_;
     std::set<Key> dropped_keys_;
+
+    std::vector<std::unique_ptr<Txn>> victim_entries_;
+    std::set<int> broadcast_sets_;
+    bool global_broadcast_ = false;
 
     int owed_[AGENTS][2] = {};
     int granted_[AGENTS][2] = {};

@@ -1090,61 +1090,81 @@ void test_reset_mid_traffic(Env& env) {
     print_stats(env);
 }
 
-// coherent requests that bring a line, completed per cycle over a window
-double line_rate(Env& env, uint64_t window) {
+// Requests that receive a line of data from the home, completed per cycle over a window,
+// beside the home's data-out lines per cycle. CleanUnique and reads served by a forward
+// move no data through the home, so they do not count.
+struct Rate {
+    double line_requests = 0.0;
+    double dout_lines = 0.0;
+};
+
+Rate line_rate(Env& env, uint64_t window) {
     const uint64_t start_cycle = env.now;
+    const uint64_t dout_start = env.dout_lines;
     env.run(window);
     const uint64_t end_cycle = env.now;
+    const uint64_t dout_end = env.dout_lines;
     env.run(600);
     int lines = 0;
     for (const auto& done : env.model.completions)
-        if (done.cycle >= start_cycle && done.cycle < end_cycle &&
-            (done.op == REQ_READ_SHARED || done.op == REQ_READ_UNIQUE ||
-             done.op == REQ_CLEAN_UNIQUE))
-            ++lines;
-    return static_cast<double>(lines) / static_cast<double>(window);
+        if (done.cycle >= start_cycle && done.cycle < end_cycle && done.home_data) ++lines;
+    Rate rate;
+    rate.line_requests = static_cast<double>(lines) / static_cast<double>(window);
+    rate.dout_lines = static_cast<double>(dout_end - dout_start) / static_cast<double>(window);
+    return rate;
 }
 
+// Every coherent agent works on its own lines, one in each of 64 sets, so each set holds
+// 32 lines for 16 ways and misses keep the victim engine and memory reads busy.
 void throughput_traffic(Env& env) {
-    static Footprint footprint;
-    footprint = make_footprint(256, 12, 0, 40);
-    TrafficShape shape;
-    shape.coherent_rate = 1.0;
-    shape.max_outstanding = 6;
-    shape.capacity = 48;
-    shape.hot_share = 0.0;
-    shape.noncoherent = false;
+    static std::vector<std::vector<uint64_t>> own_lines;
+    own_lines.assign(COHERENT_AGENTS, {});
+    for (int s = 0; s < 64; ++s)
+        for (int agent = 0; agent < COHERENT_AGENTS; ++agent)
+            own_lines[agent].push_back(line_in_set((40 + s * 29) % SETS, agent));
     answer_delays(env, 2, 2);
-    start_traffic(env, footprint, shape);
+    for (int agent = 0; agent < COHERENT_AGENTS; ++agent) {
+        Traffic& traffic = env.agent(agent).traffic;
+        traffic.enabled = true;
+        traffic.lines = &own_lines[agent];
+        traffic.hot = nullptr;
+        traffic.rate = 1.0;
+        traffic.max_outstanding = 6;
+        traffic.capacity = 48;
+    }
     env.run(4000);
 }
 
 void test_throughput(Env& env) {
     throughput_traffic(env);
-    const double rate = line_rate(env, 20000);
-    std::printf("throughput: %.3f line requests per cycle (target %.2f)\n", rate,
-                THROUGHPUT_TARGET);
-    check(env, rate >= THROUGHPUT_TARGET, "throughput %.3f line requests per cycle is below the "
-          "target of %.2f", rate, THROUGHPUT_TARGET);
+    const int victims_before = env.model.victims;
+    const Rate rate = line_rate(env, 20000);
+    std::printf("throughput: %.3f line requests per cycle with data from the home (target "
+                "%.2f), %.3f data-out lines per cycle, %d victims\n", rate.line_requests,
+                THROUGHPUT_TARGET, rate.dout_lines, env.model.victims - victims_before);
+    check(env, rate.line_requests >= THROUGHPUT_TARGET, "throughput %.3f line requests per "
+          "cycle is below the target of %.2f", rate.line_requests, THROUGHPUT_TARGET);
     env.quiesce(100000);
     print_stats(env);
 }
 
 void test_random_flips(Env& env) {
     env.check_irq = false;
+    ram_flips.clock = &env.now;
     throughput_traffic(env);
-    const double clean = line_rate(env, 15000);
+    const Rate clean = line_rate(env, 15000);
     ram_flips.enabled = true;
-    const double flipped = line_rate(env, 15000);
+    const Rate flipped = line_rate(env, 15000);
     ram_flips.enabled = false;
     std::printf("throughput with one flip per 1000 RAM reads: %.3f against %.3f without, "
-                "%llu flips in %llu reads\n", flipped, clean,
-                static_cast<unsigned long long>(ram_flips.flips),
-                static_cast<unsigned long long>(ram_flips.reads));
+                "%llu flips in %llu reads, %d victims\n", flipped.line_requests,
+                clean.line_requests, static_cast<unsigned long long>(ram_flips.flips),
+                static_cast<unsigned long long>(ram_flips.reads), env.model.victims);
     check(env, ram_flips.reads > 0 && ram_flips.flips > 0, "the RAM models never called the "
           "flip hook");
-    check(env, flipped >= 0.95 * clean, "throughput loss %.1f%% with flips, the limit is 5%%",
-          100.0 * (1.0 - flipped / clean));
+    check(env, flipped.line_requests >= 0.95 * clean.line_requests,
+          "throughput loss %.1f%% with flips, the limit is 5%%",
+          100.0 * (1.0 - flipped.line_requests / clean.line_requests));
     env.quiesce(100000);
     print_stats(env);
 }
@@ -1200,6 +1220,7 @@ std::vector<TestCase> build_registry() {
     for (uint64_t seed : {1, 2})
         list.push_back({"random_hot." + std::to_string(seed), seed, 400000,
                         [](Env& env) { random_hot(env, 60000); }});
+    for (auto& test : victim_tests()) list.push_back(test);
     return list;
 }
 

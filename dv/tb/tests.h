@@ -18,4 +18,7 @@ struct TestCase {
 
 const std::vector<TestCase>& all_tests();
 
+// victim engine and broadcast sets, in tests_victim.cpp
+std::vector<TestCase> victim_tests();
+
 }  // namespace lhn

@@ -1,0 +1,727 @@
+// Victim engine and broadcast-set tests
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+
+#include "env.h"
+#include "ram_flip.h"
+#include "tests.h"
+
+namespace lhn {
+
+namespace {
+
+constexpr int HOLD = 1000000;  // answer delay that only a release ends
+constexpr int CTRL = 0x010;
+constexpr uint32_t CTRL_BROADCAST = 1u << 1;
+constexpr int BCAST_SET0 = 0x0a0;
+constexpr uint32_t BCAST_VALID = 1u << 31;
+
+uint64_t line_in_set(int set, int index) {
+    return (static_cast<uint64_t>(index + 1) << 15) | (static_cast<uint64_t>(set) << 4);
+}
+
+void check(Env& env, bool condition, const char* format, ...)
+    __attribute__((format(printf, 3, 4)));
+
+void check(Env& env, bool condition, const char* format, ...) {
+    if (condition) return;
+    char text[400];
+    va_list args;
+    va_start(args, format);
+    std::vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    env.report.error("check failed: %s", text);
+}
+
+int start(Env& env, int agent, int op, uint64_t line, const IssueOptions& options = {}) {
+    const int handle = env.agent(agent).issue(op, line, options);
+    if (handle < 0) throw TestAbort("issue refused");
+    return handle;
+}
+
+void wait_done(Env& env, int agent, int handle, uint64_t limit = 8000) {
+    char what[120];
+    const auto& request = env.agent(agent).request(handle);
+    std::snprintf(what, sizeof what, "%s of agent %d line 0x%llx", req_op_name(request.op), agent,
+                  static_cast<unsigned long long>(request.line));
+    env.run_until([&] { return env.agent(agent).done(handle); }, limit, what);
+}
+
+int complete(Env& env, int agent, int op, uint64_t line, const IssueOptions& options = {}) {
+    const int handle = start(env, agent, op, line, options);
+    wait_done(env, agent, handle);
+    return handle;
+}
+
+void own(Env& env, int agent, uint64_t line, bool dirty) {
+    complete(env, agent, REQ_READ_UNIQUE, line);
+    if (dirty) env.agent(agent).store_random(line);
+}
+
+IssueOptions after(Env& env, uint64_t cycles) {
+    IssueOptions options;
+    options.not_before = env.now + cycles;
+    return options;
+}
+
+// Answers to snoops of a line wait until released, so the snooping tracker or victim
+// entry stays busy.
+void hold(Env& env, uint64_t line) {
+    for (auto& agent : env.agents) agent->snoop_delay_for_line[line] = HOLD;
+}
+
+void release(Env& env, uint64_t line) {
+    for (auto& agent : env.agents) {
+        agent->snoop_delay_for_line.erase(line);
+        for (auto& out : agent->srsp_out)
+            if (out.line == line && out.ready_at > env.now) out.ready_at = env.now;
+        for (auto& out : agent->din_out)
+            if (out.line == line && out.ready_at > env.now) out.ready_at = env.now;
+    }
+}
+
+int victim_snoops(const Agent& agent, uint64_t line) {
+    int count = 0;
+    for (const Snp& snp : agent.snoops_seen)
+        if (snp.line == line && snp.owner >= TRACKERS) ++count;
+    return count;
+}
+
+std::vector<uint64_t> set_lines(int set, int first, int count) {
+    std::vector<uint64_t> lines;
+    for (int k = first; k < first + count; ++k) lines.push_back(line_in_set(set, k));
+    return lines;
+}
+
+// Line k of the set is owned by agent k, dirty when asked.
+void fill_owned(Env& env, const std::vector<uint64_t>& lines, bool dirty) {
+    for (size_t k = 0; k < lines.size(); ++k) own(env, static_cast<int>(k % 16), lines[k], dirty);
+}
+
+// A forward to a held owner keeps the line's tracker, and so its way, busy. Owners are
+// agents 0 to 15 as fill_owned left them, and requesters start at agent 16.
+void make_busy(Env& env, const std::vector<uint64_t>& lines, const std::vector<size_t>& which) {
+    std::vector<std::pair<int, int>> reads;
+    int requester = 16;
+    for (size_t k : which) {
+        hold(env, lines[k]);
+        env.agent(static_cast<int>(k % 16)).forward_delay_for_line[lines[k]] = 0;
+        reads.push_back({requester, start(env, requester, REQ_READ_SHARED, lines[k])});
+        ++requester;
+    }
+    for (auto [agent, handle] : reads)
+        env.run_until([&] { return env.agent(agent).request(handle).got_data; }, 4000,
+                      "a forward served while its owner's answer is held");
+}
+
+void release_all(Env& env, const std::vector<uint64_t>& lines) {
+    for (uint64_t line : lines) release(env, line);
+}
+
+// The victim buffer is filled by one miss in each of eight full sets whose every line is
+// owned by a held agent.
+std::vector<uint64_t> fill_victim_buffer(Env& env, int first_set) {
+    std::vector<uint64_t> held;
+    for (int s = 0; s < VICTIMS; ++s) {
+        const auto lines = set_lines(first_set + 7 * s, 0, WAYS);
+        fill_owned(env, lines, s % 2 == 0);
+        for (uint64_t line : lines) {
+            hold(env, line);
+            held.push_back(line);
+        }
+    }
+    const int before = env.model.victims;
+    std::vector<std::pair<int, int>> misses;
+    for (int s = 0; s < VICTIMS; ++s)
+        misses.push_back({20 + s, start(env, 20 + s, REQ_READ_SHARED,
+                                        line_in_set(first_set + 7 * s, WAYS + 1))});
+    for (auto [agent, handle] : misses) wait_done(env, agent, handle);
+    env.run_until([&] { return env.model.victims - before >= VICTIMS; }, 4000,
+                  "eight victim entries to start");
+    return held;
+}
+
+// directory rows for planted errors
+
+void plan_flips(Env& env, int set, const std::vector<int>& entries) {
+    FlipPlan plan;
+    plan.ram = DIR_RAM_FIRST + set % DIR_BANKS;
+    plan.addr = set / DIR_BANKS;
+    plan.entries = entries;
+    ram_flips.clock = &env.now;
+    ram_flips.plans.push_back(plan);
+    env.model.mark_broadcast_set(set);
+    env.check_irq = false;
+}
+
+// The read that carries the planted bits is made by a ReadNoSnp of a line of the set
+// that has no entry, which also makes none.
+void trigger_flips(Env& env, int set, int agent, int index) {
+    const size_t done_before = ram_flips.finished.size();
+    complete(env, agent, REQ_READ_NOSNP, line_in_set(set, index));
+    env.run_until([&] { return ram_flips.finished.size() > done_before; }, 2000,
+                  "the planted directory flips to be read");
+    const FlipPlan& plan = ram_flips.finished.back();
+    const int entry_bits = (plan.width - DIR_PLRU_BITS) / WAYS;
+    check(env, entry_bits * WAYS + DIR_PLRU_BITS == plan.width,
+          "directory row of %d bits is not 16 entries and a %d-bit pLRU field", plan.width,
+          DIR_PLRU_BITS);
+    check(env, plan.one_read(), "the RAM model applied one planned flip per read, so the %zu "
+          "bits meant for one read of set %d were spread over several reads",
+          plan.bits.size(), set);
+    env.report.info("set %d: %zu bits flipped in one read of %d bits", set, plan.bits.size(),
+                    plan.width);
+}
+
+std::vector<int> all_entries() {
+    std::vector<int> entries;
+    for (int way = 0; way < WAYS; ++way) entries.push_back(way);
+    return entries;
+}
+
+// DR-03 and the pipeline model's victim carry: a request for V follows the miss that
+// evicts V by one to four cycles. Every other way of the set is busy, so V is the
+// only victim the miss can take.
+void victim_behind(Env& env, int first_set, bool shared_victim, const std::vector<int>& ops) {
+    env.random_arbitration = false;
+    for (int round = 0; round < 8; ++round) {
+        const int set = first_set + 11 * round;
+        const int delay = 1 + round % 4;
+        const auto lines = set_lines(set, 0, WAYS);
+        const size_t v = static_cast<size_t>(round * 5 % WAYS);
+        fill_owned(env, lines, true);
+        const uint64_t victim = lines[v];
+        const int owner = static_cast<int>(v % 16);
+        if (shared_victim) {
+            complete(env, 30, REQ_READ_SHARED, victim);
+            complete(env, 31, REQ_READ_SHARED, victim);
+        }
+        std::vector<size_t> others;
+        for (size_t k = 0; k < lines.size(); ++k)
+            if (k != v) others.push_back(k);
+        make_busy(env, lines, others);
+
+        const int op = ops[round % ops.size()];
+        const int requester = op == REQ_READ_NOSNP || op == REQ_WRITE_NOSNP ? 32
+                              : op == REQ_CLEAN_UNIQUE && shared_victim ? 30
+                                                                        : (owner + 1) % 16;
+        IssueOptions behind = after(env, delay);
+        if (op == REQ_WRITE_NOSNP) {
+            behind.given_data = true;
+            for (auto& byte : behind.data.bytes) byte = static_cast<uint8_t>(env.rng.next());
+            behind.mask = {0x00ff00ffu, 0xf000000fu};
+        }
+        const int miss = start(env, 31, REQ_READ_UNIQUE, line_in_set(set, WAYS + round));
+        const int request = start(env, requester, op, victim, behind);
+        wait_done(env, 31, miss);
+        wait_done(env, requester, request);
+        const uint64_t gap = env.agent(requester).request(request).accept_cycle -
+                             env.agent(31).request(miss).accept_cycle;
+        env.report.info("round %d: %s of V accepted %llu cycles after the miss", round,
+                        req_op_name(op), static_cast<unsigned long long>(gap));
+        check(env, gap >= 1 && gap <= 4, "stimulus: the request for V came %llu cycles behind "
+              "the miss, not one to four", static_cast<unsigned long long>(gap));
+
+        int snooped = 0;
+        for (int agent = 0; agent < COHERENT_AGENTS; ++agent)
+            snooped += victim_snoops(env.agent(agent), victim);
+        check(env, snooped >= 1, "round %d: V was never snooped by a victim entry", round);
+        check(env, victim_snoops(env.agent(owner), victim) <= 1,
+              "round %d: V's owner was snooped %d times by victim entries", round,
+              victim_snoops(env.agent(owner), victim));
+        release_all(env, lines);
+        env.quiesce();
+        complete(env, 33, REQ_READ_NOSNP, victim);
+    }
+}
+
+void test_dr03_evict_with_request_behind(Env& env) {
+    victim_behind(env, 40, false,
+                  {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_NOSNP, REQ_WRITE_NOSNP});
+}
+
+void test_model_victim_behind_eviction(Env& env) {
+    victim_behind(env, 45, true, {REQ_CLEAN_UNIQUE, REQ_READ_SHARED});
+}
+
+// Three lookups of one set in consecutive cycles: a miss that evicts V or B, then B, then
+// V. Whichever was evicted, its own lookup must find it in the victim buffer.
+void test_model_victim_bypass_chain(Env& env) {
+    env.random_arbitration = false;
+    for (int round = 0; round < 6; ++round) {
+        const int set = 400 + 13 * round;
+        const auto lines = set_lines(set, 0, WAYS);
+        fill_owned(env, lines, true);
+        std::vector<size_t> others;
+        for (size_t k = 2; k < lines.size(); ++k) others.push_back(k);
+        make_busy(env, lines, others);
+
+        const int miss = start(env, 2, REQ_READ_SHARED, line_in_set(set, WAYS + round));
+        const int second = start(env, 30, REQ_READ_SHARED, lines[1], after(env, 1));
+        const int third = start(env, 31, round % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED,
+                                lines[0], after(env, 2));
+        wait_done(env, 2, miss);
+        wait_done(env, 30, second);
+        wait_done(env, 31, third);
+        const int evicted = victim_snoops(env.agent(0), lines[0]) +
+                            victim_snoops(env.agent(1), lines[1]);
+        check(env, evicted == 1, "round %d: %d of V and B were evicted, expected one", round,
+              evicted);
+        release_all(env, lines);
+        env.quiesce();
+    }
+}
+
+// DR-06: misses that need a victim while the buffer is full replay and take the entries
+// as they free, the oldest replay first.
+void test_dr06_victim_buffer_full(Env& env) {
+    const auto first = set_lines(600, 0, WAYS);
+    const auto second = set_lines(601, 0, WAYS);
+    for (size_t k = 0; k < WAYS; ++k) {
+        own(env, static_cast<int>(16 + k), first[k], k % 3 == 0);
+        own(env, static_cast<int>(16 + k), second[k], k % 3 == 1);
+    }
+    // the older miss's own victim must stay busy too, or its entry frees at once
+    for (uint64_t line : first) hold(env, line);
+    const auto held = fill_victim_buffer(env, 700);
+
+    const int older = start(env, 1, REQ_READ_UNIQUE, line_in_set(600, WAYS + 2));
+    env.run(100);
+    const int younger = start(env, 2, REQ_READ_SHARED, line_in_set(601, WAYS + 2));
+    env.run(400);
+    check(env, !env.agent(1).done(older) && !env.agent(2).done(younger),
+          "a miss completed while every victim entry was busy");
+
+    // one entry frees: it is held for the older replay
+    release_all(env, set_lines(700, 0, WAYS));
+    wait_done(env, 1, older);
+    env.run(300);
+    check(env, !env.agent(2).done(younger), "the younger replay completed with one victim "
+          "entry freed, which was held for the older one");
+    release_all(env, set_lines(707, 0, WAYS));
+    wait_done(env, 2, younger);
+    release_all(env, first);
+    release_all(env, held);
+    env.quiesce();
+}
+
+void test_model_full_victim_replay(Env& env) {
+    const auto lines = set_lines(620, 0, WAYS);
+    for (size_t k = 0; k < WAYS; ++k) own(env, static_cast<int>(16 + k), lines[k], k % 2 == 0);
+    const auto held = fill_victim_buffer(env, 720);
+    const int miss = start(env, 3, REQ_READ_SHARED, line_in_set(620, WAYS + 1));
+    env.run(300);
+    check(env, !env.agent(3).done(miss), "the miss completed while every victim entry was busy");
+    const uint64_t freed = env.now;
+    release_all(env, set_lines(720, 0, WAYS));
+    wait_done(env, 3, miss);
+    env.report.info("the replayed miss completed %llu cycles after one victim entry was "
+                    "released", static_cast<unsigned long long>(env.now - freed));
+    release_all(env, held);
+    env.quiesce();
+}
+
+// Busy-way replay whose trackers retire while it is still in the pipeline.
+void test_model_replay_free_in_flight(Env& env) {
+    for (int round = 0; round < 10; ++round) {
+        const int set = 800 + 9 * round;
+        const auto lines = set_lines(set, 0, WAYS);
+        fill_owned(env, lines, round % 2 == 0);
+        std::vector<size_t> every;
+        for (size_t k = 0; k < lines.size(); ++k) every.push_back(k);
+        make_busy(env, lines, every);
+        const int miss = start(env, 0, REQ_READ_SHARED, line_in_set(set, WAYS + round));
+        env.run_until([&] { return env.agent(0).accepted(miss); }, 2000, "the miss accepted");
+        env.run(static_cast<uint64_t>(round));
+        release_all(env, lines);
+        wait_done(env, 0, miss);
+        env.quiesce();
+    }
+}
+
+// The entry freed for the oldest full-buffer replay is not needed by it, because an Evict
+// left an invalid way in its set, so it must go to the younger replay.
+void test_model_reservation_released(Env& env) {
+    const auto first = set_lines(640, 0, WAYS);
+    const auto second = set_lines(641, 0, WAYS);
+    for (size_t k = 0; k < WAYS; ++k) {
+        own(env, static_cast<int>(16 + k), first[k], false);
+        own(env, static_cast<int>(16 + k), second[k], true);
+    }
+    const auto held = fill_victim_buffer(env, 740);
+    const int older = start(env, 1, REQ_READ_SHARED, line_in_set(640, WAYS + 3));
+    env.run(60);
+    const int younger = start(env, 2, REQ_READ_SHARED, line_in_set(641, WAYS + 3));
+    env.run(200);
+    complete(env, 16, REQ_EVICT, first[0]);
+    env.run(100);
+    release_all(env, set_lines(740, 0, WAYS));
+    wait_done(env, 1, older);
+    wait_done(env, 2, younger);
+    release_all(env, held);
+    env.quiesce();
+}
+
+// The owner writes V back while a miss in V's set evicts it, with the writeback
+// accepted from two cycles before the miss to five after.
+void test_victim_dirty_owner_writeback_in_flight(Env& env) {
+    env.random_arbitration = false;
+    int met = 0;
+    const int offsets[] = {-2, -1, 0, 1, 2, 3, 4, 5};
+    for (int round = 0; round < 16; ++round) {
+        const int set = 1000 + 7 * round;
+        const int offset = offsets[round % 8];
+        const auto lines = set_lines(set, 0, WAYS);
+        fill_owned(env, lines, true);
+        const uint64_t victim = lines[0];
+        if (round >= 8) env.agent(0).store(victim, 40, {0x5a});
+        std::vector<size_t> others;
+        for (size_t k = 1; k < lines.size(); ++k) others.push_back(k);
+        make_busy(env, lines, others);
+
+        const int op = round >= 8 ? REQ_WRITEBACK_PARTIAL : REQ_WRITEBACK_FULL;
+        int writeback = -1, miss = -1;
+        if (offset < 0) {
+            writeback = start(env, 0, op, victim);
+            miss = start(env, 31, REQ_READ_SHARED, line_in_set(set, WAYS + 1),
+                         after(env, static_cast<uint64_t>(-offset)));
+        } else {
+            miss = start(env, 31, REQ_READ_SHARED, line_in_set(set, WAYS + 1));
+            writeback = start(env, 0, op, victim, after(env, static_cast<uint64_t>(offset)));
+        }
+        env.run(300);
+        release_all(env, lines);
+        wait_done(env, 0, writeback);
+        wait_done(env, 31, miss);
+        if (victim_snoops(env.agent(0), victim) > 0 &&
+            env.agent(0).request(writeback).last_rsp == RSP_COMP)
+            ++met;
+        env.quiesce();
+        complete(env, 33, REQ_READ_NOSNP, victim);
+    }
+    env.report.info("%d of 16 writebacks met the victim's recall", met);
+    check(env, met > 0, "no writeback met the victim's recall, so the case was not reached");
+}
+
+// A stream of misses to one set while the victim buffer is full.
+void test_victim_buffer_full_same_set_stream(Env& env) {
+    const int set = 660;
+    const auto lines = set_lines(set, 0, WAYS);
+    for (size_t k = 0; k < WAYS; ++k)
+        own(env, static_cast<int>(16 + k), lines[k], k % 2 == 1);
+    const auto held = fill_victim_buffer(env, 760);
+
+    std::vector<std::pair<int, int>> stream;
+    for (int k = 0; k < 24; ++k) {
+        const int agent = k % 12;
+        const int op = k % 3 == 0 ? REQ_READ_UNIQUE : REQ_READ_SHARED;
+        stream.push_back({agent, start(env, agent, op, line_in_set(set, WAYS + k),
+                                       after(env, static_cast<uint64_t>(2 * k)))});
+    }
+    env.run(400);
+    release_all(env, held);
+    for (auto [agent, handle] : stream) wait_done(env, agent, handle, 20000);
+    for (int k = 0; k < WAYS + 24; ++k) complete(env, 34, REQ_READ_NOSNP, line_in_set(set, k));
+    env.quiesce();
+}
+
+// A directory eviction meets an atomic that waits on the evicted line.
+void test_victim_evicts_waiting_atomic(Env& env) {
+    env.random_arbitration = false;
+    for (int round = 0; round < 4; ++round) {
+        const int set = 1200 + 5 * round;
+        const auto lines = set_lines(set, 0, WAYS);
+        fill_owned(env, lines, true);
+        const uint64_t victim = lines[3];
+        std::vector<size_t> others;
+        for (size_t k = 0; k < lines.size(); ++k)
+            if (k != 3) others.push_back(k);
+        make_busy(env, lines, others);
+
+        IssueOptions atomic = after(env, 1 + round % 4);
+        atomic.amo_op = AMO_ADD;
+        atomic.operand = 1;
+        atomic.offset = 8;
+        const LineData& value = env.golden.get(victim);
+        uint64_t old = 0;
+        for (int i = 7; i >= 0; --i) old = (old << 8) | value.bytes[8 + i];
+        const int miss = start(env, 31, REQ_READ_SHARED, line_in_set(set, WAYS + 1));
+        const int handle = start(env, 32, REQ_ATOMIC, victim, atomic);
+        wait_done(env, 31, miss);
+        wait_done(env, 32, handle);
+        const auto& request = env.agent(32).request(handle);
+        check(env, request.status == STATUS_OK, "round %d: atomic on the evicted line "
+              "completed with status %d", round, request.status);
+        check(env, request.last_rsp == RSP_AMO_RESULT, "round %d: atomic completed with %s, "
+              "not AtomicResult", round, rsp_op_name(request.last_rsp));
+        env.report.info("round %d: atomic old value expected 0x%016llx", round,
+                        static_cast<unsigned long long>(old));
+        release_all(env, lines);
+        env.quiesce();
+    }
+}
+
+// broadcast sets
+
+// in a set whose entries are all uncorrectable, writebacks and non-coherent requests
+// snoop their own requester, whose dirty copy is the only current one.
+void test_r4_broadcast_includes_requester(Env& env) {
+    const int set = 1500;
+    const uint64_t written = line_in_set(set, 0);
+    const uint64_t read_own = line_in_set(set, 1);
+    const uint64_t merged = line_in_set(set, 2);
+    own(env, 0, written, true);
+    own(env, 1, read_own, true);
+    own(env, 2, merged, true);
+
+    plan_flips(env, set, all_entries());
+    trigger_flips(env, set, 34, 5);
+
+    const int writeback = complete(env, 0, REQ_WRITEBACK_FULL, written);
+    int own_snoops = 0;
+    for (const Snp& snp : env.agent(0).snoops_seen)
+        if (snp.line == written && snp.owner < TRACKERS) ++own_snoops;
+    check(env, own_snoops == 1, "the writeback's requester was snooped %d times by its own "
+          "broadcast, expected once", own_snoops);
+    check(env, env.agent(0).request(writeback).last_rsp == RSP_COMP,
+          "the writeback got %s after its requester gave its data to the broadcast",
+          rsp_op_name(env.agent(0).request(writeback).last_rsp));
+
+    const int read = complete(env, 1, REQ_READ_NOSNP, read_own);
+    check(env, env.agent(1).state(read_own) == Agent::I, "ReadNoSnp left its requester's own "
+          "dirty copy in place");
+    (void)read;
+
+    IssueOptions write;
+    write.given_data = true;
+    for (auto& byte : write.data.bytes) byte = static_cast<uint8_t>(env.rng.next());
+    write.mask = {0x0000ffffu, 0x00000000u};
+    complete(env, 32, REQ_WRITE_NOSNP, merged, write);
+
+    complete(env, 33, REQ_READ_NOSNP, written);
+    complete(env, 33, REQ_READ_NOSNP, read_own);
+    complete(env, 33, REQ_READ_NOSNP, merged);
+    env.report.info("%d broadcasts, %d with the requester", env.model.broadcasts,
+                    env.model.broadcasts_with_requester);
+    check(env, env.model.broadcasts_with_requester >= 3, "%d broadcasts included their "
+          "requester, expected at least 3", env.model.broadcasts_with_requester);
+}
+
+// Traffic on one set, with two bits flipped in one entry of its row while it runs.
+void test_dir_two_bit_flip_with_traffic(Env& env) {
+    const int set = 1600;
+    static std::vector<uint64_t> footprint;
+    footprint = set_lines(set, 0, WAYS + 8);
+    for (int k = 0; k < WAYS; ++k) {
+        if (k % 3 == 0) {
+            complete(env, k, REQ_READ_SHARED, footprint[k]);
+            complete(env, k + 16, REQ_READ_SHARED, footprint[k]);
+        } else {
+            own(env, k, footprint[k], k % 3 == 1);
+        }
+    }
+    for (int index = 0; index < AGENTS; ++index) {
+        Traffic& traffic = env.agent(index).traffic;
+        traffic.enabled = true;
+        traffic.lines = &footprint;
+        traffic.rate = index < COHERENT_AGENTS ? 0.02 : 0.01;
+        traffic.max_outstanding = 2;
+    }
+    env.run(2000);
+    plan_flips(env, set, {static_cast<int>(env.rng.range(0, WAYS - 1))});
+    env.run_until([] { return ram_flips.plans.empty(); }, 4000, "the planted flips to be read");
+    const FlipPlan& plan = ram_flips.finished.back();
+    check(env, plan.one_read(), "the RAM model applied one planned flip per read, so no "
+          "two-bit error was made");
+    env.run(8000);
+    env.quiesce(100000);
+    env.report.info("%d broadcasts in the set, %d victims", env.model.broadcasts_per_set[set],
+                    env.model.victims);
+    check(env, env.model.broadcasts_per_set[set] > 0, "no lookup of the set broadcast after "
+          "its entry was lost");
+}
+
+// An uncorrectable entry appears while forwards, recalls, invalidations and a crossing
+// writeback are in flight in its set.
+void test_dir_uncorrectable_in_flight(Env& env) {
+    const int set = 1700;
+    const auto lines = set_lines(set, 0, WAYS);
+    for (int k = 0; k < WAYS; ++k) {
+        if (k >= 8 && k < 12) {
+            complete(env, k, REQ_READ_SHARED, lines[k]);
+            complete(env, k + 4, REQ_READ_SHARED, lines[k]);
+        } else {
+            own(env, k, lines[k], k < 14);
+        }
+    }
+    for (uint64_t line : lines) hold(env, line);
+
+    std::vector<std::pair<int, int>> flight;
+    for (int k = 0; k < 4; ++k) flight.push_back({16 + k, start(env, 16 + k, REQ_READ_SHARED,
+                                                                lines[k])});
+    for (int k = 4; k < 8; ++k) flight.push_back({28 + k, start(env, 28 + k, REQ_READ_NOSNP,
+                                                                lines[k])});
+    for (int k = 8; k < 12; ++k) flight.push_back({12 + k, start(env, 12 + k, REQ_READ_UNIQUE,
+                                                                 lines[k])});
+    for (int k = 12; k < 14; ++k) {
+        flight.push_back({12 + k, start(env, 12 + k, REQ_READ_UNIQUE, lines[k])});
+        env.run(20);
+        flight.push_back({k, start(env, k, REQ_WRITEBACK_FULL, lines[k])});
+    }
+    env.run(100);
+
+    plan_flips(env, set, {2, 7, 12});
+    trigger_flips(env, set, 32, WAYS + 1);
+    env.run(50);
+    release_all(env, lines);
+    for (auto [agent, handle] : flight) wait_done(env, agent, handle, 20000);
+    env.quiesce();
+
+    for (int k = 0; k < WAYS; ++k) complete(env, 33, REQ_READ_NOSNP, lines[k]);
+    for (int k = 0; k < WAYS; ++k) {
+        complete(env, 30, REQ_READ_UNIQUE, lines[k]);
+        env.agent(30).store_random(lines[k]);
+        complete(env, 30, REQ_WRITEBACK_FULL, lines[k]);
+    }
+    env.report.info("%d broadcasts in the set", env.model.broadcasts_per_set[set]);
+}
+
+// The ninth broadcast set puts the whole directory in broadcast mode, and software leaves
+// it by clearing the table and CTRL after a flush.
+void test_global_broadcast_mode(Env& env) {
+    const int first = 1800;
+    std::vector<int> sets;
+    for (int k = 0; k < 9; ++k) sets.push_back(first + 3 * k);
+    for (int k = 0; k < 9; ++k) {
+        own(env, k, line_in_set(sets[k], 0), true);
+        plan_flips(env, sets[k], {k % WAYS});
+        trigger_flips(env, sets[k], 32 + k % 4, 4);
+    }
+    env.model.set_global_broadcast(true);
+
+    env.apb_read(CTRL);
+    for (int k = 0; k < 8; ++k) env.apb_read(BCAST_SET0 + 4 * k);
+    env.run(40);
+    check(env, env.apb.read_data.size() == 9, "%zu of 9 APB reads done",
+          env.apb.read_data.size());
+    if (env.apb.read_data.size() == 9) {
+        check(env, env.apb.read_data[0] & CTRL_BROADCAST, "CTRL reads 0x%08x after the ninth "
+              "broadcast set, broadcast mode not set", env.apb.read_data[0]);
+        std::vector<int> listed;
+        for (int k = 1; k < 9; ++k)
+            if (env.apb.read_data[k] & BCAST_VALID)
+                listed.push_back(static_cast<int>((env.apb.read_data[k] >> 16) & (SETS - 1)));
+        check(env, listed.size() == 8, "%zu broadcast-set entries valid, expected 8",
+              listed.size());
+    }
+
+    // a miss in a set with no error broadcasts
+    const int plain = 1900;
+    complete(env, 20, REQ_READ_UNIQUE, line_in_set(plain, 0));
+    check(env, env.model.broadcasts_per_set[plain] == 1, "a miss in set %d made %d broadcasts "
+          "in broadcast mode, expected 1", plain, env.model.broadcasts_per_set[plain]);
+
+    // flush, then clear the table and the mode
+    for (int k = 0; k < 9; ++k) complete(env, k, REQ_WRITEBACK_FULL, line_in_set(sets[k], 0));
+    complete(env, 20, REQ_EVICT, line_in_set(plain, 0));
+    env.quiesce();
+    env.apb.read_data.clear();
+    for (int k = 0; k < 8; ++k) env.apb_write(BCAST_SET0 + 4 * k, 0);
+    env.apb_write(CTRL, 0);
+    env.apb_read(CTRL);
+    env.run(60);
+    for (int set : sets) env.model.clear_broadcast_set(set);
+    env.model.set_global_broadcast(false);
+    check(env, env.apb.read_data.size() == 1 && !(env.apb.read_data[0] & CTRL_BROADCAST),
+          "broadcast mode still set after software cleared it");
+
+    const int quiet = 1950;
+    const int before = env.model.broadcasts;
+    complete(env, 21, REQ_READ_UNIQUE, line_in_set(quiet, 0));
+    complete(env, 22, REQ_READ_SHARED, line_in_set(sets[0], 1));
+    check(env, env.model.broadcasts == before, "a lookup broadcast after broadcast mode and the "
+          "table were cleared");
+}
+
+// random traffic with more lines than ways in some sets
+
+void victim_random(Env& env, uint64_t cycles, bool backpressure, bool errors) {
+    static std::vector<uint64_t> lines;
+    static std::vector<uint64_t> hot;
+    lines.clear();
+    hot.clear();
+    for (int s = 0; s < 12; ++s)
+        for (int k = 0; k < 20 + 4 * (s % 5); ++k) lines.push_back(line_in_set(90 + 31 * s, k));
+    for (int s = 0; s < 24; ++s)
+        for (int k = 0; k < 8; ++k) lines.push_back(line_in_set(500 + 17 * s, k));
+    for (int k = 0; k < 16; ++k) hot.push_back(lines[(k * 131) % lines.size()]);
+
+    for (auto& agent : env.agents) {
+        agent->snoop_delay_max = 10;
+        agent->forward_delay_max = 8;
+        agent->ack_delay_max = 4;
+    }
+    if (backpressure) {
+        env.set_backpressure(0.004, 8);
+        env.set_axi_stalls(0.3);
+        env.ddr.config.jitter = 40;
+    }
+    if (errors) {
+        env.ddr.config.read_error = 0.02;
+        env.ddr.config.write_error = 0.02;
+        env.check_irq = false;
+    }
+    for (int index = 0; index < AGENTS; ++index) {
+        Traffic& traffic = env.agent(index).traffic;
+        traffic.enabled = true;
+        traffic.lines = &lines;
+        traffic.hot = &hot;
+        traffic.hot_share = 0.2;
+        traffic.rate = index < COHERENT_AGENTS ? 0.1 : 0.05;
+        traffic.max_outstanding = 4;
+        traffic.capacity = 40;
+    }
+    env.run(cycles);
+    env.quiesce(100000);
+    env.report.info("%d victims (%d with dirty data, %d ahead of a waiting request, %d crossing "
+                    "an Evict), %d stale writebacks, %d forwards without copy",
+                    env.model.victims, env.model.victims_dirty, env.model.victims_before_request,
+                    env.model.victim_crossings, env.model.stale_writebacks,
+                    env.model.forwards_no_copy);
+    check(env, env.model.victims > 100, "only %d victims, the footprint did not overfill its "
+          "sets", env.model.victims);
+}
+
+}  // namespace
+
+std::vector<TestCase> victim_tests() {
+    std::vector<TestCase> list = {
+        {"dr03_evict_with_request_behind", 1, 150000, test_dr03_evict_with_request_behind},
+        {"dr06_victim_buffer_full", 1, 100000, test_dr06_victim_buffer_full},
+        {"r4_broadcast_includes_requester", 1, 40000, test_r4_broadcast_includes_requester},
+        {"test_model_victim_behind_eviction", 1, 150000, test_model_victim_behind_eviction},
+        {"test_model_victim_bypass_chain", 1, 120000, test_model_victim_bypass_chain},
+        {"test_model_full_victim_replay", 1, 100000, test_model_full_victim_replay},
+        {"test_model_replay_free_in_flight", 1, 150000, test_model_replay_free_in_flight},
+        {"test_model_reservation_released", 1, 100000, test_model_reservation_released},
+        {"victim_dirty_owner_writeback_in_flight", 1, 250000,
+         test_victim_dirty_owner_writeback_in_flight},
+        {"victim_buffer_full_same_set_stream", 1, 120000, test_victim_buffer_full_same_set_stream},
+        {"dir_two_bit_flip_with_traffic", 1, 150000, test_dir_two_bit_flip_with_traffic},
+        {"dir_uncorrectable_in_flight", 1, 100000, test_dir_uncorrectable_in_flight},
+        {"global_broadcast_mode", 1, 100000, test_global_broadcast_mode},
+        {"victim_evicts_waiting_atomic", 1, 100000, test_victim_evicts_waiting_atomic},
+    };
+    for (uint64_t seed : {1, 2, 3})
+        list.push_back({"random_victim." + std::to_string(seed), seed, 400000,
+                        [](Env& env) { victim_random(env, 60000, false, false); }});
+    for (uint64_t seed : {1, 2})
+        list.push_back({"random_victim_backpressure." + std::to_string(seed), seed, 500000,
+                        [](Env& env) { victim_random(env, 60000, true, false); }});
+    list.push_back({"random_victim_errors.1", 1, 500000,
+                    [](Env& env) { victim_random(env, 50000, true, true); }});
+    return list;
+}
+
+}  // namespace lhn
