@@ -14,7 +14,7 @@ HAZARD_TESTS_BUILD ?= $(HAZARD_TESTS_ROOT)/build/unit/hazard
 HAZARD_TESTS_SEED ?= 1
 HAZARD_TESTS_JOBS ?= $(shell nproc)
 
-hazard_tests := hazard_directed hazard_random hazard_one_line hazard_reset
+hazard_tests := hazard_directed hazard_random hazard_one_line hazard_reset hazard_victim
 hazard_sim_configs := lhn36 lhn_layout
 hazard_verilator_config := lhn36
 

@@ -19,6 +19,10 @@ module tb_hazard;
   req_t     ing_alloc_req;
   trk_vec_t trk_haz_retire;
   trk_vec_t haz_trk_head;
+  logic        vic_haz_alloc_valid;
+  victim_t     vic_haz_alloc_index;
+  line_t       vic_haz_alloc_line;
+  victim_vec_t vic_haz_retire;
 
   lhn_hazard dut (
       .clk            (clk),
@@ -27,6 +31,10 @@ module tb_hazard;
       .ing_alloc_id   (ing_alloc_id),
       .ing_alloc_req  (ing_alloc_req),
       .trk_haz_retire (trk_haz_retire),
+      .vic_haz_alloc_valid(vic_haz_alloc_valid),
+      .vic_haz_alloc_index(vic_haz_alloc_index),
+      .vic_haz_alloc_line(vic_haz_alloc_line),
+      .vic_haz_retire (vic_haz_retire),
       .haz_trk_head   (haz_trk_head)
   );
 
@@ -51,6 +59,14 @@ module tb_hazard;
     int           last_alloc_line;
     int           last_alloc_cycle;
 
+    // victim entries: the line each holds, whether a new request still links
+    // behind it, and the tracker waiting on it
+    int           victim_line_of            [ VICTIMS];
+    bit           victim_tail               [ VICTIMS];
+    int           victim_waiter             [ VICTIMS];
+    int           victim_hold               [ VICTIMS];
+    int           seen_behind_victim;
+
     // Corner cases seen
     int           seen_back_to_back;
     int           seen_alloc_at_tail_retire;
@@ -71,6 +87,12 @@ module tb_hazard;
         retired_at[entry] = -10;
       end
       for (int line = 0; line < LINES_MAX; line++) chain[line].delete();
+      for (int entry = 0; entry < VICTIMS; entry++) begin
+        victim_line_of[entry] = -1;
+        victim_tail[entry]    = 1'b0;
+        victim_waiter[entry]  = -1;
+        victim_hold[entry]    = 0;
+      end
       expected_head   = '0;
       last_alloc_line = -1;
     endfunction
@@ -103,11 +125,26 @@ module tb_hazard;
       end
     endfunction
 
-    function void apply(bit alloc_valid, int alloc_entry, int alloc_line, trk_vec_t retire);
+    function void apply(bit alloc_valid, int alloc_entry, int alloc_line, trk_vec_t retire,
+                        bit victim_valid, int victim_entry, int victim_line,
+                        victim_vec_t victim_retire);
       trk_vec_t next_head;
       int       retire_count;
+      int       behind;
       next_head    = '0;
       retire_count = 0;
+      behind       = -1;
+
+      // a victim entry that retires wakes the tracker waiting on it
+      for (int entry = 0; entry < VICTIMS; entry++) begin
+        if (victim_retire[entry]) begin
+          if (victim_line_of[entry] < 0) $fatal(1, "testbench retires idle victim %0d", entry);
+          if (victim_waiter[entry] >= 0) next_head[victim_waiter[entry]] = 1'b1;
+          victim_line_of[entry] = -1;
+          victim_tail[entry]    = 1'b0;
+          victim_waiter[entry]  = -1;
+        end
+      end
       for (int entry = 0; entry < TRACKERS; entry++) begin
         if (retire[entry]) begin
           int line;
@@ -118,6 +155,9 @@ module tb_hazard;
           end
           void'(chain[line].pop_front());
           if (chain[line].size() != 0) next_head[chain[line][0]] = 1'b1;
+          for (int victim = 0; victim < VICTIMS; victim++) begin
+            if (victim_waiter[victim] == entry) $fatal(1, "tracker %0d retired while waiting", entry);
+          end
           state[entry]      = IDLE;
           retired_at[entry] = cycle;
           if (alloc_valid && alloc_line == line) begin
@@ -135,11 +175,31 @@ module tb_hazard;
         if (last_alloc_line == alloc_line && last_alloc_cycle == cycle - 1) seen_back_to_back++;
         last_alloc_line  = alloc_line;
         last_alloc_cycle = cycle;
+        if (chain[alloc_line].size() == 0) begin
+          for (int victim = 0; victim < VICTIMS; victim++) begin
+            if (victim_line_of[victim] == alloc_line && victim_tail[victim]) behind = victim;
+          end
+        end
         chain[alloc_line].push_back(alloc_entry);
-        if (chain[alloc_line].size() == 1) next_head[alloc_entry] = 1'b1;
+        if (behind >= 0) begin
+          victim_waiter[behind] = alloc_entry;
+          victim_tail[behind]   = 1'b0;
+          seen_behind_victim++;
+        end else if (chain[alloc_line].size() == 1) begin
+          next_head[alloc_entry] = 1'b1;
+        end
         if (chain[alloc_line].size() >= 8) seen_long_chain++;
         state[alloc_entry]   = LINKED;
         line_of[alloc_entry] = alloc_line;
+      end
+
+      // a victim moved in now is seen by allocations from the next cycle
+      if (victim_valid) begin
+        if (victim_line_of[victim_entry] >= 0) $fatal(1, "testbench reuses victim %0d", victim_entry);
+        victim_line_of[victim_entry] = victim_line;
+        victim_tail[victim_entry]    = 1'b1;
+        victim_waiter[victim_entry]  = -1;
+        victim_hold[victim_entry]    = 1 + int'($urandom_range(3 * hold_max));
       end
       expected_head = next_head;
     endfunction
@@ -181,6 +241,38 @@ module tb_hazard;
       return line;
     endfunction
 
+    // Victim entries whose time is over retire; a free entry takes a line no
+    // other entry holds
+    function victim_vec_t pick_victim_retires();
+      victim_vec_t retire;
+      retire = '0;
+      for (int entry = 0; entry < VICTIMS; entry++) begin
+        if (victim_line_of[entry] >= 0) begin
+          if (victim_hold[entry] > 0) victim_hold[entry]--;
+          if (victim_hold[entry] == 0) retire[entry] = 1'b1;
+        end
+      end
+      return retire;
+    endfunction
+
+    function bit pick_victim(int lines_used, victim_vec_t retire, output int entry,
+                             output int line);
+      entry = -1;
+      line  = int'($urandom_range(lines_used - 1));
+      for (int victim = 0; victim < VICTIMS; victim++) begin
+        if (victim_line_of[victim] == line) return 1'b0;
+        if (victim_line_of[victim] < 0 && !retire[victim] && entry < 0) entry = victim;
+      end
+      return entry >= 0;
+    endfunction
+
+    function int victims_left();
+      int total;
+      total = 0;
+      for (int entry = 0; entry < VICTIMS; entry++) total += int'(victim_line_of[entry] >= 0);
+      return total;
+    endfunction
+
     function int chains_left();
       int total;
       total = 0;
@@ -196,7 +288,9 @@ module tb_hazard;
 
   // One cycle: check the pulses of this cycle, then drive the next inputs
   task automatic step(input bit alloc_valid, input int alloc_entry, input int alloc_line,
-                      input trk_vec_t retire);
+                      input trk_vec_t retire, input bit victim_valid = 1'b0,
+                      input int victim_entry = 0, input int victim_line = 0,
+                      input victim_vec_t victim_retire = '0);
     req_t request;
     @(negedge clk);
     if (release_pending) begin
@@ -204,7 +298,8 @@ module tb_hazard;
       release_pending = 1'b0;
     end
     model.check_pulses(haz_trk_head);
-    model.apply(alloc_valid, alloc_entry, alloc_line, retire);
+    model.apply(alloc_valid, alloc_entry, alloc_line, retire, victim_valid, victim_entry,
+                victim_line, victim_retire);
     request = req_t'({
       $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
     });
@@ -213,6 +308,33 @@ module tb_hazard;
     ing_alloc_id = trk_t'(alloc_valid ? alloc_entry : $urandom());
     ing_alloc_req = request;
     trk_haz_retire = retire;
+    vic_haz_alloc_valid = victim_valid;
+    vic_haz_alloc_index = victim_t'(victim_entry);
+    vic_haz_alloc_line = model.lines[victim_line];
+    vic_haz_retire = victim_retire;
+  endtask
+
+  // Random traffic with victim entries moving in and draining on the same lines
+  task automatic run_victims(int cycles, int alloc_pct, int victim_pct, int lines_used);
+    for (int count = 0; count < cycles; count++) begin
+      trk_vec_t    retire;
+      victim_vec_t victim_retire;
+      int          entry;
+      int          line;
+      int          victim_entry;
+      int          victim_line;
+      bit          alloc;
+      bit          victim;
+      retire        = model.pick_retires();
+      victim_retire = model.pick_victim_retires();
+      alloc         = int'($urandom_range(99)) < alloc_pct;
+      entry         = alloc ? model.pick_idle() : 0;
+      line          = int'($urandom_range(lines_used - 1));
+      victim        = int'($urandom_range(99)) < victim_pct &&
+          model.pick_victim(lines_used, victim_retire, victim_entry, victim_line);
+      step(alloc && entry >= 0, entry, line, retire, victim, victim_entry, victim_line,
+           victim_retire);
+    end
   endtask
 
   // Random traffic. Allocations lean towards lines that retire in the same cycle and
@@ -242,10 +364,13 @@ module tb_hazard;
 
   task automatic drain();
     for (int count = 0; count < 20 * TRACKERS + 100; count++) begin
-      step(1'b0, 0, 0, model.pick_retires());
+      step(1'b0, 0, 0, model.pick_retires(), 1'b0, 0, 0, model.pick_victim_retires());
     end
     if (model.chains_left() != 0) begin
       model.fail($sformatf("%0d trackers still chained after the drain", model.chains_left()));
+    end
+    if (model.victims_left() != 0) begin
+      model.fail($sformatf("%0d victim entries left after the drain", model.victims_left()));
     end
   endtask
 
@@ -256,6 +381,8 @@ module tb_hazard;
     rst_n           = 1'b0;
     ing_alloc_valid = 1'b0;
     trk_haz_retire  = '0;
+    vic_haz_alloc_valid = 1'b0;
+    vic_haz_retire  = '0;
     model.clear();
     repeat (2) @(negedge clk);
     release_pending = 1'b1;
@@ -335,6 +462,10 @@ module tb_hazard;
     ing_alloc_id     = '0;
     ing_alloc_req    = '0;
     trk_haz_retire   = '0;
+    vic_haz_alloc_valid = 1'b0;
+    vic_haz_alloc_index = '0;
+    vic_haz_alloc_line  = '0;
+    vic_haz_retire      = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -357,6 +488,15 @@ module tb_hazard;
         end
         drain();
         if (!corners_seen(1'b0, 1'b0)) model.fail("one-line traffic missed a corner");
+      end
+      "hazard_victim": begin
+        model.hold_max   = 4;
+        model.retire_pct = 60;
+        run_victims(20000, 60, 20, 4);
+        drain();
+        $display("hazard_victim: %0d trackers waited behind a victim entry",
+                 model.seen_behind_victim);
+        if (model.seen_behind_victim < 100) model.fail("few trackers waited behind a victim");
       end
       "hazard_reset": begin
         run_random(3000, 70, 4);
