@@ -194,7 +194,10 @@ module lhn_victim
   assign vic_lb_clear_line  = victim_owner(dir_vic_alloc.index);
 
   // Memory writes
-  // One victim write waits in a register and takes turns with the tracker's.
+  // One victim write waits in a register and takes turns with the tracker's. A
+  // write offered and not taken stays selected, so the port sees it unchanged.
+  logic     offer_stall_q;
+  logic     offer_victim_q;
   logic     write_pick_valid;
   victim_t  write_pick_index;
   logic     write_valid_q;
@@ -215,7 +218,8 @@ module lhn_victim
       .grant_valid(write_pick_valid)
   );
 
-  assign pick_victim      = write_valid_q && (!trk_axi_wr_valid || victim_turn_q);
+  assign pick_victim      = offer_stall_q ? offer_victim_q :
+      write_valid_q && (!trk_axi_wr_valid || victim_turn_q);
   assign vic_axi_wr_valid = trk_axi_wr_valid || write_valid_q;
   assign vic_axi_wr       = pick_victim ? write_q : trk_axi_wr;
   assign vic_trk_wr_ready = axi_vic_wr_ready && !pick_victim;
@@ -233,6 +237,16 @@ module lhn_victim
       if (vic_axi_wr_valid && axi_vic_wr_ready) begin
         victim_turn_q <= !pick_victim;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_stall_q  <= 1'b0;
+      offer_victim_q <= 1'b0;
+    end else begin
+      offer_stall_q  <= vic_axi_wr_valid && !axi_vic_wr_ready;
+      offer_victim_q <= pick_victim;
     end
   end
 
