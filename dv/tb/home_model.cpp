@@ -368,7 +368,10 @@ void HomeModel::drain(uint64_t line_addr) {
              next.rsp.txn == head->req.txn) ||
             (next.kind == EV_DOUT && next.delivery.dest == head->req.src &&
              next.delivery.txn == head->req.txn);
-        if (!own_completion && only_completion_missing(*head)) {
+        // a snoop of the head's own broadcast is not a sign that the head has finished
+        const bool own_broadcast = next.kind == EV_SNP && head->bcast_open &&
+                                   (head->home_id < 0 || next.snp.owner == head->home_id);
+        if (!own_completion && !own_broadcast && only_completion_missing(*head)) {
             ++late_completions;
             report_.debug("model: %s retired before its completion left",
                           name(*head).c_str());
@@ -598,8 +601,10 @@ bool HomeModel::answers_done(const Txn& txn) const {
 
 void HomeModel::apply(LineRec& line, Txn& txn, const Event& event) {
     txn.events_applied = true;
-    if (txn.bcast_open &&
-        (event.kind == EV_RSP || event.kind == EV_DOUT || event.kind == EV_FWD_DATA)) {
+    // a WriteNoSnp's DBID leaves at once either way, so only a completion settles
+    const bool settles = (event.kind == EV_RSP && event.rsp.op != RSP_DBID) ||
+                         event.kind == EV_DOUT || event.kind == EV_FWD_DATA;
+    if (txn.bcast_open && settles) {
         // a completion settles whether the lookup hit or broadcast: only the hit's snoops
         // were sent, or more
         bool hit = true;

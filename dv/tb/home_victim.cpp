@@ -231,21 +231,22 @@ void HomeModel::retire_victim(LineRec& line, Txn* victim) {
 
 // broadcast lookups
 
+// An Evict that misses changes nothing and sends nothing, so it never broadcasts.
 void HomeModel::open_broadcast(const LineRec& line, Txn& txn) {
     (void)line;
+    if (txn.req.op == REQ_EVICT) return;
     const AgentSet self = agent_bit(txn.req.src);
     txn.bcast_open = true;
     txn.bcast_targets = requester_in_broadcast(txn.req.op) ? ALL_AGENTS : ALL_AGENTS & ~self;
-    txn.bcast_optional = txn.req.op == REQ_EVICT ? self : 0;
+    txn.bcast_optional = 0;
 }
 
-// A snoop of a lookup that may have broadcast. It settles the question when only one
+// A snoop of a lookup that may have broadcast, which recalls every agent. It settles the question when only one
 // of the two outcomes sends it. Returns true when the snoop has been recorded.
 bool HomeModel::broadcast_snoop(LineRec& line, Txn& txn, const Snp& snp, uint64_t cycle) {
     if (txn.snooped.count(snp.dest)) return false;
     const bool fits_broadcast =
-        ((txn.bcast_targets | txn.bcast_optional) & agent_bit(snp.dest)) &&
-        (snp.op == SNP_RECALL || snp.op == SNP_INVALIDATE);
+        ((txn.bcast_targets | txn.bcast_optional) & agent_bit(snp.dest)) && snp.op == SNP_RECALL;
     if (txn.bcast_open) {
         auto normal = txn.snoops.find(snp.dest);
         const bool fits_hit = normal != txn.snoops.end() && normal->second == snp.op;
