@@ -26,6 +26,18 @@ The harness in ``dv/tb`` runs on Verilator and on the simulator's verilate mode
   beat and memory write. Every read must return the last write in the home's order,
   every request must complete exactly once, poisoned data must never come back as
   good, and the L2 models together must hold one owner or any number of sharers.
+  Every cached copy must be in the model's presence set or still wait for a snoop
+  answer.
+* Victim entries in the model. A victim entry starts with its first snoop, is the head
+  of its line until its snoops are answered, and goes ahead of every request on the
+  line that has not acted yet. Its snoops must match the entry (invalidate every
+  sharer, or recall the owner) and its dirty data must reach memory with its strobes
+  and poison.
+* Broadcast lookups in the model. In a set where a test planted an uncorrectable
+  entry, and in broadcast mode, a lookup may hit or miss the lost entry. The model
+  settles which from the snoops and the completion it sees, and a broadcast must
+  recall every agent (the requester only for writebacks, atomics and non-coherent
+  requests) and then proceed as a miss.
 * Fabric credits withheld on each output channel, reset in mid-traffic with the L2
   and memory models reset too, an access on every input in the first cycle after
   reset, and a random initial state for the design.
@@ -95,16 +107,97 @@ Directed tests
    * - ``reset_mid_traffic``
      - Reset in mid-traffic, then traffic again.
 
+Victim engine and broadcast sets
+--------------------------------
+
+In these tests a set is filled with 16 lines before the miss that needs a victim. To
+make a chosen line the only possible victim, every other line of the set is given a
+tracker that stays active, a forward whose owner holds its answer until the test
+releases it. The victim buffer is filled the same way, with one miss in each of eight
+full sets whose owners hold every answer. Uncorrectable directory entries are made by
+flipping two bits of an entry in one read of its row, through the RAM models' flip
+hook.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it shows
+   * - ``dr03_evict_with_request_behind``
+     - DR-03. A dirty owned line is evicted while a ReadShared, ReadUnique, ReadNoSnp
+       or WriteNoSnp for it follows the evicting miss by one to four cycles. The
+       request waits for the victim entry, the owner is recalled once, and the
+       request gets the owner's data.
+   * - ``test_model_victim_behind_eviction``
+     - The same with a shared victim and CleanUnique or ReadShared behind it, so the
+       sharers are invalidated and a sharer's CleanUnique is served with data.
+   * - ``test_model_victim_bypass_chain``
+     - Three lookups of one set in consecutive cycles (a miss, then two lines that are
+       its only possible victims). Whichever was evicted waits for its victim entry.
+   * - ``dr06_victim_buffer_full``
+     - DR-06. With the buffer full of slow recalls, misses in two other full sets
+       replay. One freed entry goes to the older replay, and the younger completes
+       only after a second entry frees.
+   * - ``test_model_full_victim_replay``
+     - A full-buffer replay completes when the first victim entry frees, with no
+       other traffic.
+   * - ``test_model_replay_free_in_flight``
+     - A busy-way replay whose trackers retire zero to nine cycles after it is
+       accepted still looks up again and completes.
+   * - ``test_model_reservation_released``
+     - The entry held for the older full-buffer replay is not needed by it, because an
+       Evict left an invalid way in its set, and goes to the younger replay.
+   * - ``victim_dirty_owner_writeback_in_flight``
+     - The owner of a dirty line sends a full or partial writeback from two cycles
+       before to five after the miss that evicts the line. Either order is correct,
+       and at least one round must have the recall meet the writeback.
+   * - ``victim_buffer_full_same_set_stream``
+     - 24 misses to one full set while the buffer is full of slow recalls, then every
+       line of the set read back.
+   * - ``victim_evicts_waiting_atomic``
+     - An atomic on a dirty line follows the miss that evicts the line by one to four
+       cycles, and must return the owner's data as the old value.
+   * - ``r4_broadcast_includes_requester``
+     - R-4. Every entry of a set is made uncorrectable. A writeback, a ReadNoSnp of
+       the requester's own dirty line and a WriteNoSnp each recall their requester,
+       the writeback completes without DBID, and memory gets the dirty data.
+   * - ``dir_two_bit_flip_with_traffic``
+     - Random traffic on 24 lines of one set while one entry of its row becomes
+       uncorrectable. The set must broadcast afterwards, and nothing is lost.
+   * - ``dir_uncorrectable_in_flight``
+     - Three entries become uncorrectable while forwards, recalls, invalidations and
+       a writeback crossing a forward are in flight in the set. Every transaction
+       completes correctly, and every line reads back right.
+   * - ``global_broadcast_mode``
+     - Nine sets with an uncorrectable entry. The first eight fill the broadcast-set
+       table, the ninth sets ``BCAST_MODE``, and a miss in a clean set broadcasts.
+       After a flush, software clears the table and the mode, clean sets stop
+       broadcasting, and the ninth set, which never entered the table, broadcasts
+       again.
+   * - ``random_victim``, ``random_victim_backpressure``, ``random_victim_errors``
+     - Random traffic on 12 sets of 20 to 36 lines beside 24 sets of 8, so victims
+       run under forwards, writebacks, Evicts and non-coherent writes, with withheld
+       credits and AXI stalls, and with memory errors. Each run must make more than
+       100 victims.
+
 Random tests and measurements
 -----------------------------
 
 ``random_mix`` runs 32 requesters on a mixed footprint with sharing on four fixed
 seeds, and ``random_hot`` concentrates the traffic on a few lines. ``random_backpressure`` adds withheld credits and AXI stalls, and
-``random_errors`` adds injected memory errors and poisoned data. ``random_throughput``
-measures completed line requests per cycle over a steady-state window with the
-40-cycle memory model and no backpressure, against the target of 0.45.
-``random_flips`` flips one stored bit per 1,000 RAM reads through the RAM wrappers'
-hook and reports the throughput against the same run without flips.
+``random_errors`` adds injected memory errors and poisoned data. Their footprints keep
+at most 16 lines per set, and the ``random_victim`` tests above overfill sets.
+
+``random_throughput`` measures the requests that receive a line of data from the home
+(data-out), completed per cycle over a 20,000-cycle window with the 40-cycle memory
+model and no backpressure, against the target of 0.45. CleanUnique and reads served by
+a forward move no data through the home and are not counted. Each of the 32 coherent
+agents works on its own line in each of 64 sets, so every set holds 32 lines for 16
+ways and misses keep the victim engine and memory reads busy. The test prints the
+home's data-out lines per cycle beside the figure. ``random_flips`` runs the same
+traffic and flips one stored bit per 1,000 RAM reads through the RAM wrappers' hook,
+and reports the throughput against the same run without flips.
 
 Unit testbenches
 ----------------
@@ -143,10 +236,10 @@ and each will get its directed test with the part.
        agents 1, 9, 17 and 25 read the line so the entry goes coarse, then agent 0
        resends CleanUnique with its credit. It must receive data. Needs lhn128
        top-level tests.
-   * - R-4, broadcast set and the requester's own dirty line
-     - Flip two bits in the entry of a line owned dirty by A, then A writes it back,
-       and separately sends an atomic. The data must reach memory and the atomic
-       must see it. Needs the victim engine.
+   * - R-4, the atomic half
+     - ``r4_broadcast_includes_requester`` covers the writeback and non-coherent
+       requests. An atomic by A on its own dirty line in a broadcast set needs the
+       atomic units.
    * - R-5, late answer after a resend
      - Delay an invalidation ack past the timeout so that attempt 1 is sent, answer
        attempt 0, then reuse the home ID for another line. The late ack must be
@@ -157,10 +250,8 @@ and each will get its directed test with the part.
        Needs the atomic units.
    * - DR-01, DR-02, DR-12, DR-13
      - Atomic cases of the design review. Need the atomic units.
-   * - DR-03, DR-06
-     - Victim cases. Need the victim engine.
    * - DR-08, DR-09
      - Quarantine and resend cases. Need the RAS unit.
    * - Model cases
      - The directed tests listed in the protocol models document that need a resend
-       or a victim wait for the RAS unit and the victim engine.
+       wait for the RAS unit.
