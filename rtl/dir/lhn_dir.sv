@@ -461,7 +461,7 @@ module lhn_dir
       evt_d3.kind  = EVT_LOST_LINE;
       evt_d3.agent = result_d3.owner_agent;
       evt_d3.way   = result_d3.way;
-    end else if (report_d3.valid) begin
+    end else if (report_d3.valid && !report_d3.uncorrectable) begin
       evt_valid_d3 = 1'b1;
       evt_d3.kind  = EVT_DIR_CORRECTABLE;
     end
@@ -478,6 +478,7 @@ module lhn_dir
       job_valid_d4  <= 1'b0;
       evt_valid_d4  <= 1'b0;
       superseded_d4 <= 1'b0;
+      evict_d4      <= 1'b0;
     end else begin
       valid_d4      <= valid_d3;
       job_valid_d4  <= valid_d3 && (work_d3 == WORK_LOOKUP) && job_valid_d3;
