@@ -87,7 +87,11 @@ bool HomeModel::victim_at_front(LineRec& line) {
                       name(*head).c_str());
         return drop();
     }
-    if (head->events_applied) {
+    // a WriteNoSnp may have its DBID and data before its lookup, which the victim
+    // then goes ahead of
+    const bool before_lookup = head->req.op == REQ_WRITE_NOSNP && head->snooped.empty() &&
+                               !head->completed;
+    if (head->events_applied && !before_lookup) {
         report_.error("%s while %s is the line's head", describe(snp).c_str(),
                       name(*head).c_str());
         return drop();
