@@ -1085,13 +1085,13 @@ its own dirty copy may be the only current one.
 
 A ninth broadcast set, an uncorrectable error in a set that is not in the table while
 all eight entries are valid, puts the whole directory in broadcast mode
-(``CTRL`` bit 1) and raises the broadcast-overflow event. In broadcast mode every
+(``BCAST_MODE`` bit 0) and raises the broadcast-overflow event. In broadcast mode every
 lookup that misses the enabled ways broadcasts as above, in every set.
 
 Software flushes the caches and then writes 0 to bit 31 of a ``BCAST_SET`` register.
 The home rewrites every disabled way of that set as invalid with good check bits,
 enables it and frees the table entry. The register reads valid until the rewrite has
-been made. Software ends broadcast mode by writing 0 to ``CTRL`` bit 1. A set whose
+been made. Software ends broadcast mode by writing 1 to ``BCAST_MODE`` bit 0. A set whose
 disabled way was never entered in the table keeps its way disabled, and its next lookup
 tries to enter it again, which sets broadcast mode again while the table is full.
 
