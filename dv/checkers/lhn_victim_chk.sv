@@ -37,7 +37,10 @@ module lhn_victim_chk
     input owner_t      held_owner_q [VICTIMS],
     input victim_vec_t hold_onehot,
     input logic        replay_waiting,
-    input trk_t        replay_head
+    input trk_t        replay_head,
+    input logic        trk_axi_wr_valid,
+    input logic        write_valid_q,
+    input logic        pick_victim
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -155,6 +158,23 @@ module lhn_victim_chk
                    vic_axi_wr.line == line_q[int'(vic_axi_wr.owner) - TRACKERS] &&
                    valid_q[int'(vic_axi_wr.owner) - TRACKERS])
   else $error("victim: memory write of owner %0d for another line", vic_axi_wr.owner);
+
+  // Victim and tracker writes take turns: while a victim write waits, the
+  // tracker is not given two writes in a row
+  logic tracker_went_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracker_went_q <= 1'b0;
+    end else if (vic_axi_wr_valid && axi_vic_wr_ready) begin
+      tracker_went_q <= !pick_victim && write_valid_q;
+    end
+  end
+
+  writes_take_turns :
+  assert property (vic_axi_wr_valid && axi_vic_wr_ready && tracker_went_q && write_valid_q |->
+                   pick_victim)
+  else $error("victim: tracker served twice while a victim write waited");
 
   write_stable :
   assert property (vic_axi_wr_valid && !axi_vic_wr_ready |=> vic_axi_wr_valid)

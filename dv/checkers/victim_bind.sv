@@ -28,5 +28,8 @@ bind lhn_victim lhn_victim_chk u_lhn_victim_chk (
     .held_owner_q          (held_owner_q),
     .hold_onehot           (hold_onehot),
     .replay_waiting        (replay_waiting),
-    .replay_head           (replay_head)
+    .replay_head           (replay_head),
+    .trk_axi_wr_valid      (trk_axi_wr_valid),
+    .write_valid_q         (write_valid_q),
+    .pick_victim           (pick_victim)
 );
