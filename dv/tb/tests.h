@@ -21,5 +21,7 @@ const std::vector<TestCase>& all_tests();
 
 // far atomics and the atomic line cache, in tests_atomic.cpp
 void add_atomic_tests(std::vector<TestCase>& list);
+// victim engine and broadcast sets, in tests_victim.cpp
+std::vector<TestCase> victim_tests();
 
 }  // namespace lhn

@@ -6,6 +6,9 @@
 // A tracker that reaches the front of its line is checked against the line cache tags
 // before it gets its head pulse: an atomic on a cached line goes to the op queue, any
 // other request on a cached line asks for a flush and waits for the line to be dropped.
+// A victim entry is the head of its line from the cycle after the directory moves it,
+// and a request that finds no tracker tail on its line but an active victim entry
+// waits behind that entry until it retires.
 
 module lhn_hazard
   import lhn_pkg::*;
@@ -18,6 +21,12 @@ module lhn_hazard
     input  req_t     ing_alloc_req,
     input  trk_vec_t trk_haz_retire,
     output trk_vec_t haz_trk_head,
+
+    // victim entries
+    input logic        vic_haz_alloc_valid,
+    input victim_t     vic_haz_alloc_index,
+    input line_t       vic_haz_alloc_line,
+    input victim_vec_t vic_haz_retire,
 
     // atomic line cache
     input  alc_tag_t     [ALC_TAGS-1:0] alc_haz_tags,
@@ -75,6 +84,19 @@ module lhn_hazard
   trk_vec_t       atomic_entry;
   logic           chain_update;
 
+  // Victim entries
+  victim_vec_t    victim_active_q;
+  victim_vec_t    victim_tail_q;
+  line_t          victim_line_q          [VICTIMS];
+  trk_vec_t       behind_victim_q;
+  victim_vec_t    victim_alloc_onehot;
+  victim_vec_t    victim_match;
+  logic           victim_found;
+  victim_vec_t    victim_onehot;
+  victim_t        victim_index;
+  logic           link;
+  victim_vec_t    victim_linked;
+
   assign alloc_line = ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W];
   assign alloc_atomic = amo_request_valid(ing_alloc_req);
   assign alloc_bypass = ing_alloc_req.op == REQ_ATOMIC && !alloc_atomic;
@@ -99,14 +121,52 @@ module lhn_hazard
       .index (tail_index)
   );
 
+  // Victim CAM, used only when no tracker tail matches
+  for (genvar entry = 0; entry < VICTIMS; entry++) begin : gen_victim_match
+    assign victim_match[entry] = victim_active_q[entry] && victim_tail_q[entry] &&
+        !vic_haz_retire[entry] && (victim_line_q[entry] == alloc_line);
+  end
+
+  lhn_ffs #(
+      .N(VICTIMS)
+  ) u_victim_ffs (
+      .in    (victim_match),
+      .found (victim_found),
+      .onehot(victim_onehot),
+      .index (victim_index)
+  );
+
+  assign link = tail_found || victim_found;
+  assign victim_linked = (ing_alloc_valid && !tail_found) ? victim_onehot : '0;
+  assign victim_alloc_onehot = vic_haz_alloc_valid ? victim_vec_t'(1) << vic_haz_alloc_index : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_active_q <= '0;
+      victim_tail_q   <= '0;
+    end else begin
+      victim_active_q <= (victim_active_q & ~vic_haz_retire) | victim_alloc_onehot;
+      victim_tail_q   <= (victim_tail_q & ~vic_haz_retire & ~victim_linked) | victim_alloc_onehot;
+    end
+  end
+
+  for (genvar entry = 0; entry < VICTIMS; entry++) begin : gen_victim
+    always_ff @(posedge clk) begin
+      if (victim_alloc_onehot[entry]) begin
+        victim_line_q[entry] <= vic_haz_alloc_line;
+      end
+    end
+  end
+
   // Trackers that reach the front of their line this cycle
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_wake
-    assign wake[entry] = active_q[entry] && waiting_q[entry] && leave[prev_q[entry]];
+    assign wake[entry] = active_q[entry] && waiting_q[entry] && (behind_victim_q[entry] ?
+        vic_haz_retire[victim_t'(prev_q[entry])] : leave[prev_q[entry]]);
     assign drop_wake[entry] = active_q[entry] && alc_wait_q[entry] &&
         alc_haz_drop[wait_tag_q[entry]];
   end
 
-  assign candidate = wake | check_q | (tail_found ? '0 : alloc_onehot);
+  assign candidate = wake | check_q | (link ? '0 : alloc_onehot);
 
   // Line cache CAM
   // A new tracker compares the line it brings, the others the line they hold.
@@ -185,7 +245,7 @@ module lhn_hazard
     end else if (chain_update) begin
       active_q <= (active_q & ~leave) | alloc_onehot;
       tail_q <= (tail_q & ~leave & ~(ing_alloc_valid ? tail_onehot : '0)) | alloc_onehot;
-      waiting_q <= (waiting_q & ~wake & ~leave) | (tail_found ? alloc_onehot : '0);
+      waiting_q <= (waiting_q & ~wake & ~leave) | (link ? alloc_onehot : '0);
       check_q <= check_next & ~leave;
       alc_wait_q <= ((alc_wait_q & ~drop_wake) | alc_wait_set) & ~leave;
     end
@@ -196,7 +256,8 @@ module lhn_hazard
     always_ff @(posedge clk) begin
       if (alloc_onehot[entry]) begin
         line_q[entry]   <= alloc_line;
-        prev_q[entry]   <= tail_index;
+        prev_q[entry]   <= tail_found ? tail_index : trk_t'(victim_index);
+        behind_victim_q[entry] <= !tail_found;
         atomic_q[entry] <= alloc_atomic;
         bypass_q[entry] <= alloc_bypass;
       end

@@ -15,6 +15,8 @@ module lhn_linebuf
     // allocation
     input logic ing_alloc_valid,
     input trk_t ing_alloc_id,
+    input logic   vic_lb_clear_valid,
+    input owner_t vic_lb_clear_line,
 
     // data-in
     input logic     din_fire,
@@ -198,6 +200,8 @@ module lhn_linebuf
         .clear_line          (owner_t'(ing_alloc_id)),
         .flush_clear_valid   (alc_lb_clear_valid),
         .flush_clear_line    (alc_lb_clear_line),
+        .victim_clear_valid  (vic_lb_clear_valid),
+        .victim_clear_line   (vic_lb_clear_line),
         .apply_valid         (apply_valid),
         .apply_line          (din_here ? din_a.owner : rbeat_here ? axi_lb_rbeat.owner :
                               alc_lb_copy.line),
