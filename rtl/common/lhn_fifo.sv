@@ -21,6 +21,7 @@ module lhn_fifo #(
 
   localparam int POINTER_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam logic [POINTER_W-1:0] LAST_ENTRY = POINTER_W'(DEPTH - 1);
+  localparam logic [POINTER_W:0] LAST_ENTRY_WIDE = (POINTER_W + 1)'(DEPTH - 1);
   localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(DEPTH);
 
   if (DEPTH < 1) begin : gen_depth_check
@@ -74,13 +75,16 @@ module lhn_fifo #(
     end
   end
 
-  // Head select over the real entries only. The pointer type reaches past the
-  // last entry when DEPTH is not a power of two, and an indexed read there would
-  // leave the value to the synthesis tool.
+  // The pointer type reaches past the last entry when DEPTH is not a power of
+  // two, so the head read is bounded to keep its value out of the tools' hands.
+  // The compare is one bit wider, or it would be constant at a power-of-two
+  // depth. A bounded index keeps the head path as short as the plain one, where
+  // an AND-OR select over every entry was slower at full size.
   always_comb begin
-    pop_data = '0;
-    for (int entry = 0; entry < DEPTH; entry++) begin
-      pop_data |= (read_pointer_q == POINTER_W'(entry)) ? storage_q[entry] : '0;
+    if ({1'b0, read_pointer_q} <= LAST_ENTRY_WIDE) begin
+      pop_data = storage_q[read_pointer_q];
+    end else begin
+      pop_data = '0;
     end
   end
 

@@ -190,7 +190,8 @@ module lhn_ram_1r1w #(
     assign rd_data = fresh_q ? fresh_data : held_q;
 `endif
   end else begin : gen_model
-    localparam logic [ADDR_W-1:0] LAST_ADDR = ADDR_W'(DEPTH - 1);
+    // one bit wider, so the compare is not constant at a power-of-two depth
+    localparam logic [ADDR_W:0] LAST_ADDR = (ADDR_W + 1)'(DEPTH - 1);
 
     logic [WIDTH-1:0] memory[DEPTH];
 
@@ -201,7 +202,7 @@ module lhn_ram_1r1w #(
     // address reads zero instead of a value left to the tools.
     always_ff @(posedge clk) begin
       if (rd_en) begin : read
-        if (rd_addr <= LAST_ADDR) begin : read_word
+        if ({1'b0, rd_addr} <= LAST_ADDR) begin : read_word
 `ifdef LHN_RAM_FLIP_HOOK
           automatic int flip_bit = lhn_ram_flip(RAM_ID, int'(rd_addr), WIDTH);
           automatic logic [WIDTH-1:0] word = memory[rd_addr];
