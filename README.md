@@ -88,7 +88,6 @@ exists but is not part of CI yet), and layout (`make pnr` is not written).
 | --- | --- |
 | Victim engine not built | A miss in a set with no invalid way replays until an Evict, writeback or non-coherent request frees a way. Tests keep at most 16 lines per set. DR-03, DR-06 and R-4 have no top-level test. |
 | Atomic home time missed | An atomic on a line owned dirty elsewhere takes 28 to 32 cycles of home time against 14. The memory read leaves after the recall instead of with it, and the result about 16 cycles after the last beat. |
-| Atomic answers out of line order | An integer atomic's answer can leave before that of an FP add queued ahead of it on the same line. The values are right. |
 | Line hang after a failed atomic with sharers | A failed atomic that invalidated sharers of a poisoned line answers but never writes the line, and every later request on the line hangs (`random_errors_atomic.1`). |
 | RAS unit not built | Registers read 0 and ignore writes, and the interrupt stays low. Error events are raised inside the block but not logged or counted. There are no snoop timeouts, resends or quarantine, so a lost answer or lost write data hangs its tracker. DR-08, DR-09 and R-5 have no test. |
 | lhn128 and the layout build are not tested at the top level | Both are linted and elaborated. The directory testbench runs all three builds on the simulator, which covers the lhn128 presence format (R-3) at unit level only. |
