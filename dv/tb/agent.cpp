@@ -261,8 +261,14 @@ void Agent::on_req_accepted(const OutReq& out) {
     if (!request.accept_cycle) request.accept_cycle = env_.now;
 }
 
+void Agent::hold_resends(bool hold) {
+    hold_resends_ = hold;
+    use_grants(CLASS_READ);
+    use_grants(CLASS_WRITEBACK);
+}
+
 void Agent::use_grants(int cls) {
-    while (spare_grants_[cls] > 0 && !retried_[cls].empty()) {
+    while (!hold_resends_ && spare_grants_[cls] > 0 && !retried_[cls].empty()) {
         const int handle = retried_[cls].front();
         retried_[cls].pop_front();
         --spare_grants_[cls];
@@ -286,6 +292,7 @@ void Agent::on_rsp(const Rsp& rsp) {
     request->home_id = rsp.home_id;
     request->status = rsp.status;
     request->last_rsp = rsp.op;
+    request->result = rsp.result;
     const uint64_t line = request->line;
     CacheLine& entry = cache_[line];
 

@@ -98,6 +98,7 @@ public:
         int grant = -1;
         LineData received;
         bool got_data = false;
+        uint64_t result = 0;
     };
 
     Agent(Env& env, int id);
@@ -114,6 +115,8 @@ public:
     void forget(uint64_t line);
     void send_bogus_srsp(int op, int owner, int attempt, uint64_t line, bool bad_parity);
     void send_bogus_din(int kind, int owner, int attempt, uint64_t line, bool bad_header);
+    // keep granted credits unspent until released, so a retried request waits
+    void hold_resends(bool hold);
 
     bool busy(uint64_t line) const { return by_line_.count(line) != 0; }
     bool done(int handle) const;
@@ -179,6 +182,7 @@ private:
     std::map<uint64_t, int> by_line_;
     std::deque<int> retried_[2];
     int spare_grants_[2] = {0, 0};
+    bool hold_resends_ = false;
     std::vector<int> free_txns_;
     int next_handle_ = 0;
     int held_lines_ = 0;

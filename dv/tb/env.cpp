@@ -13,7 +13,9 @@ namespace {
 static_assert(sizeof(Vlhn_top::req_msg) == 4 * words_of(REQ_MSG_W), "req_msg width");
 static_assert(sizeof(Vlhn_top::rsp_msg) == 4 * words_of(RSP_MSG_W), "rsp_msg width");
 static_assert(sizeof(Vlhn_top::snp_msg) == 4 * words_of(SNP_MSG_W), "snp_msg width");
-static_assert(sizeof(Vlhn_top::srsp_msg) == 4 * words_of(SRSP_MSG_W), "srsp_msg width");
+// the layout build's 16-bit snoop response is a short port
+constexpr int port_bytes(int width) { return width <= 16 ? 2 : 4 * words_of(width); }
+static_assert(sizeof(Vlhn_top::srsp_msg) == port_bytes(SRSP_MSG_W), "srsp_msg width");
 static_assert(sizeof(Vlhn_top::din_msg) == 4 * words_of(DIN_MSG_W), "din_msg width");
 static_assert(sizeof(Vlhn_top::dout_msg) == 4 * words_of(DOUT_MSG_W), "dout_msg width");
 
@@ -26,6 +28,8 @@ void put_port(VlWide<N>& port, const BitVec& bits) {
 }
 
 inline void put_port(IData& port, const BitVec& bits) { port = bits.word(0); }
+
+inline void put_port(SData& port, const BitVec& bits) { port = static_cast<SData>(bits.word(0)); }
 
 template <std::size_t N>
 BitVec get_port(const VlWide<N>& port, int width) {

@@ -37,6 +37,11 @@ void HomeModel::reset() {
     read_grants_over_writeback_ = 0;
 }
 
+bool HomeModel::dir_coarse(uint64_t line) const {
+    auto it = lines_.find(line);
+    return it != lines_.end() && it->second.coarse;
+}
+
 DirState HomeModel::dir_state(uint64_t line) const {
     auto it = lines_.find(line);
     return it == lines_.end() ? DIR_I : it->second.state;
@@ -286,10 +291,11 @@ HomeModel::Decision HomeModel::decide_head(LineRec& line) {
     trial.state = line.state;
     trial.presence = line.presence;
     trial.owner = line.owner;
+    trial.coarse = line.coarse;
     Txn probe = *head;
     lookup(trial, probe);
     const bool changes = trial.state != line.state || trial.presence != line.presence ||
-                         trial.owner != line.owner;
+                         trial.owner != line.owner || trial.coarse != line.coarse;
     if (!probe.snoops.empty() || (probe.kind != K_COMP && probe.kind != K_ATOMIC &&
                                   !(probe.kind == K_READ_HOME &&
                                     probe.req.op == REQ_READ_NOSNP))) {
@@ -396,7 +402,9 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
     const AgentSet presence = line.presence;
     const int owner = line.owner;
     const bool in_p = presence & self;
+    const bool coarse = line.coarse;
     std::string row = std::string(req_op_name(txn.req.op)) + "/" + dir_name(state);
+    if (coarse) row += "/coarse";
 
     auto forward = [&](int op, int grant) {
         txn.kind = K_FORWARD;
@@ -411,11 +419,13 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
         line.state = DIR_O;
         line.presence = agent_bit(agent);
         line.owner = agent;
+        line.coarse = false;
     };
     auto clear = [&]() {
         line.state = DIR_I;
         line.presence = 0;
         line.owner = -1;
+        line.coarse = false;
     };
 
     switch (txn.req.op) {
@@ -429,13 +439,15 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
                 row += in_p ? "/R-in-P" : "/R-not-in-P";
                 txn.kind = K_READ_HOME;
                 txn.grant = GRANT_S;
-                line.presence |= self;
+                add_sharer(line.presence, line.coarse, r);
+                if (line.coarse && !coarse) row += "/overflow";
             } else if (owner != r) {
                 row += "/other";
                 forward(SNP_FWD_SHARED, GRANT_S);
                 line.state = DIR_S;
                 line.presence = agent_bit(owner) | self;
                 line.owner = -1;
+                line.coarse = false;
             } else {
                 row += "/R";
                 txn.kind = K_READ_HOME;
@@ -453,7 +465,8 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
                 txn.kind = K_READ_HOME;
             } else if (state == DIR_S) {
                 row += in_p ? "/R-in-P" : "/R-not-in-P";
-                if (clean_unique && in_p) {
+                // a group bit cannot tell whether R still holds its copy
+                if (clean_unique && in_p && !coarse) {
                     txn.kind = K_CU_COMP;
                 } else {
                     txn.kind = K_READ_HOME;
@@ -487,7 +500,7 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
             txn.kind = K_COMP;
             if (in_p) {
                 row += "/R-in-P";
-                line.presence &= ~self;
+                remove_sharer(line.presence, line.coarse, r);
                 if (state == DIR_O || line.presence == 0) clear();
             } else {
                 row += "/R-not-in-P";
@@ -1002,10 +1015,10 @@ void HomeModel::dump_pending() const {
             std::printf("    ...\n");
             break;
         }
-        std::printf("    line 0x%llx dir %s presence %llx: %zu requests, %zu events, %zu writes "
+        std::printf("    line 0x%llx dir %s presence %s: %zu requests, %zu events, %zu writes "
                     "due, %zu unexplained\n",
                     static_cast<unsigned long long>(addr), dir_name(line.state),
-                    static_cast<unsigned long long>(line.presence), line.order.size(),
+                    agent_list(line.presence).c_str(), line.order.size(),
                     line.events.size(), line.expected_writes.size(), line.seen_writes.size());
         if (!line.order.empty()) {
             const Txn& head = *line.order.front();

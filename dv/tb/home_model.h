@@ -8,14 +8,12 @@
 #include <vector>
 
 #include "common.h"
+#include "presence.h"
 
 namespace lhn {
 
 enum DirState { DIR_I = 0, DIR_S = 1, DIR_O = 2 };
 
-using AgentSet = uint64_t;
-
-inline AgentSet agent_bit(int agent) { return 1ull << agent; }
 
 // a data-in message, both beats, as the home saw it
 struct DinLine {
@@ -88,6 +86,7 @@ public:
     // directory state of a line, for directed tests
     DirState dir_state(uint64_t line) const;
     AgentSet dir_presence(uint64_t line) const;
+    bool dir_coarse(uint64_t line) const;
 
 private:
     enum Kind {
@@ -159,6 +158,7 @@ private:
     struct LineRec {
         DirState state = DIR_I;
         AgentSet presence = 0;
+        bool coarse = false;  // lhn128 group vector
         int owner = -1;
         std::deque<Txn*> order;
         std::deque<Event> events;

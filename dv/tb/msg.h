@@ -1,4 +1,4 @@
-// Port message formats of lhn_top in the lhn36 build
+// Port message formats of lhn_top
 #pragma once
 
 #include <array>
@@ -9,17 +9,39 @@
 
 namespace lhn {
 
-// lhn36 build
-constexpr int AGENTS = 36;
-constexpr int AGENT_W = 6;
-constexpr int TXN_W = 8;
+// build sizes, picked by a define from the make fragment (lhn36 without one)
+#if defined(LHN_BUILD_LHN128)
+constexpr int AGENTS = 128;
+constexpr int AGENT_W = 7;
+constexpr bool PRESENCE_POINTERS = true;
 constexpr int TRACKERS = 64;
-constexpr int VICTIMS = 8;
-constexpr int OWNERS = TRACKERS + VICTIMS;
 constexpr int OWNER_W = 7;
-constexpr int WB_RESERVE = 8;
 constexpr int SETS = 2048;
 constexpr int SET_W = 11;
+constexpr const char* BUILD_NAME = "lhn128";
+#elif defined(LHN_BUILD_LAYOUT)
+constexpr int AGENTS = 36;
+constexpr int AGENT_W = 6;
+constexpr bool PRESENCE_POINTERS = false;
+constexpr int TRACKERS = 16;
+constexpr int OWNER_W = 5;
+constexpr int SETS = 256;
+constexpr int SET_W = 8;
+constexpr const char* BUILD_NAME = "layout";
+#else
+constexpr int AGENTS = 36;
+constexpr int AGENT_W = 6;
+constexpr bool PRESENCE_POINTERS = false;
+constexpr int TRACKERS = 64;
+constexpr int OWNER_W = 7;
+constexpr int SETS = 2048;
+constexpr int SET_W = 11;
+constexpr const char* BUILD_NAME = "lhn36";
+#endif
+constexpr int TXN_W = 8;
+constexpr int VICTIMS = 8;
+constexpr int OWNERS = TRACKERS + VICTIMS;
+constexpr int WB_RESERVE = 8;
 constexpr int RSP_CREDITS = 8;
 constexpr int SNP_CREDITS = 8;
 constexpr int DOUT_CREDITS = 8;
@@ -40,7 +62,9 @@ constexpr int AXI_ID_W = 6;
 constexpr int AXI_READS = 32;
 constexpr int AXI_WRITES = 16;
 
-constexpr int COHERENT_AGENTS = 32;
+// L2 models on the lowest agents, non-coherent requesters above them. In lhn128 the
+// non-coherent agents fill group 15 alone, so no coarse group holds one.
+constexpr int COHERENT_AGENTS = AGENTS == 128 ? 120 : 32;
 
 enum ReqOp : int {
     REQ_READ_SHARED = 0,

@@ -56,3 +56,5 @@ coverage-top: $(TB_BUILD)/cov_obj/Vlhn_top
 	  | tee $(TB_BUILD)/coverage_summary.txt
 	$(VERILATOR_COVERAGE) --annotate $(TB_BUILD)/coverage_annotated --annotate-min 1 \
 	  $(TB_BUILD)/coverage.dat >/dev/null
+
+include $(TB_DIR)/builds.mk

@@ -1206,7 +1206,13 @@ std::vector<TestCase> build_registry() {
 }  // namespace
 
 const std::vector<TestCase>& all_tests() {
+#if defined(LHN_BUILD_LHN128)
+    static const std::vector<TestCase> registry = lhn128_tests();
+#elif defined(LHN_BUILD_LAYOUT)
+    static const std::vector<TestCase> registry = layout_tests(build_registry());
+#else
     static const std::vector<TestCase> registry = build_registry();
+#endif
     return registry;
 }
 

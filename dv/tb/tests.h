@@ -18,4 +18,9 @@ struct TestCase {
 
 const std::vector<TestCase>& all_tests();
 
+// suites of the other builds, each in a file of its own
+std::vector<TestCase> lhn128_tests();
+std::vector<TestCase> lhn128_pending_tests();
+std::vector<TestCase> layout_tests(const std::vector<TestCase>& lhn36);
+
 }  // namespace lhn

@@ -1,0 +1,24 @@
+# The lhn128 and layout builds of the top-level testbench, each in its own folder
+
+TB_BUILD_NAMES := lhn128 layout
+TB_FILELIST_lhn128 := rtl/lhn128.f
+TB_FILELIST_layout := rtl/lhn_layout.f
+TB_DEFINE_lhn128 := LHN_BUILD_LHN128
+TB_DEFINE_layout := LHN_BUILD_LAYOUT
+TB_SRCS_lhn128 := $(TB_SRCS) $(TB_DIR)/tests_lhn128.cpp $(TB_DIR)/tests_lhn128_pending.cpp
+TB_SRCS_layout := $(TB_SRCS) $(TB_DIR)/tests_layout.cpp
+
+.PHONY: $(addprefix test-top-,$(TB_BUILD_NAMES))
+
+# $(1) is the build name
+define TB_BUILD_RULES
+$(TB_BUILD)/$(1)/obj/Vlhn_top: $(TB_DEPS) $$(TB_SRCS_$(1)) $(TB_DIR)/builds.mk
+	mkdir -p $(TB_BUILD)/$(1)/obj
+	$(VERILATOR) $(subst -f $(TB_FILELIST),-f $(TB_FILELIST_$(1)),$(TB_VFLAGS)) \
+	  -CFLAGS -D$(TB_DEFINE_$(1)) --Mdir $(TB_BUILD)/$(1)/obj $$(abspath $$(TB_SRCS_$(1)))
+
+test-top-$(1): $(TB_BUILD)/$(1)/obj/Vlhn_top
+	$(TB_RUN) --bin $$< --logs $(TB_BUILD)/$(1)/logs
+endef
+
+$(foreach build,$(TB_BUILD_NAMES),$(eval $(call TB_BUILD_RULES,$(build))))

@@ -1,0 +1,163 @@
+// Test steps shared by the suites of the lhn128 and layout builds
+#pragma once
+
+#include <cstdarg>
+#include <cstdio>
+#include <initializer_list>
+#include <string>
+#include <vector>
+
+#include "env.h"
+#include "tests.h"
+
+namespace lhn::steps {
+
+inline uint64_t line_in_set(int set, int index) {
+    return (static_cast<uint64_t>(index + 1) << 15) | (static_cast<uint64_t>(set) << 4);
+}
+
+// fresh lines, one per set until every set has one
+struct Lines {
+    int next = 0;
+    int base_set = 0;
+    uint64_t fresh() {
+        const int n = next++;
+        return line_in_set((base_set + n * 37 + 5) % SETS, 8 + n / SETS);
+    }
+};
+
+inline void check(Env& env, bool condition, const char* format, ...)
+    __attribute__((format(printf, 3, 4)));
+
+inline void check(Env& env, bool condition, const char* format, ...) {
+    if (condition) return;
+    char text[400];
+    va_list args;
+    va_start(args, format);
+    std::vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    env.report.error("check failed: %s", text);
+}
+
+inline int start(Env& env, int agent, int op, uint64_t line, const IssueOptions& options = {}) {
+    const int handle = env.agent(agent).issue(op, line, options);
+    if (handle < 0) throw TestAbort("issue refused");
+    return handle;
+}
+
+inline void wait_done(Env& env, int agent, int handle, uint64_t limit = 6000) {
+    char what[120];
+    const auto& request = env.agent(agent).request(handle);
+    std::snprintf(what, sizeof what, "%s of agent %d line 0x%llx", req_op_name(request.op), agent,
+                  static_cast<unsigned long long>(request.line));
+    env.run_until([&] { return env.agent(agent).done(handle); }, limit, what);
+}
+
+inline int complete(Env& env, int agent, int op, uint64_t line, const IssueOptions& options = {},
+                    uint64_t limit = 6000) {
+    const int handle = start(env, agent, op, line, options);
+    wait_done(env, agent, handle, limit);
+    return handle;
+}
+
+inline void expect_state(Env& env, int agent, uint64_t line, Agent::State state) {
+    const Agent::State seen = env.agent(agent).state(line);
+    check(env, seen == state, "agent %d holds line 0x%llx in %s, expected %s", agent,
+          static_cast<unsigned long long>(line), state_name(seen), state_name(state));
+}
+
+inline void own(Env& env, int agent, uint64_t line, bool dirty) {
+    complete(env, agent, REQ_READ_UNIQUE, line);
+    expect_state(env, agent, line, Agent::E);
+    if (dirty) env.agent(agent).store_random(line);
+}
+
+inline void share(Env& env, const std::vector<int>& sharers, uint64_t line) {
+    for (int agent : sharers) complete(env, agent, REQ_READ_SHARED, line);
+}
+
+inline void expect_rows(Env& env, const std::vector<std::string>& rows) {
+    for (const auto& row : rows)
+        check(env, env.model.rows.count(row) != 0, "table row %s not exercised", row.c_str());
+}
+
+inline IssueOptions after(Env& env, uint64_t cycles) {
+    IssueOptions options;
+    options.not_before = env.now + cycles;
+    return options;
+}
+
+inline IssueOptions partial_write(Env& env, uint32_t mask0, uint32_t mask1) {
+    IssueOptions options;
+    options.given_data = true;
+    for (auto& byte : options.data.bytes) byte = static_cast<uint8_t>(env.rng.next());
+    options.mask = {mask0, mask1};
+    return options;
+}
+
+inline void print_stats(Env& env) {
+    int retries = 0, completed = 0;
+    for (auto& agent : env.agents) {
+        retries += agent->retries;
+        completed += agent->completed;
+    }
+    env.report.info("%d requests completed, %d retries, grants %d/%d, %llu snoops, %llu "
+                    "data-out lines, memory reads %d writes %d",
+                    completed, retries, env.model.grants[CLASS_READ],
+                    env.model.grants[CLASS_WRITEBACK],
+                    static_cast<unsigned long long>(env.snoop_count),
+                    static_cast<unsigned long long>(env.dout_lines), env.ddr.reads_done,
+                    env.ddr.writes_done);
+}
+
+// every agent that the model lists for a line must include each agent holding a copy
+inline void check_superset(Env& env, const std::vector<uint64_t>& lines) {
+    for (uint64_t line : lines) {
+        const AgentSet presence = env.model.dir_presence(line);
+        for (int agent = 0; agent < COHERENT_AGENTS; ++agent)
+            if (env.agent(agent).state(line) != Agent::I)
+                check(env, (presence & agent_bit(agent)) != 0,
+                      "agent %d holds line 0x%llx in %s outside the presence set %s", agent,
+                      static_cast<unsigned long long>(line),
+                      state_name(env.agent(agent).state(line)), agent_list(presence).c_str());
+    }
+}
+
+// snoops of one op each agent saw for a line since the marks were taken
+struct SnoopMarks {
+    std::vector<size_t> seen;
+    explicit SnoopMarks(Env& env) {
+        for (auto& agent : env.agents) seen.push_back(agent->snoops_seen.size());
+    }
+    AgentSet targets(Env& env, uint64_t line, int op) const {
+        AgentSet set = 0;
+        for (int agent = 0; agent < AGENTS; ++agent) {
+            const auto& snoops = env.agent(agent).snoops_seen;
+            for (size_t i = seen[agent]; i < snoops.size(); ++i)
+                if (snoops[i].line == line && snoops[i].op == op) set |= agent_bit(agent);
+        }
+        return set;
+    }
+};
+
+inline void expect_targets(Env& env, const SnoopMarks& marks, uint64_t line, int op,
+                           AgentSet expected, const char* what) {
+    const AgentSet seen = marks.targets(env, line, op);
+    check(env, seen == expected, "%s: %s went to %s, expected %s", what, snp_op_name(op),
+          agent_list(seen).c_str(), agent_list(expected).c_str());
+}
+
+inline AgentSet groups_of(std::initializer_list<int> agents) {
+    AgentSet set = 0;
+    for (int agent : agents) set |= agent_bit(agent);
+    return expand_groups(set);
+}
+
+// five sharers in five groups make the entry coarse
+inline void make_coarse(Env& env, uint64_t line, const std::vector<int>& sharers) {
+    share(env, sharers, line);
+    check(env, env.model.dir_coarse(line), "line 0x%llx is not coarse after %zu sharers",
+          static_cast<unsigned long long>(line), sharers.size());
+}
+
+}  // namespace lhn::steps
