@@ -5,7 +5,8 @@
 set -u
 cd "$(dirname "$0")/.."
 
-suites=(test-common test-dir test-ingress test-hazard test-amo-alu test-top)
+suites=(test-common test-dir test-ingress test-hazard test-amo-alu test-top test-top-lhn128
+  test-top-layout)
 log_dir=build/test_logs
 mkdir -p "$log_dir"
 rm -f "$log_dir"/*.log

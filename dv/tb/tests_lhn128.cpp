@@ -238,12 +238,12 @@ void test_coarse_overflow(Env& env) {
                    "ReadUnique on a coarse entry");
     check(env, !env.model.dir_coarse(a), "ReadUnique left the entry coarse");
 
-    // back in pointers: two sharers, then only they are invalidated
+    // back in pointers: the owner and two readers, and only they are invalidated
     complete(env, 17, REQ_READ_SHARED, a);
     complete(env, 33, REQ_READ_SHARED, a);
     SnoopMarks back(env);
     complete(env, 77, REQ_READ_UNIQUE, a);
-    expect_targets(env, back, a, SNP_INVALIDATE, agent_bit(17) | agent_bit(33),
+    expect_targets(env, back, a, SNP_INVALIDATE, agent_bit(100) | agent_bit(17) | agent_bit(33),
                    "ReadUnique after the entry went back to pointers");
 
     // WriteNoSnp clears a coarse entry, and the next reader is alone
@@ -461,7 +461,7 @@ std::vector<TestCase> lhn128_tests() {
         {"coarse_evict", 1, 20000, test_coarse_evict},
         {"coarse_forwards", 1, 40000, test_coarse_forwards},
     };
-    const Shape mix{0.01, 0.01, 0.3, 32, 6, 8};
+    const Shape mix{0.005, 0.005, 0.3, 32, 6, 8};
     const Shape hot{0.01, 0.005, 0.8, 4, 4, 4};
     for (uint64_t seed : {1, 2, 3})
         list.push_back({"lhn128_random_mix." + std::to_string(seed), seed, 300000,
