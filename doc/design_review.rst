@@ -135,7 +135,8 @@ test or run that covers it, or says plainly that none is written yet.
      - CleanUnique on a coarse entry is served as ReadUnique, and an Evict leaves the
        group bit set.
      - ``dir_table`` in the directory testbench checks coarse CleanUnique and Evict
-       at unit level; no lhn128 top-level test yet
+       at unit level, and ``r3_clean_unique_coarse`` and ``coarse_evict`` in the
+       lhn128 top-level suite
    * - R-4
      - In a broadcast set the requester's own dirty line was left out of the
        broadcast, so its writeback was treated as stale and an atomic ran on stale

@@ -106,6 +106,92 @@ measures completed line requests per cycle over a steady-state window with the
 ``random_flips`` flips one stored bit per 1,000 RAM reads through the RAM wrappers'
 hook and reports the throughput against the same run without flips.
 
+Builds
+------
+
+The lhn36 tests above run on the lhn36 build. The same harness is compiled for lhn128
+and for the layout build (``make test-top-lhn128``, ``make test-top-layout``), and
+``make test`` runs all three. Each build reads its widths and sizes at compile time, so
+every message is packed at the build's widths and the home IDs are checked against the
+build's tracker count.
+
+lhn128
+^^^^^^
+
+L2 models sit on agents 0 to 119 and non-coherent requesters on 120 to 127, which
+makes group 15 the only group without an L2. The home model keeps each entry in the
+lhn128 format: up to four pointers, and every agent of every set group once a fifth
+sharer has made it coarse. The entry goes back to pointers only when a request
+rewrites it to O or I, as the request table gives it. A coarse entry is never emptied
+by Evicts, so it stays S until such a request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it shows
+   * - ``lhn128_rows_read_shared``, ``lhn128_rows_read_unique``,
+       ``lhn128_rows_clean_unique``, ``lhn128_rows_writeback``,
+       ``lhn128_rows_noncoherent``
+     - Every row of the request table with agents spread over the 128 IDs, the top
+       bit of the agent ID included, and the exact set of agents invalidated from
+       pointers.
+   * - ``coarse_overflow``
+     - Four sharers stay pointers and a fifth makes the entry coarse without a snoop.
+       A ReadUnique invalidates every agent of the five groups and the entry is
+       pointers again, so the next ReadUnique invalidates only the owner and two
+       readers. A WriteNoSnp clears a coarse entry and the next reader gets E.
+   * - ``coarse_snoop_groups``
+     - ReadUnique on coarse entries of five to eight groups, with the requester inside
+       a set group and outside, and on an entry with all fifteen L2 groups set. The
+       snoops reach every agent of every set group except the requester, and the
+       owner is then recalled alone.
+   * - ``r3_clean_unique_coarse``
+     - Review case R-3. Agent 0 shares a line and its CleanUnique is retried while 56
+       reads fill the read trackers. Agent 40 invalidates it, agents 1, 9, 17 and 25
+       read the line so the entry goes coarse, and agent 0 resends with its credit. It
+       receives data with grant E, and every other agent of the five groups is
+       invalidated. A CleanUnique from a sharer that still holds its copy also gets
+       data.
+   * - ``coarse_evict``
+     - Evicts on a coarse entry get Comp and leave the group bits set. Once every
+       sharer has evicted, the next reader gets S, and a ReadUnique still invalidates
+       the evicted agents.
+   * - ``coarse_forwards``
+     - Forward-shared and forward-unique to owners with 7-bit IDs, a shared line going
+       coarse between them, and a recall of the new owner.
+   * - ``lhn128_random_mix`` (seeds 1 to 3), ``lhn128_random_hot`` (seeds 1 and 2)
+     - All 128 agents on a footprint of 192 lines, and on 16 lines with most of the
+       traffic on four. The home model checks every answer, the run must make entries
+       coarse, and at the end every cached copy must be in the model's presence set.
+   * - ``lhn128_atomic_coarse``
+     - An atomic on a coarse entry invalidates every agent of the set groups, the
+       requester's own group included, returns the memory value and writes the sum.
+       Written from the atomic specification, and fails until the atomic units are
+       merged.
+   * - ``lhn128_victim_coarse``
+     - Sixteen coarse lines fill a set, and a seventeenth line needs a victim whose
+       entry invalidates exactly the agents of the victim's set groups under a victim
+       home ID. Fails until the victim engine is merged.
+   * - ``lhn128_quarantine_in_group``
+     - An agent inside a coarse group that never answers is quarantined after the
+       resends. The ReadUnique that waited on it gets poisoned data, the quarantine
+       register shows the agent, and a later snoop of its group leaves it out. Fails
+       until the RAS unit is merged.
+
+Layout build
+^^^^^^^^^^^^
+
+The layout build has 256 sets and 16 trackers, eight of them reserved for the
+writeback class. Its suite reruns a selection of the lhn36 tests under a ``layout_``
+prefix: ``reset_init``, the five ``rows_`` tests, ``order_same_line``,
+``order_same_set``, ``dr07_reserve``, ``credit_grant_order``, ``random_mix`` on seeds
+1 and 2, ``random_hot`` on seed 1 and ``random_backpressure`` on seed 1. The
+``layout_reserve`` test then fills the read share of the trackers with eight reads on
+slow memory. None of them may be retried, the ninth read must be, and eight
+writebacks must still be taken without a Retry.
+
 Unit testbenches
 ----------------
 
@@ -144,11 +230,6 @@ and each will get its directed test with the part.
 
    * - Case
      - Test to write
-   * - R-3, coarse presence in lhn128
-     - Agent 0 shares a line, its CleanUnique is retried, agent 40 invalidates it,
-       agents 1, 9, 17 and 25 read the line so the entry goes coarse, then agent 0
-       resends CleanUnique with its credit. It must receive data. Needs lhn128
-       top-level tests.
    * - R-4, broadcast set and the requester's own dirty line
      - Flip two bits in the entry of a line owned dirty by A, then A writes it back,
        and separately sends an atomic. The data must reach memory and the atomic

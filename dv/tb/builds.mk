@@ -8,9 +8,10 @@ TB_DEFINE_layout := LHN_BUILD_LAYOUT
 TB_SRCS_lhn128 := $(TB_SRCS) $(TB_DIR)/tests_lhn128.cpp $(TB_DIR)/tests_lhn128_pending.cpp
 TB_SRCS_layout := $(TB_SRCS) $(TB_DIR)/tests_layout.cpp
 
-.PHONY: $(addprefix test-top-,$(TB_BUILD_NAMES))
+.PHONY: $(addprefix test-top-,$(TB_BUILD_NAMES)) $(addprefix test-top-sim-,$(TB_BUILD_NAMES))
 
-# $(1) is the build name
+# The lhn36 options with the build's file list swapped in and its define added.
+# $(1) is the build name.
 define TB_BUILD_RULES
 $(TB_BUILD)/$(1)/obj/Vlhn_top: $(TB_DEPS) $$(TB_SRCS_$(1)) $(TB_DIR)/builds.mk
 	mkdir -p $(TB_BUILD)/$(1)/obj
@@ -19,6 +20,14 @@ $(TB_BUILD)/$(1)/obj/Vlhn_top: $(TB_DEPS) $$(TB_SRCS_$(1)) $(TB_DIR)/builds.mk
 
 test-top-$(1): $(TB_BUILD)/$(1)/obj/Vlhn_top
 	$(TB_RUN) --bin $$< --logs $(TB_BUILD)/$(1)/logs
+
+$(TB_BUILD)/$(1)/sim_obj/Vlhn_top: $(TB_DEPS) $$(TB_SRCS_$(1)) $(TB_DIR)/builds.mk
+	mkdir -p $(TB_BUILD)/$(1)/sim_obj
+	$(SIM_VERILATE) $(subst -f $(TB_FILELIST),-f $(TB_FILELIST_$(1)),$(TB_VFLAGS)) \
+	  -CFLAGS -D$(TB_DEFINE_$(1)) --Mdir $(TB_BUILD)/$(1)/sim_obj $$(abspath $$(TB_SRCS_$(1)))
+
+test-top-sim-$(1): $(TB_BUILD)/$(1)/sim_obj/Vlhn_top
+	$(TB_RUN) --bin $$< --logs $(TB_BUILD)/$(1)/sim_logs
 endef
 
 $(foreach build,$(TB_BUILD_NAMES),$(eval $(call TB_BUILD_RULES,$(build))))

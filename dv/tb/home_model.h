@@ -7,13 +7,12 @@
 #include <set>
 #include <vector>
 
-#include "common.h"
 #include "presence.h"
+#include "common.h"
 
 namespace lhn {
 
 enum DirState { DIR_I = 0, DIR_S = 1, DIR_O = 2 };
-
 
 // a data-in message, both beats, as the home saw it
 struct DinLine {

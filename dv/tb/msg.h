@@ -18,7 +18,6 @@ constexpr int TRACKERS = 64;
 constexpr int OWNER_W = 7;
 constexpr int SETS = 2048;
 constexpr int SET_W = 11;
-constexpr const char* BUILD_NAME = "lhn128";
 #elif defined(LHN_BUILD_LAYOUT)
 constexpr int AGENTS = 36;
 constexpr int AGENT_W = 6;
@@ -27,7 +26,6 @@ constexpr int TRACKERS = 16;
 constexpr int OWNER_W = 5;
 constexpr int SETS = 256;
 constexpr int SET_W = 8;
-constexpr const char* BUILD_NAME = "layout";
 #else
 constexpr int AGENTS = 36;
 constexpr int AGENT_W = 6;
@@ -36,7 +34,6 @@ constexpr int TRACKERS = 64;
 constexpr int OWNER_W = 7;
 constexpr int SETS = 2048;
 constexpr int SET_W = 11;
-constexpr const char* BUILD_NAME = "lhn36";
 #endif
 constexpr int TXN_W = 8;
 constexpr int VICTIMS = 8;

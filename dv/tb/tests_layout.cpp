@@ -32,7 +32,8 @@ void test_reserve(Env& env) {
     // slow memory keeps the reads in their trackers
     env.ddr.config.latency = 1500;
     std::vector<int> reads;
-    for (int k = 0; k < readers; ++k) reads.push_back(start(env, k, REQ_READ_SHARED, lines.fresh()));
+    for (int k = 0; k < readers; ++k)
+        reads.push_back(start(env, k, REQ_READ_SHARED, lines.fresh()));
     env.run_until(
         [&] {
             for (int k = 0; k < readers; ++k)

@@ -271,7 +271,13 @@ void test_coarse_snoop_groups(Env& env) {
         for (int k = 0; k < 5 + round; ++k) sharers.push_back((round * 13 + k * 17) % 120);
         make_coarse(env, line, sharers);
         AgentSet expected = env.model.dir_presence(line);
-        const int requester = round % 2 ? sharers[2] : (sharers[1] + 1) % 120;
+        // a sharer in odd rounds, an agent of a group that is not set in even rounds
+        int requester = sharers[2];
+        for (int agent = round; round % 2 == 0 && agent < COHERENT_AGENTS; agent += GROUP_AGENTS)
+            if (!(expected & agent_bit(agent))) {
+                requester = agent;
+                break;
+            }
         SnoopMarks marks(env);
         const int h = complete(env, requester, REQ_READ_UNIQUE, line);
         expect_targets(env, marks, line, SNP_INVALIDATE, expected & ~agent_bit(requester),
@@ -285,6 +291,19 @@ void test_coarse_snoop_groups(Env& env) {
         complete(env, NONCOHERENT + round, REQ_READ_NOSNP, line);
         expect_targets(env, recall, line, SNP_RECALL, agent_bit(requester), "ReadNoSnp recall");
     }
+    // ReadNoSnp leaves a coarse entry alone, and WriteNoSnp invalidates the requester too
+    const uint64_t shared = lines.fresh();
+    make_coarse(env, shared, {10, 30, 50, 70, 90});
+    SnoopMarks none(env);
+    complete(env, NONCOHERENT + 5, REQ_READ_NOSNP, shared);
+    check(env, none.targets(env, shared, SNP_INVALIDATE) == 0, "ReadNoSnp of a coarse entry "
+          "sent invalidations");
+    SnoopMarks write(env);
+    complete(env, 30, REQ_WRITE_NOSNP, shared, partial_write(env, 0xff0000u, 0x3u));
+    expect_targets(env, write, shared, SNP_INVALIDATE, groups_of({10, 30, 50, 70, 90}),
+                   "WriteNoSnp of a sharer on a coarse entry");
+    complete(env, NONCOHERENT + 6, REQ_READ_NOSNP, shared);
+
     // every group at once
     const uint64_t wide = lines.fresh();
     std::vector<int> every;
@@ -297,6 +316,9 @@ void test_coarse_snoop_groups(Env& env) {
                    groups_of({0, 8, 16, 24, 32, 40, 48, 56, 64, 72, 80, 88, 96, 104, 112}) &
                        ~agent_bit(9),
                    "ReadUnique on fifteen groups");
+    expect_rows(env, {"ReadUnique/S/coarse/R-in-P/others",
+                      "ReadUnique/S/coarse/R-not-in-P/others", "ReadNoSnp/S/coarse",
+                      "WriteNoSnp/S/coarse"});
 }
 
 // Review case R-3: agent 0 shares a line and its CleanUnique is retried. Agent 40
@@ -441,6 +463,9 @@ void random_run(Env& env, uint64_t cycles, const Shape& shape) {
     for (auto& [row, count] : env.model.rows)
         if (row.find("coarse") != std::string::npos || row.find("overflow") != std::string::npos)
             coarse_rows += count;
+    for (auto& [row, count] : env.model.rows)
+        if (row.find("coarse") != std::string::npos)
+            env.report.info("row %s: %d", row.c_str(), count);
     env.report.info("%d lookups on coarse entries or overflowing to them", coarse_rows);
     check(env, coarse_rows > 0, "the random run never made an entry coarse");
     print_stats(env);

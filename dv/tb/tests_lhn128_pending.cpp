@@ -66,7 +66,8 @@ void test_victim_coarse(Env& env) {
     for (int way = 0; way < WAYS; ++way) {
         const uint64_t line = line_in_set(set, way);
         std::vector<int> sharers;
-        for (int k = 0; k < 5; ++k) sharers.push_back(((way + 3 * k) % 15) * GROUP_AGENTS + way % 8);
+        for (int k = 0; k < 5; ++k)
+            sharers.push_back(((way + 3 * k) % 15) * GROUP_AGENTS + way % GROUP_AGENTS);
         make_coarse(env, line, sharers);
         AgentSet set_groups = 0;
         for (int agent : sharers) set_groups |= agent_bit(agent);

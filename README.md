@@ -56,7 +56,7 @@ Not built yet:
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on lhn36, lhn128 and the layout build |
 | `make elab` | elaboration check for latches, loops, undriven and multiply driven nets |
-| `make test` | unit and top-level tests; ends with `N passed, N failed` |
+| `make test` | unit and top-level tests of lhn36, lhn128 and the layout build; ends with `N passed, N failed` |
 | `make model` | Murphi models of the message protocol and the directory pipeline |
 | `make synth` | synthesis of lhn36 at full size at 360 MHz, slow corner |
 
@@ -89,7 +89,7 @@ exists but is not part of CI yet), and layout (`make pnr` is not written).
 | Victim engine not built | A miss in a set with no invalid way replays until an Evict, writeback or non-coherent request frees a way. Tests keep at most 16 lines per set. DR-03, DR-06 and R-4 have no top-level test. |
 | Atomic line cache not built | An atomic completes with status error, and the atomic ALU is tested by its own testbench only. The hot-line and atomic home-time targets are not measured. DR-01, DR-02, DR-12, DR-13 and R-6 have no test. |
 | RAS unit not built | Registers read 0 and ignore writes, and the interrupt stays low. Error events are raised inside the block but not logged or counted. There are no snoop timeouts, resends or quarantine, so a lost answer or lost write data hangs its tracker. DR-08, DR-09 and R-5 have no test. |
-| lhn128 and the layout build are not tested at the top level | Both are linted and elaborated. The directory testbench runs all three builds on the simulator, which covers the lhn128 presence format (R-3) at unit level only. |
+| lhn128 and the layout build run shorter top-level suites | lhn128 runs its row, presence-format (R-3 included) and random tests, and the layout build 15 tests, on Verilator only. `coarse_forwards` fails in lhn128 on a read issued while the recall write of its own tracker is in flight, like `dr05_read_behind_two_writes`. The lhn128 atomic, victim and quarantine tests fail until those units are merged. |
 | A lost line's memory write is not poisoned | The memory write request carries no poison flag. It only matters once quarantine exists. |
 | Secondary error events can be dropped | A unit with two events in one cycle keeps the more severe one. |
 | A credited request with a header parity error leaks its held tracker | The header cannot be trusted, so the held tracker is not released. |
