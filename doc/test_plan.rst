@@ -160,7 +160,9 @@ by Evicts, so it stays S until such a request.
        the evicted agents.
    * - ``coarse_forwards``
      - Forward-shared and forward-unique to owners with 7-bit IDs, a shared line going
-       coarse between them, and a recall of the new owner.
+       coarse between them, and a recall of the new owner. Fails because the memory
+       port issues the recall's read while the recall write of its own tracker is in
+       flight, the lhn128 form of ``dr05_read_behind_two_writes``.
    * - ``lhn128_random_mix`` (seeds 1 to 3), ``lhn128_random_hot`` (seeds 1 and 2)
      - All 128 agents on a footprint of 192 lines, and on 16 lines with most of the
        traffic on four. The home model checks every answer, the run must make entries
