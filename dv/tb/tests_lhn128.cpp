@@ -270,7 +270,9 @@ void test_coarse_snoop_groups(Env& env) {
         std::vector<int> sharers;
         for (int k = 0; k < 5 + round; ++k) sharers.push_back((round * 13 + k * 17) % 120);
         make_coarse(env, line, sharers);
-        AgentSet expected = env.model.dir_presence(line);
+        const AgentSet expected = env.model.dir_presence(line);
+        check(env, expected == expand_groups(expected), "the model's coarse entry is not whole "
+              "groups");
         // a sharer in odd rounds, an agent of a group that is not set in even rounds
         int requester = sharers[2];
         for (int agent = round; round % 2 == 0 && agent < COHERENT_AGENTS; agent += GROUP_AGENTS)
@@ -283,8 +285,6 @@ void test_coarse_snoop_groups(Env& env) {
         expect_targets(env, marks, line, SNP_INVALIDATE, expected & ~agent_bit(requester),
                        "ReadUnique on a coarse entry");
         check(env, env.agent(requester).request(h).got_data, "ReadUnique completed without data");
-        check(env, agent_count(expected) == 8 * agent_count(expand_groups(expected)) / 8,
-              "presence is not whole groups");
 
         // the owner is recalled alone
         SnoopMarks recall(env);
@@ -406,8 +406,8 @@ void test_coarse_forwards(Env& env) {
         complete(env, reader, REQ_READ_SHARED, line);
         expect_targets(env, forward, line, SNP_FWD_SHARED, agent_bit(owner), "forward-shared");
         expect_state(env, reader, line, Agent::S);
-        for (int k = 0; k < 4; ++k) complete(env, (round * 7 + k * 31) % 120 | 1, REQ_READ_SHARED,
-                                             line);
+        for (int k = 0; k < 4; ++k)
+            complete(env, ((round * 7 + k * 31) % COHERENT_AGENTS) | 1, REQ_READ_SHARED, line);
         const bool coarse = env.model.dir_coarse(line);
         complete(env, NONCOHERENT + round, REQ_READ_NOSNP, line);  // no snoop on S
         const int taker = 100 + round;
@@ -419,7 +419,8 @@ void test_coarse_forwards(Env& env) {
         SnoopMarks recall(env);
         complete(env, NONCOHERENT + 4 + round, REQ_READ_NOSNP, line);
         expect_targets(env, recall, line, SNP_RECALL, agent_bit(8 + round), "recall");
-        env.report.info("round %d: the shared line %s coarse", round, coarse ? "went" : "stayed");
+        env.report.info("round %d: the shared line was %s", round,
+                        coarse ? "coarse" : "in pointers");
     }
     expect_rows(env, {"ReadShared/O/other", "CleanUnique/O/other", "ReadNoSnp/O/other"});
 }
