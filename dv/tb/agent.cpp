@@ -265,8 +265,14 @@ void Agent::on_req_accepted(const OutReq& out) {
     if (!request.accept_cycle) request.accept_cycle = env_.now;
 }
 
+void Agent::hold_resends(bool hold) {
+    hold_resends_ = hold;
+    use_grants(CLASS_READ);
+    use_grants(CLASS_WRITEBACK);
+}
+
 void Agent::use_grants(int cls) {
-    while (spare_grants_[cls] > 0 && !retried_[cls].empty()) {
+    while (!hold_resends_ && spare_grants_[cls] > 0 && !retried_[cls].empty()) {
         const int handle = retried_[cls].front();
         retried_[cls].pop_front();
         --spare_grants_[cls];

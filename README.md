@@ -54,7 +54,7 @@ Not built yet:
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on lhn36, lhn128 and the layout build |
 | `make elab` | elaboration check for latches, loops, undriven and multiply driven nets |
-| `make test` | unit and top-level tests; ends with `N passed, N failed` |
+| `make test` | unit and top-level tests of lhn36, lhn128 and the layout build; ends with `N passed, N failed` |
 | `make model` | Murphi models of the message protocol and the directory pipeline |
 | `make synth` | synthesis of lhn36 at full size at 360 MHz, slow corner |
 
@@ -90,7 +90,7 @@ exists but is not part of CI yet), and layout (`make pnr` is not written).
 | Atomic home time missed | An atomic on a line owned dirty elsewhere takes 28 to 32 cycles of home time against 14. The memory read leaves after the recall instead of with it, and the result about 16 cycles after the last beat. |
 | Line hang after a failed atomic with sharers | A failed atomic that invalidated sharers of a poisoned line answers but never writes the line, and every later request on the line hangs (`random_errors_atomic.1`). |
 | RAS unit not built | Registers read 0 and ignore writes, and the interrupt stays low. Error events are raised inside the block but not logged or counted. There are no snoop timeouts, resends or quarantine, so a lost answer or lost write data hangs its tracker. DR-08, DR-09 and R-5 have no test. |
-| lhn128 and the layout build are not tested at the top level | Both are linted and elaborated. The directory testbench runs all three builds on the simulator, which covers the lhn128 presence format (R-3) at unit level only. |
+| lhn128 and the layout build run shorter top-level suites | lhn128 runs its row, presence-format (R-3 included) and random tests, and the layout build 15 tests, on Verilator only. `coarse_forwards` fails in lhn128 on a read issued while the recall write of its own tracker is in flight, like `dr05_read_behind_two_writes`. The lhn128 atomic, victim and quarantine tests fail until those units are merged. |
 | A lost line's memory write is not poisoned | The memory write request carries no poison flag. It only matters once quarantine exists. |
 | Secondary error events can be dropped | A unit with two events in one cycle keeps the more severe one. |
 | A credited request with a header parity error leaks its held tracker | The header cannot be trusted, so the held tracker is not released. |
