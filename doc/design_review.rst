@@ -36,8 +36,8 @@ test or run that covers it, or says plainly that none is written yet.
        while the recall was in flight.
      - high
      - The bypassed row carries the victim's tag and state.
-     - directory pipeline model; top-level test not yet written (victim engine not
-       built)
+     - directory pipeline model; ``dr03_evict_with_request_behind`` and
+       ``test_model_victim_bypass_chain`` (pass)
    * - DR-04
      - A forward that crossed the owner's Evict was answered with no copy and
        nothing read memory, so the line hung.
@@ -56,8 +56,8 @@ test or run that covers it, or says plainly that none is written yet.
      - high
      - The replay records its cause, and a full-buffer replay wakes on any victim
        entry freeing, the entry held for the oldest such replay.
-     - directory pipeline model; top-level test not yet written (victim engine not
-       built)
+     - directory pipeline model; ``dr06_victim_buffer_full`` and
+       ``test_model_reservation_released`` (pass)
    * - DR-07
      - Credit grants handed every freed writeback tracker to owed reads until
        writebacks were retried.
@@ -88,7 +88,7 @@ test or run that covers it, or says plainly that none is written yet.
      - Four banks, a same-set read skip with the bypassed row, and a D0 arbiter that
        offers only free banks.
      - ``dir_same_set_burst`` (1.000 lookups per cycle), ``dr10_same_set_burst``,
-       ``random_throughput`` (0.605 line requests per cycle)
+       ``random_throughput`` (see the README)
    * - DR-11
      - The compare stage held the bypass mux, tag compares, state update and the
        entry encode in series.
@@ -143,7 +143,8 @@ test or run that covers it, or says plainly that none is written yet.
      - high
      - Writebacks, atomics and non-coherent requests include the requester in the
        broadcast and merge its dirty data.
-     - not yet written (victim engine and broadcast sets not built)
+     - ``r4_broadcast_includes_requester`` for writebacks and non-coherent requests
+       (pass); the atomic half waits for the atomic units
    * - R-5
      - After a resend, a late answer to a retired tracker's snoop was counted by the
        next user of the same home ID.

@@ -794,7 +794,7 @@ void HomeModel::apply_data(Txn& txn, const DeliveryLine& delivery, bool from_hom
     }
     txn.completed = true;
     txn.completion_cycle = cycle;
-    txn.home_data = from_home;
+    if (from_home) home_lines.push_back(cycle);
 }
 
 void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
@@ -943,9 +943,7 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
                       hex_line(golden_.get(txn->line)).c_str());
     }
 
-    completions.push_back(
-        {txn->retired_early ? now_ : txn->completion_cycle, txn->req.op,
-         txn->home_data || (txn->retired_early && txn->req.op == REQ_READ_NOSNP)});
+    completions.push_back({txn->retired_early ? now_ : txn->completion_cycle, txn->req.op});
     if (txn->home_id >= 0) {
         auto it = by_home_id_.find(txn->home_id);
         if (it != by_home_id_.end() && it->second == txn) by_home_id_.erase(it);

@@ -82,7 +82,6 @@ public:
     struct Completion {
         uint64_t cycle;
         int op;
-        bool home_data;  // the requester got its line on data-out
     };
     std::vector<Completion> completions;
     int retries[2] = {0, 0};
@@ -94,6 +93,7 @@ public:
     int forwards_no_copy = 0;
     int stale_writebacks = 0;
     std::map<std::string, int> rows;  // table rows exercised
+    std::vector<uint64_t> home_lines;  // cycle of every line a request got on data-out
     int victims = 0;
     int victims_dirty = 0;
     int victims_before_request = 0;  // victim taken ahead of a request already accepted
@@ -134,6 +134,23 @@ private:
         bool retired_early = false;
         bool looked_up = false;
 
+        bool events_applied = false;
+        DirState state_before = DIR_I;
+        AgentSet presence_before = 0;
+        int owner_before = -1;
+
+        // victim entry
+        bool victim = false;
+        AgentSet optional = 0;     // sharers that an Evict crossing the victim may take out
+        Txn* crossing = nullptr;   // that Evict, queued behind the victim
+
+        // broadcast set: the lookup may hit, or miss and snoop every agent
+        bool bcast_open = false;
+        bool broadcast = false;
+        AgentSet bcast_targets = 0;
+        AgentSet bcast_optional = 0;
+
+
         Kind kind = K_COMP;
         int grant = GRANT_I;
         bool needs_compack = false;
@@ -154,23 +171,6 @@ private:
         DinLine write;
         bool compack_seen = false;
         std::string row;
-
-        bool events_applied = false;
-        bool home_data = false;
-        DirState state_before = DIR_I;
-        AgentSet presence_before = 0;
-        int owner_before = -1;
-
-        // victim entry
-        bool victim = false;
-        AgentSet optional = 0;     // sharers that an Evict crossing the victim may take out
-        Txn* crossing = nullptr;   // that Evict, queued behind the victim
-
-        // broadcast set: the lookup may hit, or miss and snoop every agent
-        bool bcast_open = false;
-        bool broadcast = false;
-        AgentSet bcast_targets = 0;
-        AgentSet bcast_optional = 0;
     };
 
     enum EventKind { EV_SNP, EV_RSP, EV_DOUT, EV_FWD_DATA, EV_SRSP, EV_DIN };
@@ -192,7 +192,6 @@ private:
     };
 
     struct LineRec {
-        uint64_t addr = 0;
         DirState state = DIR_I;
         AgentSet presence = 0;
         int owner = -1;
@@ -204,11 +203,7 @@ private:
 
     using Key = std::pair<int, int>;
 
-    LineRec& rec(uint64_t line) {
-        LineRec& found = lines_[line];
-        found.addr = line;
-        return found;
-    }
+    LineRec& rec(uint64_t line) { return lines_[line]; }
     void drain(uint64_t line);
     enum Decision { D_DECIDED, D_GONE, D_WAIT };
     Decision decide_head(LineRec& rec);

@@ -109,7 +109,7 @@ void HomeModel::start_victim(LineRec& line, const Snp& snp, Txn* behind) {
     victim->serial = ++serial_;
     victim->victim = true;
     victim->kind = K_VICTIM;
-    victim->line = line.addr;
+    victim->line = snp.line;
     victim->req.src = -1;
     victim->decided = true;
     victim->looked_up = true;
@@ -131,7 +131,7 @@ void HomeModel::start_victim(LineRec& line, const Snp& snp, Txn* behind) {
         default:
             victim->row = "victim/I";
             report_.error("%s for line 0x%llx, which has no directory entry",
-                          describe(snp).c_str(), static_cast<unsigned long long>(line.addr));
+                          describe(snp).c_str(), static_cast<unsigned long long>(snp.line));
             break;
     }
 
@@ -196,7 +196,6 @@ bool HomeModel::crossing_completion(LineRec& line) {
     line.events.pop_front();
 
     LineRec found;
-    found.addr = line.addr;
     found.state = victim->state_before;
     found.presence = victim->presence_before;
     found.owner = victim->owner_before;
@@ -220,7 +219,7 @@ void HomeModel::retire_victim(LineRec& line, Txn* victim) {
         write.strb = victim->dirty.mask;
         write.cause = "dirty bytes of a victim";
         line.expected_writes.push_back(write);
-        match_writes(line.addr);
+        match_writes(victim->line);
         ++victims_dirty;
     }
     auto it = by_home_id_.find(victim->home_id);
@@ -279,7 +278,6 @@ void HomeModel::settle_broadcast(LineRec& line, Txn& txn, bool broadcast) {
 
     // the lookup missed its entry, so it proceeds as from I once every agent has answered
     LineRec miss;
-    miss.addr = line.addr;
     Txn probe = txn;
     probe.snoops.clear();
     lookup(miss, probe);

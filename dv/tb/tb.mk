@@ -8,10 +8,14 @@ TB_CHECKERS ?= $(sort $(wildcard dv/checkers/*.sv))
 VERILATOR_COVERAGE ?= verilator_coverage
 
 TB_SRCS := $(addprefix $(TB_DIR)/,tb_main.cpp env.cpp agent.cpp home_model.cpp \
-  ddr_model.cpp msg.cpp common.cpp tests.cpp ram_flip.cpp home_victim.cpp \
-  tests_victim.cpp)
+  ddr_model.cpp msg.cpp common.cpp tests.cpp ram_flip.cpp)
 TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.h) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv \
   rtl/*/*.f) $(TB_CHECKERS)
+
+# victim engine and broadcast sets
+TB_VICTIM_SRCS := $(addprefix $(TB_DIR)/,home_victim.cpp tests_victim.cpp flip_plan.cpp)
+TB_SRCS += $(TB_VICTIM_SRCS)
+TB_DEPS += $(TB_VICTIM_SRCS)
 
 # -Os and -O2 take minutes on some of the generated files, -O1 seconds
 TB_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=-O1

@@ -6,6 +6,7 @@
 #include <memory>
 
 #include "env.h"
+#include "flip_plan.h"
 #include "ram_flip.h"
 
 namespace lhn {
@@ -1106,8 +1107,8 @@ Rate line_rate(Env& env, uint64_t window) {
     const uint64_t dout_end = env.dout_lines;
     env.run(600);
     int lines = 0;
-    for (const auto& done : env.model.completions)
-        if (done.cycle >= start_cycle && done.cycle < end_cycle && done.home_data) ++lines;
+    for (uint64_t cycle : env.model.home_lines)
+        if (cycle >= start_cycle && cycle < end_cycle) ++lines;
     Rate rate;
     rate.line_requests = static_cast<double>(lines) / static_cast<double>(window);
     rate.dout_lines = static_cast<double>(dout_end - dout_start) / static_cast<double>(window);
@@ -1150,7 +1151,7 @@ void test_throughput(Env& env) {
 
 void test_random_flips(Env& env) {
     env.check_irq = false;
-    ram_flips.clock = &env.now;
+    flip_plans.clock = &env.now;
     throughput_traffic(env);
     const Rate clean = line_rate(env, 15000);
     ram_flips.enabled = true;
@@ -1208,6 +1209,7 @@ std::vector<TestCase> build_registry() {
         {"random_throughput", 1, 150000, test_throughput},
         {"random_flips", 1, 150000, test_random_flips},
     };
+    for (auto& test : victim_tests()) list.push_back(test);
     for (uint64_t seed : {1, 2, 3, 4})
         list.push_back({"random_mix." + std::to_string(seed), seed, 400000,
                         [](Env& env) { random_run(env, 80000, false, false); }});
@@ -1220,7 +1222,6 @@ std::vector<TestCase> build_registry() {
     for (uint64_t seed : {1, 2})
         list.push_back({"random_hot." + std::to_string(seed), seed, 400000,
                         [](Env& env) { random_hot(env, 60000); }});
-    for (auto& test : victim_tests()) list.push_back(test);
     return list;
 }
 

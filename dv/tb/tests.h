@@ -16,9 +16,9 @@ struct TestCase {
     std::function<void(Env&)> body;
 };
 
-const std::vector<TestCase>& all_tests();
-
 // victim engine and broadcast sets, in tests_victim.cpp
 std::vector<TestCase> victim_tests();
+
+const std::vector<TestCase>& all_tests();
 
 }  // namespace lhn

@@ -4,7 +4,7 @@
 #include <cstdio>
 
 #include "env.h"
-#include "ram_flip.h"
+#include "flip_plan.h"
 #include "tests.h"
 
 namespace lhn {
@@ -149,8 +149,8 @@ void plan_flips(Env& env, int set, const std::vector<int>& entries) {
     plan.ram = DIR_RAM_FIRST + set % DIR_BANKS;
     plan.addr = set / DIR_BANKS;
     plan.entries = entries;
-    ram_flips.clock = &env.now;
-    ram_flips.plans.push_back(plan);
+    flip_plans.clock = &env.now;
+    flip_plans.plans.push_back(plan);
     env.model.mark_broadcast_set(set);
     env.check_irq = false;
 }
@@ -158,20 +158,20 @@ void plan_flips(Env& env, int set, const std::vector<int>& entries) {
 // The read that carries the planted bits is made by a ReadNoSnp of a line of the set
 // that has no entry, which also makes none.
 void trigger_flips(Env& env, int set, int agent, int index) {
-    const size_t done_before = ram_flips.finished.size();
+    const size_t done_before = flip_plans.finished.size();
     complete(env, agent, REQ_READ_NOSNP, line_in_set(set, index));
     auto started = [&] {
-        return ram_flips.finished.size() > done_before ||
-               (!ram_flips.plans.empty() && ram_flips.plans.front().next > 0);
+        return flip_plans.finished.size() > done_before ||
+               (!flip_plans.plans.empty() && flip_plans.plans.front().next > 0);
     };
     env.run_until(started, 2000, "the planted directory flips to be read");
     env.run(8);
-    if (ram_flips.finished.size() == done_before) {
+    if (flip_plans.finished.size() == done_before) {
         env.report.error("the RAM model applied one planned flip per read, so the bits meant "
                          "for one read of set %d were not all flipped", set);
         throw TestAbort("flips");
     }
-    const FlipPlan& plan = ram_flips.finished.back();
+    const FlipPlan& plan = flip_plans.finished.back();
     const int entry_bits = (plan.width - DIR_PLRU_BITS) / WAYS;
     check(env, entry_bits * WAYS + DIR_PLRU_BITS == plan.width,
           "directory row of %d bits is not 16 entries and a %d-bit pLRU field", plan.width,
@@ -539,8 +539,8 @@ void test_dir_two_bit_flip_with_traffic(Env& env) {
     }
     env.run(2000);
     plan_flips(env, set, {static_cast<int>(env.rng.range(0, WAYS - 1))});
-    env.run_until([] { return ram_flips.plans.empty(); }, 4000, "the planted flips to be read");
-    const FlipPlan& plan = ram_flips.finished.back();
+    env.run_until([] { return flip_plans.plans.empty(); }, 4000, "the planted flips to be read");
+    const FlipPlan& plan = flip_plans.finished.back();
     check(env, plan.one_read(), "the RAM model applied one planned flip per read, so no "
           "two-bit error was made");
     env.run(8000);
