@@ -34,15 +34,15 @@ std::string HomeModel::name(const Txn& txn) const {
 
 void HomeModel::reset() {
     lines_.clear();
+    victim_entries_.clear();
+    broadcast_sets_.clear();
+    global_broadcast_ = false;
     by_key_.clear();
     by_home_id_.clear();
     dropped_keys_.clear();
     for (auto& row : owed_) row[0] = row[1] = 0;
     for (auto& row : granted_) row[0] = row[1] = 0;
     read_grants_over_writeback_ = 0;
-    victim_entries_.clear();
-    broadcast_sets_.clear();
-    global_broadcast_ = false;
 }
 
 DirState HomeModel::dir_state(uint64_t line) const {
@@ -402,9 +402,6 @@ void HomeModel::drain(uint64_t line_addr) {
 
 void HomeModel::lookup(LineRec& line, Txn& txn) {
     txn.looked_up = true;
-    txn.state_before = line.state;
-    txn.presence_before = line.presence;
-    txn.owner_before = line.owner;
     const int r = txn.req.src;
     const AgentSet self = agent_bit(r);
     const DirState state = line.state;
@@ -412,6 +409,9 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
     const int owner = line.owner;
     const bool in_p = presence & self;
     std::string row = std::string(req_op_name(txn.req.op)) + "/" + dir_name(state);
+    txn.state_before = state;
+    txn.presence_before = presence;
+    txn.owner_before = owner;
 
     auto forward = [&](int op, int grant) {
         txn.kind = K_FORWARD;
@@ -612,6 +612,7 @@ void HomeModel::apply(LineRec& line, Txn& txn, const Event& event) {
         for (auto& [agent, op] : txn.snoops) hit = hit && txn.snooped.count(agent);
         settle_broadcast(line, txn, !hit);
     }
+    if (event.kind == EV_SNP && before_snoop(line, txn, event.snp, event.cycle)) return;
     auto belongs = [&](int dest, int id, const char* what) {
         if (dest == txn.req.src && id == txn.req.txn) return true;
         report_.error("%s to agent %d txn %d arrived while %s is the line's head", what, dest, id,
@@ -648,14 +649,6 @@ void HomeModel::apply_snp(Txn& txn, const Snp& snp, uint64_t cycle) {
     if (snp.attempt != 0)
         report_.error("%s: attempt %d, but every snoop is answered so none is resent",
                       describe(snp).c_str(), snp.attempt);
-    if (txn.victim && (txn.optional & agent_bit(snp.dest))) {
-        // the crossing Evict came after the victim, so its agent is snooped too
-        txn.snoops[snp.dest] = snp.op;
-        txn.optional = 0;
-        txn.crossing = nullptr;
-    }
-    if ((txn.bcast_open || txn.broadcast) && broadcast_snoop(rec(txn.line), txn, snp, cycle))
-        return;
     auto it = txn.snoops.find(snp.dest);
     if (it == txn.snoops.end()) {
         report_.error("unexpected %s while %s is the line's head", describe(snp).c_str(),
@@ -896,12 +889,12 @@ bool HomeModel::retire_ready(const Txn& txn) const {
 }
 
 void HomeModel::retire(LineRec& line, Txn* txn) {
+    ExpectedWrite write;
+    bool writes = false;
     if (txn->victim) {
         retire_victim(line, txn);
         return;
     }
-    ExpectedWrite write;
-    bool writes = false;
     if (txn->kind == K_WB_DBID) {
         write.data = txn->write.data;
         write.strb = txn->write.mask;

@@ -224,6 +224,7 @@ private:
 
     // victim entries and broadcast lookups
     bool victim_at_front(LineRec& line);
+    bool before_snoop(LineRec& line, Txn& txn, const Snp& snp, uint64_t cycle);
     bool crossing_completion(LineRec& line);
     void start_victim(LineRec& line, const Snp& snp, Txn* behind);
     void undo_lookup(LineRec& line, Txn& txn);
@@ -238,15 +239,14 @@ private:
     Golden& golden_;
     const uint64_t& now_;
     uint64_t serial_ = 0;
+    std::vector<std::unique_ptr<Txn>> victim_entries_;
+    std::set<int> broadcast_sets_;
+    bool global_broadcast_ = false;
 
     std::map<uint64_t, LineRec> lines_;
     std::map<Key, std::unique_ptr<Txn>> by_key_;
     std::map<int, Txn*> by_home_id_;
     std::set<Key> dropped_keys_;
-
-    std::vector<std::unique_ptr<Txn>> victim_entries_;
-    std::set<int> broadcast_sets_;
-    bool global_broadcast_ = false;
 
     int owed_[AGENTS][2] = {};
     int granted_[AGENTS][2] = {};

@@ -232,6 +232,18 @@ void HomeModel::retire_victim(LineRec& line, Txn* victim) {
     report_.debug("model: %s finished", name(*victim).c_str());
 }
 
+// A victim snoop to the sharer of a crossing Evict shows that the Evict came after the
+// victim. A snoop of a lookup that may broadcast is recorded here. Returns true when the
+// snoop needs nothing more.
+bool HomeModel::before_snoop(LineRec& line, Txn& txn, const Snp& snp, uint64_t cycle) {
+    if (txn.victim && (txn.optional & agent_bit(snp.dest))) {
+        txn.snoops[snp.dest] = snp.op;
+        txn.optional = 0;
+        txn.crossing = nullptr;
+    }
+    return (txn.bcast_open || txn.broadcast) && broadcast_snoop(line, txn, snp, cycle);
+}
+
 // broadcast lookups
 
 // An Evict that misses changes nothing and sends nothing, so it never broadcasts.
