@@ -409,9 +409,6 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
     const int owner = line.owner;
     const bool in_p = presence & self;
     std::string row = std::string(req_op_name(txn.req.op)) + "/" + dir_name(state);
-    txn.state_before = state;
-    txn.presence_before = presence;
-    txn.owner_before = owner;
 
     auto forward = [&](int op, int grant) {
         txn.kind = K_FORWARD;
@@ -537,6 +534,9 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
     }
     txn.row = row;
     ++rows[row];
+    txn.state_before = state;
+    txn.presence_before = presence;
+    txn.owner_before = owner;
     if (broadcast_possible(txn.line)) open_broadcast(line, txn);
 }
 
@@ -881,7 +881,6 @@ void HomeModel::complete_late(Txn* txn, const Event& event) {
 }
 
 bool HomeModel::retire_ready(const Txn& txn) const {
-    if (txn.victim) return answers_done(txn) && !txn.optional && !txn.snooped.empty();
     if (!txn.completed || !answers_done(txn)) return false;
     if (txn.needs_compack && !txn.compack_seen) return false;
     if ((txn.kind == K_WB_DBID || txn.kind == K_WRITE_NOSNP) && !txn.write_seen) return false;

@@ -113,6 +113,7 @@ void HomeModel::start_victim(LineRec& line, const Snp& snp, Txn* behind) {
     victim->req.src = -1;
     victim->decided = true;
     victim->looked_up = true;
+    victim->completed = true;  // it owes no completion, only answers
     victim->accept_cycle = now_;
     victim->state_before = line.state;
     victim->presence_before = line.presence;
@@ -136,11 +137,11 @@ void HomeModel::start_victim(LineRec& line, const Snp& snp, Txn* behind) {
     }
 
     // An Evict of one sharer, accepted before the eviction, may have looked up first and
-    // taken its agent out. Its Comp or the victim's snoop to that agent tells which.
+    // taken its agent out. Its Comp or the victim's snoop to that agent tells which, and
+    // the agent stays expected until then.
     if (behind && behind->req.op == REQ_EVICT && line.state == DIR_S) {
         const AgentSet self = agent_bit(behind->req.src);
         if ((line.presence & self) && (line.presence & ~self)) {
-            victim->snoops.erase(behind->req.src);
             victim->optional = self;
             victim->crossing = behind;
             ++victim_crossings;
@@ -189,6 +190,8 @@ bool HomeModel::crossing_completion(LineRec& line) {
 
     victim->optional = 0;
     victim->crossing = nullptr;
+    victim->snoops.erase(evict->req.src);
+    victim->answers.erase(evict->req.src);
     auto position = std::find(line.order.begin(), line.order.end(), evict);
     if (position == line.order.end()) return false;
     line.order.erase(position);
@@ -237,7 +240,6 @@ void HomeModel::retire_victim(LineRec& line, Txn* victim) {
 // snoop needs nothing more.
 bool HomeModel::before_snoop(LineRec& line, Txn& txn, const Snp& snp, uint64_t cycle) {
     if (txn.victim && (txn.optional & agent_bit(snp.dest))) {
-        txn.snoops[snp.dest] = snp.op;
         txn.optional = 0;
         txn.crossing = nullptr;
     }
