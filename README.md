@@ -69,8 +69,8 @@ Each figure was measured by the make target named beside it, on lhn36.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| random traffic, 32 requesters, 40-cycle memory, counting only requests that get their line from the home | at least 0.45 line requests per cycle | 0.426 line requests per cycle (0.426 data-out lines per cycle), measured with the design's checkers left out because a memory-port assertion stops the full build; below the target | `make test` (`random_throughput`) |
-| single-bit RAM flips, one per 1,000 reads | no mismatch, under 5% throughput loss | no mismatch, 0.423 with flips against 0.423 without (no loss), measured as above with the checkers left out | `make test` (`random_flips`) |
+| random traffic, 32 requesters, 40-cycle memory, counting only requests that get their line from the home | at least 0.45 line requests per cycle | 0.424 line requests per cycle (0.424 data-out lines per cycle, 4,799 victims in the window); below the target | `make test` (`random_throughput`) |
+| single-bit RAM flips, one per 1,000 reads | no mismatch, under 5% throughput loss | no mismatch, 0.428 with flips against 0.425 without (no loss) | `make test` (`random_flips`) |
 | same-set burst of directory hits | one lookup per cycle | 1.000 lookups per cycle | `make test` (`dir_same_set_burst` in `test-dir`) |
 | clock | 360 MHz at the slow corner | worst setup slack +4.5 ps before layout (236,867 cells, 50 RAM macros) | `make synth` |
 | protocol models | each run under five minutes | message model 200 s, pipeline model 44 s, all runs pass | `make model` |
