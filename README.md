@@ -84,7 +84,7 @@ exists but is not part of CI yet), and layout (`make pnr` is not written).
 
 | issue | reason |
 | --- | --- |
-| Victim engine not built | A miss in a set with no invalid way replays until an Evict, writeback or non-coherent request frees a way. Tests keep at most 16 lines per set. DR-03, DR-06 and R-4 have no top-level test. |
+| Throughput below target | `random_throughput` measures 0.424 line requests with data from the home per cycle against 0.45, on a footprint that overfills its directory sets. Read-class trackers are the limit. |
 | Atomic ALU and atomic line cache not built | An atomic completes with status error. The hot-line and atomic home-time targets are not measured. DR-01, DR-02, DR-12, DR-13 and R-6 have no test. |
 | RAS unit not built | Registers read 0 and ignore writes, and the interrupt stays low. Error events are raised inside the block but not logged or counted. There are no snoop timeouts, resends or quarantine, so a lost answer or lost write data hangs its tracker. DR-08, DR-09 and R-5 have no test. |
 | lhn128 and the layout build are not tested at the top level | Both are linted and elaborated. The directory testbench runs all three builds on the simulator, which covers the lhn128 presence format (R-3) at unit level only. |
@@ -96,5 +96,5 @@ exists but is not part of CI yet), and layout (`make pnr` is not written).
 | A read of a line can pass a later write of its own tracker | When a recall returns dirty data while the tracker's memory read is still queued, the dirty-byte write is issued and the read is not held behind it. The requester's data is correct, because recalled bytes win over memory bytes in the line buffer, but the memory port's checker and the environment flag it: `order_same_line` fails on seeds 2, 9 and 13 (seed 1, the one in the suite, passes). |
 | Test `dr05_read_behind_two_writes` fails | The memory port releases a read of a line when the first of two writes in flight to it answers, not the last, so the read can return the older write. |
 | Mutants of the tracker, snoop unit, line buffers, memory port and egress are not in CI | Their rows (13 to 30 of `dv/mutants/mutants.tsv`) are drawn, but a run needs a full top-level build per mutant and had not finished, so `dv/mutants/units.txt` lists only the directory, ingress and hazard units. |
-| Some model counterexamples have no top-level test | The tests that need a resend or a victim entry wait for the RAS unit and the victim engine. |
+| Some model counterexamples have no top-level test | The tests that need a resend wait for the RAS unit. |
 | Coverage is not in CI, formal proofs and layout not run | `make coverage-top` measured 92.9% of lines and 98.0% of branches, but it is not part of CI yet and has no exclusion list. SymbiYosys proofs and `make pnr` are not written. |
