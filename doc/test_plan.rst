@@ -157,7 +157,8 @@ hook.
        line of the set read back.
    * - ``victim_evicts_waiting_atomic``
      - An atomic on a dirty line follows the miss that evicts the line by one to four
-       cycles, and must return the owner's data as the old value.
+       cycles. It must complete with AtomicResult and status OK. Its old value is
+       checked by the home model once the model executes atomics.
    * - ``r4_broadcast_includes_requester``
      - R-4. Every entry of a set is made uncorrectable. A writeback, a ReadNoSnp of
        the requester's own dirty line and a WriteNoSnp each recall their requester,

@@ -148,7 +148,6 @@ private:
         bool bcast_open = false;
         bool broadcast = false;
         AgentSet bcast_targets = 0;
-        AgentSet bcast_optional = 0;
 
 
         Kind kind = K_COMP;

@@ -36,8 +36,7 @@ bool HomeModel::presence_covers(uint64_t line_addr, int agent) const {
     if (!line.events.empty() || (line.presence & bit)) return true;
     for (const Txn* txn : line.order) {
         if (txn->optional & bit) return true;
-        if ((txn->bcast_open || txn->broadcast) && ((txn->bcast_targets | txn->bcast_optional) & bit))
-            return true;
+        if ((txn->bcast_open || txn->broadcast) && (txn->bcast_targets & bit)) return true;
         auto snooped = txn->snoops.find(agent);
         if (snooped == txn->snoops.end()) continue;
         auto answer = txn->answers.find(agent);
@@ -173,7 +172,7 @@ void HomeModel::undo_lookup(LineRec& line, Txn& txn) {
     txn.snoops.clear();
     txn.row.clear();
     txn.bcast_open = false;
-    txn.bcast_targets = txn.bcast_optional = 0;
+    txn.bcast_targets = 0;
 }
 
 // The crossing Evict's Comp reached the port before the victim snooped its agent, so the
@@ -255,15 +254,14 @@ void HomeModel::open_broadcast(const LineRec& line, Txn& txn) {
     const AgentSet self = agent_bit(txn.req.src);
     txn.bcast_open = true;
     txn.bcast_targets = requester_in_broadcast(txn.req.op) ? ALL_AGENTS : ALL_AGENTS & ~self;
-    txn.bcast_optional = 0;
 }
 
-// A snoop of a lookup that may have broadcast, which recalls every agent. It settles the question when only one
-// of the two outcomes sends it. Returns true when the snoop has been recorded.
+// A snoop of a lookup that may have broadcast, which recalls every agent. It settles
+// the question when only one of the two outcomes sends it. Returns true when the snoop
+// has been recorded.
 bool HomeModel::broadcast_snoop(LineRec& line, Txn& txn, const Snp& snp, uint64_t cycle) {
     if (txn.snooped.count(snp.dest)) return false;
-    const bool fits_broadcast =
-        ((txn.bcast_targets | txn.bcast_optional) & agent_bit(snp.dest)) && snp.op == SNP_RECALL;
+    const bool fits_broadcast = (txn.bcast_targets & agent_bit(snp.dest)) && snp.op == SNP_RECALL;
     if (txn.bcast_open) {
         auto normal = txn.snoops.find(snp.dest);
         const bool fits_hit = normal != txn.snoops.end() && normal->second == snp.op;
@@ -282,7 +280,7 @@ bool HomeModel::broadcast_snoop(LineRec& line, Txn& txn, const Snp& snp, uint64_
 void HomeModel::settle_broadcast(LineRec& line, Txn& txn, bool broadcast) {
     txn.bcast_open = false;
     if (!broadcast) {
-        txn.bcast_targets = txn.bcast_optional = 0;
+        txn.bcast_targets = 0;
         return;
     }
     txn.broadcast = true;

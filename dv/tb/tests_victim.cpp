@@ -452,9 +452,6 @@ void test_victim_evicts_waiting_atomic(Env& env) {
         atomic.amo_op = AMO_ADD;
         atomic.operand = 1;
         atomic.offset = 8;
-        const LineData& value = env.golden.get(victim);
-        uint64_t old = 0;
-        for (int i = 7; i >= 0; --i) old = (old << 8) | value.bytes[8 + i];
         const int miss = start(env, 31, REQ_READ_SHARED, line_in_set(set, WAYS + 1));
         const int handle = start(env, 32, REQ_ATOMIC, victim, atomic);
         wait_done(env, 31, miss);
@@ -464,8 +461,6 @@ void test_victim_evicts_waiting_atomic(Env& env) {
               "completed with status %d", round, request.status);
         check(env, request.last_rsp == RSP_AMO_RESULT, "round %d: atomic completed with %s, "
               "not AtomicResult", round, rsp_op_name(request.last_rsp));
-        env.report.info("round %d: atomic old value expected 0x%016llx", round,
-                        static_cast<unsigned long long>(old));
         release_all(env, lines);
         env.quiesce();
     }
@@ -497,10 +492,9 @@ void test_r4_broadcast_includes_requester(Env& env) {
           "the writeback got %s after its requester gave its data to the broadcast",
           rsp_op_name(env.agent(0).request(writeback).last_rsp));
 
-    const int read = complete(env, 1, REQ_READ_NOSNP, read_own);
+    complete(env, 1, REQ_READ_NOSNP, read_own);
     check(env, env.agent(1).state(read_own) == Agent::I, "ReadNoSnp left its requester's own "
           "dirty copy in place");
-    (void)read;
 
     IssueOptions write;
     write.given_data = true;
