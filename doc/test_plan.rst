@@ -155,6 +155,10 @@ hook.
    * - ``victim_buffer_full_same_set_stream``
      - 24 misses to one full set while the buffer is full of slow recalls, then every
        line of the set read back.
+   * - ``victim_keeps_poison``
+     - The evicted line is held dirty with one beat poisoned. The victim's memory
+       write carries ``WUSER`` on that beat, and a later read gets poison on that beat
+       only.
    * - ``victim_evicts_waiting_atomic``
      - An atomic on a dirty line follows the miss that evicts the line by one to four
        cycles. It must complete with AtomicResult and status OK. Its old value is

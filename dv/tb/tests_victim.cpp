@@ -282,6 +282,34 @@ void test_model_victim_bypass_chain(Env& env) {
     }
 }
 
+// A victim whose owner holds the line dirty with one beat poisoned writes it with WUSER
+// set on that beat, and a later read gets the poison on that beat only.
+void test_victim_keeps_poison(Env& env) {
+    for (int round = 0; round < 4; ++round) {
+        const int set = 1100 + 9 * round;
+        const auto lines = set_lines(set, 0, WAYS);
+        fill_owned(env, lines, round % 2 == 0);
+        const uint64_t victim = lines[5];
+        const int beat = round % 2;
+        env.agent(5).poison_copy(victim, beat);
+        std::vector<size_t> others;
+        for (size_t k = 0; k < lines.size(); ++k)
+            if (k != 5) others.push_back(k);
+        make_busy(env, lines, others);
+
+        complete(env, 31, REQ_READ_UNIQUE, line_in_set(set, WAYS + round));
+        env.run_until([&] { return victim_snoops(env.agent(5), victim) > 0; }, 2000,
+                      "the victim's recall");
+        release_all(env, lines);
+        env.quiesce();
+        const int read = complete(env, 33, REQ_READ_NOSNP, victim);
+        const LineData& data = env.agent(33).request(read).received;
+        check(env, data.poison[beat] && !data.poison[1 - beat], "round %d: read after the "
+              "victim has poison %d/%d, expected beat %d only", round, data.poison[0],
+              data.poison[1], beat);
+    }
+}
+
 // DR-06: misses that need a victim while the buffer is full replay and take the entries
 // as they free, the oldest replay first.
 void test_dr06_victim_buffer_full(Env& env) {
@@ -727,6 +755,7 @@ std::vector<TestCase> victim_tests() {
         {"victim_dirty_owner_writeback_in_flight", 1, 250000,
          test_victim_dirty_owner_writeback_in_flight},
         {"victim_buffer_full_same_set_stream", 1, 120000, test_victim_buffer_full_same_set_stream},
+        {"victim_keeps_poison", 1, 60000, test_victim_keeps_poison},
         {"dir_two_bit_flip_with_traffic", 1, 150000, test_dir_two_bit_flip_with_traffic},
         {"dir_uncorrectable_in_flight", 1, 100000, test_dir_uncorrectable_in_flight},
         {"global_broadcast_mode", 1, 100000, test_global_broadcast_mode},
