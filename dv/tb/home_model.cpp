@@ -34,6 +34,9 @@ std::string HomeModel::name(const Txn& txn) const {
 
 void HomeModel::reset() {
     lines_.clear();
+    victim_entries_.clear();
+    broadcast_sets_.clear();
+    global_broadcast_ = false;
     by_key_.clear();
     by_home_id_.clear();
     dropped_keys_.clear();
@@ -41,9 +44,6 @@ void HomeModel::reset() {
     for (auto& row : granted_) row[0] = row[1] = 0;
     read_grants_over_writeback_ = 0;
     atomic_lines_.clear();
-    victim_entries_.clear();
-    broadcast_sets_.clear();
-    global_broadcast_ = false;
 }
 
 bool HomeModel::dir_coarse(uint64_t line) const {
@@ -416,9 +416,6 @@ void HomeModel::drain(uint64_t line_addr) {
 
 void HomeModel::lookup(LineRec& line, Txn& txn) {
     txn.looked_up = true;
-    txn.state_before = line.state;
-    txn.presence_before = line.presence;
-    txn.owner_before = line.owner;
     const int r = txn.req.src;
     const AgentSet self = agent_bit(r);
     const DirState state = line.state;
@@ -559,6 +556,9 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
     }
     txn.row = row;
     ++rows[row];
+    txn.state_before = state;
+    txn.presence_before = presence;
+    txn.owner_before = owner;
     if (broadcast_possible(txn.line)) open_broadcast(line, txn);
 }
 
@@ -634,6 +634,7 @@ void HomeModel::apply(LineRec& line, Txn& txn, const Event& event) {
         for (auto& [agent, op] : txn.snoops) hit = hit && txn.snooped.count(agent);
         settle_broadcast(line, txn, !hit);
     }
+    if (event.kind == EV_SNP && before_snoop(line, txn, event.snp, event.cycle)) return;
     auto belongs = [&](int dest, int id, const char* what) {
         if (dest == txn.req.src && id == txn.req.txn) return true;
         report_.error("%s to agent %d txn %d arrived while %s is the line's head", what, dest, id,
@@ -670,14 +671,6 @@ void HomeModel::apply_snp(Txn& txn, const Snp& snp, uint64_t cycle) {
     if (snp.attempt != 0)
         report_.error("%s: attempt %d, but every snoop is answered so none is resent",
                       describe(snp).c_str(), snp.attempt);
-    if (txn.victim && (txn.optional & agent_bit(snp.dest))) {
-        // the crossing Evict came after the victim, so its agent is snooped too
-        txn.snoops[snp.dest] = snp.op;
-        txn.optional = 0;
-        txn.crossing = nullptr;
-    }
-    if ((txn.bcast_open || txn.broadcast) && broadcast_snoop(rec(txn.line), txn, snp, cycle))
-        return;
     auto it = txn.snoops.find(snp.dest);
     if (it == txn.snoops.end()) {
         report_.error("unexpected %s while %s is the line's head", describe(snp).c_str(),
@@ -817,7 +810,7 @@ void HomeModel::apply_data(Txn& txn, const DeliveryLine& delivery, bool from_hom
     }
     txn.completed = true;
     txn.completion_cycle = cycle;
-    txn.home_data = from_home;
+    if (from_home) home_lines.push_back(cycle);
 }
 
 void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
@@ -911,7 +904,6 @@ void HomeModel::complete_late(Txn* txn, const Event& event) {
 }
 
 bool HomeModel::retire_ready(const Txn& txn) const {
-    if (txn.victim) return answers_done(txn) && !txn.optional && !txn.snooped.empty();
     if (!txn.completed || !answers_done(txn)) return false;
     if (txn.needs_compack && !txn.compack_seen) return false;
     if ((txn.kind == K_WB_DBID || txn.kind == K_WRITE_NOSNP) && !txn.write_seen) return false;
@@ -919,13 +911,13 @@ bool HomeModel::retire_ready(const Txn& txn) const {
 }
 
 void HomeModel::retire(LineRec& line, Txn* txn) {
+    ExpectedWrite write;
+    bool writes = false;
     if (txn->victim) {
         retire_victim(line, txn);
         return;
     }
     if (txn->kind == K_ATOMIC && !txn->amo_executed) execute_atomic(line, *txn, nullptr);
-    ExpectedWrite write;
-    bool writes = false;
     if (txn->kind == K_WB_DBID) {
         write.data = txn->write.data;
         write.strb = txn->write.mask;
@@ -967,9 +959,7 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
                       hex_line(golden_.get(txn->line)).c_str());
     }
 
-    completions.push_back(
-        {txn->retired_early ? now_ : txn->completion_cycle, txn->req.op,
-         txn->home_data || (txn->retired_early && txn->req.op == REQ_READ_NOSNP)});
+    completions.push_back({txn->retired_early ? now_ : txn->completion_cycle, txn->req.op});
     const bool atomic = txn->kind == K_ATOMIC;
     if (txn->home_id >= 0) {
         auto it = by_home_id_.find(txn->home_id);

@@ -84,7 +84,6 @@ public:
     struct Completion {
         uint64_t cycle;
         int op;
-        bool home_data;  // the requester got its line on data-out
     };
     std::vector<Completion> completions;
     int retries[2] = {0, 0};
@@ -96,6 +95,7 @@ public:
     int forwards_no_copy = 0;
     int stale_writebacks = 0;
     std::map<std::string, int> rows;  // table rows exercised
+    std::vector<uint64_t> home_lines;  // cycle of every line a request got on data-out
     int victims = 0;
     int victims_dirty = 0;
     int victims_before_request = 0;  // victim taken ahead of a request already accepted
@@ -158,6 +158,22 @@ private:
         bool retired_early = false;
         bool looked_up = false;
 
+        bool events_applied = false;
+        DirState state_before = DIR_I;
+        AgentSet presence_before = 0;
+        int owner_before = -1;
+
+        // victim entry
+        bool victim = false;
+        AgentSet optional = 0;     // sharers that an Evict crossing the victim may take out
+        Txn* crossing = nullptr;   // that Evict, queued behind the victim
+
+        // broadcast set: the lookup may hit, or miss and snoop every agent
+        bool bcast_open = false;
+        bool broadcast = false;
+        AgentSet bcast_targets = 0;
+
+
         Kind kind = K_COMP;
         int grant = GRANT_I;
         bool needs_compack = false;
@@ -186,22 +202,6 @@ private:
         int amo_status = STATUS_OK;
         uint64_t amo_result = 0;
         uint64_t first_snoop_cycle = 0;
-        bool events_applied = false;
-        bool home_data = false;
-        DirState state_before = DIR_I;
-        AgentSet presence_before = 0;
-        int owner_before = -1;
-
-        // victim entry
-        bool victim = false;
-        AgentSet optional = 0;     // sharers that an Evict crossing the victim may take out
-        Txn* crossing = nullptr;   // that Evict, queued behind the victim
-
-        // broadcast set: the lookup may hit, or miss and snoop every agent
-        bool bcast_open = false;
-        bool broadcast = false;
-        AgentSet bcast_targets = 0;
-        AgentSet bcast_optional = 0;
     };
 
     enum EventKind { EV_SNP, EV_RSP, EV_DOUT, EV_FWD_DATA, EV_SRSP, EV_DIN };
@@ -289,6 +289,7 @@ private:
 
     // victim entries and broadcast lookups
     bool victim_at_front(LineRec& line);
+    bool before_snoop(LineRec& line, Txn& txn, const Snp& snp, uint64_t cycle);
     bool crossing_completion(LineRec& line);
     void start_victim(LineRec& line, const Snp& snp, Txn* behind);
     void undo_lookup(LineRec& line, Txn& txn);
@@ -317,6 +318,9 @@ private:
     Golden& golden_;
     const uint64_t& now_;
     uint64_t serial_ = 0;
+    std::vector<std::unique_ptr<Txn>> victim_entries_;
+    std::set<int> broadcast_sets_;
+    bool global_broadcast_ = false;
 
     std::map<uint64_t, LineRec> lines_;
     std::map<Key, std::unique_ptr<Txn>> by_key_;
@@ -324,9 +328,6 @@ private:
     std::set<Key> dropped_keys_;
 
     std::set<uint64_t> atomic_lines_;
-    std::vector<std::unique_ptr<Txn>> victim_entries_;
-    std::set<int> broadcast_sets_;
-    bool global_broadcast_ = false;
 
     int owed_[AGENTS][2] = {};
     int granted_[AGENTS][2] = {};

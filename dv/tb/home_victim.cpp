@@ -36,8 +36,7 @@ bool HomeModel::presence_covers(uint64_t line_addr, int agent) const {
     if (!line.events.empty() || (line.presence & bit)) return true;
     for (const Txn* txn : line.order) {
         if (txn->optional & bit) return true;
-        if ((txn->bcast_open || txn->broadcast) && ((txn->bcast_targets | txn->bcast_optional) & bit))
-            return true;
+        if ((txn->bcast_open || txn->broadcast) && (txn->bcast_targets & bit)) return true;
         auto snooped = txn->snoops.find(agent);
         if (snooped == txn->snoops.end()) continue;
         auto answer = txn->answers.find(agent);
@@ -113,6 +112,7 @@ void HomeModel::start_victim(LineRec& line, const Snp& snp, Txn* behind) {
     victim->req.src = -1;
     victim->decided = true;
     victim->looked_up = true;
+    victim->completed = true;  // it owes no completion, only answers
     victim->accept_cycle = now_;
     victim->state_before = line.state;
     victim->presence_before = line.presence;
@@ -136,11 +136,11 @@ void HomeModel::start_victim(LineRec& line, const Snp& snp, Txn* behind) {
     }
 
     // An Evict of one sharer, accepted before the eviction, may have looked up first and
-    // taken its agent out. Its Comp or the victim's snoop to that agent tells which.
+    // taken its agent out. Its Comp or the victim's snoop to that agent tells which, and
+    // the agent stays expected until then.
     if (behind && behind->req.op == REQ_EVICT && line.state == DIR_S) {
         const AgentSet self = agent_bit(behind->req.src);
         if ((line.presence & self) && (line.presence & ~self)) {
-            victim->snoops.erase(behind->req.src);
             victim->optional = self;
             victim->crossing = behind;
             ++victim_crossings;
@@ -172,7 +172,7 @@ void HomeModel::undo_lookup(LineRec& line, Txn& txn) {
     txn.snoops.clear();
     txn.row.clear();
     txn.bcast_open = false;
-    txn.bcast_targets = txn.bcast_optional = 0;
+    txn.bcast_targets = 0;
 }
 
 // The crossing Evict's Comp reached the port before the victim snooped its agent, so the
@@ -189,6 +189,8 @@ bool HomeModel::crossing_completion(LineRec& line) {
 
     victim->optional = 0;
     victim->crossing = nullptr;
+    victim->snoops.erase(evict->req.src);
+    victim->answers.erase(evict->req.src);
     auto position = std::find(line.order.begin(), line.order.end(), evict);
     if (position == line.order.end()) return false;
     line.order.erase(position);
@@ -233,6 +235,17 @@ void HomeModel::retire_victim(LineRec& line, Txn* victim) {
     report_.debug("model: %s finished", name(*victim).c_str());
 }
 
+// A victim snoop to the sharer of a crossing Evict shows that the Evict came after the
+// victim. A snoop of a lookup that may broadcast is recorded here. Returns true when the
+// snoop needs nothing more.
+bool HomeModel::before_snoop(LineRec& line, Txn& txn, const Snp& snp, uint64_t cycle) {
+    if (txn.victim && (txn.optional & agent_bit(snp.dest))) {
+        txn.optional = 0;
+        txn.crossing = nullptr;
+    }
+    return (txn.bcast_open || txn.broadcast) && broadcast_snoop(line, txn, snp, cycle);
+}
+
 // broadcast lookups
 
 // An Evict that misses changes nothing and sends nothing, so it never broadcasts.
@@ -242,15 +255,14 @@ void HomeModel::open_broadcast(const LineRec& line, Txn& txn) {
     const AgentSet self = agent_bit(txn.req.src);
     txn.bcast_open = true;
     txn.bcast_targets = requester_in_broadcast(txn.req.op) ? ALL_AGENTS : ALL_AGENTS & ~self;
-    txn.bcast_optional = 0;
 }
 
-// A snoop of a lookup that may have broadcast, which recalls every agent. It settles the question when only one
-// of the two outcomes sends it. Returns true when the snoop has been recorded.
+// A snoop of a lookup that may have broadcast, which recalls every agent. It settles
+// the question when only one of the two outcomes sends it. Returns true when the snoop
+// has been recorded.
 bool HomeModel::broadcast_snoop(LineRec& line, Txn& txn, const Snp& snp, uint64_t cycle) {
     if (txn.snooped.count(snp.dest)) return false;
-    const bool fits_broadcast =
-        ((txn.bcast_targets | txn.bcast_optional) & agent_bit(snp.dest)) && snp.op == SNP_RECALL;
+    const bool fits_broadcast = (txn.bcast_targets & agent_bit(snp.dest)) && snp.op == SNP_RECALL;
     if (txn.bcast_open) {
         auto normal = txn.snoops.find(snp.dest);
         const bool fits_hit = normal != txn.snoops.end() && normal->second == snp.op;
@@ -269,7 +281,7 @@ bool HomeModel::broadcast_snoop(LineRec& line, Txn& txn, const Snp& snp, uint64_
 void HomeModel::settle_broadcast(LineRec& line, Txn& txn, bool broadcast) {
     txn.bcast_open = false;
     if (!broadcast) {
-        txn.bcast_targets = txn.bcast_optional = 0;
+        txn.bcast_targets = 0;
         return;
     }
     txn.broadcast = true;

@@ -17,8 +17,6 @@ struct TestCase {
     bool fp_record = false;  // writes the FP atomics it executes for fp_check.py
 };
 
-const std::vector<TestCase>& all_tests();
-
 // far atomics and the atomic line cache, in tests_atomic.cpp
 void add_atomic_tests(std::vector<TestCase>& list);
 // victim engine and broadcast sets, in tests_victim.cpp
@@ -27,5 +25,7 @@ std::vector<TestCase> victim_tests();
 std::vector<TestCase> lhn128_tests();
 std::vector<TestCase> lhn128_pending_tests();
 std::vector<TestCase> layout_tests(const std::vector<TestCase>& lhn36);
+
+const std::vector<TestCase>& all_tests();
 
 }  // namespace lhn

@@ -4,7 +4,7 @@
 #include <cstdio>
 
 #include "env.h"
-#include "ram_flip.h"
+#include "flip_plan.h"
 #include "tests.h"
 
 namespace lhn {
@@ -149,8 +149,8 @@ void plan_flips(Env& env, int set, const std::vector<int>& entries) {
     plan.ram = DIR_RAM_FIRST + set % DIR_BANKS;
     plan.addr = set / DIR_BANKS;
     plan.entries = entries;
-    ram_flips.clock = &env.now;
-    ram_flips.plans.push_back(plan);
+    flip_plans.clock = &env.now;
+    flip_plans.plans.push_back(plan);
     env.model.mark_broadcast_set(set);
     env.check_irq = false;
 }
@@ -158,20 +158,20 @@ void plan_flips(Env& env, int set, const std::vector<int>& entries) {
 // The read that carries the planted bits is made by a ReadNoSnp of a line of the set
 // that has no entry, which also makes none.
 void trigger_flips(Env& env, int set, int agent, int index) {
-    const size_t done_before = ram_flips.finished.size();
+    const size_t done_before = flip_plans.finished.size();
     complete(env, agent, REQ_READ_NOSNP, line_in_set(set, index));
     auto started = [&] {
-        return ram_flips.finished.size() > done_before ||
-               (!ram_flips.plans.empty() && ram_flips.plans.front().next > 0);
+        return flip_plans.finished.size() > done_before ||
+               (!flip_plans.plans.empty() && flip_plans.plans.front().next > 0);
     };
     env.run_until(started, 2000, "the planted directory flips to be read");
     env.run(8);
-    if (ram_flips.finished.size() == done_before) {
+    if (flip_plans.finished.size() == done_before) {
         env.report.error("the RAM model applied one planned flip per read, so the bits meant "
                          "for one read of set %d were not all flipped", set);
         throw TestAbort("flips");
     }
-    const FlipPlan& plan = ram_flips.finished.back();
+    const FlipPlan& plan = flip_plans.finished.back();
     const int entry_bits = (plan.width - DIR_PLRU_BITS) / WAYS;
     check(env, entry_bits * WAYS + DIR_PLRU_BITS == plan.width,
           "directory row of %d bits is not 16 entries and a %d-bit pLRU field", plan.width,
@@ -279,6 +279,34 @@ void test_model_victim_bypass_chain(Env& env) {
         check(env, evicted >= 1, "round %d: neither V nor B was evicted", round);
         release_all(env, lines);
         env.quiesce();
+    }
+}
+
+// A victim whose owner holds the line dirty with one beat poisoned writes it with WUSER
+// set on that beat, and a later read gets the poison on that beat only.
+void test_victim_keeps_poison(Env& env) {
+    for (int round = 0; round < 4; ++round) {
+        const int set = 1100 + 9 * round;
+        const auto lines = set_lines(set, 0, WAYS);
+        fill_owned(env, lines, round % 2 == 0);
+        const uint64_t victim = lines[5];
+        const int beat = round % 2;
+        env.agent(5).poison_copy(victim, beat);
+        std::vector<size_t> others;
+        for (size_t k = 0; k < lines.size(); ++k)
+            if (k != 5) others.push_back(k);
+        make_busy(env, lines, others);
+
+        complete(env, 31, REQ_READ_UNIQUE, line_in_set(set, WAYS + round));
+        env.run_until([&] { return victim_snoops(env.agent(5), victim) > 0; }, 2000,
+                      "the victim's recall");
+        release_all(env, lines);
+        env.quiesce();
+        const int read = complete(env, 33, REQ_READ_NOSNP, victim);
+        const LineData& data = env.agent(33).request(read).received;
+        check(env, data.poison[beat] && !data.poison[1 - beat], "round %d: read after the "
+              "victim has poison %d/%d, expected beat %d only", round, data.poison[0],
+              data.poison[1], beat);
     }
 }
 
@@ -452,9 +480,6 @@ void test_victim_evicts_waiting_atomic(Env& env) {
         atomic.amo_op = AMO_ADD;
         atomic.operand = 1;
         atomic.offset = 8;
-        const LineData& value = env.golden.get(victim);
-        uint64_t old = 0;
-        for (int i = 7; i >= 0; --i) old = (old << 8) | value.bytes[8 + i];
         const int miss = start(env, 31, REQ_READ_SHARED, line_in_set(set, WAYS + 1));
         const int handle = start(env, 32, REQ_ATOMIC, victim, atomic);
         wait_done(env, 31, miss);
@@ -464,8 +489,6 @@ void test_victim_evicts_waiting_atomic(Env& env) {
               "completed with status %d", round, request.status);
         check(env, request.last_rsp == RSP_AMO_RESULT, "round %d: atomic completed with %s, "
               "not AtomicResult", round, rsp_op_name(request.last_rsp));
-        env.report.info("round %d: atomic old value expected 0x%016llx", round,
-                        static_cast<unsigned long long>(old));
         release_all(env, lines);
         env.quiesce();
     }
@@ -497,10 +520,9 @@ void test_r4_broadcast_includes_requester(Env& env) {
           "the writeback got %s after its requester gave its data to the broadcast",
           rsp_op_name(env.agent(0).request(writeback).last_rsp));
 
-    const int read = complete(env, 1, REQ_READ_NOSNP, read_own);
+    complete(env, 1, REQ_READ_NOSNP, read_own);
     check(env, env.agent(1).state(read_own) == Agent::I, "ReadNoSnp left its requester's own "
           "dirty copy in place");
-    (void)read;
 
     IssueOptions write;
     write.given_data = true;
@@ -539,8 +561,8 @@ void test_dir_two_bit_flip_with_traffic(Env& env) {
     }
     env.run(2000);
     plan_flips(env, set, {static_cast<int>(env.rng.range(0, WAYS - 1))});
-    env.run_until([] { return ram_flips.plans.empty(); }, 4000, "the planted flips to be read");
-    const FlipPlan& plan = ram_flips.finished.back();
+    env.run_until([] { return flip_plans.plans.empty(); }, 4000, "the planted flips to be read");
+    const FlipPlan& plan = flip_plans.finished.back();
     check(env, plan.one_read(), "the RAM model applied one planned flip per read, so no "
           "two-bit error was made");
     env.run(8000);
@@ -733,6 +755,7 @@ std::vector<TestCase> victim_tests() {
         {"victim_dirty_owner_writeback_in_flight", 1, 250000,
          test_victim_dirty_owner_writeback_in_flight},
         {"victim_buffer_full_same_set_stream", 1, 120000, test_victim_buffer_full_same_set_stream},
+        {"victim_keeps_poison", 1, 60000, test_victim_keeps_poison},
         {"dir_two_bit_flip_with_traffic", 1, 150000, test_dir_two_bit_flip_with_traffic},
         {"dir_uncorrectable_in_flight", 1, 100000, test_dir_uncorrectable_in_flight},
         {"global_broadcast_mode", 1, 100000, test_global_broadcast_mode},
