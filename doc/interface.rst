@@ -464,8 +464,8 @@ come back in any order.
 Register port
 ^^^^^^^^^^^^^
 
-APB4 with 12-bit addresses and 32-bit data. ``PSTRB`` and ``PPROT`` are ignored.
-Accesses complete without wait states. See Registers.
+APB4 with 12-bit addresses and 32-bit data, without wait states. ``PSTRB`` and
+``PPROT`` are ignored, and ``PSLVERR`` flags an unmapped offset. See Registers.
 
 Flow control
 ------------
@@ -870,24 +870,45 @@ Snoops, timeouts and quarantine
 -------------------------------
 
 A snoop goes to one agent per message, with the home ID of its tracker or victim
-entry and an attempt number that starts at 0. Every answer returns both. An answer
-from an agent that is not pending for that home ID, or for an attempt already
-settled, is unexpected or duplicate. It is logged with its agent and type, counted and
-dropped, and data in it is never written. A CompAck that no tracker is waiting for is
-logged and dropped the same way.
+entry and an attempt number that starts at 0. Every answer returns both. The snoop
+unit keeps, per home ID, the agents still pending, the latest attempt sent, and how
+many snoops of each attempt are still unanswered. A snoop-data answer counts when its
+beat 1 arrives.
 
-A programmable timeout per home ID starts when the job's last snoop leaves. When it
-expires, the snoop is resent as the same type to the agents still pending, with the
-next attempt number, up to three times. A NoCopy answer to a forward that was sent once makes the home read memory and
-send the data. After a resend, the home sends data only when every attempt has been
-answered or the last timeout has expired and no attempt was answered with a forward.
+An answer is taken when its agent is pending for the home ID and its attempt is at
+most the latest one sent. It is a duplicate when the home ID's job is still running
+and the attempt still has unanswered snoops, but the agent is no longer pending (it
+has already given its final answer). A duplicate is dropped, logged and counted, and
+it still counts as the answer to its attempt. Every other answer is unexpected: it is
+logged with its agent and type, counted and dropped, and data in it is never written.
+A CompAck that no tracker is waiting for is logged and dropped the same way.
+
+Timeouts and resends
+^^^^^^^^^^^^^^^^^^^^
+
+A programmable timeout per home ID (``SNOOP_TIMEOUT``) starts when the job's last
+snoop of an attempt leaves the snoop unit. When it expires with snoops of any attempt
+still unanswered, the snoop is resent as the same type, with the same line and
+forward fields, to the agents still pending that have not answered at all, with the
+next attempt number. This happens up to three times, so attempts 0 to 3 can be sent.
+The resend leaves between ``SNOOP_TIMEOUT`` and ``SNOOP_TIMEOUT`` + 16 cycles after
+the attempt's last snoop, when the snoop channel has credits. Each job whose timeout
+expires counts one snoop timeout, and each resend of a job counts one resend. With
+``SNOOP_TIMEOUT`` at 0 nothing times out and the home waits for every answer.
+
+A NoCopy answer to a forward that was sent once makes the home read memory and send
+the data. After a resend, the home sends data only when every attempt has been
+answered or the last timeout has expired, and no attempt was answered with a forward.
 
 Resends follow three rules, which the message model showed to be needed:
 
 * A no-data answer (NoCopy or InvAck) to a recall or forward is final only when every
   attempt sent to that agent has been answered. A NoCopy to a resent recall that
   overtakes the data answer of an earlier attempt would otherwise settle the recall
-  and drop the dirty data.
+  and drop the dirty data. Such an answer is held: the agent gets no further resend,
+  and the answer becomes final when no attempt of the job has unanswered snoops, or
+  when the last timeout expires. A data answer or FwdDone from a held agent replaces
+  the held answer.
 * An agent serves a forward only while it holds the line exclusive or modified.
   Otherwise it answers NoCopy, so a repeated forward that reaches the former owner
   in S cannot send the line twice.
@@ -896,19 +917,100 @@ Resends follow three rules, which the message model showed to be needed:
   only the ID is not enough, because a late attempt could still act on a line its
   agent has taken again.
 
-After the third resend the silent agents are quarantined. They are dropped from
-presence vectors and get no more snoops, and their requests complete with an error
-without being applied. Their snoop answers and data beats are dropped and counted, and
-their owed and granted credits are reclaimed. Every waiter on a quarantined agent
-completes with poison. A tracker that waits for write data from a quarantined agent
-writes its line to memory with poison and retires. A directory entry owned by a
-quarantined agent is a lost line: its transaction returns poisoned data and writes the
-line to memory with poison. Software releases an agent through the quarantine
-registers.
+The snoop unit therefore reports a job done only when no agent is pending and no
+attempt has unanswered snoops, or when the timeout of an attempt expires and no agent
+is left silent (every pending agent has a held answer). An answer to the old job that
+arrives after that is unexpected, or is taken by the next job of the home ID only when
+it matches that job's agent and attempt.
 
-The timeout, resend and quarantine logic belongs to the RAS unit, which is not built
-yet. Until it is, every snoop is sent once with attempt 0 and the home waits for its
-answer.
+For example, a forward to A1 is resent after its timeout. A1 answers attempt 1 with
+FwdDone, and the home keeps the tracker and its home ID. A1's NoCopy to attempt 0
+then arrives, is dropped and counted as a duplicate, and only now does the tracker
+learn that the forward is done. No data is sent by the home.
+
+Quarantine
+^^^^^^^^^^
+
+When the timeout after the third resend (attempt 3) expires, the agents still silent
+are quarantined. They are set in the ``QUARANTINE`` registers, the job is counted
+once as a quarantine, the requester log records the event (the first silent agent
+and the home ID), and the job is reported done with its snoop marked lost. Held
+answers of the job become final at the same time.
+
+A quarantined agent is dropped from presence vectors and gets no more snoops. A snoop
+already queued for sending when its agent is quarantined may still leave. Its
+requests complete with Comp of status error without being applied, and each is
+counted. Its snoop answers, CompAcks and data beats are dropped, and each is counted
+as a message dropped from a quarantined agent. Its owed credits are dropped, and
+trackers held for its granted credits are freed.
+
+Every waiter on a quarantined agent completes with poison:
+
+* A job whose pending agent is quarantined, by this job or by another one, is reported
+  done at once with its snoop marked lost. Its tracker sends its data with every beat
+  poisoned (status poisoned for a dataless Comp), and writes the line to memory with
+  poison where it would have written dirty data.
+* A tracker that waits for write data from a quarantined agent writes its line to
+  memory with every beat poisoned (``WUSER`` set), sends Comp with status error where
+  a Comp is still owed (WriteNoSnp), and retires.
+* A directory entry owned by a quarantined agent is a lost line: its transaction
+  returns poisoned data and writes the line to memory with poison. The lost line is
+  logged and counted.
+
+Software releases an agent by writing 1 to its bit in the ``QUARANTINE`` registers.
+Release clears the bit and nothing else. From the next cycle the agent's requests are
+served, it is snooped again, and its answers are taken. The home does not walk the
+directory on release. Entries that still list the agent as a sharer only cause extra
+snoops, which it answers with NoCopy. An entry that it owned and that no request
+touched while it was quarantined names it as the owner again, and a forward or recall
+to it is answered NoCopy, so such a line is served from memory without poison.
+Software must therefore reset the agent before releasing it, and accept memory as
+the last copy of the lines it owned.
+
+Tracker watchdog
+^^^^^^^^^^^^^^^^
+
+The watchdog bounds the waits that no timeout covers. It counts in periods of
+``WATCHDOG`` cycles, and a tracker or held credit is overdue when a wait started
+before the last period boundary is still going at the next one. An overdue wait is
+therefore acted on between ``WATCHDOG`` and 2 x ``WATCHDOG`` + 16 cycles after it
+began. A ``WATCHDOG`` of 0 disables it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Wait
+     - Starts when
+     - Action when overdue
+   * - Write data (writebacks, WriteNoSnp)
+     - the CompDBID or DBID is handed to the output arbitration
+     - Both beats of the line are poisoned, whatever has arrived, and the line is
+       written to memory with ``WUSER`` set. A WriteNoSnp gets Comp with status
+       error. The tracker retires. Write data that arrives later is unexpected.
+   * - CompAck
+     - the data or Comp that needs it is handed out
+     - The tracker retires as if the CompAck had arrived. A CompAck that arrives
+       later is unexpected.
+   * - A tracker held for a granted credit
+     - the CreditGrant is queued
+     - The tracker is freed, and the credit counts as reclaimed. A request that
+       later spends the credit is credit misuse.
+
+Each action is counted (watchdog, or credit reclaim for a held credit), logged in the
+recovery log and raises its ``IRQ_STATUS`` bit. A tracker held for a credit whose
+request was dropped for header parity is recovered this way.
+
+Patrol scrubber
+^^^^^^^^^^^^^^^
+
+While ``CTRL`` bit 0 is set, the scrubber reads one directory set every
+``SCRUB_INTERVAL`` cycles, in increasing set order, wrapping to set 0 after the last.
+It uses a directory slot that no lookup wants, so it never delays a lookup, and a
+scrub that finds no free slot waits for one. A scrub reads every way and the pLRU
+field of the set. A correctable error is corrected and the row written back, and an
+uncorrectable one is handled as in a lookup. Both are logged and counted with the
+lookup's errors. A scrub never sends a snoop and never changes an entry's state.
+``SCRUB_INTERVAL`` values below 16 act as 16.
 
 Errors
 ------
@@ -967,8 +1069,9 @@ that broadcast, because the requester's own dirty copy may be the only current o
 a writeback that finds no entry returns the data-buffer ID and writes the data, and
 an atomic recalls the requester's copy before it executes. Updates aimed at a disabled
 way are dropped. A ninth broadcast set puts the whole directory in broadcast mode until
-software clears it. Software clears a table entry after flushing the caches, and the
-home then rewrites the way as invalid. This needs the victim engine, which is not
+software clears it in ``BCAST_MODE``. Software clears a table entry in its
+``BCAST_SET`` register after flushing the caches, and the home then rewrites the way
+as invalid. This needs the victim engine, which is not
 built yet.
 
 Victim buffer
@@ -1141,138 +1244,374 @@ because outstanding bursts are abandoned.
 Registers
 ---------
 
-Registers are 32 bits wide at word addresses. Unused bits read 0. RW1C bits clear
-when written with 1. The RAS unit that holds them is not built yet. In the current
-build every register reads 0 and writes are ignored.
+The registers sit behind the APB4 port, with 12-bit byte addresses and 32-bit data.
+Every register is one word at a word-aligned offset, and unused bits read 0. The port
+answers every transfer in its access phase (``PREADY`` is always high, also in the
+first cycle after reset). Read data is driven in the access phase. A write takes
+effect at the end of its access phase, so the next transfer reads the new value.
+
+``PSTRB`` is ignored, so every write writes the whole word, and ``PPROT`` is ignored.
+An offset that the table does not list is unmapped: a read returns 0, a write is
+dropped, and ``PSLVERR`` is high in the access phase. A write to a read-only register
+is dropped without ``PSLVERR``. Access types are RO (read only), RW (read and write),
+RW1C (writing 1 to a bit clears it, writing 0 has no effect) and RC (any write clears
+the whole register).
+
+Map
+^^^
 
 .. list-table::
    :header-rows: 1
-   :widths: 10 22 8 60
+   :widths: 12 20 8 12 48
 
    * - Offset
-     - Name
+     - Register
      - Access
+     - Reset
      - Fields
    * - 0x000
      - ``ID``
      - RO
+     - build
      - 15:0 agents, 23:16 trackers, 31:24 block revision (1)
    * - 0x004
      - ``GEOMETRY``
      - RO
+     - build
      - 15:0 directory sets, 23:16 ways
    * - 0x010
      - ``CTRL``
      - RW
-     - 0 patrol scrub enable (reset 0), 1 whole-directory broadcast mode (set by
-       the ninth broadcast set, software writes 0 after a flush)
+     - 0x0
+     - 0 patrol scrub enable
    * - 0x014
      - ``SNOOP_TIMEOUT``
      - RW
-     - 15:0 snoop timeout in cycles (reset 1024), 0 disables timeouts
+     - 0x400
+     - 15:0 snoop timeout in cycles, 0 disables timeouts and resends
    * - 0x018
      - ``SCRUB_INTERVAL``
      - RW
-     - 23:0 cycles between patrol lookups (reset 4096)
+     - 0x1000
+     - 23:0 cycles between patrol scrubs, values below 16 act as 16
    * - 0x01C
      - ``WATCHDOG``
      - RW
-     - 23:0 tracker watchdog bound in cycles (reset 65535), 0 disables
+     - 0xFFFF
+     - 23:0 watchdog period in cycles, 0 disables the watchdog
    * - 0x020
      - ``IRQ_STATUS``
      - RW1C
-     - 0 directory correctable, 1 directory uncorrectable, 2 line-buffer
-       correctable, 3 line-buffer uncorrectable, 4 AXI read error, 5 AXI write
-       error, 6 request parity, 7 snoop-response or data-in parity, 8 unexpected
-       answer, 9 credit misuse, 10 quarantine, 11 watchdog, 12 broadcast overflow,
-       13 lost line, 14 atomic line cache error
+     - 0x0
+     - 17:0 one bit per interrupt cause (table below)
    * - 0x024
      - ``IRQ_ENABLE``
      - RW
-     - same bits as ``IRQ_STATUS`` (reset: bits 1, 3, 5, 10, 11, 12, 13, 14).
-       ``irq`` is high while any enabled status bit is set
-   * - 0x030
-     - ``DIR_CE_COUNT``
-     - RW
-     - 31:0 directory correctable errors, saturating, any write clears
-   * - 0x034
-     - ``DIR_UE_COUNT``
-     - RW
-     - 31:0 directory uncorrectable errors
-   * - 0x038
-     - ``LB_CE_COUNT``
-     - RW
-     - 31:0 line-buffer and atomic line cache correctable errors
-   * - 0x03C
-     - ``LB_UE_COUNT``
-     - RW
-     - 31:0 line-buffer and atomic line cache uncorrectable errors
-   * - 0x040
-     - ``PARITY_COUNT``
-     - RW
-     - 31:0 parity errors on the three input channels
-   * - 0x044
-     - ``UNEXPECTED_COUNT``
-     - RW
-     - 31:0 unexpected or duplicate answers, CompAcks and write data
-   * - 0x048
-     - ``RETRY_COUNT``
-     - RW
-     - 31:0 requests answered with Retry
-   * - 0x04C
-     - ``CREDIT_MISUSE_COUNT``
-     - RW
-     - 31:0 credit misuse
-   * - 0x050
-     - ``AXI_ERROR_COUNT``
-     - RW
-     - 31:0 AXI error responses
-   * - 0x054
-     - ``QUARANTINE_DROP_COUNT``
-     - RW
-     - 31:0 messages dropped from quarantined agents
+     - 0x7C2A
+     - 17:0 enables, same bits as ``IRQ_STATUS``
    * - 0x060
      - ``DIR_ERR_LOG``
      - RW1C
-     - 0 valid (write 1 to clear and re-arm), 1 uncorrectable, 7:4 way,
-       15:8 syndrome, 26:16 set. Holds the first error after it was cleared
+     - 0x0
+     - directory syndrome log (table below)
+   * - 0x064
+     - ``LB_ERR_LOG``
+     - RW1C
+     - 0x0
+     - line-buffer and line-cache syndrome log
    * - 0x068
      - ``REQ_ERR_LOG``
      - RW1C
-     - 0 valid, 2:1 kind (0 header parity, 1 payload parity, 2 credit misuse,
-       3 quarantined requester), 14:8 agent, 23:16 transaction ID
+     - 0x0
+     - requester log
    * - 0x06C
      - ``ANSWER_ERR_LOG``
      - RW1C
-     - 0 valid, 3:1 type (0 snoop response, 1 snoop data, 2 write data, 3 CompAck,
-       4 parity), 14:8 agent, 22:16 home ID, 25:24 attempt
+     - 0x0
+     - answer log (snoop responses, CompAcks, data-in)
    * - 0x070
      - ``AXI_ERR_LOG``
      - RW1C
-     - 0 valid, 1 write, 3:2 response
+     - 0x0
+     - memory error log
    * - 0x074
      - ``AXI_ERR_LINE_LO``
      - RO
-     - 31:0 line address bits 31:0 (address bits 37:6)
+     - 0x0
+     - 31:0 line address bits 31:0 (address bits 37:6) of the logged memory error
    * - 0x078
      - ``AXI_ERR_LINE_HI``
      - RO
-     - 9:0 line address bits 41:32
-   * - 0x080 to 0x08C
+     - 0x0
+     - 9:0 line address bits 41:32 (address bits 47:38)
+   * - 0x07C
+     - ``RECOVERY_LOG``
+     - RW1C
+     - 0x0
+     - watchdog, credit reclaim and lost-line log
+   * - 0x080 + 4i, i = 0 to 3
      - ``QUARANTINE0`` to ``QUARANTINE3``
      - RW1C
-     - one bit per agent (agent 32i+b in bit b of register i). Reads give the
-       quarantined agents, writing 1 releases an agent
+     - 0x0
+     - agent 32i + b in bit b. Reads give the quarantined agents, writing 1
+       releases an agent. Bits of agents that the build does not have read 0
    * - 0x0A0 + 4i, i = 0 to 7
      - ``BCAST_SET0`` to ``BCAST_SET7``
      - RW
-     - 15:0 disabled-way mask, 26:16 set, 31 valid. Software writes 0 to
-       bit 31 after flushing the caches, and the home rewrites the disabled ways as
-       invalid
+     - 0x0
+     - broadcast-set table entry i: 15:0 disabled-way mask, 26:16 set, 31 valid.
+       A write with bit 31 at 0 clears the entry, a write with bit 31 at 1 is
+       dropped
    * - 0x0C0
      - ``SCRUB_STATUS``
      - RO
-     - 10:0 next set to scrub, 31 one full pass completed since reset
+     - 0x0
+     - 10:0 next set to scrub, 31 a full pass has completed since reset
+   * - 0x0C4
+     - ``BCAST_MODE``
+     - RW1C
+     - 0x0
+     - 0 whole-directory broadcast mode, set by a ninth broadcast set. Software
+       writes 1 to leave the mode after flushing the caches
+   * - 0x100 + 4k, k = 0 to 26
+     - event counters
+     - RC
+     - 0x0
+     - 31:0 saturating count of event k (table below)
+
+Every other offset from 0x000 to 0xFFC is unmapped.
+
+Interrupt
+^^^^^^^^^
+
+An event sets its ``IRQ_STATUS`` bit, whether or not the bit is enabled. ``irq`` is
+high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero, so it is a level that software
+lowers by clearing the status bits or the enables. An event in the same cycle as the
+write that clears its bit leaves the bit set. The reset value of ``IRQ_ENABLE`` enables
+bits 1, 3, 5, 10, 11, 12, 13 and 14.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+   * - 0
+     - directory correctable error
+   * - 1
+     - directory uncorrectable error
+   * - 2
+     - line-buffer or line-cache correctable error
+   * - 3
+     - line-buffer uncorrectable error
+   * - 4
+     - memory read error (``RRESP``)
+   * - 5
+     - memory write error (``BRESP``)
+   * - 6
+     - request header or payload parity
+   * - 7
+     - snoop-response, data-in header or data-in payload parity
+   * - 8
+     - unexpected or duplicate answer, unexpected write data or CompAck
+   * - 9
+     - credit misuse
+   * - 10
+     - agent quarantined
+   * - 11
+     - watchdog action
+   * - 12
+     - broadcast-set table overflow (whole-directory broadcast mode)
+   * - 13
+     - lost line
+   * - 14
+     - line-cache uncorrectable error
+   * - 15
+     - snoop timeout
+   * - 16
+     - credit reclaimed by the watchdog
+   * - 17
+     - message or request from a quarantined agent
+
+Event counters
+^^^^^^^^^^^^^^
+
+Each counter counts one cause and stops at 0xFFFFFFFF. Any write clears it, and
+events in the cycle of the write are counted after the clear. Every event is counted,
+also when several units, or one unit, raise events in the same cycle. Events become
+visible in the counters, logs and ``IRQ_STATUS`` no later than 16 cycles after the
+transfer, memory response or RAM read that caused them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 28 56
+
+   * - k
+     - Offset
+     - Counter
+     - Counts one per
+   * - 0
+     - 0x100
+     - ``DIR_CE_COUNT``
+     - lookup or scrub whose row had a correctable error (entry or pLRU field)
+   * - 1
+     - 0x104
+     - ``DIR_UE_COUNT``
+     - lookup or scrub whose row had an uncorrectable error
+   * - 2
+     - 0x108
+     - ``LB_CE_COUNT``
+     - line-buffer beat read with a corrected error
+   * - 3
+     - 0x10C
+     - ``LB_UE_COUNT``
+     - line-buffer beat read with an uncorrectable error
+   * - 4
+     - 0x110
+     - ``ALC_CE_COUNT``
+     - line-cache read with a corrected error
+   * - 5
+     - 0x114
+     - ``ALC_UE_COUNT``
+     - line-cache read with an uncorrectable error
+   * - 6
+     - 0x118
+     - ``REQ_HEADER_PARITY_COUNT``
+     - request dropped for header parity or a reserved opcode
+   * - 7
+     - 0x11C
+     - ``REQ_PAYLOAD_PARITY_COUNT``
+     - request retried for payload parity
+   * - 8
+     - 0x120
+     - ``SRSP_PARITY_COUNT``
+     - snoop response or CompAck dropped for parity
+   * - 9
+     - 0x124
+     - ``DIN_HEADER_PARITY_COUNT``
+     - data-in beat dropped for header parity
+   * - 10
+     - 0x128
+     - ``DIN_PAYLOAD_PARITY_COUNT``
+     - data-in beat taken poisoned for payload parity
+   * - 11
+     - 0x12C
+     - ``UNEXPECTED_ANSWER_COUNT``
+     - unexpected snoop response, or unexpected snoop-data beat
+   * - 12
+     - 0x130
+     - ``DUPLICATE_ANSWER_COUNT``
+     - duplicate snoop response, or duplicate snoop-data beat
+   * - 13
+     - 0x134
+     - ``UNEXPECTED_WRITE_COUNT``
+     - write-data beat or CompAck that no tracker expects
+   * - 14
+     - 0x138
+     - ``CREDIT_MISUSE_COUNT``
+     - request with ``credit_used`` set and no credit of its class
+   * - 15
+     - 0x13C
+     - ``RETRY_COUNT``
+     - Retry sent, including the Retry of a payload parity error
+   * - 16
+     - 0x140
+     - ``AXI_READ_ERROR_COUNT``
+     - memory read answered ``SLVERR`` or ``DECERR``
+   * - 17
+     - 0x144
+     - ``AXI_WRITE_ERROR_COUNT``
+     - memory write answered ``SLVERR`` or ``DECERR``
+   * - 18
+     - 0x148
+     - ``SNOOP_TIMEOUT_COUNT``
+     - expired snoop timeout (one per job and attempt)
+   * - 19
+     - 0x14C
+     - ``RESEND_COUNT``
+     - resend of a job (one per job and attempt, whatever the number of agents)
+   * - 20
+     - 0x150
+     - ``QUARANTINE_COUNT``
+     - job whose last timeout quarantined one or more agents
+   * - 21
+     - 0x154
+     - ``QUARANTINE_DROP_COUNT``
+     - snoop response, CompAck or data-in beat dropped from a quarantined agent
+   * - 22
+     - 0x158
+     - ``REQ_QUARANTINED_COUNT``
+     - request from a quarantined agent, answered with Comp of status error
+   * - 23
+     - 0x15C
+     - ``WATCHDOG_COUNT``
+     - tracker completed by the watchdog
+   * - 24
+     - 0x160
+     - ``CREDIT_RECLAIM_COUNT``
+     - held credit freed by the watchdog
+   * - 25
+     - 0x164
+     - ``LOST_LINE_COUNT``
+     - lookup that found its line owned by a quarantined agent
+   * - 26
+     - 0x168
+     - ``BCAST_OVERFLOW_COUNT``
+     - uncorrectable error that found the broadcast-set table full
+
+Logs
+^^^^
+
+Each log holds the first event of its group after it was cleared. Bit 0 (valid) is set
+by that event, and the other fields are captured with it. An event of the group that
+comes while valid is set, or a second one in the cycle that sets valid, sets bit 31
+(overflow) and is otherwise only counted. Writing 1 to bit 0 clears the whole log,
+overflow included, and re-arms it. Writing 1 to bit 31 clears only the overflow bit.
+When units raise events of one group in the same cycle, the log takes the one from
+the first unit in this order: ingress, trackers, directory, snoop unit, line buffers,
+memory port, line cache, victim engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Log
+     - Events
+     - Fields
+   * - ``DIR_ERR_LOG``
+     - counters 0 and 1
+     - 0 valid, 1 uncorrectable, 7:4 way, 15:8 syndrome, 26:16 set, 31 overflow
+   * - ``LB_ERR_LOG``
+     - counters 2 to 5
+     - 0 valid, 1 uncorrectable, 2 line cache (0 line buffer), 15:8 syndrome,
+       22:16 line index (home ID of the line buffer, or line-cache slot),
+       31 overflow
+   * - ``REQ_ERR_LOG``
+     - counters 6, 7, 14, 20, 22
+     - 0 valid, 3:1 cause (0 header parity or reserved opcode, 1 payload parity,
+       2 credit misuse, 3 request from a quarantined agent, 4 agent quarantined),
+       14:8 agent, 23:16 transaction ID, or for cause 4 the home ID of the job that
+       timed out, 31 overflow. For cause 4 the agent is the lowest silent agent
+   * - ``ANSWER_ERR_LOG``
+     - counters 8 to 13 and 21
+     - 0 valid, 3:1 cause (0 unexpected, 1 duplicate, 2 snoop-response parity,
+       3 data-in header parity, 4 data-in payload parity, 5 from a quarantined
+       agent), 5:4 message (0 snoop response, 1 CompAck, 2 snoop data, 3 write
+       data), 7:6 ``op`` of the snoop response or ``kind`` of the data, 14:8 agent,
+       22:16 home ID (``owner``), 25:24 attempt, 31 overflow
+   * - ``AXI_ERR_LOG``
+     - counters 16 and 17
+     - 0 valid, 1 write, 3:2 response, 31 overflow. ``AXI_ERR_LINE_LO`` and
+       ``AXI_ERR_LINE_HI`` hold the line address, captured with it
+   * - ``RECOVERY_LOG``
+     - counters 23 to 25
+     - 0 valid, 2:1 cause (0 write data overdue, 1 CompAck overdue, 2 credit
+       reclaimed, 3 lost line), 14:8 agent (the writer, the requester owing the
+       CompAck, the credit holder or the owner of the lost line), 22:16 home ID
+       (0 for a reclaimed credit), 23 credit class of a reclaimed credit,
+       31 overflow
+
+Fields of a message that failed its parity check are logged as received. A snoop
+timeout or a resend is counted only. A Retry is counted only.
 
 The C header ``sw/lhn_regs.h`` gives these offsets and fields.
 
