@@ -1452,7 +1452,8 @@ transfer, memory response or RAM read that caused them.
    * - 0
      - 0x100
      - ``DIR_CE_COUNT``
-     - lookup or scrub whose row had a correctable error (entry or pLRU field)
+     - lookup or scrub whose row had a correctable error (entry or pLRU field) and
+       no uncorrectable one
    * - 1
      - 0x104
      - ``DIR_UE_COUNT``

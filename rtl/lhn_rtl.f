@@ -8,6 +8,8 @@ rtl/common/lhn_fifo.sv
 rtl/common/lhn_ram_1p.sv
 rtl/common/lhn_ram_1r1w.sv
 rtl/common/lhn_reset_sync.sv
+rtl/ras/lhn_ras_pkg.sv
+rtl/ras/lhn_evt_merge.sv
 rtl/ingress/lhn_ingress_credit.sv
 rtl/ingress/lhn_ingress.sv
 rtl/hazard/lhn_hazard.sv
@@ -30,6 +32,8 @@ rtl/linebuf/lhn_linebuf.sv
 rtl/axi/lhn_axi_read.sv
 rtl/axi/lhn_axi_write.sv
 rtl/axi/lhn_axi.sv
+rtl/ras/lhn_ras_events.sv
+rtl/ras/lhn_ras.sv
 rtl/egress/lhn_egress_channel.sv
 rtl/egress/lhn_egress.sv
 rtl/lhn_top.sv

@@ -2,10 +2,12 @@
 // Requests enter through ingress, are serialized per line by the hazard unit and
 // run in the tracker table, which drives the directory pipeline, the snoop unit,
 // the memory port and the line buffers. Egress arbitrates the three fabric output
-// channels under credits. The victim engine, the atomic ALU and line cache, and the
-// RAS unit are not built yet, so their outputs are tied to idle values here.
+// channels under credits, and the RAS unit collects every unit's error events behind
+// the register port. The victim engine and the atomic ALU and line cache are not
+// built yet, so their outputs are tied to idle values here.
 module lhn_top
   import lhn_pkg::*;
+  import lhn_ras_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -99,6 +101,7 @@ module lhn_top
   rsp_t ing_egr_rsp;
   logic ing_ras_evt_valid;
   evt_t ing_ras_evt;
+  evt_count_t ing_ras_evt_count;
 
   // hazard
   trk_vec_t haz_trk_head;
@@ -119,6 +122,7 @@ module lhn_top
   rsp_t trk_egr_rsp;
   logic trk_ras_evt_valid;
   evt_t trk_ras_evt;
+  evt_count_t trk_ras_evt_count;
 
   // directory
   logic dir_init_done;
@@ -131,6 +135,7 @@ module lhn_top
   snp_job_t dir_snp_job;
   logic dir_ras_evt_valid;
   evt_t dir_ras_evt;
+  evt_count_t dir_ras_evt_count;
 
   // snoop unit
   logic snp_egr_snp_valid;
@@ -143,6 +148,7 @@ module lhn_top
   agent_t snp_trk_compack_agent;
   logic snp_ras_evt_valid;
   evt_t snp_ras_evt;
+  evt_count_t snp_ras_evt_count;
 
   // line buffers
   logic lb_trk_send_ready;
@@ -156,6 +162,7 @@ module lhn_top
   lb_wdata_t lb_axi_wdata;
   logic lb_ras_evt_valid;
   evt_t lb_ras_evt;
+  evt_count_t lb_ras_evt_count;
 
   // memory port
   logic axi_trk_rd_ready;
@@ -171,6 +178,7 @@ module lhn_top
   lb_wread_t axi_lb_wread;
   logic axi_ras_evt_valid;
   evt_t axi_ras_evt;
+  evt_count_t axi_ras_evt_count;
 
   // egress
   logic [RSP_SOURCES-1:0] src_egr_rsp_valid;
@@ -180,8 +188,21 @@ module lhn_top
   logic egr_snp_snp_ready;
   logic egr_lb_dout_ready;
 
-  // units not built yet: RAS quarantine mask
+  // RAS
   agent_vec_t ras_quarantine;
+  ras_src_t [RAS_SOURCES-1:0] src_ras;
+  logic snp_ras_quarantine_valid;
+  agent_vec_t snp_ras_quarantine;
+  snoop_timeout_t ras_snp_timeout;
+  logic ras_watchdog_tick;
+  logic ras_dir_scrub_valid;
+  set_t ras_dir_scrub_set;
+  logic dir_ras_scrub_ready;
+  bcast_entry_t [BCAST_SETS-1:0] dir_ras_bcast;
+  logic dir_ras_global_bcast;
+  logic ras_dir_bcast_clear_valid;
+  logic [BCAST_INDEX_W-1:0] ras_dir_bcast_clear_index;
+  logic ras_dir_global_clear;
 
   // input channel fires
   logic answer_ready_q;
@@ -225,7 +246,8 @@ module lhn_top
       .egr_ing_rsp_ready (egr_ing_rsp_ready),
       .ing_egr_rsp       (ing_egr_rsp),
       .ing_ras_evt_valid (ing_ras_evt_valid),
-      .ing_ras_evt       (ing_ras_evt)
+      .ing_ras_evt       (ing_ras_evt),
+      .ing_ras_evt_count (ing_ras_evt_count)
   );
 
   lhn_hazard u_hazard (
@@ -281,8 +303,10 @@ module lhn_top
       .trk_egr_rsp_valid     (trk_egr_rsp_valid),
       .egr_trk_rsp_ready     (egr_trk_rsp_ready),
       .trk_egr_rsp           (trk_egr_rsp),
+      .ras_trk_quarantine    (ras_quarantine),
       .trk_ras_evt_valid     (trk_ras_evt_valid),
-      .trk_ras_evt           (trk_ras_evt)
+      .trk_ras_evt           (trk_ras_evt),
+      .trk_ras_evt_count     (trk_ras_evt_count)
   );
 
   lhn_dir u_dir (
@@ -300,8 +324,12 @@ module lhn_top
       .dir_snp_job_valid   (dir_snp_job_valid),
       .dir_snp_job         (dir_snp_job),
       .ras_dir_quarantine  (ras_quarantine),
+      .ras_dir_scrub_valid (ras_dir_scrub_valid),
+      .ras_dir_scrub_set   (ras_dir_scrub_set),
+      .dir_ras_scrub_ready (dir_ras_scrub_ready),
       .dir_ras_evt_valid   (dir_ras_evt_valid),
-      .dir_ras_evt         (dir_ras_evt)
+      .dir_ras_evt         (dir_ras_evt),
+      .dir_ras_evt_count   (dir_ras_evt_count)
   );
 
   lhn_snoop u_snoop (
@@ -323,7 +351,8 @@ module lhn_top
       .snp_trk_compack_owner(snp_trk_compack_owner),
       .snp_trk_compack_agent(snp_trk_compack_agent),
       .snp_ras_evt_valid    (snp_ras_evt_valid),
-      .snp_ras_evt          (snp_ras_evt)
+      .snp_ras_evt          (snp_ras_evt),
+      .snp_ras_evt_count    (snp_ras_evt_count)
   );
 
   lhn_linebuf u_linebuf (
@@ -352,7 +381,8 @@ module lhn_top
       .lb_axi_wdata_valid    (lb_axi_wdata_valid),
       .lb_axi_wdata          (lb_axi_wdata),
       .lb_ras_evt_valid      (lb_ras_evt_valid),
-      .lb_ras_evt            (lb_ras_evt)
+      .lb_ras_evt            (lb_ras_evt),
+      .lb_ras_evt_count      (lb_ras_evt_count)
   );
 
   lhn_axi u_axi (
@@ -409,7 +439,8 @@ module lhn_top
       .m_axi_rvalid          (m_axi_rvalid),
       .m_axi_rready          (m_axi_rready),
       .axi_ras_evt_valid     (axi_ras_evt_valid),
-      .axi_ras_evt           (axi_ras_evt)
+      .axi_ras_evt           (axi_ras_evt),
+      .axi_ras_evt_count     (axi_ras_evt_count)
   );
 
   // response sources
@@ -443,21 +474,59 @@ module lhn_top
       .dout_credit_return(dout_credit_return)
   );
 
-  // RAS unit not built yet: no quarantine, registers read as zero, no interrupt
-  assign ras_quarantine = '0;
-  assign apb_prdata     = '0;
-  assign apb_pready     = 1'b1;
-  assign apb_pslverr    = 1'b0;
-  assign irq            = 1'b0;
+  // RAS event sources
+  // The line cache and the victim engine are not built yet, so their sources are idle.
+  assign src_ras[RAS_SRC_INGRESS] = '{valid: ing_ras_evt_valid, evt: ing_ras_evt, count: ing_ras_evt_count};
+  assign src_ras[RAS_SRC_TRACKER] = '{valid: trk_ras_evt_valid, evt: trk_ras_evt, count: trk_ras_evt_count};
+  assign src_ras[RAS_SRC_DIR]     = '{valid: dir_ras_evt_valid, evt: dir_ras_evt, count: dir_ras_evt_count};
+  assign src_ras[RAS_SRC_SNOOP]   = '{valid: snp_ras_evt_valid, evt: snp_ras_evt, count: snp_ras_evt_count};
+  assign src_ras[RAS_SRC_LINEBUF] = '{valid: lb_ras_evt_valid, evt: lb_ras_evt, count: lb_ras_evt_count};
+  assign src_ras[RAS_SRC_AXI]     = '{valid: axi_ras_evt_valid, evt: axi_ras_evt, count: axi_ras_evt_count};
+  assign src_ras[RAS_SRC_ALC]     = '0;
+  assign src_ras[RAS_SRC_VICTIM]  = '0;
 
-  // Error events are consumed by the RAS logs, which are not built yet.
+  // The broadcast-set table is built with the victim engine.
+  assign dir_ras_bcast        = '0;
+  assign dir_ras_global_bcast = 1'b0;
+
+  lhn_ras u_ras (
+      .clk                      (clk),
+      .rst_n                    (rst_n_sync),
+      .apb_paddr                (apb_paddr),
+      .apb_psel                 (apb_psel),
+      .apb_penable              (apb_penable),
+      .apb_pwrite               (apb_pwrite),
+      .apb_pwdata               (apb_pwdata),
+      .apb_pstrb                (apb_pstrb),
+      .apb_pprot                (apb_pprot),
+      .apb_prdata               (apb_prdata),
+      .apb_pready               (apb_pready),
+      .apb_pslverr              (apb_pslverr),
+      .irq                      (irq),
+      .src_ras                  (src_ras),
+      .snp_ras_quarantine_valid (snp_ras_quarantine_valid),
+      .snp_ras_quarantine       (snp_ras_quarantine),
+      .ras_quarantine           (ras_quarantine),
+      .ras_snp_timeout          (ras_snp_timeout),
+      .ras_watchdog_tick        (ras_watchdog_tick),
+      .ras_dir_scrub_valid      (ras_dir_scrub_valid),
+      .ras_dir_scrub_set        (ras_dir_scrub_set),
+      .dir_ras_scrub_ready      (dir_ras_scrub_ready),
+      .dir_ras_bcast            (dir_ras_bcast),
+      .dir_ras_global_bcast     (dir_ras_global_bcast),
+      .ras_dir_bcast_clear_valid(ras_dir_bcast_clear_valid),
+      .ras_dir_bcast_clear_index(ras_dir_bcast_clear_index),
+      .ras_dir_global_clear     (ras_dir_global_clear)
+  );
+
+  // Timeouts, the watchdog and the table clears reach their units in later steps.
+  assign snp_ras_quarantine_valid = 1'b0;
+  assign snp_ras_quarantine       = '0;
+
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_evt;
-  assign unused_evt = ^{ing_ras_evt_valid, ing_ras_evt, trk_ras_evt_valid, trk_ras_evt,
-                        dir_ras_evt_valid, dir_ras_evt, snp_ras_evt_valid, snp_ras_evt,
-                        lb_ras_evt_valid, lb_ras_evt, axi_ras_evt_valid, axi_ras_evt,
-                        apb_paddr, apb_psel, apb_penable, apb_pwrite, apb_pwdata,
-                        apb_pstrb, apb_pprot};
+  logic unused_ras;
+  assign unused_ras = ^{ras_snp_timeout, ras_watchdog_tick, ras_dir_bcast_clear_valid,
+                        ras_dir_bcast_clear_index, ras_dir_global_clear};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

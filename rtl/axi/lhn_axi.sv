@@ -67,8 +67,9 @@ module lhn_axi
     input  logic                  m_axi_rvalid,
     output logic                  m_axi_rready,
 
-    output logic axi_ras_evt_valid,
-    output evt_t axi_ras_evt
+    output logic       axi_ras_evt_valid,
+    output evt_t       axi_ras_evt,
+    output evt_count_t axi_ras_evt_count
 );
 
   localparam int WRITE_ID_W = $clog2(AXI_WRITES);
@@ -214,5 +215,8 @@ module lhn_axi
       axi_ras_evt <= write_evt_taken ? write_evt : read_evt;
     end
   end
+
+  // Events are taken one per cycle above, so the strobe is the record's own kind.
+  assign axi_ras_evt_count = axi_ras_evt_valid ? evt_count_t'(1) << axi_ras_evt.kind : '0;
 
 endmodule

@@ -31,8 +31,14 @@ module lhn_dir
 
     input agent_vec_t ras_dir_quarantine,
 
-    output logic dir_ras_evt_valid,
-    output evt_t dir_ras_evt
+    // patrol scrub, taken in a D0 slot that no lookup wants
+    input  logic ras_dir_scrub_valid,
+    input  set_t ras_dir_scrub_set,
+    output logic dir_ras_scrub_ready,
+
+    output logic       dir_ras_evt_valid,
+    output evt_t       dir_ras_evt,
+    output evt_count_t dir_ras_evt_count
 );
 
   localparam int AHEAD = 4;
@@ -73,6 +79,13 @@ module lhn_dir
   way_vec_t              touched_d4;
   logic                  evt_valid_d4;
   evt_t                  evt_d4;
+  evt_count_t            evt_count_d4;
+
+  // scrub flag per stage
+  logic                  scrub_d1;
+  logic                  scrub_d2;
+  logic                  scrub_d3;
+  logic                  scrub_d4;
 
   logic                  init_active;
   row_addr_t             init_row_q;
@@ -91,6 +104,9 @@ module lhn_dir
   end
 
   // D0 set compare and read
+  dir_lookup_t             lookup_d0;
+  dir_lookup_t             scrub_lookup_d0;
+  logic                    scrub_fire_d0;
   set_t                    lookup_set_d0;
   bank_t                   lookup_bank_d0;
   logic                    fire_d0;
@@ -99,12 +115,24 @@ module lhn_dir
   logic                    read_d0;
   way_vec_t                touched_d0;
 
-  assign lookup_set_d0 = line_set(trk_dir_lookup.line);
+  // A scrub runs as a lookup whose line only carries the set. Its result, job and
+  // entry updates are dropped at D3, so only its corrections are written back.
+  always_comb begin
+    scrub_lookup_d0 = '0;
+    scrub_lookup_d0.line[SET_LSB-LINE_OFFSET_W+:$bits(set_t)] = ras_dir_scrub_set;
+  end
+
+  assign dir_ras_scrub_ready = ras_dir_scrub_valid && !trk_dir_lookup_valid &&
+      |(dir_trk_bank_free & (BANKS'(1) << set_bank(ras_dir_scrub_set)));
+  assign scrub_fire_d0 = ras_dir_scrub_valid && dir_ras_scrub_ready;
+  assign lookup_d0 = trk_dir_lookup_valid ? trk_dir_lookup : scrub_lookup_d0;
+
+  assign lookup_set_d0 = line_set(lookup_d0.line);
   assign lookup_bank_d0 = set_bank(lookup_set_d0);
   assign dir_trk_busy_set = lookup_set_d0;
   assign dir_trk_lookup_ready = trk_dir_lookup_valid &&
       |(dir_trk_bank_free & (BANKS'(1) << lookup_bank_d0));
-  assign fire_d0 = trk_dir_lookup_valid && dir_trk_lookup_ready;
+  assign fire_d0 = (trk_dir_lookup_valid && dir_trk_lookup_ready) || scrub_fire_d0;
 
   // Set compare against the four lookups ahead
   assign ahead_d0[0] = valid_d1 && (line_set(lookup_d1.line) == lookup_set_d0);
@@ -139,14 +167,22 @@ module lhn_dir
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_d1 <= 1'b0;
+      scrub_d1 <= 1'b0;
+      scrub_d2 <= 1'b0;
+      scrub_d3 <= 1'b0;
+      scrub_d4 <= 1'b0;
     end else begin
       valid_d1 <= fire_d0;
+      scrub_d1 <= scrub_fire_d0;
+      scrub_d2 <= valid_d1 && scrub_d1;
+      scrub_d3 <= valid_d2 && scrub_d2;
+      scrub_d4 <= valid_d3 && scrub_d3;
     end
   end
 
   always_ff @(posedge clk) begin
     if (fire_d0) begin
-      lookup_d1  <= trk_dir_lookup;
+      lookup_d1  <= lookup_d0;
       source_d1  <= source_d0;
       ahead_d1   <= ahead_d0[2:0];
       touched_d1 <= touched_d0;
@@ -286,8 +322,9 @@ module lhn_dir
       .touched   (touched_d3)
   );
 
-  // One event per lookup. When a lookup has two, the more severe is kept: an
-  // uncorrectable error, then a lost line, then a correctable error.
+  // The record keeps the more severe event of a lookup: an uncorrectable error, then
+  // a lost line, then a correctable error. The strobes count the row's error, and
+  // lost lines are counted by the tracker, which logs them with their line.
   always_comb begin
     evt_valid_d3 = 1'b0;
     evt_d3       = '0;
@@ -319,10 +356,16 @@ module lhn_dir
       valid_d4      <= 1'b0;
       job_valid_d4  <= 1'b0;
       evt_valid_d4  <= 1'b0;
+      evt_count_d4  <= '0;
       superseded_d4 <= 1'b0;
     end else begin
       valid_d4      <= valid_d3;
-      job_valid_d4  <= valid_d3 && job_valid_d3;
+      job_valid_d4  <= valid_d3 && job_valid_d3 && !scrub_d3;
+      evt_count_d4  <= '0;
+      evt_count_d4[EVT_DIR_CORRECTABLE] <= valid_d3 && report_d3.valid &&
+          !report_d3.uncorrectable;
+      evt_count_d4[EVT_DIR_UNCORRECTABLE] <= valid_d3 && report_d3.valid &&
+          report_d3.uncorrectable;
       evt_valid_d4  <= valid_d3 && evt_valid_d3;
       superseded_d4 <= valid_d3 && (superseded_d3 || (fire_d0 && ahead_d0[2]));
     end
@@ -334,9 +377,9 @@ module lhn_dir
     if (valid_d3) begin
       result_d4  <= result_d3;
       job_d4     <= job_d3;
-      row_d4     <= row_new_d3;
-      touched_d4 <= touched_d3;
-      write_d4   <= (source_d3 != ROW_FROM_RAM) || fixed_d3 || (|touched_d3);
+      row_d4     <= scrub_d3 ? row_in_d3 : row_new_d3;
+      touched_d4 <= scrub_d3 ? '0 : touched_d3;
+      write_d4   <= (source_d3 != ROW_FROM_RAM) || fixed_d3 || (!scrub_d3 && |touched_d3);
       evt_d4     <= evt_d3;
     end
   end
@@ -367,12 +410,13 @@ module lhn_dir
 
   assign ram_wdata.plru       = encode_row.plru;
 
-  assign dir_trk_result_valid = valid_d4;
+  assign dir_trk_result_valid = valid_d4 && !scrub_d4;
   assign dir_trk_result       = result_d4;
   assign dir_snp_job_valid    = job_valid_d4;
   assign dir_snp_job          = job_d4;
   assign dir_ras_evt_valid    = evt_valid_d4;
   assign dir_ras_evt          = evt_d4;
+  assign dir_ras_evt_count    = evt_count_d4;
 
   // Init walk
   assign init_active          = !dir_init_done;

@@ -23,7 +23,8 @@ module lhn_ingress
     input  logic       egr_ing_rsp_ready,
     output rsp_t       ing_egr_rsp,
     output logic       ing_ras_evt_valid,
-    output evt_t       ing_ras_evt
+    output evt_t       ing_ras_evt,
+    output evt_count_t ing_ras_evt_count
 );
 
   localparam int CLASSES = 2 ** $bits(credit_class_e);
@@ -444,34 +445,56 @@ module lhn_ingress
   assign req_ready = req_ready_q;
 
   // Error events
-  // The three causes exclude each other: a misuse is only checked on a good payload.
-  logic evt_valid_q;
-  evt_t evt_q;
-  evt_t evt_i1;
-  logic evt_valid_i1;
+  // The record takes the first of the causes below. The strobes count every event of
+  // the request, so a payload parity error also counts as a retry.
+  logic       evt_valid_q;
+  evt_t       evt_q;
+  evt_t       evt_i1;
+  logic       evt_valid_i1;
+  evt_count_t evt_count_i1;
+  evt_count_t evt_count_q;
 
-  assign evt_valid_i1 = valid_i1_q && (!header_ok_i1 || !payload_ok_i1 || misuse_i1);
+  assign evt_valid_i1 = valid_i1_q && (!header_ok_i1 || !payload_ok_i1 || misuse_i1 ||
+      error_i1);
 
   always_comb begin
-    evt_i1       = '0;
-    evt_i1.agent = req_i1.src;
-    evt_i1.line  = req_i1.addr[ADDR_W-1:LINE_OFFSET_W];
+    evt_count_i1                         = '0;
+    evt_count_i1[EVT_REQ_HEADER_PARITY]  = valid_i1_q && !header_ok_i1;
+    evt_count_i1[EVT_REQ_QUARANTINED]    = error_i1;
+    evt_count_i1[EVT_REQ_PAYLOAD_PARITY] = valid_i1_q && header_ok_i1 && !payload_ok_i1;
+    evt_count_i1[EVT_CREDIT_MISUSE]      = misuse_i1;
+    evt_count_i1[EVT_RETRY]              = retry_i1;
+  end
+
+  always_comb begin
+    evt_i1          = '0;
+    evt_i1.agent    = req_i1.src;
+    evt_i1.line     = req_i1.addr[ADDR_W-1:LINE_OFFSET_W];
+    evt_i1.syndrome = 8'(req_i1.txn);
     if (!header_ok_i1) begin
       evt_i1.kind = EVT_REQ_HEADER_PARITY;
       evt_i1.detail = !header_parity_ok_i1 ? DETAIL_PARITY :
                       !opcode_ok_i1 ? DETAIL_OPCODE : DETAIL_AGENT;
     end else if (!payload_ok_i1) begin
       evt_i1.kind = EVT_REQ_PAYLOAD_PARITY;
-    end else begin
+    end else if (misuse_i1) begin
       evt_i1.kind = EVT_CREDIT_MISUSE;
+    end else begin
+      evt_i1.kind = EVT_REQ_QUARANTINED;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_valid_q <= 1'b0;
-    end else if (evt_valid_i1 || evt_valid_q) begin
-      evt_valid_q <= evt_valid_i1;
+      evt_count_q <= '0;
+    end else begin
+      if (evt_valid_i1 || evt_valid_q) begin
+        evt_valid_q <= evt_valid_i1;
+      end
+      if (evt_count_i1 != '0 || evt_count_q != '0) begin
+        evt_count_q <= evt_count_i1;
+      end
     end
   end
 
@@ -483,6 +506,7 @@ module lhn_ingress
 
   assign ing_ras_evt_valid = evt_valid_q;
   assign ing_ras_evt       = evt_q;
+  assign ing_ras_evt_count = evt_count_q;
 
   // The queue never fills while requests are decided, which the bound checker asserts,
   // and the unused finder outputs are left here.

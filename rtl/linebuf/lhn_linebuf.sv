@@ -47,8 +47,9 @@ module lhn_linebuf
     output lb_wdata_t lb_axi_wdata,
 
     // error events
-    output logic lb_ras_evt_valid,
-    output evt_t lb_ras_evt
+    output logic       lb_ras_evt_valid,
+    output evt_t       lb_ras_evt,
+    output evt_count_t lb_ras_evt_count
 );
 
   localparam int DOUT_COUNT_W = $clog2(DOUT_SLOTS + 1);
@@ -318,8 +319,10 @@ module lhn_linebuf
     end
   end
 
-  // Events. One per cycle: we keep the most severe (uncorrectable, then payload
-  // parity, then correctable, bank 0 before bank 1) and drop the others.
+  // Events
+  // The record keeps the most severe (uncorrectable, then payload parity, then
+  // correctable, bank 0 before bank 1). The strobes count every event, and a kind
+  // raised by both banks in one cycle is counted over two cycles.
   logic evt_valid_next;
   evt_t evt_next;
 
@@ -344,7 +347,8 @@ module lhn_linebuf
       evt_next.kind   = EVT_DIN_PAYLOAD_PARITY;
       evt_next.agent  = din_a.src;
       evt_next.owner  = din_a.owner;
-      evt_next.detail = {1'b0, din_a.beat};
+      evt_next.detail = din_a.kind;
+      evt_next.syndrome = 8'({1'b1, din_a.attempt});
     end
 
     for (int b = BEATS - 1; b >= 0; b--) begin
@@ -358,6 +362,30 @@ module lhn_linebuf
       end
     end
   end
+
+  evt_count_t evt_raised[BEATS+1];
+
+  for (genvar b = 0; b < BEATS; b++) begin : gen_evt_bank
+    always_comb begin
+      evt_raised[b]                        = '0;
+      evt_raised[b][EVT_LB_CORRECTABLE]    = ecc_valid_m1[b] && !ecc_uncorrectable_m1[b];
+      evt_raised[b][EVT_LB_UNCORRECTABLE]  = ecc_valid_m1[b] && ecc_uncorrectable_m1[b];
+    end
+  end
+
+  always_comb begin
+    evt_raised[BEATS]                         = '0;
+    evt_raised[BEATS][EVT_DIN_PAYLOAD_PARITY] = din_applied_a && din_payload_bad_a;
+  end
+
+  lhn_evt_merge #(
+      .N(BEATS + 1)
+  ) u_evt_merge (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .raised  (evt_raised),
+      .strobe_q(lb_ras_evt_count)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -33,8 +33,9 @@ module lhn_snoop
     output owner_t    snp_trk_compack_owner,
     output agent_t    snp_trk_compack_agent,
 
-    output logic snp_ras_evt_valid,
-    output evt_t snp_ras_evt
+    output logic       snp_ras_evt_valid,
+    output evt_t       snp_ras_evt,
+    output evt_count_t snp_ras_evt_count
 );
 
   localparam int OWNER_INDEX_W = (OWNERS > 1) ? $clog2(OWNERS) : 1;
@@ -191,6 +192,7 @@ module lhn_snoop
   logic                                  din_unexpected_evt;
   logic                                  evt_any;
   evt_t                                  evt_next;
+  evt_count_t                            evt_raised          [2];
 
   // Job arrival
   assign job_write       = dir_snp_job_valid ? owner_decode(dir_snp_job.owner) : '0;
@@ -515,8 +517,9 @@ module lhn_snoop
   end
 
   // Error events
-  // Two errors in one cycle keep the more severe one: header parity before
-  // unexpected answers, data-in before snoop responses.
+  // The record keeps the more severe of two events in one cycle: header parity
+  // before unexpected answers, data-in before snoop responses. The strobes count
+  // both.
   assign din_parity_evt = din_snoop_beat && !din_q.parity_ok;
   assign srsp_parity_evt = srsp_valid_q && !srsp_parity_ok_q;
   assign din_unexpected_evt = din_snoop_beat && din_q.parity_ok && !din_expected;
@@ -526,17 +529,36 @@ module lhn_snoop
   always_comb begin
     evt_next = '0;
     if (din_parity_evt || (din_unexpected_evt && !srsp_parity_evt)) begin
-      evt_next.kind   = din_parity_evt ? EVT_DIN_HEADER_PARITY : EVT_DIN_UNEXPECTED;
+      evt_next.kind   = din_parity_evt ? EVT_DIN_HEADER_PARITY : EVT_SNOOP_UNEXPECTED;
       evt_next.agent  = din_q.src;
       evt_next.owner  = din_q.owner;
       evt_next.detail = din_q.kind;
+      evt_next.syndrome = 8'({1'b1, din_q.attempt});
     end else begin
       evt_next.kind   = srsp_parity_evt ? EVT_SRSP_PARITY : EVT_SNOOP_UNEXPECTED;
       evt_next.agent  = srsp_q.src;
       evt_next.owner  = srsp_q.owner;
       evt_next.detail = srsp_q.op;
+      evt_next.syndrome = 8'(srsp_q.attempt);
     end
   end
+
+  always_comb begin
+    evt_raised                           = '{default: '0};
+    evt_raised[0][EVT_SRSP_PARITY]       = srsp_parity_evt;
+    evt_raised[0][EVT_SNOOP_UNEXPECTED]  = srsp_unexpected_evt;
+    evt_raised[1][EVT_DIN_HEADER_PARITY] = din_parity_evt;
+    evt_raised[1][EVT_SNOOP_UNEXPECTED]  = din_unexpected_evt;
+  end
+
+  lhn_evt_merge #(
+      .N(2)
+  ) u_evt_merge (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .raised  (evt_raised),
+      .strobe_q(snp_ras_evt_count)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -65,8 +65,11 @@ module lhn_tracker
     input  logic egr_trk_rsp_ready,
     output rsp_t trk_egr_rsp,
 
-    output logic trk_ras_evt_valid,
-    output evt_t trk_ras_evt
+    // RAS
+    input  agent_vec_t ras_trk_quarantine,
+    output logic       trk_ras_evt_valid,
+    output evt_t       trk_ras_evt,
+    output evt_count_t trk_ras_evt_count
 );
 
   localparam int AXI_REQ_W = $bits(axi_req_t);
@@ -80,9 +83,21 @@ module lhn_tracker
     din_kind_e kind;
     agent_t    src;
     owner_t    owner;
+    attempt_t  attempt;
     logic      beat;
     logic      parity_ok;
+    logic      quarantined;
   } din_header_t;
+
+  // Agent IDs past AGENTS decode to nothing.
+  function automatic logic agent_in(agent_vec_t agents, agent_t agent);
+    logic found;
+    found = 1'b0;
+    for (int index = 0; index < AGENTS; index++) begin
+      found |= agents[index] && agent == AGENT_W'(index);
+    end
+    return found;
+  endfunction
 
   function automatic trk_vec_t owner_decode(owner_t owner);
     trk_vec_t onehot;
@@ -173,6 +188,8 @@ module lhn_tracker
   logic                                            din_parity_evt;
   logic                                            din_unexpected_evt;
   logic                                            compack_unexpected_evt;
+  logic                                            din_quarantine_evt;
+  evt_count_t                                      evt_count_next;
   logic                                            evt_any;
   evt_t                                            evt_next;
   line_t                                           result_line;
@@ -225,8 +242,10 @@ module lhn_tracker
       din_q.kind      <= din_msg.din.kind;
       din_q.src       <= din_msg.din.src;
       din_q.owner     <= din_msg.din.owner;
+      din_q.attempt   <= din_msg.din.attempt;
       din_q.beat      <= din_msg.din.beat;
       din_q.parity_ok <= din_msg.header_parity == din_header_parity(din_msg.din);
+      din_q.quarantined <= agent_in(ras_trk_quarantine, din_msg.din.src);
     end
   end
 
@@ -234,7 +253,8 @@ module lhn_tracker
   assign din_owner_hit = owner_decode(din_q.owner);
 
   for (genvar index = 0; index < TRACKERS; index++) begin : gen_check
-    assign din_accept[index] = din_write && din_q.parity_ok && din_owner_hit[index] &&
+    assign din_accept[index] = din_write && din_q.parity_ok && !din_q.quarantined &&
+        din_owner_hit[index] &&
         entry_data_wait[index] && entry_request[index].src == din_q.src;
     assign data_done[index] = din_accept[index] && din_q.beat;
     assign compack_accept[index] = compack_hit[index] && entry_ack_wait[index] &&
@@ -529,13 +549,26 @@ module lhn_tracker
   end
 
   // Error events
-  // Two events in one cycle keep the more severe one: a lost line first, then
-  // write-data header parity, unexpected write data and unexpected CompAck.
+  // The record keeps the more severe event: a lost line first, then write-data
+  // header parity, a beat from a quarantined agent, unexpected write data and an
+  // unexpected CompAck. The strobes count all of them.
   assign lost_line_evt = dir_trk_result_valid && !dir_trk_result.replay && dir_trk_result.lost_line;
   assign din_parity_evt = din_write && !din_q.parity_ok;
-  assign din_unexpected_evt = din_write && din_q.parity_ok && !trk_lb_din_accept;
+  assign din_quarantine_evt = din_write && din_q.parity_ok && din_q.quarantined;
+  assign din_unexpected_evt = din_write && din_q.parity_ok && !din_q.quarantined &&
+      !trk_lb_din_accept;
   assign compack_unexpected_evt = snp_trk_compack_valid && !(|compack_accept);
-  assign evt_any = lost_line_evt || din_parity_evt || din_unexpected_evt || compack_unexpected_evt;
+  assign evt_any = lost_line_evt || din_parity_evt || din_quarantine_evt || din_unexpected_evt ||
+      compack_unexpected_evt;
+
+  always_comb begin
+    evt_count_next                         = '0;
+    evt_count_next[EVT_LOST_LINE]          = lost_line_evt;
+    evt_count_next[EVT_DIN_HEADER_PARITY]  = din_parity_evt;
+    evt_count_next[EVT_QUARANTINE_DROP]    = din_quarantine_evt;
+    evt_count_next[EVT_DIN_UNEXPECTED]     = din_unexpected_evt;
+    evt_count_next[EVT_COMPACK_UNEXPECTED] = compack_unexpected_evt;
+  end
 
   always_comb begin
     result_line = '0;
@@ -555,11 +588,13 @@ module lhn_tracker
       evt_next.set   = dir_trk_result.set;
       evt_next.way   = dir_trk_result.way;
       evt_next.line  = result_line;
-    end else if (din_parity_evt || din_unexpected_evt) begin
-      evt_next.kind   = din_parity_evt ? EVT_DIN_HEADER_PARITY : EVT_DIN_UNEXPECTED;
-      evt_next.agent  = din_q.src;
-      evt_next.owner  = din_q.owner;
-      evt_next.detail = din_q.kind;
+    end else if (din_parity_evt || din_quarantine_evt || din_unexpected_evt) begin
+      evt_next.kind = din_parity_evt ? EVT_DIN_HEADER_PARITY :
+          din_quarantine_evt ? EVT_QUARANTINE_DROP : EVT_DIN_UNEXPECTED;
+      evt_next.agent    = din_q.src;
+      evt_next.owner    = din_q.owner;
+      evt_next.detail   = din_q.kind;
+      evt_next.syndrome = 8'({1'b1, din_q.attempt});
     end else begin
       evt_next.kind  = EVT_COMPACK_UNEXPECTED;
       evt_next.agent = snp_trk_compack_agent;
@@ -570,8 +605,10 @@ module lhn_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_ras_evt_valid <= 1'b0;
+      trk_ras_evt_count <= '0;
     end else begin
       trk_ras_evt_valid <= evt_any;
+      trk_ras_evt_count <= evt_count_next;
     end
   end
 
@@ -587,7 +624,7 @@ module lhn_tracker
   logic unused_inputs;
   assign unused_inputs = ^{dir_trk_result.state_before,
                            dir_trk_result.requester_present, dir_trk_result.replay_cause,
-                           din_msg.payload_parity, din_msg.din.attempt, din_msg.din.poison,
+                           din_msg.payload_parity, din_msg.din.poison,
                            din_msg.din.mask, din_msg.din.data, ing_alloc_req.amo_op,
                            ing_alloc_req.amo_size64, ing_alloc_req.amo_posted,
                            ing_alloc_req.amo_operand, ing_alloc_req.credit_used,

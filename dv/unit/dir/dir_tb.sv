@@ -27,6 +27,8 @@ module dir_tb;
   agent_vec_t              ras_dir_quarantine;
   logic                    dir_ras_evt_valid;
   evt_t                    dir_ras_evt;
+  evt_count_t              dir_ras_evt_count;
+  logic                    dir_ras_scrub_ready;
   int                      cycle;
 
   lhn_dir dut (
@@ -44,8 +46,12 @@ module dir_tb;
       .dir_snp_job_valid   (dir_snp_job_valid),
       .dir_snp_job         (dir_snp_job),
       .ras_dir_quarantine  (ras_dir_quarantine),
+      .ras_dir_scrub_valid (1'b0),
+      .ras_dir_scrub_set   ('0),
+      .dir_ras_scrub_ready (dir_ras_scrub_ready),
       .dir_ras_evt_valid   (dir_ras_evt_valid),
-      .dir_ras_evt         (dir_ras_evt)
+      .dir_ras_evt         (dir_ras_evt),
+      .dir_ras_evt_count   (dir_ras_evt_count)
   );
 
   initial begin

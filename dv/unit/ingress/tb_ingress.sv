@@ -28,6 +28,7 @@ module tb_ingress;
   rsp_t       ing_egr_rsp;
   logic       ing_ras_evt_valid;
   evt_t       ing_ras_evt;
+  evt_count_t ing_ras_evt_count;
 
   lhn_ingress dut (
       .clk               (clk),
@@ -45,7 +46,8 @@ module tb_ingress;
       .egr_ing_rsp_ready (egr_ing_rsp_ready),
       .ing_egr_rsp       (ing_egr_rsp),
       .ing_ras_evt_valid (ing_ras_evt_valid),
-      .ing_ras_evt       (ing_ras_evt)
+      .ing_ras_evt       (ing_ras_evt),
+      .ing_ras_evt_count (ing_ras_evt_count)
   );
 
   initial clk = 1'b0;
@@ -185,6 +187,7 @@ module tb_ingress;
       evt_wanted.agent  = request.src;
       evt_wanted.line   = request.addr[ADDR_W-1:LINE_OFFSET_W];
       evt_wanted.detail = detail;
+      evt_wanted.syndrome = 8'(request.txn);
     endfunction
 
     function void push_response(rsp_op_e op, req_t request, status_e status,
@@ -301,6 +304,7 @@ module tb_ingress;
           end
           if (now.quarantine[request.src]) begin
             quarantine_errors++;
+            if (payload_ok) expect_event(EVT_REQ_QUARANTINED, request, 2'd0);
             push_response(RSP_COMP, request, STATUS_ERROR, CLASS_READ);
           end else if (!payload_ok) begin
             payload_retries++;

@@ -1,0 +1,371 @@
+// RAS unit: APB4 register file, error counters and logs, interrupt, quarantine mask,
+// watchdog period, patrol scrub requests and the broadcast-set table view.
+// The APB read word is picked in the setup phase and registered, so the access phase
+// drives it from a flop and PREADY is always high. Writes act at the end of the
+// access phase.
+module lhn_ras
+  import lhn_cfg_pkg::*;
+  import lhn_pkg::*;
+  import lhn_ras_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 slave
+    input  logic [APB_ADDR_W-1:0] apb_paddr,
+    input  logic                  apb_psel,
+    input  logic                  apb_penable,
+    input  logic                  apb_pwrite,
+    input  logic [APB_DATA_W-1:0] apb_pwdata,
+    input  logic [           3:0] apb_pstrb,
+    input  logic [           2:0] apb_pprot,
+    output logic [APB_DATA_W-1:0] apb_prdata,
+    output logic                  apb_pready,
+    output logic                  apb_pslverr,
+
+    output logic irq,
+
+    // events from every unit
+    input ras_src_t [RAS_SOURCES-1:0] src_ras,
+
+    // quarantine
+    input  logic       snp_ras_quarantine_valid,
+    input  agent_vec_t snp_ras_quarantine,
+    output agent_vec_t ras_quarantine,
+
+    // timeouts
+    output snoop_timeout_t ras_snp_timeout,
+    output logic           ras_watchdog_tick,
+
+    // patrol scrubber
+    output logic ras_dir_scrub_valid,
+    output set_t ras_dir_scrub_set,
+    input  logic dir_ras_scrub_ready,
+
+    // broadcast-set table
+    input  bcast_entry_t [   BCAST_SETS-1:0] dir_ras_bcast,
+    input  logic                             dir_ras_global_bcast,
+    output logic                             ras_dir_bcast_clear_valid,
+    output logic         [BCAST_INDEX_W-1:0] ras_dir_bcast_clear_index,
+    output logic                             ras_dir_global_clear
+);
+
+  localparam int QUARANTINE_BITS = QUARANTINE_REGS * 32;
+  localparam int WORD_INDEX_W = APB_ADDR_W - 2;
+
+  typedef logic [WORD_INDEX_W-1:0] word_index_t;
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic word_index_t word_of(logic [APB_ADDR_W-1:0] offset);
+    return offset[APB_ADDR_W-1:2];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // APB phases
+  logic        apb_setup;
+  logic        apb_write;
+  word_index_t access_word;
+  logic [31:0] write_data;
+
+  assign apb_setup   = apb_psel && !apb_penable;
+  assign apb_write   = apb_psel && apb_penable && apb_pwrite;
+  assign access_word = apb_paddr[APB_ADDR_W-1:2];
+  assign write_data  = apb_pwdata;
+
+  // Control registers
+  logic                           scrub_enable_q;
+  snoop_timeout_t                 snoop_timeout_q;
+  period_t                        scrub_interval_q;
+  period_t                        watchdog_q;
+  logic           [IRQ_BITS-1:0]  irq_status_q;
+  logic           [IRQ_BITS-1:0]  irq_enable_q;
+  logic           [IRQ_BITS-1:0]  irq_set_r2;
+
+  logic write_ctrl;
+  logic write_snoop_timeout;
+  logic write_scrub_interval;
+  logic write_watchdog;
+  logic write_irq_status;
+  logic write_irq_enable;
+
+  assign write_ctrl           = apb_write && access_word == word_of(REG_CTRL);
+  assign write_snoop_timeout  = apb_write && access_word == word_of(REG_SNOOP_TIMEOUT);
+  assign write_scrub_interval = apb_write && access_word == word_of(REG_SCRUB_INTERVAL);
+  assign write_watchdog       = apb_write && access_word == word_of(REG_WATCHDOG);
+  assign write_irq_status     = apb_write && access_word == word_of(REG_IRQ_STATUS);
+  assign write_irq_enable     = apb_write && access_word == word_of(REG_IRQ_ENABLE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_enable_q   <= 1'b0;
+      snoop_timeout_q  <= SNOOP_TIMEOUT_RESET;
+      scrub_interval_q <= SCRUB_INTERVAL_RESET;
+      watchdog_q       <= WATCHDOG_RESET;
+      irq_enable_q     <= IRQ_ENABLE_RESET;
+    end else begin
+      if (write_ctrl) scrub_enable_q <= write_data[0];
+      if (write_snoop_timeout) snoop_timeout_q <= write_data[15:0];
+      if (write_scrub_interval) scrub_interval_q <= write_data[23:0];
+      if (write_watchdog) watchdog_q <= write_data[23:0];
+      if (write_irq_enable) irq_enable_q <= write_data[IRQ_BITS-1:0];
+    end
+  end
+
+  // An event wins over a clear of its bit in the same cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else if (write_irq_status || irq_set_r2 != '0) begin
+      irq_status_q <= (irq_status_q & ~(write_irq_status ? write_data[IRQ_BITS-1:0] : '0)) |
+          irq_set_r2;
+    end
+  end
+
+  assign irq = |(irq_status_q & irq_enable_q);
+
+  // Counters and logs
+  logic [COUNTERS-1:0] counter_clear;
+  logic [    LOGS-1:0] log_clear;
+  logic [    LOGS-1:0] log_overflow_clear;
+  logic [ COUNT_W-1:0] counter_q           [COUNTERS];
+  logic [        31:0] log_word            [    LOGS];
+  line_t               axi_line_q;
+
+  for (genvar counter = 0; counter < COUNTERS; counter++) begin : gen_counter_clear
+    assign counter_clear[counter] = apb_write &&
+        access_word == word_of(REG_COUNTER_BASE) + word_index_t'(counter);
+  end
+
+  for (genvar log = 0; log < LOGS; log++) begin : gen_log_clear
+    logic write_log;
+
+    if (log == int'(LOG_RECOVERY)) begin : gen_recovery
+      assign write_log = apb_write && access_word == word_of(REG_RECOVERY_LOG);
+    end else begin : gen_other
+      assign write_log = apb_write && access_word == word_of(REG_LOG_BASE) + word_index_t'(log);
+    end
+
+    assign log_clear[log]          = write_log && write_data[0];
+    assign log_overflow_clear[log] = write_log && write_data[31];
+  end
+
+  lhn_ras_events u_events (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .src_ras           (src_ras),
+      .counter_clear     (counter_clear),
+      .log_clear         (log_clear),
+      .log_overflow_clear(log_overflow_clear),
+      .counter_q         (counter_q),
+      .log_word          (log_word),
+      .axi_line_q        (axi_line_q),
+      .irq_set_r2        (irq_set_r2)
+  );
+
+  // Quarantine mask
+  // A new quarantine wins over a release of the same agent in the same cycle.
+  logic [QUARANTINE_BITS-1:0] quarantine_q;
+  logic [QUARANTINE_BITS-1:0] quarantine_release;
+  logic [QUARANTINE_BITS-1:0] quarantine_new;
+
+  for (genvar index = 0; index < QUARANTINE_REGS; index++) begin : gen_release
+    assign quarantine_release[index*32+:32] = (apb_write && access_word ==
+        word_of(REG_QUARANTINE_BASE) + word_index_t'(index)) ? write_data : '0;
+  end
+
+  assign quarantine_new = QUARANTINE_BITS'(snp_ras_quarantine_valid ? snp_ras_quarantine : '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quarantine_q <= '0;
+    end else if (snp_ras_quarantine_valid || quarantine_release != '0) begin
+      quarantine_q <= ((quarantine_q & ~quarantine_release) | quarantine_new) &
+          QUARANTINE_BITS'({AGENTS{1'b1}});
+    end
+  end
+
+  assign ras_quarantine = quarantine_q[AGENTS-1:0];
+
+  // Snoop timeout and watchdog period
+  period_t watchdog_count_q;
+  logic    watchdog_wrap;
+
+  assign ras_snp_timeout = snoop_timeout_q;
+  assign watchdog_wrap   = watchdog_count_q >= watchdog_q - period_t'(1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watchdog_count_q  <= '0;
+      ras_watchdog_tick <= 1'b0;
+    end else begin
+      if (watchdog_q == '0 || watchdog_wrap) begin
+        watchdog_count_q <= '0;
+      end else begin
+        watchdog_count_q <= watchdog_count_q + period_t'(1);
+      end
+      ras_watchdog_tick <= watchdog_q != '0 && watchdog_wrap;
+    end
+  end
+
+  // Patrol scrubber
+  // The interval restarts when a scrub is taken, so a scrub that waits for a free
+  // slot delays the next one.
+  localparam logic [SET_W-1:0] LAST_SET = SET_W'(SETS - 1);
+
+  period_t scrub_wait_q;
+  period_t scrub_interval;
+  logic    scrub_due;
+  logic    scrub_take;
+  set_t    scrub_set_q;
+  logic    scrub_pass_q;
+
+  assign scrub_interval = scrub_interval_q < SCRUB_INTERVAL_MIN ? SCRUB_INTERVAL_MIN
+                                                                : scrub_interval_q;
+  assign scrub_due = scrub_wait_q >= scrub_interval - period_t'(1);
+  assign scrub_take = ras_dir_scrub_valid && dir_ras_scrub_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_wait_q        <= '0;
+      ras_dir_scrub_valid <= 1'b0;
+      scrub_set_q         <= '0;
+      scrub_pass_q        <= 1'b0;
+    end else begin
+      if (!scrub_enable_q || scrub_take) begin
+        scrub_wait_q <= '0;
+      end else if (!scrub_due) begin
+        scrub_wait_q <= scrub_wait_q + period_t'(1);
+      end
+      ras_dir_scrub_valid <= scrub_enable_q && scrub_due && !scrub_take;
+      if (scrub_take) begin
+        scrub_set_q <= scrub_set_q == LAST_SET ? '0 : scrub_set_q + set_t'(1);
+        if (scrub_set_q == LAST_SET) scrub_pass_q <= 1'b1;
+      end
+    end
+  end
+
+  assign ras_dir_scrub_set = scrub_set_q;
+
+  // Broadcast-set clears
+  logic [BCAST_SETS-1:0] bcast_write;
+  logic                  bcast_found;
+  logic [BCAST_SETS-1:0] bcast_onehot;
+  logic [BCAST_INDEX_W-1:0] bcast_index;
+
+  for (genvar entry = 0; entry < BCAST_SETS; entry++) begin : gen_bcast_write
+    assign bcast_write[entry] = apb_write && !write_data[31] &&
+        access_word == word_of(REG_BCAST_BASE) + word_index_t'(entry);
+  end
+
+  lhn_ffs #(
+      .N(BCAST_SETS)
+  ) u_bcast_ffs (
+      .in    (bcast_write),
+      .found (bcast_found),
+      .onehot(bcast_onehot),
+      .index (bcast_index)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ras_dir_bcast_clear_valid <= 1'b0;
+      ras_dir_global_clear      <= 1'b0;
+    end else begin
+      ras_dir_bcast_clear_valid <= bcast_found;
+      ras_dir_global_clear      <= apb_write && write_data[0] &&
+          access_word == word_of(REG_BCAST_MODE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (bcast_found) begin
+      ras_dir_bcast_clear_index <= bcast_index;
+    end
+  end
+
+  // Read mux, picked in the setup phase
+  logic [31:0] read_word;
+  logic        read_mapped;
+  logic [31:0] read_data_q;
+  logic        read_error_q;
+
+  always_comb begin
+    read_word   = '0;
+    read_mapped = 1'b1;
+    case (access_word)
+      word_of(REG_ID): begin
+        read_word[15:0]  = 16'(AGENTS);
+        read_word[23:16] = 8'(TRACKERS);
+        read_word[31:24] = 8'(BLOCK_REVISION);
+      end
+      word_of(REG_GEOMETRY): begin
+        read_word[15:0]  = 16'(SETS);
+        read_word[23:16] = 8'(WAYS);
+      end
+      word_of(REG_CTRL):           read_word[0] = scrub_enable_q;
+      word_of(REG_SNOOP_TIMEOUT):  read_word[15:0] = snoop_timeout_q;
+      word_of(REG_SCRUB_INTERVAL): read_word[23:0] = scrub_interval_q;
+      word_of(REG_WATCHDOG):       read_word[23:0] = watchdog_q;
+      word_of(REG_IRQ_STATUS):     read_word[IRQ_BITS-1:0] = irq_status_q;
+      word_of(REG_IRQ_ENABLE):     read_word[IRQ_BITS-1:0] = irq_enable_q;
+      word_of(REG_AXI_LINE_LO):    read_word = axi_line_q[31:0];
+      word_of(REG_AXI_LINE_HI):    read_word[LINE_W-33:0] = axi_line_q[LINE_W-1:32];
+      word_of(REG_RECOVERY_LOG):   read_word = log_word[LOG_RECOVERY];
+      word_of(REG_SCRUB_STATUS): begin
+        read_word[10:0] = 11'(scrub_set_q);
+        read_word[31]   = scrub_pass_q;
+      end
+      word_of(REG_BCAST_MODE): read_word[0] = dir_ras_global_bcast;
+      default: begin
+        read_mapped = 1'b0;
+        for (int log = 0; log < int'(LOG_AXI) + 1; log++) begin
+          if (access_word == word_of(REG_LOG_BASE) + word_index_t'(log)) begin
+            read_word   = log_word[log];
+            read_mapped = 1'b1;
+          end
+        end
+        for (int index = 0; index < QUARANTINE_REGS; index++) begin
+          if (access_word == word_of(REG_QUARANTINE_BASE) + word_index_t'(index)) begin
+            read_word   = quarantine_q[index*32+:32];
+            read_mapped = 1'b1;
+          end
+        end
+        for (int entry = 0; entry < BCAST_SETS; entry++) begin
+          if (access_word == word_of(REG_BCAST_BASE) + word_index_t'(entry)) begin
+            read_word[15:0]  = dir_ras_bcast[entry].disabled;
+            read_word[26:16] = 11'(dir_ras_bcast[entry].set);
+            read_word[31]    = dir_ras_bcast[entry].valid;
+            read_mapped      = 1'b1;
+          end
+        end
+        for (int counter = 0; counter < COUNTERS; counter++) begin
+          if (access_word == word_of(REG_COUNTER_BASE) + word_index_t'(counter)) begin
+            read_word   = counter_q[counter];
+            read_mapped = 1'b1;
+          end
+        end
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_data_q  <= '0;
+      read_error_q <= 1'b0;
+    end else if (apb_setup) begin
+      read_data_q  <= apb_pwrite ? '0 : read_word;
+      read_error_q <= !read_mapped;
+    end
+  end
+
+  assign apb_prdata  = read_data_q;
+  assign apb_pready  = 1'b1;
+  assign apb_pslverr = apb_psel && apb_penable && read_error_q;
+
+  // PSTRB and PPROT are ignored by the register map.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_apb;
+  assign unused_apb = ^{apb_pstrb, apb_pprot, apb_paddr[1:0], bcast_onehot};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
