@@ -25,6 +25,7 @@ rtl/dir/lhn_dir_plru.sv
 rtl/dir/lhn_dir_ecc.sv
 rtl/dir/lhn_dir_decide.sv
 rtl/dir/lhn_dir.sv
+rtl/snoop/lhn_snoop_owner.sv
 rtl/snoop/lhn_snoop.sv
 rtl/linebuf/lhn_linebuf_pkg.sv
 rtl/linebuf/lhn_linebuf_bank.sv

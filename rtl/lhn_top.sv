@@ -337,6 +337,10 @@ module lhn_top
       .rst_n                (rst_n_sync),
       .dir_snp_job_valid    (dir_snp_job_valid),
       .dir_snp_job          (dir_snp_job),
+      .ras_snp_timeout      (ras_snp_timeout),
+      .ras_snp_quarantine   (ras_quarantine),
+      .snp_ras_quarantine_valid(snp_ras_quarantine_valid),
+      .snp_ras_quarantine   (snp_ras_quarantine),
       .snp_egr_snp_valid    (snp_egr_snp_valid),
       .egr_snp_snp_ready    (egr_snp_snp_ready),
       .snp_egr_snp          (snp_egr_snp),
@@ -519,13 +523,10 @@ module lhn_top
       .ras_dir_global_clear     (ras_dir_global_clear)
   );
 
-  // Timeouts, the watchdog and the table clears reach their units in later steps.
-  assign snp_ras_quarantine_valid = 1'b0;
-  assign snp_ras_quarantine       = '0;
-
+  // The broadcast-set clears reach the directory with the victim engine.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_ras;
-  assign unused_ras = ^{ras_snp_timeout, ras_watchdog_tick, ras_dir_bcast_clear_valid,
+  assign unused_ras = ^{ras_watchdog_tick, ras_dir_bcast_clear_valid,
                         ras_dir_bcast_clear_index, ras_dir_global_clear};
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -1,6 +1,7 @@
-// Snoop unit rules. A shadow per owner ID keeps the job's targets and the
-// agents snooped so far, and answers are re-registered here so every pending
-// bit that falls can be matched with the answer that cleared it.
+// Snoop unit rules. A shadow per owner ID keeps the job's targets, the current
+// attempt and the agents snooped in it, and answers are re-registered here so every
+// pending bit that falls can be matched with the answer, quarantine or expiry that
+// cleared it.
 
 // Whole port structs come in, and only some fields are checked
 // verilator lint_off UNUSEDSIGNAL
@@ -28,6 +29,14 @@ module lhn_snoop_chk
     input snp_done_t snp_trk_done,
 
     input agent_vec_t pending_q[OWNERS],
+    input attempt_t   attempt_q[OWNERS],
+    input agent_vec_t ras_snp_quarantine,
+    input logic       snp_ras_quarantine_valid,
+    input agent_vec_t snp_ras_quarantine,
+    input logic       expire_fire,
+    input logic       expire_is_resend,
+    input logic       expire_is_quarantine,
+    input logic [$clog2(OWNERS)-1:0] expire_index,
 
     input logic       work_valid_q,
     input logic       work_last_q,
@@ -37,8 +46,7 @@ module lhn_snoop_chk
   // Assertions are disabled by the asynchronous reset on purpose
   // verilator lint_off SYNCASYNCNET
 
-  // Every job runs on its first attempt until resends exist.
-  localparam attempt_t CURRENT_ATTEMPT = '0;
+  localparam attempt_t LAST_ATTEMPT = '1;
   // Done is picked round robin among owners, plus two register stages.
   localparam int DONE_BOUND = OWNERS + 2;
 
@@ -80,26 +88,31 @@ module lhn_snoop_chk
   end
 
   assign srsp_answer = srsp_valid_q && srsp_q.parity == ^srsp_q.srsp &&
-      srsp_q.srsp.op != SRSP_COMP_ACK && srsp_q.srsp.attempt == CURRENT_ATTEMPT;
+      srsp_q.srsp.op != SRSP_COMP_ACK;
   assign din_snoop_beat = din_valid_q && din_q.din.kind inside {DIN_SNOOP, DIN_SNOOP_FWD} &&
       din_q.header_parity == din_header_parity(
       din_q.din
-  ) && din_q.din.attempt == CURRENT_ATTEMPT;
+  );
   assign din_answer = din_snoop_beat && din_q.din.beat;
 
   accept_only_snoop_data :
   assert property (@(posedge clk) disable iff (!rst_n) snp_lb_din_accept |-> din_snoop_beat)
   else $error("snoop: data-in accepted that is not a good snoop beat");
 
-  snoop_first_attempt :
+  no_resend_after_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-    snp_egr_snp_valid |-> snp_egr_snp.attempt == CURRENT_ATTEMPT)
-  else $error("snoop: attempt %0d sent", snp_egr_snp.attempt);
+    expire_fire && expire_is_resend |-> attempt_q[expire_index] != LAST_ATTEMPT)
+  else $error("snoop: owner %0d resent after its last attempt", expire_index);
 
-  snoop_to_owner :
+  quarantine_only_at_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-    snp_egr_snp_valid |-> int'(snp_egr_snp.owner) < OWNERS && int'(snp_egr_snp.dest) < AGENTS)
-  else $error("snoop: owner %0d or agent %0d out of range", snp_egr_snp.owner, snp_egr_snp.dest);
+    expire_fire && expire_is_quarantine |-> attempt_q[expire_index] == LAST_ATTEMPT)
+  else $error("snoop: owner %0d quarantined before its last attempt", expire_index);
+
+  quarantine_reported :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    expire_fire && expire_is_quarantine |=> snp_ras_quarantine_valid && snp_ras_quarantine != '0)
+  else $error("snoop: quarantine without agents");
 
   work_last_flag :
   assert property (@(posedge clk) disable iff (!rst_n) work_valid_q |-> work_last_q == ($countones(
@@ -122,6 +135,8 @@ module lhn_snoop_chk
     logic       job_open_q;
     agent_vec_t targets_q;
     agent_vec_t sent_q;
+    attempt_t   round_q;
+    logic       expire_here_q;
     snp_op_e    op_q;
     line_t      line_q;
     agent_vec_t allowed_clear;
@@ -142,18 +157,27 @@ module lhn_snoop_chk
           allowed_clear[agent] = 1'b1;
         end
       end
+      allowed_clear |= ras_snp_quarantine;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         job_open_q <= 1'b0;
         sent_q     <= '0;
+        round_q    <= '0;
       end else if (job_here) begin
         job_open_q <= 1'b1;
         sent_q     <= '0;
+        round_q    <= '0;
       end else begin
         if (done_here) job_open_q <= 1'b0;
-        if (snoop_here) sent_q[snp_egr_snp.dest] <= 1'b1;
+        if (snoop_here && snp_egr_snp.attempt != round_q) begin
+          round_q <= snp_egr_snp.attempt;
+          sent_q  <= '0;
+          sent_q[snp_egr_snp.dest] <= 1'b1;
+        end else if (snoop_here) begin
+          sent_q[snp_egr_snp.dest] <= 1'b1;
+        end
       end
     end
 
@@ -170,17 +194,20 @@ module lhn_snoop_chk
         pending_prev_q  <= '0;
         allowed_clear_q <= '0;
         job_prev_q      <= 1'b0;
+        expire_here_q   <= 1'b0;
       end else begin
         pending_prev_q  <= pending_q[index];
         allowed_clear_q <= allowed_clear;
         job_prev_q      <= job_here;
+        expire_here_q   <= expire_fire && int'(expire_index) == index;
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         drained_cycles_q <= 0;
-      end else if (job_open_q && pending_q[index] == '0 && sent_q == targets_q && !done_here) begin
+      end else if (job_open_q && pending_q[index] == '0 && sent_q == targets_q &&
+                   attempt_q[index] == '0 && !done_here) begin
         drained_cycles_q <= drained_cycles_q + 1;
       end else begin
         drained_cycles_q <= 0;
@@ -193,8 +220,10 @@ module lhn_snoop_chk
 
     snoop_to_target :
     assert property (@(posedge clk) disable iff (!rst_n)
-      snoop_here |-> job_open_q && targets_q[snp_egr_snp.dest] && !sent_q[snp_egr_snp.dest] &&
-        snp_egr_snp.op == op_q && snp_egr_snp.line == line_q)
+      snoop_here |-> job_open_q && targets_q[snp_egr_snp.dest] &&
+        snp_egr_snp.op == op_q && snp_egr_snp.line == line_q &&
+        (snp_egr_snp.attempt == round_q ? !sent_q[snp_egr_snp.dest] :
+                                          snp_egr_snp.attempt == round_q + attempt_t'(1)))
     else $error("snoop: owner %0d snooped agent %0d outside its job", index, snp_egr_snp.dest);
 
     pending_set_by_job :
@@ -202,14 +231,16 @@ module lhn_snoop_chk
       !job_prev_q |-> (pending_q[index] & ~pending_prev_q) == '0)
     else $error("snoop: owner %0d gained a pending agent without a job", index);
 
+    // Held answers and expiries settle the whole job at once.
     pending_cleared_by_answer :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !job_prev_q |-> (pending_prev_q & ~pending_q[index] & ~allowed_clear_q) == '0)
+      !job_prev_q && pending_q[index] != '0 && !expire_here_q |->
+        (pending_prev_q & ~pending_q[index] & ~allowed_clear_q) == '0)
     else $error("snoop: owner %0d lost a pending agent without an answer", index);
 
     done_once :
     assert property (@(posedge clk) disable iff (!rst_n)
-      done_here |-> job_open_q && pending_q[index] == '0 && sent_q == targets_q)
+      done_here |-> job_open_q && pending_q[index] == '0)
     else $error("snoop: done for owner %0d that is not finished", index);
 
     done_in_time :

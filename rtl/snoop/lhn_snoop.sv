@@ -1,8 +1,9 @@
 // Snoop fan-out and answer collector.
-// Every owner ID keeps its job (type, line, forward target), a pending-agent
-// vector and a summary. Jobs are fanned out one snoop per cycle in ascending
-// agent order, answers from pending agents clear their bits, and the owner gets
-// exactly one done event once the last pending agent has answered.
+// Every owner ID keeps its job (type, line, forward target) here and its answer
+// state in lhn_snoop_owner. Jobs and resends are fanned out one snoop per cycle in
+// ascending agent order. A timeout that expires with silent agents queues a resend
+// of the job at the next attempt, and after the last attempt the silent agents are
+// quarantined. The owner gets exactly one done event once the job has settled.
 module lhn_snoop
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -13,6 +14,12 @@ module lhn_snoop
     // jobs from the directory
     input logic     dir_snp_job_valid,
     input snp_job_t dir_snp_job,
+
+    // timeouts and quarantine
+    input  logic [15:0] ras_snp_timeout,
+    input  agent_vec_t  ras_snp_quarantine,
+    output logic        snp_ras_quarantine_valid,
+    output agent_vec_t  snp_ras_quarantine,
 
     // snoops toward egress
     output logic snp_egr_snp_valid,
@@ -112,6 +119,7 @@ module lhn_snoop
 
   // per-owner job state
   agent_vec_t                            pending_q           [OWNERS];
+  agent_vec_t                            silent              [OWNERS];
   snp_op_e                               job_op_q            [OWNERS];
   attempt_t                              attempt_q           [OWNERS];
   agent_t                                fwd_agent_q         [OWNERS];
@@ -120,7 +128,11 @@ module lhn_snoop
   owner_vec_t                            got_data_q;
   owner_vec_t                            fwd_done_q;
   owner_vec_t                            no_copy_q;
+  owner_vec_t                            lost_q;
   owner_vec_t                            done_ready_q;
+  owner_vec_t                            expired;
+  owner_vec_t                            expire_resend;
+  owner_vec_t                            expire_quarantine;
 
   owner_vec_t                            job_write;
   logic                                  job_has_targets;
@@ -154,31 +166,42 @@ module lhn_snoop
   logic                                  job_single;
   logic                                  work_last_q;
   logic                                  work_last_next;
+  logic                                  send_fire;
+  logic                                  send_last;
+  owner_vec_t                            send_hit;
+
+  // expiries
+  owner_vec_t                            expire_grant;
+  logic           [   OWNER_INDEX_W-1:0] expire_index;
+  logic                                  expire_valid;
+  logic                                  expire_fire;
+  logic                                  expire_push;
+  logic                                  expire_is_resend;
+  logic                                  expire_is_quarantine;
+  agent_vec_t                            expire_silent;
 
   // answers
   logic                                  srsp_valid_q;
   srsp_t                                 srsp_q;
   logic                                  srsp_parity_ok_q;
   logic                                  srsp_duplicate_q;
+  logic                                  srsp_quarantined_q;
   answer_decode_t                        srsp_decode_q;
   logic                                  srsp_answer;
-  owner_vec_t                            srsp_match;
+  owner_vec_t                            srsp_taken;
+  owner_vec_t                            srsp_duplicate;
   logic                                  srsp_expected;
 
   logic                                  din_valid_q;
   din_header_t                           din_q;
   answer_decode_t                        din_decode_q;
+  logic                                  din_quarantined_q;
   logic                                  din_snoop_beat;
   logic                                  din_snoop_good;
-  owner_vec_t                            din_match;
+  owner_vec_t                            din_taken;
+  owner_vec_t                            din_duplicate;
   logic                                  din_expected;
 
-  agent_vec_t                            pending_clear       [OWNERS];
-  agent_vec_t                            pending_next        [OWNERS];
-  owner_vec_t                            pending_drained;
-  owner_vec_t                            got_data_set;
-  owner_vec_t                            fwd_done_set;
-  owner_vec_t                            no_copy_set;
 
   // done events
   owner_vec_t                            done_grant;
@@ -188,11 +211,24 @@ module lhn_snoop
   // error events
   logic                                  srsp_parity_evt;
   logic                                  srsp_unexpected_evt;
+  logic                                  srsp_duplicate_evt;
+  logic                                  srsp_quarantine_evt;
   logic                                  din_parity_evt;
   logic                                  din_unexpected_evt;
+  logic                                  din_duplicate_evt;
+  logic                                  din_quarantine_evt;
+  logic                                  quarantine_evt;
+  logic                                  timeout_evt;
+  logic                                  resend_evt;
+  agent_t                                quarantine_agent;
+  owner_t                                quarantine_owner;
   logic                                  evt_any;
   evt_t                                  evt_next;
-  evt_count_t                            evt_raised          [2];
+  evt_count_t                            evt_raised          [3];
+  owner_vec_t                            expire_arb_grant;
+  logic                                  quarantine_found;
+  agent_vec_t                            quarantine_onehot;
+  logic           [  $clog2(AGENTS)-1:0] quarantine_index;
 
   // Job arrival
   assign job_write       = dir_snp_job_valid ? owner_decode(dir_snp_job.owner) : '0;
@@ -207,37 +243,28 @@ module lhn_snoop
         job_line_q[owner]  <= dir_snp_job.line;
       end
     end
-
-    // Without timeouts and resends every job runs on its first attempt, so the
-    // register only ever loads zero for now.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        attempt_q[owner] <= FIRST_ATTEMPT;
-      end else if (job_write[owner]) begin
-        attempt_q[owner] <= FIRST_ATTEMPT;
-      end
-    end
   end
 
   // Fan-out queue of owner IDs
-  // Each owner has at most one job, so OWNERS entries can never overflow.
+  // Each owner has at most one job or resend queued, because a resend is only
+  // queued after the job's last snoop has left, so OWNERS entries never overflow.
   lhn_fifo #(
       .WIDTH(OWNER_W),
       .DEPTH(OWNERS)
   ) u_job_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(queue_push),
+      .push_valid(queue_push || expire_push),
       .push_ready(queue_push_ready),
-      .push_data (dir_snp_job.owner),
+      .push_data (queue_push ? dir_snp_job.owner : OWNER_W'(expire_index)),
       .pop_valid (queue_pop_valid),
       .pop_ready (queue_pop),
       .pop_data  (queue_head),
       .count     (queue_count)
   );
 
-  // A queued job has sent nothing yet, so its pending vector is still the
-  // full target list.
+  // A queued job has sent nothing yet, so its pending vector is still the full
+  // target list. A queued resend goes to the agents that are still silent.
   assign queue_head_onehot = owner_decode(queue_head);
 
   always_comb begin
@@ -246,7 +273,7 @@ module lhn_snoop
       if (queue_head_onehot[owner]) begin
         queue_fanout.op        = job_op_q[owner];
         queue_fanout.attempt   = attempt_q[owner];
-        queue_fanout.remaining = pending_q[owner];
+        queue_fanout.remaining = silent[owner];
         queue_fanout.fwd_agent = fwd_agent_q[owner];
         queue_fanout.fwd_txn   = fwd_txn_q[owner];
         queue_fanout.line      = job_line_q[owner];
@@ -295,6 +322,11 @@ module lhn_snoop
   end
   assign send_slot_free = !snp_egr_snp_valid || egr_snp_snp_ready;
   assign send_load      = candidate_valid && send_slot_free;
+
+  // A resend whose agents all answered while it was queued sends nothing.
+  assign send_fire      = send_load && target_found;
+  assign send_last      = candidate_from_job ? job_single : work_last_q;
+  assign send_hit       = send_fire ? owner_decode(candidate.owner) : '0;
 
   // The work register keeps a flag for "one target left", so the end of a job
   // is known without waiting for the target search.
@@ -345,7 +377,7 @@ module lhn_snoop
     if (!rst_n) begin
       snp_egr_snp_valid <= 1'b0;
     end else if (send_slot_free) begin
-      snp_egr_snp_valid <= candidate_valid;
+      snp_egr_snp_valid <= candidate_valid && target_found;
     end
   end
 
@@ -380,6 +412,7 @@ module lhn_snoop
       srsp_parity_ok_q <= srsp_msg.parity == ^srsp_msg.srsp;
       srsp_decode_q.owner <= owner_decode(srsp_msg.srsp.owner);
       srsp_decode_q.agent <= agent_decode(srsp_msg.srsp.src);
+      srsp_quarantined_q <= |(agent_decode(srsp_msg.srsp.src) & ras_snp_quarantine);
       // An agent that answers one snoop on both channels in the same cycle has
       // sent a duplicate. The data beat is kept and the response is dropped.
       srsp_duplicate_q       <= din_fire && din_msg.din.kind inside {DIN_SNOOP, DIN_SNOOP_FWD} &&
@@ -400,86 +433,125 @@ module lhn_snoop
       din_q.parity_ok    <= din_msg.header_parity == din_header_parity(din_msg.din);
       din_decode_q.owner <= owner_decode(din_msg.din.owner);
       din_decode_q.agent <= agent_decode(din_msg.din.src);
+      din_quarantined_q  <= |(agent_decode(din_msg.din.src) & ras_snp_quarantine);
     end
   end
 
-  // Per-owner answer match
-  for (genvar owner = 0; owner < OWNERS; owner++) begin : gen_match
-    assign srsp_match[owner] = srsp_decode_q.owner[owner] &&
-        |(pending_q[owner] & srsp_decode_q.agent) && attempt_q[owner] == srsp_q.attempt;
-    assign din_match[owner] = din_decode_q.owner[owner] &&
-        |(pending_q[owner] & din_decode_q.agent) && attempt_q[owner] == din_q.attempt;
-  end
-
   // Snoop-response check
-  assign srsp_answer = srsp_valid_q && srsp_parity_ok_q && srsp_q.op != SRSP_COMP_ACK;
-  assign srsp_expected = srsp_answer && !srsp_duplicate_q && |srsp_match;
+  // Answers from quarantined agents are dropped before they reach an owner.
+  assign srsp_answer = srsp_valid_q && srsp_parity_ok_q && !srsp_quarantined_q &&
+      srsp_q.op != SRSP_COMP_ACK && !srsp_duplicate_q;
+  assign srsp_expected = |srsp_taken;
 
   // CompAck goes straight to the tracker, which checks it against its entry.
-  assign snp_trk_compack_valid = srsp_valid_q && srsp_parity_ok_q && srsp_q.op == SRSP_COMP_ACK;
+  assign snp_trk_compack_valid = srsp_valid_q && srsp_parity_ok_q && !srsp_quarantined_q &&
+      srsp_q.op == SRSP_COMP_ACK;
   assign snp_trk_compack_owner = srsp_q.owner;
   assign snp_trk_compack_agent = srsp_q.src;
 
   // Data-in check
   // DIN_WRITE beats belong to the tracker, which also logs their header errors.
   assign din_snoop_beat = din_valid_q && din_q.kind != DIN_WRITE;
-  assign din_snoop_good = din_snoop_beat && din_q.parity_ok &&
+  assign din_snoop_good = din_snoop_beat && din_q.parity_ok && !din_quarantined_q &&
       din_q.kind inside {DIN_SNOOP, DIN_SNOOP_FWD};
-  assign din_expected = din_snoop_good && |din_match;
+  assign din_expected = |din_taken;
   assign snp_lb_din_accept = din_expected;
 
-  // Pending vectors and summaries
+  // Owners
   for (genvar owner = 0; owner < OWNERS; owner++) begin : gen_owner
-    logic srsp_here;
-    logic din_here;
+    lhn_snoop_owner u_owner (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .job_write        (job_write[owner]),
+        .job_op           (dir_snp_job.op),
+        .job_targets      (dir_snp_job.targets),
+        .send_valid       (send_hit[owner]),
+        .send_attempt     (candidate.attempt),
+        .send_last        (send_last),
+        .timeout          (ras_snp_timeout),
+        .srsp_valid       (srsp_answer && srsp_decode_q.owner[owner]),
+        .srsp_op          (srsp_q.op),
+        .srsp_agent       (srsp_decode_q.agent),
+        .srsp_attempt     (srsp_q.attempt),
+        .din_valid        (din_snoop_good && din_decode_q.owner[owner]),
+        .din_kind         (din_q.kind),
+        .din_beat         (din_q.beat),
+        .din_agent        (din_decode_q.agent),
+        .din_attempt      (din_q.attempt),
+        .quarantine       (ras_snp_quarantine),
+        .expire_grant     (expire_grant[owner]),
+        .done_grant       (done_grant[owner]),
+        .expired          (expired[owner]),
+        .expire_resend    (expire_resend[owner]),
+        .expire_quarantine(expire_quarantine[owner]),
+        .done_ready       (done_ready_q[owner]),
+        .pending          (pending_q[owner]),
+        .silent           (silent[owner]),
+        .attempt          (attempt_q[owner]),
+        .op               (job_op_q[owner]),
+        .srsp_taken       (srsp_taken[owner]),
+        .srsp_duplicate   (srsp_duplicate[owner]),
+        .din_taken        (din_taken[owner]),
+        .din_duplicate    (din_duplicate[owner]),
+        .got_data         (got_data_q[owner]),
+        .fwd_done         (fwd_done_q[owner]),
+        .no_copy          (no_copy_q[owner]),
+        .lost             (lost_q[owner])
+    );
+  end
 
-    assign srsp_here = srsp_answer && !srsp_duplicate_q && srsp_match[owner];
-    assign din_here = din_snoop_good && din_q.beat && din_match[owner];
+  // Expiries, one per cycle
+  // A resend needs the queue's push port, which a new job of the same cycle has.
+  lhn_rr_arb #(
+      .N(OWNERS)
+  ) u_expire_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (expired),
+      .advance    (expire_fire),
+      .grant      (expire_arb_grant),
+      .grant_index(expire_index),
+      .grant_valid(expire_valid)
+  );
 
-    assign pending_clear[owner] = (srsp_here ? srsp_decode_q.agent : '0) |
-        (din_here ? din_decode_q.agent : '0);
-    assign pending_next[owner] = pending_q[owner] & ~pending_clear[owner];
-    assign pending_drained[owner] = |pending_q[owner] && pending_next[owner] == '0;
+  assign expire_is_resend     = |(expire_arb_grant & expire_resend);
+  assign expire_is_quarantine = |(expire_arb_grant & expire_quarantine);
+  assign expire_fire          = expire_valid && !(expire_is_resend && queue_push);
+  assign expire_push          = expire_fire && expire_is_resend;
+  assign expire_grant         = expire_fire ? expire_arb_grant : '0;
 
-    assign got_data_set[owner] = din_here;
-    assign fwd_done_set[owner] = op_is_forward(
-        job_op_q[owner]
-    ) && ((din_here && din_q.kind == DIN_SNOOP_FWD) || (srsp_here && srsp_q.op == SRSP_FWD_DONE));
-    assign no_copy_set[owner] = (op_is_forward(
-        job_op_q[owner]
-    ) || job_op_q[owner] == SNP_RECALL) && srsp_here && srsp_q.op == SRSP_NO_COPY;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        pending_q[owner] <= '0;
-      end else if (job_write[owner] || pending_clear[owner] != '0) begin
-        pending_q[owner] <= job_write[owner] ? dir_snp_job.targets : pending_next[owner];
+  always_comb begin
+    expire_silent = '0;
+    for (int owner = 0; owner < OWNERS; owner++) begin
+      if (expire_arb_grant[owner]) begin
+        expire_silent = silent[owner];
       end
     end
+  end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        got_data_q[owner] <= 1'b0;
-        fwd_done_q[owner] <= 1'b0;
-        no_copy_q[owner]  <= 1'b0;
-      end else if (job_write[owner]) begin
-        got_data_q[owner] <= 1'b0;
-        fwd_done_q[owner] <= 1'b0;
-        no_copy_q[owner]  <= 1'b0;
-      end else begin
-        if (got_data_set[owner]) got_data_q[owner] <= 1'b1;
-        if (fwd_done_set[owner]) fwd_done_q[owner] <= 1'b1;
-        if (no_copy_set[owner]) no_copy_q[owner] <= 1'b1;
-      end
+  lhn_ffs #(
+      .N(AGENTS)
+  ) u_quarantine_ffs (
+      .in    (expire_silent),
+      .found (quarantine_found),
+      .onehot(quarantine_onehot),
+      .index (quarantine_index)
+  );
+
+  assign quarantine_agent = AGENT_W'(quarantine_index);
+  assign quarantine_owner = OWNER_W'(expire_index);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_ras_quarantine_valid <= 1'b0;
+    end else begin
+      snp_ras_quarantine_valid <= expire_fire && expire_is_quarantine;
     end
+  end
 
-    // A job without targets is done at once.
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        done_ready_q[owner] <= 1'b0;
-      end else if (job_write[owner] || pending_drained[owner] || done_grant[owner]) begin
-        done_ready_q[owner] <= (job_write[owner] && !job_has_targets) || pending_drained[owner];
-      end
+  always_ff @(posedge clk) begin
+    if (expire_fire && expire_is_quarantine) begin
+      snp_ras_quarantine <= expire_silent;
     end
   end
 
@@ -512,33 +584,53 @@ module lhn_snoop
       snp_trk_done.got_data <= |(got_data_q & done_grant);
       snp_trk_done.fwd_done <= |(fwd_done_q & done_grant);
       snp_trk_done.no_copy  <= |(no_copy_q & done_grant);
-      snp_trk_done.lost     <= 1'b0;
+      snp_trk_done.lost     <= |(lost_q & done_grant);
     end
   end
 
   // Error events
-  // The record keeps the more severe of two events in one cycle: header parity
-  // before unexpected answers, data-in before snoop responses. The strobes count
-  // both.
+  // The record keeps the most severe event of the cycle: a quarantine, then header
+  // parity, then the data-in answer, then the snoop response. The strobes count all.
   assign din_parity_evt = din_snoop_beat && !din_q.parity_ok;
+  assign din_quarantine_evt = din_snoop_beat && din_q.parity_ok && din_quarantined_q;
+  assign din_duplicate_evt = din_snoop_good && !din_expected && |din_duplicate;
+  assign din_unexpected_evt = din_snoop_beat && din_q.parity_ok && !din_quarantined_q &&
+      !din_expected && !(|din_duplicate);
   assign srsp_parity_evt = srsp_valid_q && !srsp_parity_ok_q;
-  assign din_unexpected_evt = din_snoop_beat && din_q.parity_ok && !din_expected;
-  assign srsp_unexpected_evt = srsp_answer && !srsp_expected;
-  assign evt_any = din_parity_evt || srsp_parity_evt || din_unexpected_evt || srsp_unexpected_evt;
+  assign srsp_quarantine_evt = srsp_valid_q && srsp_parity_ok_q && srsp_quarantined_q;
+  assign srsp_duplicate_evt = (srsp_answer && !srsp_expected && |srsp_duplicate) ||
+      (srsp_valid_q && srsp_parity_ok_q && !srsp_quarantined_q && srsp_q.op != SRSP_COMP_ACK &&
+       srsp_duplicate_q);
+  assign srsp_unexpected_evt = srsp_answer && !srsp_expected && !(|srsp_duplicate);
+  assign quarantine_evt = expire_fire && expire_is_quarantine;
+  assign timeout_evt = expire_fire;
+  assign resend_evt = expire_fire && expire_is_resend;
+  assign evt_any = quarantine_evt || din_parity_evt || srsp_parity_evt || din_quarantine_evt ||
+      din_duplicate_evt || din_unexpected_evt || srsp_quarantine_evt || srsp_duplicate_evt ||
+      srsp_unexpected_evt;
 
   always_comb begin
     evt_next = '0;
-    if (din_parity_evt || (din_unexpected_evt && !srsp_parity_evt)) begin
-      evt_next.kind   = din_parity_evt ? EVT_DIN_HEADER_PARITY : EVT_SNOOP_UNEXPECTED;
-      evt_next.agent  = din_q.src;
-      evt_next.owner  = din_q.owner;
-      evt_next.detail = din_q.kind;
+    if (quarantine_evt) begin
+      evt_next.kind  = EVT_QUARANTINE;
+      evt_next.agent = quarantine_agent;
+      evt_next.owner = quarantine_owner;
+    end else if (din_parity_evt || (!srsp_parity_evt &&
+                 (din_quarantine_evt || din_duplicate_evt || din_unexpected_evt))) begin
+      evt_next.kind = din_parity_evt ? EVT_DIN_HEADER_PARITY :
+          din_quarantine_evt ? EVT_QUARANTINE_DROP :
+          din_duplicate_evt ? EVT_SNOOP_DUPLICATE : EVT_SNOOP_UNEXPECTED;
+      evt_next.agent    = din_q.src;
+      evt_next.owner    = din_q.owner;
+      evt_next.detail   = din_q.kind;
       evt_next.syndrome = 8'({1'b1, din_q.attempt});
     end else begin
-      evt_next.kind   = srsp_parity_evt ? EVT_SRSP_PARITY : EVT_SNOOP_UNEXPECTED;
-      evt_next.agent  = srsp_q.src;
-      evt_next.owner  = srsp_q.owner;
-      evt_next.detail = srsp_q.op;
+      evt_next.kind = srsp_parity_evt ? EVT_SRSP_PARITY :
+          srsp_quarantine_evt ? EVT_QUARANTINE_DROP :
+          srsp_duplicate_evt ? EVT_SNOOP_DUPLICATE : EVT_SNOOP_UNEXPECTED;
+      evt_next.agent    = srsp_q.src;
+      evt_next.owner    = srsp_q.owner;
+      evt_next.detail   = srsp_q.op;
       evt_next.syndrome = 8'(srsp_q.attempt);
     end
   end
@@ -546,13 +638,20 @@ module lhn_snoop
   always_comb begin
     evt_raised                           = '{default: '0};
     evt_raised[0][EVT_SRSP_PARITY]       = srsp_parity_evt;
+    evt_raised[0][EVT_QUARANTINE_DROP]   = srsp_quarantine_evt;
+    evt_raised[0][EVT_SNOOP_DUPLICATE]   = srsp_duplicate_evt;
     evt_raised[0][EVT_SNOOP_UNEXPECTED]  = srsp_unexpected_evt;
     evt_raised[1][EVT_DIN_HEADER_PARITY] = din_parity_evt;
+    evt_raised[1][EVT_QUARANTINE_DROP]   = din_quarantine_evt;
+    evt_raised[1][EVT_SNOOP_DUPLICATE]   = din_duplicate_evt;
     evt_raised[1][EVT_SNOOP_UNEXPECTED]  = din_unexpected_evt;
+    evt_raised[2][EVT_SNOOP_TIMEOUT]     = timeout_evt;
+    evt_raised[2][EVT_SNOOP_RESEND]      = resend_evt;
+    evt_raised[2][EVT_QUARANTINE]        = quarantine_evt;
   end
 
   lhn_evt_merge #(
-      .N(2)
+      .N(3)
   ) u_evt_merge (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -578,7 +677,8 @@ module lhn_snoop
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   assign unused_inputs = ^{din_msg.payload_parity, din_msg.din.poison, din_msg.din.mask,
-                           din_msg.din.data, queue_push_ready, queue_count, target_found};
+                           din_msg.din.data, queue_push_ready, queue_count, quarantine_found, pending_q,
+                           quarantine_onehot};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

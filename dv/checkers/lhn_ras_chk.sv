@@ -1,0 +1,120 @@
+// RAS unit rules: the APB handshake, saturating counters, the interrupt level,
+// the quarantine mask and the scrub request handshake.
+
+// verilator lint_off UNUSEDSIGNAL
+module lhn_ras_chk
+  import lhn_cfg_pkg::*;
+  import lhn_pkg::*;
+  import lhn_ras_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic [APB_ADDR_W-1:0] apb_paddr,
+    input logic                  apb_psel,
+    input logic                  apb_penable,
+    input logic                  apb_pwrite,
+    input logic [APB_DATA_W-1:0] apb_pwdata,
+    input logic [APB_DATA_W-1:0] apb_prdata,
+    input logic                  apb_pready,
+    input logic                  apb_pslverr,
+    input logic                  irq,
+
+    input logic [IRQ_BITS-1:0] irq_status_q,
+    input logic [IRQ_BITS-1:0] irq_enable_q,
+    input logic [IRQ_BITS-1:0] irq_set_r2,
+    input logic [COUNT_W-1:0]  counter_q[COUNTERS],
+    input logic [COUNTERS-1:0] counter_clear,
+
+    input logic       snp_ras_quarantine_valid,
+    input agent_vec_t snp_ras_quarantine,
+    input agent_vec_t ras_quarantine,
+
+    input logic ras_dir_scrub_valid,
+    input set_t ras_dir_scrub_set,
+    input logic dir_ras_scrub_ready
+);
+
+  // Assertions are disabled by the asynchronous reset on purpose
+  // verilator lint_off SYNCASYNCNET
+
+  localparam logic [COUNT_W-1:0] SATURATED = '1;
+
+  // APB
+  apb_ready_always :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready)
+  else $error("ras: PREADY low");
+
+  apb_error_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_psel && apb_penable)
+  else $error("ras: PSLVERR outside an access phase");
+
+  apb_setup_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && apb_penable |-> $past(apb_psel && !apb_penable))
+  else $error("ras: access phase without a setup phase");
+
+  apb_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    apb_psel && apb_penable && !apb_pwrite |-> !$isunknown({apb_prdata, apb_pslverr}))
+  else $error("ras: read data unknown");
+
+  // Interrupt
+  irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q))
+  else $error("ras: irq %0d with status %h and enable %h", irq, irq_status_q, irq_enable_q);
+
+  irq_cause_sets_status :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (irq_set_r2 != '0) |=> (irq_status_q & $past(irq_set_r2)) == $past(irq_set_r2))
+  else $error("ras: interrupt cause did not set its status bit");
+
+  // Counters move up and stop at all ones, except on a clear
+  for (genvar counter = 0; counter < COUNTERS; counter++) begin : gen_counter
+    logic [COUNT_W-1:0] value;
+    logic               clear;
+    logic [COUNT_W-1:0] value_prev_q;
+    logic               clear_prev_q;
+
+    assign value = counter_q[counter];
+    assign clear = counter_clear[counter];
+
+    always_ff @(posedge clk) begin
+      value_prev_q <= value;
+      clear_prev_q <= clear;
+    end
+
+    counter_monotonic :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !clear_prev_q |-> value >= value_prev_q)
+    else $error("ras: counter %0d went down without a clear", counter);
+
+    counter_saturates :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !clear_prev_q && value_prev_q == SATURATED |-> value == SATURATED)
+    else $error("ras: counter %0d wrapped", counter);
+  end
+
+  // Quarantine mask grows only by a quarantine from the snoop unit
+  quarantine_from_snoop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (ras_quarantine & ~$past(ras_quarantine)) == '0 ||
+    $past(snp_ras_quarantine_valid) && (ras_quarantine & ~$past(ras_quarantine) &
+    ~$past(snp_ras_quarantine)) == '0)
+  else $error("ras: agent quarantined without a snoop timeout");
+
+  // Scrub request
+  lhn_handshake_chk #(
+      .WIDTH($bits(set_t))
+  ) scrub_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(ras_dir_scrub_valid),
+      .ready(dir_ras_scrub_ready),
+      .data (ras_dir_scrub_set)
+  );
+
+  // verilator lint_on SYNCASYNCNET
+
+endmodule
+// verilator lint_on UNUSEDSIGNAL
