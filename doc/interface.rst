@@ -907,8 +907,8 @@ Resends follow three rules, which the message model showed to be needed:
   overtakes the data answer of an earlier attempt would otherwise settle the recall
   and drop the dirty data. Such an answer is held: the agent gets no further resend,
   and the answer becomes final when no attempt of the job has unanswered snoops, or
-  when the last timeout expires. A data answer or FwdDone from a held agent replaces
-  the held answer.
+  when the timeout of attempt 3 expires. A data answer or FwdDone from a held agent
+  replaces the held answer.
 * An agent serves a forward only while it holds the line exclusive or modified.
   Otherwise it answers NoCopy, so a repeated forward that reaches the former owner
   in S cannot send the line twice.
@@ -917,11 +917,14 @@ Resends follow three rules, which the message model showed to be needed:
   only the ID is not enough, because a late attempt could still act on a line its
   agent has taken again.
 
-The snoop unit therefore reports a job done only when no agent is pending and no
-attempt has unanswered snoops, or when the timeout of an attempt expires and no agent
-is left silent (every pending agent has a held answer). An answer to the old job that
-arrives after that is unexpected, or is taken by the next job of the home ID only when
-it matches that job's agent and attempt.
+A timeout that expires when no agent is silent (every pending agent has a held
+answer, or only earlier attempts are unanswered) sends nothing. The attempt number
+still advances and the timer restarts, so the job waits at most as long as with three
+resends. The snoop unit therefore reports a job done only when no agent is pending and
+no attempt has unanswered snoops, when the timeout of attempt 3 expires, or at a
+quarantine (below). An answer to the old job that arrives after that is unexpected, or
+is taken by the next job of the home ID only when it matches that job's agent and
+attempt.
 
 For example, a forward to A1 is resent after its timeout. A1 answers attempt 1 with
 FwdDone, and the home keeps the tracker and its home ID. A1's NoCopy to attempt 0
@@ -947,15 +950,19 @@ trackers held for its granted credits are freed.
 Every waiter on a quarantined agent completes with poison:
 
 * A job whose pending agent is quarantined, by this job or by another one, is reported
-  done at once with its snoop marked lost. Its tracker sends its data with every beat
-  poisoned (status poisoned for a dataless Comp), and writes the line to memory with
-  poison where it would have written dirty data.
-* A tracker that waits for write data from a quarantined agent writes its line to
-  memory with every beat poisoned (``WUSER`` set), sends Comp with status error where
-  a Comp is still owed (WriteNoSnp), and retires.
-* A directory entry owned by a quarantined agent is a lost line: its transaction
-  returns poisoned data and writes the line to memory with poison. The lost line is
-  logged and counted.
+  done once no other agent is pending, with its snoop marked lost. Its tracker sends
+  its data with every beat poisoned (status poisoned for a dataless Comp). For a
+  recall or forward it also writes the whole line to memory (all 64 strobes, ``WUSER``
+  on both beats), because the owner may have held the line dirty. A forward marked
+  lost is served by the home from memory, poisoned, like a NoCopy.
+* A tracker that waits for write data from a quarantined agent writes its whole line
+  to memory poisoned (all 64 strobes, ``WUSER`` on both beats), sends Comp with status
+  error where a Comp is still owed (WriteNoSnp), and retires.
+* A directory entry owned by a quarantined agent is a lost line. The lookup treats
+  the entry as I (the quarantined owner is dropped), so a ReadShared gets grant E and
+  the directory becomes O by the requester. The transaction returns poisoned data
+  and writes the whole line to memory with poison (all strobes, ``WUSER`` on both
+  beats). The lost line is logged and counted.
 
 Software releases an agent by writing 1 to its bit in the ``QUARANTINE`` registers.
 Release clears the bit and nothing else. From the next cycle the agent's requests are
@@ -984,9 +991,9 @@ began. A ``WATCHDOG`` of 0 disables it.
      - Action when overdue
    * - Write data (writebacks, WriteNoSnp)
      - the CompDBID or DBID is handed to the output arbitration
-     - Both beats of the line are poisoned, whatever has arrived, and the line is
-       written to memory with ``WUSER`` set. A WriteNoSnp gets Comp with status
-       error. The tracker retires. Write data that arrives later is unexpected.
+     - Both beats of the line are poisoned, whatever has arrived, and the whole line
+       is written to memory (all 64 strobes, ``WUSER`` on both beats). A WriteNoSnp
+       gets Comp with status error. The tracker retires. Write data that arrives later is unexpected.
    * - CompAck
      - the data or Comp that needs it is handed out
      - The tracker retires as if the CompAck had arrived. A CompAck that arrives
@@ -1569,7 +1576,9 @@ comes while valid is set, or a second one in the cycle that sets valid, sets bit
 overflow included, and re-arms it. Writing 1 to bit 31 clears only the overflow bit.
 When units raise events of one group in the same cycle, the log takes the one from
 the first unit in this order: ingress, trackers, directory, snoop unit, line buffers,
-memory port, line cache, victim engine.
+memory port, line cache, victim engine. Within the snoop unit a data-in event is
+taken before a snoop-response event of the same cycle, and a parity error before any
+other event.
 
 .. list-table::
    :header-rows: 1

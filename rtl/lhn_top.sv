@@ -118,6 +118,7 @@ module lhn_top
   axi_req_t trk_axi_wr;
   logic trk_lb_send_valid;
   lb_send_t trk_lb_send;
+  logic [OWNERS-1:0] trk_lb_poison;
   logic trk_egr_rsp_valid;
   rsp_t trk_egr_rsp;
   logic trk_ras_evt_valid;
@@ -238,6 +239,7 @@ module lhn_top
       .req_msg           (req_msg),
       .dir_ing_init_done (dir_init_done),
       .ras_ing_quarantine(ras_quarantine),
+      .ras_watchdog_tick (ras_watchdog_tick),
       .trk_ing_free      (trk_retire),
       .ing_alloc_valid   (ing_alloc_valid),
       .ing_alloc_id      (ing_alloc_id),
@@ -298,12 +300,14 @@ module lhn_top
       .trk_lb_send_valid     (trk_lb_send_valid),
       .lb_trk_send_ready     (lb_trk_send_ready),
       .trk_lb_send           (trk_lb_send),
+      .trk_lb_poison         (trk_lb_poison),
       .lb_trk_send_done_valid(lb_trk_send_done_valid),
       .lb_trk_send_done_owner(lb_trk_send_done_owner),
       .trk_egr_rsp_valid     (trk_egr_rsp_valid),
       .egr_trk_rsp_ready     (egr_trk_rsp_ready),
       .trk_egr_rsp           (trk_egr_rsp),
       .ras_trk_quarantine    (ras_quarantine),
+      .ras_watchdog_tick     (ras_watchdog_tick),
       .trk_ras_evt_valid     (trk_ras_evt_valid),
       .trk_ras_evt           (trk_ras_evt),
       .trk_ras_evt_count     (trk_ras_evt_count)
@@ -364,6 +368,7 @@ module lhn_top
       .rst_n                 (rst_n_sync),
       .ing_alloc_valid       (ing_alloc_valid),
       .ing_alloc_id          (ing_alloc_id),
+      .trk_lb_poison         (trk_lb_poison),
       .din_fire              (din_fire),
       .din_msg               (din_msg),
       .snp_lb_din_accept     (snp_lb_din_accept),
@@ -526,7 +531,7 @@ module lhn_top
   // The broadcast-set clears reach the directory with the victim engine.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_ras;
-  assign unused_ras = ^{ras_watchdog_tick, ras_dir_bcast_clear_valid,
+  assign unused_ras = ^{ras_dir_bcast_clear_valid,
                         ras_dir_bcast_clear_index, ras_dir_global_clear};
   /* verilator lint_on UNUSEDSIGNAL */
 

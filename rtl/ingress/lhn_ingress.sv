@@ -15,6 +15,7 @@ module lhn_ingress
     input  req_msg_t   req_msg,
     input  logic       dir_ing_init_done,
     input  agent_vec_t ras_ing_quarantine,
+    input  logic       ras_watchdog_tick,
     input  trk_vec_t   trk_ing_free,
     output logic       ing_alloc_valid,
     output trk_t       ing_alloc_id,
@@ -185,6 +186,9 @@ module lhn_ingress
   logic   [CLASSES-1:0] grant_take;
   logic                 reclaim_allowed;
   logic                 reclaim_fire;
+  logic                 reclaim_overdue;
+  agent_t               reclaim_agent;
+  credit_class_e        reclaim_class;
 
   assign reclaim_allowed = !(valid_i1_q && req_i1.credit_used);
 
@@ -192,6 +196,7 @@ module lhn_ingress
       .clk            (clk),
       .rst_n          (rst_n),
       .quarantine     (ras_ing_quarantine),
+      .watchdog_tick  (ras_watchdog_tick),
       .request_agent  (req_i1.src),
       .request_class  (class_i1),
       .request_held   (held_i1),
@@ -202,7 +207,10 @@ module lhn_ingress
       .writeback_owed (writeback_owed),
       .grant_take     (grant_take),
       .reclaim_allowed(reclaim_allowed),
-      .reclaim_fire   (reclaim_fire)
+      .reclaim_fire   (reclaim_fire),
+      .reclaim_overdue(reclaim_overdue),
+      .reclaim_agent  (reclaim_agent),
+      .reclaim_class  (reclaim_class)
   );
 
   // Grant
@@ -454,8 +462,11 @@ module lhn_ingress
   evt_count_t evt_count_i1;
   evt_count_t evt_count_q;
 
-  assign evt_valid_i1 = valid_i1_q && (!header_ok_i1 || !payload_ok_i1 || misuse_i1 ||
+  logic request_evt_i1;
+
+  assign request_evt_i1 = valid_i1_q && (!header_ok_i1 || !payload_ok_i1 || misuse_i1 ||
       error_i1);
+  assign evt_valid_i1 = request_evt_i1 || reclaim_overdue;
 
   always_comb begin
     evt_count_i1                         = '0;
@@ -464,6 +475,7 @@ module lhn_ingress
     evt_count_i1[EVT_REQ_PAYLOAD_PARITY] = valid_i1_q && header_ok_i1 && !payload_ok_i1;
     evt_count_i1[EVT_CREDIT_MISUSE]      = misuse_i1;
     evt_count_i1[EVT_RETRY]              = retry_i1;
+    evt_count_i1[EVT_CREDIT_RECLAIM]     = reclaim_overdue;
   end
 
   always_comb begin
@@ -471,7 +483,11 @@ module lhn_ingress
     evt_i1.agent    = req_i1.src;
     evt_i1.line     = req_i1.addr[ADDR_W-1:LINE_OFFSET_W];
     evt_i1.syndrome = 8'(req_i1.txn);
-    if (!header_ok_i1) begin
+    if (!request_evt_i1) begin
+      evt_i1.kind   = EVT_CREDIT_RECLAIM;
+      evt_i1.agent  = reclaim_agent;
+      evt_i1.detail = {1'b0, reclaim_class};
+    end else if (!header_ok_i1) begin
       evt_i1.kind = EVT_REQ_HEADER_PARITY;
       evt_i1.detail = !header_parity_ok_i1 ? DETAIL_PARITY :
                       !opcode_ok_i1 ? DETAIL_OPCODE : DETAIL_AGENT;

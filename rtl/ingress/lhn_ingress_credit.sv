@@ -2,6 +2,8 @@
 // A round-robin arbiter per class loads the next owed agent into a candidate register,
 // and the parent takes a candidate when it can hold a tracker for it. Credits of a
 // quarantined agent are reclaimed: owed counts clear at once, held ones one per cycle.
+// A held credit that its agent leaves unused for two watchdog periods is reclaimed the
+// same way.
 
 module lhn_ingress_credit
   import lhn_pkg::*;
@@ -12,6 +14,7 @@ module lhn_ingress_credit
     input logic       clk,
     input logic       rst_n,
     input agent_vec_t quarantine,
+    input logic       watchdog_tick,
 
     // request in I1
     input  agent_t        request_agent,
@@ -26,10 +29,16 @@ module lhn_ingress_credit
     output logic                 writeback_owed,
     input  logic   [CLASSES-1:0] grant_take,
 
-    // quarantine reclaim of held credits
-    input  logic reclaim_allowed,
-    output logic reclaim_fire
+    // reclaim of held credits, for a quarantine or an overdue credit
+    input  logic          reclaim_allowed,
+    output logic          reclaim_fire,
+    output logic          reclaim_overdue,
+    output agent_t        reclaim_agent,
+    output credit_class_e reclaim_class
 );
+
+  localparam int AGE_W = 2;
+  localparam logic [AGE_W-1:0] AGE_OVERDUE = 2'd2;
 
   // An agent cannot owe more credits in a class than it has transaction IDs, so these
   // counters never reach saturation in legal traffic.
@@ -44,6 +53,7 @@ module lhn_ingress_credit
   held_t                      held_q             [CLASSES] [AGENTS];
   agent_vec_t                 owed_nonzero       [CLASSES];
   agent_vec_t                 held_nonzero       [CLASSES];
+  agent_vec_t                 held_overdue       [CLASSES];
 
   logic                       candidate_valid_q  [CLASSES];
   agent_t                     candidate_agent_q  [CLASSES];
@@ -93,6 +103,22 @@ module lhn_ingress_credit
           end
         end
       end
+
+      // Age of the agent's held credits, restarted whenever the count moves
+      logic [AGE_W-1:0] age_q;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          age_q <= '0;
+        end else if (held_inc || held_dec || !held_nonzero[class_index][agent]) begin
+          age_q <= '0;
+        end else if (watchdog_tick && age_q != AGE_OVERDUE) begin
+          age_q <= age_q + AGE_W'(1);
+        end
+      end
+
+      assign held_overdue[class_index][agent] = held_nonzero[class_index][agent] &&
+          age_q == AGE_OVERDUE;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -151,8 +177,9 @@ module lhn_ingress_credit
         !candidate_drop[class_index];
     assign candidate_agent[class_index] = candidate_agent_q[class_index];
 
-    // Held credits of quarantined agents
-    assign reclaim_request[class_index] = held_nonzero[class_index] & quarantine;
+    // Held credits of quarantined agents, and overdue ones
+    assign reclaim_request[class_index] = held_nonzero[class_index] &
+        (quarantine | held_overdue[class_index]);
 
     lhn_ffs #(
         .N(AGENTS)
@@ -169,16 +196,14 @@ module lhn_ingress_credit
   assign reclaim_class_take[CLASS_WRITEBACK] = reclaim_allowed && !reclaim_found[CLASS_READ] &&
       reclaim_found[CLASS_WRITEBACK];
   assign reclaim_fire = reclaim_class_take[CLASS_READ] || reclaim_class_take[CLASS_WRITEBACK];
+  assign reclaim_class = reclaim_class_take[CLASS_READ] ? CLASS_READ : CLASS_WRITEBACK;
+  assign reclaim_agent = reclaim_index[reclaim_class];
+  assign reclaim_overdue = reclaim_fire && !(|(reclaim_onehot[reclaim_class] & quarantine));
 
   // Lookups for the request and the grant path
   assign held_by_id = AGENT_IDS'(held_nonzero[request_class]);
   assign request_held = held_by_id[request_agent];
   assign writeback_owed = (owed_nonzero[CLASS_WRITEBACK] & ~quarantine) != '0;
 
-  // Reclaim works on the one-hot pick alone
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_reclaim;
-  assign unused_reclaim = ^{reclaim_index[CLASS_READ], reclaim_index[CLASS_WRITEBACK]};
-  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -16,6 +16,9 @@ module lhn_linebuf
     input logic ing_alloc_valid,
     input trk_t ing_alloc_id,
 
+    // lines given up by their trackers, poisoned with every byte written
+    input logic [OWNERS-1:0] trk_lb_poison,
+
     // data-in
     input logic     din_fire,
     input din_msg_t din_msg,
@@ -166,6 +169,7 @@ module lhn_linebuf
         .rst_n               (rst_n),
         .clear_valid         (ing_alloc_valid),
         .clear_line          (owner_t'(ing_alloc_id)),
+        .spoil               (trk_lb_poison),
         .apply_valid         (apply_valid),
         .apply_line          (din_here ? din_a.owner : axi_lb_rbeat.owner),
         .apply_rank          (din_here ? din_rank_a : RANK_MEMORY),

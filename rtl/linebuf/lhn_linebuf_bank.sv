@@ -19,6 +19,9 @@ module lhn_linebuf_bank
     input logic   clear_valid,
     input owner_t clear_line,
 
+    // lines given up: poisoned, and written to memory with every byte
+    input logic [OWNERS-1:0] spoil,
+
     // beat to rank and write
     input logic       apply_valid,
     input owner_t     apply_line,
@@ -53,6 +56,7 @@ module lhn_linebuf_bank
   // Ranks and poison, and the lines picked by the apply and read ports
   beat_rank_t                  rank_q          [OWNERS];
   logic       [    OWNERS-1:0] poison_q;
+  logic       [    OWNERS-1:0] spoiled_q;
   logic       [    OWNERS-1:0] apply_hit;
   logic       [    OWNERS-1:0] read_hit;
   logic       [    RANK_W-1:0] rank_apply_pick [OWNERS];
@@ -151,7 +155,16 @@ module lhn_linebuf_bank
     assign clear_hit = clear_valid && (clear_line == owner_t'(line));
     assign write_hit = enter_a && apply_hit[line];
     assign poison_hit = (poison_a && apply_hit[line])
-        || (valid_m1_q && flag_m1 && (op_m1_q.line == owner_t'(line)));
+        || (valid_m1_q && flag_m1 && (op_m1_q.line == owner_t'(line)))
+        || spoil[line];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        spoiled_q[line] <= 1'b0;
+      end else if (clear_hit || spoil[line]) begin
+        spoiled_q[line] <= !clear_hit;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -352,7 +365,7 @@ module lhn_linebuf_bank
   assign rank_r0 = beat_rank_t'(rank_read_bits);
 
   for (genvar i = 0; i < BEAT_BYTES; i++) begin : gen_byte_r0
-    assign strb_r0[i] = rank_r0[i] >= RANK_SNOOP;
+    assign strb_r0[i] = rank_r0[i] >= RANK_SNOOP || |(spoiled_q & read_hit);
   end
 
   for (genvar w = 0; w < WORDS; w++) begin : gen_word_r0

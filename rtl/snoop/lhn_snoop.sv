@@ -117,8 +117,10 @@ module lhn_snoop
     return result;
   endfunction
 
-  // per-owner job state
+  // per-owner job state, the pending vectors are read by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
   agent_vec_t                            pending_q           [OWNERS];
+  // verilator lint_on UNUSEDSIGNAL
   agent_vec_t                            silent              [OWNERS];
   snp_op_e                               job_op_q            [OWNERS];
   attempt_t                              attempt_q           [OWNERS];
@@ -237,7 +239,6 @@ module lhn_snoop
   for (genvar owner = 0; owner < OWNERS; owner++) begin : gen_job
     always_ff @(posedge clk) begin
       if (job_write[owner]) begin
-        job_op_q[owner]    <= dir_snp_job.op;
         fwd_agent_q[owner] <= dir_snp_job.fwd_agent;
         fwd_txn_q[owner]   <= dir_snp_job.fwd_txn;
         job_line_q[owner]  <= dir_snp_job.line;
@@ -677,7 +678,7 @@ module lhn_snoop
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   assign unused_inputs = ^{din_msg.payload_parity, din_msg.din.poison, din_msg.din.mask,
-                           din_msg.din.data, queue_push_ready, queue_count, quarantine_found, pending_q,
+                           din_msg.din.data, queue_push_ready, queue_count, quarantine_found,
                            quarantine_onehot};
   // verilator lint_on UNUSEDSIGNAL
 

@@ -2,7 +2,8 @@
 // answer is held until every attempt is answered, the latest attempt, the number of
 // unanswered snoops per attempt and the timeout. The job is settled when no agent is
 // silent and no attempt has unanswered snoops, when a pending agent was quarantined,
-// or when a timeout expires with nobody silent.
+// or when the timeout of attempt 3 expires. An expiry that finds nobody silent sends
+// nothing, but still advances the attempt and restarts the timer.
 module lhn_snoop_owner
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -96,6 +97,7 @@ module lhn_snoop_owner
   logic                  outstanding_next;
   logic                  settle;
   logic                  expire_settle;
+  logic                  expire_wait;
 
   assign data_job    = op_q inside {SNP_RECALL, SNP_FWD_SHARED, SNP_FWD_UNIQUE};
   assign forward_job = op_q inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE};
@@ -141,7 +143,8 @@ module lhn_snoop_owner
 
   assign settle = active_q && !done_ready_q && (pending_next & ~held_next) == '0 &&
       (!outstanding_next || lost_q || quarantine_hit != '0);
-  assign expire_settle = expire_grant && !expire_resend;
+  assign expire_wait = expire_grant && silent == '0 && attempt_q != LAST_ATTEMPT;
+  assign expire_settle = expire_grant && !expire_resend && !expire_wait;
 
   // Job state
   always_ff @(posedge clk) begin
@@ -172,7 +175,7 @@ module lhn_snoop_owner
         pending_q <= pending_next;
         held_q    <= held_next;
       end
-      if (expire_grant && expire_resend) attempt_q <= attempt_q + attempt_t'(1);
+      if (expire_grant && attempt_q != LAST_ATTEMPT) attempt_q <= attempt_q + attempt_t'(1);
       for (int index = 0; index < ATTEMPTS; index++) out_q[index] <= out_next[index];
     end
   end
@@ -184,12 +187,13 @@ module lhn_snoop_owner
       timer_q   <= '0;
       running_q <= 1'b0;
       expired_q <= 1'b0;
-    end else if (job_write || done_grant || done_ready_q || expire_grant) begin
+    end else if (job_write || done_grant || done_ready_q || (expire_grant && !expire_wait)) begin
       running_q <= 1'b0;
       expired_q <= 1'b0;
-    end else if (send_valid && send_last) begin
+    end else if ((send_valid && send_last) || expire_wait) begin
       timer_q   <= timeout;
       running_q <= timeout != '0;
+      expired_q <= 1'b0;
     end else if (running_q) begin
       timer_q   <= timer_q - 16'd1;
       running_q <= timer_q != 16'd1;

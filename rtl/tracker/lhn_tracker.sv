@@ -56,6 +56,7 @@ module lhn_tracker
     // line buffers
     output logic     trk_lb_send_valid,
     input  logic     lb_trk_send_ready,
+    output logic [OWNERS-1:0] trk_lb_poison,
     output lb_send_t trk_lb_send,
     input  logic     lb_trk_send_done_valid,
     input  owner_t   lb_trk_send_done_owner,
@@ -67,6 +68,7 @@ module lhn_tracker
 
     // RAS
     input  agent_vec_t ras_trk_quarantine,
+    input  logic       ras_watchdog_tick,
     output logic       trk_ras_evt_valid,
     output evt_t       trk_ras_evt,
     output evt_count_t trk_ras_evt_count
@@ -124,6 +126,23 @@ module lhn_tracker
   trk_vec_t                                        entry_send_poison;
   trk_vec_t                                        entry_data_wait;
   trk_vec_t                                        entry_ack_wait;
+  trk_vec_t                                        entry_ack_alone;
+  trk_vec_t                                        entry_spoil;
+
+  // watchdog and quarantined writers
+  localparam int AGE_W = 2;
+  localparam logic [AGE_W-1:0] AGE_OVERDUE = 2'd2;
+  logic          [     AGE_W-1:0]                  age_q                  [    TRACKERS];
+  trk_vec_t                                        writer_quarantined_q;
+  trk_vec_t                                        overdue;
+  trk_vec_t                                        abort_request;
+  trk_vec_t                                        abort_grant;
+  trk_t                                            abort_index;
+  logic                                            abort_valid;
+  trk_vec_t                                        data_abort;
+  trk_vec_t                                        ack_abort;
+  logic                                            watchdog_evt;
+  logic                                            watchdog_ack;
   trk_vec_t                                        entry_retire_ready;
   trk_vec_t                                        entry_record_valid;
 
@@ -279,8 +298,11 @@ module lhn_tracker
         .snoop_done    (snoop_done_hit[index]),
         .snoop_got_data(snp_trk_done.got_data),
         .snoop_fwd_done(snp_trk_done.fwd_done),
+        .snoop_lost    (snp_trk_done.lost),
         .compack       (compack_accept[index]),
         .data_done     (data_done[index]),
+        .data_abort    (data_abort[index]),
+        .ack_abort     (ack_abort[index]),
         .rd_grant      (rd_grant[index]),
         .rd_done       (rd_done_hit[index]),
         .rd_error      (axi_trk_rd_done_error),
@@ -302,6 +324,8 @@ module lhn_tracker
         .send_poison   (entry_send_poison[index]),
         .data_wait     (entry_data_wait[index]),
         .ack_wait      (entry_ack_wait[index]),
+        .ack_alone     (entry_ack_alone[index]),
+        .spoil         (entry_spoil[index]),
         .retire_ready  (entry_retire_ready[index]),
         .record_valid  (entry_record_valid[index]),
         .record_set    (entry_record_set[index]),
@@ -340,6 +364,58 @@ module lhn_tracker
             result: '0
         };
   end
+
+  assign trk_lb_poison = OWNERS'(entry_spoil);
+
+  // Watchdog
+  // Each entry that waits for write data or only for its CompAck ages by one at
+  // every watchdog period, and at two periods it is overdue. A writer found in the
+  // quarantine mask is given up at once. One entry is acted on per cycle.
+  for (genvar index = 0; index < TRACKERS; index++) begin : gen_watchdog
+    logic watched;
+
+    assign watched = entry_data_wait[index] || entry_ack_alone[index];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_q[index] <= '0;
+      end else if (!watched || abort_grant[index]) begin
+        age_q[index] <= '0;
+      end else if (ras_watchdog_tick && age_q[index] != AGE_OVERDUE) begin
+        age_q[index] <= age_q[index] + AGE_W'(1);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        writer_quarantined_q[index] <= 1'b0;
+      end else begin
+        writer_quarantined_q[index] <= entry_data_wait[index] &&
+            agent_in(ras_trk_quarantine, entry_request[index].src);
+      end
+    end
+
+    assign overdue[index] = watched && age_q[index] == AGE_OVERDUE;
+    assign abort_request[index] = overdue[index] ||
+        (writer_quarantined_q[index] && entry_data_wait[index]);
+  end
+
+  lhn_rr_arb #(
+      .N(TRACKERS)
+  ) u_abort_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (abort_request),
+      .advance    (abort_valid),
+      .grant      (abort_grant),
+      .grant_index(abort_index),
+      .grant_valid(abort_valid)
+  );
+
+  assign data_abort   = abort_grant & entry_data_wait;
+  assign ack_abort    = abort_grant & entry_ack_alone;
+  assign watchdog_evt = |(abort_grant & overdue);
+  assign watchdog_ack = |(abort_grant & entry_ack_alone);
 
   // Directory lookups
   // The lookup is offered from a register so that the arbiter and its 64-to-1
@@ -559,7 +635,7 @@ module lhn_tracker
       !trk_lb_din_accept;
   assign compack_unexpected_evt = snp_trk_compack_valid && !(|compack_accept);
   assign evt_any = lost_line_evt || din_parity_evt || din_quarantine_evt || din_unexpected_evt ||
-      compack_unexpected_evt;
+      compack_unexpected_evt || watchdog_evt;
 
   always_comb begin
     evt_count_next                         = '0;
@@ -568,6 +644,7 @@ module lhn_tracker
     evt_count_next[EVT_QUARANTINE_DROP]    = din_quarantine_evt;
     evt_count_next[EVT_DIN_UNEXPECTED]     = din_unexpected_evt;
     evt_count_next[EVT_COMPACK_UNEXPECTED] = compack_unexpected_evt;
+    evt_count_next[EVT_WATCHDOG]           = watchdog_evt;
   end
 
   always_comb begin
@@ -595,6 +672,11 @@ module lhn_tracker
       evt_next.owner    = din_q.owner;
       evt_next.detail   = din_q.kind;
       evt_next.syndrome = 8'({1'b1, din_q.attempt});
+    end else if (watchdog_evt) begin
+      evt_next.kind   = EVT_WATCHDOG;
+      evt_next.agent  = entry_request[abort_index].src;
+      evt_next.owner  = OWNER_W'(abort_index);
+      evt_next.detail = {1'b0, watchdog_ack};
     end else begin
       evt_next.kind  = EVT_COMPACK_UNEXPECTED;
       evt_next.agent = snp_trk_compack_agent;

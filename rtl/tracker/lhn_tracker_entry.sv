@@ -23,8 +23,11 @@ module lhn_tracker_entry
     input logic snoop_done,
     input logic snoop_got_data,
     input logic snoop_fwd_done,
+    input logic snoop_lost,
     input logic compack,
     input logic data_done,
+    input logic data_abort,
+    input logic ack_abort,
     input logic rd_grant,
     input logic rd_done,
     input logic rd_error,
@@ -47,6 +50,8 @@ module lhn_tracker_entry
     output logic          send_poison,
     output logic          data_wait,
     output logic          ack_wait,
+    output logic          ack_alone,
+    output logic          spoil,
     output logic          retire_ready,
     output logic          record_valid,
     output set_t          record_set,
@@ -88,6 +93,8 @@ module lhn_tracker_entry
   trk_response_t write_response;
   logic          write_wr_req;
   logic          write_finished;
+  logic          read_spoil;
+  logic          write_spoil;
 
   // Request
   always_ff @(posedge clk) begin
@@ -199,7 +206,8 @@ module lhn_tracker_entry
       .snoop_done    (snoop_done),
       .snoop_got_data(snoop_got_data),
       .snoop_fwd_done(snoop_fwd_done),
-      .compack       (compack),
+      .snoop_lost    (snoop_lost),
+      .compack       (compack || ack_abort),
       .rd_grant      (rd_grant),
       .rd_done       (rd_done),
       .rd_error      (rd_error),
@@ -216,6 +224,8 @@ module lhn_tracker_entry
       .send_state    (send_state),
       .send_poison   (send_poison),
       .ack_wait      (ack_wait),
+      .ack_alone     (ack_alone),
+      .spoil         (read_spoil),
       .finished      (read_finished)
   );
 
@@ -229,7 +239,9 @@ module lhn_tracker_entry
       .retire        (retire_grant),
       .snoop_done    (snoop_done),
       .snoop_got_data(snoop_got_data),
+      .snoop_lost    (snoop_lost),
       .data_done     (data_done),
+      .data_abort    (data_abort),
       .rsp_grant     (rsp_grant),
       .wr_grant      (wr_grant),
       .wr_taken      (wr_taken),
@@ -237,6 +249,7 @@ module lhn_tracker_entry
       .response      (write_response),
       .wr_req        (write_wr_req),
       .data_wait     (data_wait),
+      .spoil         (write_spoil),
       .finished      (write_finished)
   );
 
@@ -247,6 +260,7 @@ module lhn_tracker_entry
   assign wr_req     = read_wr_req || write_wr_req;
   assign send_req   = read_send_req;
   assign rsp_req    = read_rsp_req || write_rsp_req || reject_rsp_q;
+  assign spoil      = read_spoil || write_spoil;
 
   always_comb begin
     if (state_q == ENTRY_REJECT) begin

@@ -2,7 +2,9 @@
 // GATHER waits for the snoop summary and the memory read, then the entry asks
 // for a data send or a completion and sits in CLOSE until every answer is in.
 // A forward that the owner did not complete turns into a home read and send,
-// and dirty data from any snoop answer is written back to memory.
+// and dirty data from any snoop answer is written back to memory. A lost line or a
+// lost recall or forward poisons the data sent and writes the whole line to memory
+// poisoned, because the owner's dirty copy may be gone.
 module lhn_tracker_read_fsm
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -22,6 +24,7 @@ module lhn_tracker_read_fsm
     input logic snoop_done,
     input logic snoop_got_data,
     input logic snoop_fwd_done,
+    input logic snoop_lost,
     input logic compack,
     input logic rd_grant,
     input logic rd_done,
@@ -40,6 +43,8 @@ module lhn_tracker_read_fsm
     output grant_e        send_state,
     output logic          send_poison,
     output logic          ack_wait,
+    output logic          ack_alone,
+    output logic          spoil,
     output logic          finished
 );
 
@@ -52,6 +57,7 @@ module lhn_tracker_read_fsm
   read_state_e state_q;
   logic        gather_done;
   logic        forward_q;
+  logic        snoop_recall_q;
   logic        home_data;
   grant_e      grant_q;
   logic        poison_q;
@@ -74,6 +80,8 @@ module lhn_tracker_read_fsm
   logic        send_start;
   logic        rsp_start;
   logic        wr_start;
+  logic        lost_answer;
+  logic        spoil_now;
 
   assign result_forward = result.snoop && snoop_is_forward(result.snoop_op);
   assign snoop_answer = snoop_done && snoop_wait_q;
@@ -85,7 +93,10 @@ module lhn_tracker_read_fsm
   assign rd_start = (start && result.mem_read) || (home_data && !rd_used_q);
   assign send_start = gather_done && send_needed_q;
   assign rsp_start = gather_done && !send_needed_q && !forward_q;
-  assign wr_start = snoop_answer && snoop_got_data;
+  assign lost_answer = snoop_answer && snoop_lost;
+  assign spoil_now = (start && result.lost_line) ||
+      (lost_answer && (forward_q || snoop_recall_q));
+  assign wr_start = (snoop_answer && snoop_got_data) || spoil_now;
 
   // State
   always_ff @(posedge clk or negedge rst_n) begin
@@ -98,8 +109,9 @@ module lhn_tracker_read_fsm
 
   always_ff @(posedge clk) begin
     if (start) begin
-      forward_q <= result_forward;
-      grant_q   <= result.grant;
+      forward_q      <= result_forward;
+      snoop_recall_q <= result.snoop && result.snoop_op == SNP_RECALL;
+      grant_q        <= result.grant;
     end
   end
 
@@ -108,7 +120,7 @@ module lhn_tracker_read_fsm
   always_ff @(posedge clk) begin
     if (start) begin
       poison_q <= result.lost_line;
-    end else if (rd_done && rd_error) begin
+    end else if ((rd_done && rd_error) || lost_answer) begin
       poison_q <= 1'b1;
     end
   end
@@ -174,10 +186,13 @@ module lhn_tracker_read_fsm
   assign wr_req = wr_req_q;
   assign send_req = send_req_q;
   assign rsp_req = rsp_req_q;
-  assign response = '{op: RSP_COMP, status: STATUS_OK, grant: grant_q};
+  assign response = '{op: RSP_COMP, status: poison_q ? STATUS_POISON : STATUS_OK, grant: grant_q};
   assign send_state = grant_q;
   assign send_poison = poison_q;
   assign ack_wait = ack_wait_q;
+  assign ack_alone = state_q == READ_CLOSE && ack_wait_q && !(snoop_wait_q || rd_req_q ||
+      rd_wait_q || send_req_q || send_wait_q || rsp_req_q || wr_req_q || wr_wait_q);
+  assign spoil = spoil_now;
   assign finished = state_q == READ_CLOSE && !(snoop_wait_q || rd_req_q || rd_wait_q ||
       send_req_q || send_wait_q || rsp_req_q || wr_req_q || wr_wait_q || ack_wait_q);
 

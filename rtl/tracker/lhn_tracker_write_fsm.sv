@@ -2,7 +2,9 @@
 // The first response goes out at once: CompDBID for an owner writeback, DBID
 // for WriteNoSnp, or a plain Comp for an Evict and a stale writeback. DATA then
 // waits for the write beats and the snoop summary, after which the line is
-// written to memory and WriteNoSnp gets its Comp. CLOSE waits for both.
+// written to memory and WriteNoSnp gets its Comp. CLOSE waits for both. Write data
+// that is given up (its agent quarantined, or overdue) and a lost snoop spoil the
+// line: it is written whole and poisoned, and the Comp carries the error.
 module lhn_tracker_write_fsm
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -19,7 +21,9 @@ module lhn_tracker_write_fsm
 
     input logic snoop_done,
     input logic snoop_got_data,
+    input logic snoop_lost,
     input logic data_done,
+    input logic data_abort,
     input logic rsp_grant,
     input logic wr_grant,
     input logic wr_taken,
@@ -28,6 +32,7 @@ module lhn_tracker_write_fsm
     output trk_response_t response,
     output logic          wr_req,
     output logic          data_wait,
+    output logic          spoil,
     output logic          finished
 );
 
@@ -42,6 +47,9 @@ module lhn_tracker_write_fsm
   logic         no_snoop_write_q;
   logic         takes_data_q;
   logic         got_data_q;
+  logic         aborted_q;
+  logic         lost_q;
+  logic         spoil_now;
   rsp_op_e      rsp_op_q;
   rsp_op_e      first_op;
 
@@ -67,7 +75,8 @@ module lhn_tracker_write_fsm
   // Data is ready once the first response has left and neither the write beats
   // nor a snoop answer are outstanding.
   assign data_ready = state_q == WRITE_DATA && !rsp_req_q && !data_wait_q && !snoop_wait_q;
-  assign wr_start = data_ready && (takes_data_q || got_data_q);
+  assign wr_start = data_ready && (takes_data_q || got_data_q || lost_q);
+  assign spoil_now = (data_abort && data_wait_q) || (snoop_answer && snoop_lost);
   assign rsp_start = start || (data_ready && no_snoop_write_q);
 
   // State
@@ -97,6 +106,17 @@ module lhn_tracker_write_fsm
     end
   end
 
+  // Spoiled line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborted_q <= 1'b0;
+      lost_q    <= 1'b0;
+    end else begin
+      if (start || (data_abort && data_wait_q)) aborted_q <= !start;
+      if (start || snoop_answer) lost_q <= !start && snoop_lost;
+    end
+  end
+
   // Responses: the first one at start, Comp for WriteNoSnp after the data
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,7 +132,7 @@ module lhn_tracker_write_fsm
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       data_wait_q <= 1'b0;
-    end else if (start || dbid_out || data_done) begin
+    end else if (start || dbid_out || data_done || data_abort) begin
       data_wait_q <= dbid_out;
     end
   end
@@ -129,7 +149,12 @@ module lhn_tracker_write_fsm
   end
 
   assign rsp_req   = rsp_req_q;
-  assign response  = '{op: rsp_op_q, status: STATUS_OK, grant: GRANT_I};
+  assign response  = '{
+          op: rsp_op_q,
+          status: aborted_q ? STATUS_ERROR : lost_q ? STATUS_POISON : STATUS_OK,
+          grant: GRANT_I
+      };
+  assign spoil     = spoil_now;
   assign wr_req    = wr_req_q;
   assign data_wait = data_wait_q;
   assign finished  = state_q == WRITE_CLOSE && !(rsp_req_q || wr_req_q || wr_wait_q);

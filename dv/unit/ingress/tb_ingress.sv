@@ -38,6 +38,7 @@ module tb_ingress;
       .req_msg           (req_msg),
       .dir_ing_init_done (dir_ing_init_done),
       .ras_ing_quarantine(ras_ing_quarantine),
+      .ras_watchdog_tick (1'b0),
       .trk_ing_free      (trk_ing_free),
       .ing_alloc_valid   (ing_alloc_valid),
       .ing_alloc_id      (ing_alloc_id),
