@@ -8,6 +8,7 @@ namespace lhn {
 
 namespace {
 constexpr int DROPPED_TXN = 255;  // requests the home must drop carry this ID only
+constexpr int LAST_ATTEMPT = 3;
 }
 
 const char* state_name(Agent::State state) {
@@ -33,13 +34,16 @@ void Agent::reset() {
     din_out.clear();
     free_txns_.clear();
     snoops_seen.clear();
+    held_snoops.clear();
+    faults.clear();
+    quarantined = false;
     for (int txn = DROPPED_TXN - 1; txn >= 0; --txn) free_txns_.push_back(txn);
     held_lines_ = 0;
 }
 
 bool Agent::idle() const {
     return by_line_.empty() && req_out.empty() && srsp_out.empty() && din_out.empty() &&
-           retried_[0].empty() && retried_[1].empty();
+           retried_[0].empty() && retried_[1].empty() && held_snoops.empty();
 }
 
 bool Agent::done(int handle) const {
@@ -272,12 +276,22 @@ void Agent::use_grants(int cls) {
 
 void Agent::on_rsp(const Rsp& rsp) {
     if (rsp.op == RSP_CREDIT_GRANT) {
+        if (faults.ignore_grants) {
+            ++faults.grants_ignored;
+            return;
+        }
         ++spare_grants_[rsp.credit_class];
         use_grants(rsp.credit_class);
         return;
     }
     Request* request = by_txn(rsp.txn, rsp_op_name(rsp.op));
     if (!request) return;
+    if (quarantined && rsp.op == RSP_COMP && rsp.status == STATUS_ERROR) {
+        request->status = rsp.status;
+        request->last_rsp = rsp.op;
+        release(*request);
+        return;
+    }
     if (request->stage != WAIT_RSP && request->stage != WAIT_COMP) {
         env_.report.error("agent %d: %s for %s txn %d, which is not waiting for one", id,
                           rsp_op_name(rsp.op), req_op_name(request->op), rsp.txn);
@@ -448,6 +462,15 @@ void Agent::send_write_data(Request& request) {
     }
     out.line = request.line;
     out.ready_at = env_.now;
+    auto fault = faults.write.find(request.line);
+    if (fault != faults.write.end()) {
+        const AnswerFault applied = fault->second;
+        faults.write.erase(fault);
+        if (applied.lose || applied.beats < BEATS) ++faults.writes_lost;
+        if (applied.lose) return;
+        out.ready_at += static_cast<uint64_t>(applied.delay);
+        out.beats_to_send = applied.beats;
+    }
     din_out.push_back(out);
 }
 
@@ -458,10 +481,16 @@ void Agent::answer(const Snp& snp, int op) {
     const int wait = delay_for != snoop_delay_for_line.end()
                          ? delay_for->second
                          : delay(snoop_delay_min, snoop_delay_max);
+    const AnswerFault* fault = faults.for_snoop(snp.line, snp.attempt);
+    if (fault && fault->lose) {
+        lose_answer(snp);
+        return;
+    }
     OutSrsp out;
     out.msg = make_srsp_msg({op, id, snp.owner, snp.attempt});
     out.line = snp.line;
-    out.ready_at = env_.now + static_cast<uint64_t>(wait);
+    out.ready_at = env_.now + static_cast<uint64_t>(wait + (fault ? fault->delay : 0));
+    out.expected = !quarantined;
     srsp_out.push_back(out);
     if (corrupt_answer_copies) {
         // a corrupted copy that names another answer type, so applying it would show
@@ -480,7 +509,13 @@ void Agent::answer_data(const Snp& snp, int kind, const CacheLine& entry) {
     const int wait = delay_for != snoop_delay_for_line.end()
                          ? delay_for->second
                          : delay(snoop_delay_min, snoop_delay_max);
+    const AnswerFault* fault = faults.for_snoop(snp.line, snp.attempt);
+    if (fault && fault->lose) {
+        lose_answer(snp);
+        return;
+    }
     OutDin out;
+    out.expected = !quarantined;
     for (int beat = 0; beat < BEATS; ++beat) {
         Din din;
         din.kind = kind;
@@ -494,7 +529,7 @@ void Agent::answer_data(const Snp& snp, int kind, const CacheLine& entry) {
         out.beats[beat] = make_din_msg(din);
     }
     out.line = snp.line;
-    out.ready_at = env_.now + static_cast<uint64_t>(wait);
+    out.ready_at = env_.now + static_cast<uint64_t>(wait + (fault ? fault->delay : 0));
     din_out.push_back(out);
     if (corrupt_answer_copies) {
         OutDin copy = out;
@@ -513,6 +548,17 @@ void Agent::answer_data(const Snp& snp, int kind, const CacheLine& entry) {
 void Agent::on_snp(const Snp& snp) {
     if (!coherent) {
         env_.report.error("%s to non-coherent agent %d", describe(snp).c_str(), id);
+        return;
+    }
+    auto held = faults.hold.find({snp.line, snp.attempt});
+    if (held != faults.hold.end() && held->second < 0) {
+        faults.hold.erase(held);
+        lose_answer(snp);
+        return;
+    }
+    if (held != faults.hold.end()) {
+        held_snoops.push_back({env_.now + static_cast<uint64_t>(held->second), snp});
+        faults.hold.erase(held);
         return;
     }
     snoops_seen.push_back(snp);
@@ -541,7 +587,8 @@ void Agent::on_snp(const Snp& snp) {
 
         case SNP_FWD_SHARED:
         case SNP_FWD_UNIQUE: {
-            if (before == I) {
+            // a repeated forward that finds the line in S must not send it again
+            if (before != E && before != M) {
                 answer(snp, SRSP_NO_COPY);
                 break;
             }
@@ -567,9 +614,62 @@ void Agent::on_snp(const Snp& snp) {
     }
 }
 
+// quarantine
+
+void Agent::lose_answer(const Snp& snp) {
+    ++faults.snoops_lost;
+    env_.report.debug("agent %d loses its answer to %s", id, describe(snp).c_str());
+    if (snp.attempt == LAST_ATTEMPT) quarantine();
+}
+
+// The home gives up on the agent after the last attempt times out. Its owned lines are
+// lost and read back poisoned, its copies are gone, and whatever it still sends is dropped.
+void Agent::quarantine() {
+    if (quarantined) return;
+    quarantined = true;
+    quarantine_cycle = env_.now;
+    for (auto& [line, entry] : cache_) {
+        if (entry.state == E || entry.state == M) {
+            LineData lost = env_.golden.get(line);
+            lost.poison = {true, true};
+            env_.golden.set(line, lost);
+        }
+    }
+    for (auto& [line, entry] : cache_)
+        if (entry.state != I) set_state(line, I);
+    for (auto& out : srsp_out) out.expected = false;
+    for (auto& out : din_out) out.expected = false;
+    for (int cls = 0; cls < 2; ++cls) {
+        for (int handle : retried_[cls]) release(requests_[handle]);
+        retried_[cls].clear();
+        spare_grants_[cls] = 0;
+    }
+    env_.model.quarantine(id);
+    env_.regs.quarantine(id);
+    env_.report.info("agent %d quarantined", id);
+}
+
+void Agent::drop_withheld_data() {
+    for (auto it = din_out.begin(); it != din_out.end();) {
+        if (it->next_beat >= it->beats_to_send)
+            it = din_out.erase(it);
+        else
+            ++it;
+    }
+}
+
 // random traffic
 
 void Agent::tick() {
+    for (size_t i = 0; i < held_snoops.size();) {
+        if (held_snoops[i].first <= env_.now) {
+            const Snp snp = held_snoops[i].second;
+            held_snoops.erase(held_snoops.begin() + static_cast<long>(i));
+            on_snp(snp);
+        } else {
+            ++i;
+        }
+    }
     if (!traffic.enabled || !traffic.lines || traffic.lines->empty()) return;
     if (outstanding() >= traffic.max_outstanding) return;
     if (!env_.rng.chance(traffic.rate)) return;

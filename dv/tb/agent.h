@@ -6,6 +6,7 @@
 #include <unordered_map>
 #include <vector>
 
+#include "answer_faults.h"
 #include "common.h"
 #include "home_model.h"
 
@@ -35,6 +36,7 @@ struct OutDin {
     bool expected = true;
     uint64_t ready_at = 0;
     int next_beat = 0;
+    int beats_to_send = BEATS;  // beats past this are withheld
 };
 
 struct IssueOptions {
@@ -133,6 +135,15 @@ public:
     // corrupted copies of snoop answers next to the real ones (must be dropped)
     bool corrupt_answer_copies = false;
 
+    // lost and delayed answers, and quarantine after the last attempt is lost
+    AnswerFaults faults;
+    bool quarantined = false;
+    uint64_t quarantine_cycle = 0;
+    void quarantine();
+    void release_quarantine() { quarantined = false; }
+    void drop_withheld_data();
+    std::vector<std::pair<uint64_t, Snp>> held_snoops;
+
     Traffic traffic;
 
     // queues the channel drivers take from
@@ -162,6 +173,7 @@ private:
     void release(Request& request);
     void present(Request& request, bool credit_used);
     void answer(const Snp& snp, int op);
+    void lose_answer(const Snp& snp);
     void answer_data(const Snp& snp, int kind, const CacheLine& line);
     void send_write_data(Request& request);
     void queue_compack(Request& request);

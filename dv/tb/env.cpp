@@ -54,6 +54,7 @@ Env::Env(Vlhn_top* top, VerilatedContext* context, uint64_t seed)
     : rng(seed), golden(report), model(report, golden, now), ddr(report, rng, now), top_(top),
       context_(context) {
     report.clock = &now;
+    model.regs = &regs;
     for (int index = 0; index < AGENTS; ++index)
         agents.push_back(std::make_unique<Agent>(*this, index));
     rsp_fabric.name = "response";
@@ -174,6 +175,7 @@ void Env::reset_models() {
     touched_.clear();
     apb.phase = Apb::IDLE;
     apb.queue.clear();
+    regs.reset();
 }
 
 void Env::reset_dut(int cycles, bool wait) {
@@ -328,7 +330,8 @@ void Env::drive_din() {
         for (int index = 0; index < AGENTS; ++index) {
             const auto& queue = agents[index]->din_out;
             for (size_t i = 0; i < queue.size(); ++i)
-                if (queue[i].ready_at <= now) ready.push_back({index, static_cast<int>(i)});
+                if (queue[i].ready_at <= now && queue[i].next_beat < queue[i].beats_to_send)
+                    ready.push_back({index, static_cast<int>(i)});
         }
         if (ready.empty()) return;
         // beats of different messages interleave when several are ready
@@ -369,8 +372,8 @@ void Env::drive_apb() {
     top_->apb_pwrite = apb.current.write;
     top_->apb_paddr = static_cast<SData>(apb.current.addr);
     top_->apb_pwdata = apb.current.data;
-    top_->apb_pstrb = 0xf;
-    top_->apb_pprot = 0;
+    top_->apb_pstrb = apb.current.strb;
+    top_->apb_pprot = apb.current.prot;
 }
 
 // sample
@@ -467,6 +470,7 @@ void Env::sample() {
     apb_ready_ = top_->apb_pready;
     apb_rdata_ = top_->apb_prdata;
     apb_slverr_ = top_->apb_pslverr;
+    irq = top_->irq;
 
     if (check_irq && top_->irq) {
         report.error("irq raised in a test without injected errors");
@@ -600,6 +604,7 @@ void Env::process() {
         last_progress = now;
         Agent& agent = *agents[srsp_agent_];
         const OutSrsp out = agent.srsp_out[srsp_index_];
+        if (agent.quarantined) ++quarantine_drops;
         agent.srsp_out.erase(agent.srsp_out.begin() + srsp_index_);
         srsp_agent_ = srsp_index_ = -1;
         report.debug("srsp %s", describe(out.msg.srsp).c_str());
@@ -611,6 +616,7 @@ void Env::process() {
         last_progress = now;
         Agent& agent = *agents[din_agent_];
         OutDin& out = agent.din_out[din_index_];
+        if (agent.quarantined) ++quarantine_drops;
         if (++out.next_beat == BEATS) {
             DinLine line;
             const Din& first = out.beats[0].din;
@@ -650,6 +656,10 @@ void Env::process() {
             ++apb.done;
             if (!apb.current.write) apb.read_data.push_back(apb_rdata_);
             if (apb_slverr_) ++apb.slverr;
+            Apb::Op done = apb.current;
+            if (!done.write) done.data = apb_rdata_;
+            done.slverr = apb_slverr_;
+            apb.log.push_back(done);
             apb.phase = Apb::IDLE;
         } else if (now - apb.started > 16) {
             report.error("APB access to 0x%03x never completed", apb.current.addr);
@@ -661,6 +671,7 @@ void Env::process() {
     }
 
     for (auto& agent : agents) agent->tick();
+    model.tick();
     check_invariants();
 }
 

@@ -13,6 +13,7 @@
 #include "common.h"
 #include "ddr_model.h"
 #include "home_model.h"
+#include "ras_regs.h"
 
 class Vlhn_top;
 class VerilatedContext;
@@ -51,6 +52,9 @@ struct Apb {
         bool write = false;
         int addr = 0;
         uint32_t data = 0;
+        uint32_t strb = 0xf;
+        int prot = 0;
+        bool slverr = false;  // as completed
     };
     Phase phase = IDLE;
     std::deque<Op> queue;
@@ -59,6 +63,7 @@ struct Apb {
     int done = 0;
     std::vector<uint32_t> read_data;
     int slverr = 0;
+    std::vector<Op> log;  // completed accesses, reads with their data
 };
 
 class Env {
@@ -76,6 +81,9 @@ public:
     std::vector<std::unique_ptr<Agent>> agents;
     Fabric rsp_fabric, snp_fabric, dout_fabric;
     Apb apb;
+    RasRegs regs;
+    bool irq = false;
+    uint64_t quarantine_drops = 0;  // messages the home must drop from quarantined agents
 
     Agent& agent(int index) { return *agents.at(index); }
 
@@ -114,6 +122,7 @@ public:
     // APB access driven from the next cycle on
     void apb_read(int addr) { apb.queue.push_back({false, addr, 0}); }
     void apb_write(int addr, uint32_t data) { apb.queue.push_back({true, addr, data}); }
+    void apb_access(const Apb::Op& op) { apb.queue.push_back(op); }
 
 private:
     struct Forward {

@@ -32,6 +32,9 @@ void HomeModel::reset() {
     by_key_.clear();
     by_home_id_.clear();
     dropped_keys_.clear();
+    quarantined_.clear();
+    orphans_.clear();
+    watch_.clear();
     for (auto& row : owed_) row[0] = row[1] = 0;
     for (auto& row : granted_) row[0] = row[1] = 0;
     read_grants_over_writeback_ = 0;
@@ -74,6 +77,13 @@ void HomeModel::on_req(const Req& req, const ReqMeta& meta) {
         txn->must_retry = true;
         return;
     }
+    if (quarantined(req.src)) {
+        txn->rejected = true;
+        ++rejected_requests;
+        if (regs) regs->log(REG_REQ_ERR_LOG, RasRegs::req_log(REQ_ERR_QUARANTINED, req.src,
+                                                              req.txn));
+        return;
+    }
     if (req.credit_used) {
         if (granted_[req.src][txn->cls] > 0) {
             --granted_[req.src][txn->cls];
@@ -105,6 +115,10 @@ void HomeModel::on_rsp(const Rsp& rsp) {
         }
         if (rsp.txn != 0)
             report_.error("credit grant to agent %d carries txn %d", rsp.dest, rsp.txn);
+        if (quarantined(rsp.dest)) {
+            report_.error("credit grant to agent %d, which is quarantined", rsp.dest);
+            return;
+        }
         --owed_[rsp.dest][cls];
         ++granted_[rsp.dest][cls];
         ++grants[cls];
@@ -136,6 +150,14 @@ void HomeModel::on_rsp(const Rsp& rsp) {
         return;
     }
     Txn* txn = it->second.get();
+
+    if (txn->rejected) {
+        if (rsp.op != RSP_COMP || rsp.status != STATUS_ERROR)
+            report_.error("%s for %s from a quarantined agent, expected Comp with status error",
+                          describe(rsp).c_str(), name(*txn).c_str());
+        by_key_.erase(it);
+        return;
+    }
 
     if (rsp.op == RSP_RETRY) {
         if (txn->retired_early && !txn->decided) {
@@ -214,6 +236,20 @@ void HomeModel::on_forward_data(const DeliveryLine& delivery, uint64_t line) {
 
 void HomeModel::on_srsp(const Srsp& srsp, uint64_t line, bool expected_by_sender) {
     if (!expected_by_sender) return;
+    if (srsp.op != SRSP_COMP_ACK) {
+        auto orphan = orphans_.find({srsp.owner, srsp.src, srsp.attempt});
+        if (orphan != orphans_.end()) {
+            orphans_.erase(orphan);
+            ++late_answers_dropped;
+            if (regs) {
+                regs->count(REG_UNEXPECTED_COUNT);
+                regs->raise(IRQ_UNEXPECTED);
+                regs->log(REG_ANSWER_ERR_LOG, RasRegs::answer_log(ANSWER_SNOOP_RESPONSE, srsp.src,
+                                                                  srsp.owner, srsp.attempt));
+            }
+            return;
+        }
+    }
     Event event{EV_SRSP};
     event.srsp = srsp;
     enqueue(line, event);
@@ -221,6 +257,20 @@ void HomeModel::on_srsp(const Srsp& srsp, uint64_t line, bool expected_by_sender
 
 void HomeModel::on_din(const DinLine& din, uint64_t line, bool expected_by_sender) {
     if (!expected_by_sender) return;
+    if (din.kind != DIN_WRITE) {
+        auto orphan = orphans_.find({din.owner, din.src, din.attempt});
+        if (orphan != orphans_.end()) {
+            orphans_.erase(orphan);
+            ++late_answers_dropped;
+            if (regs) {
+                regs->count(REG_UNEXPECTED_COUNT);
+                regs->raise(IRQ_UNEXPECTED);
+                regs->log(REG_ANSWER_ERR_LOG, RasRegs::answer_log(ANSWER_SNOOP_DATA, din.src,
+                                                                  din.owner, din.attempt));
+            }
+            return;
+        }
+    }
     Event event{EV_DIN};
     event.din = din;
     enqueue(line, event);
@@ -390,6 +440,16 @@ void HomeModel::drain(uint64_t line_addr) {
 
 void HomeModel::lookup(LineRec& line, Txn& txn) {
     txn.looked_up = true;
+    if (line.state == DIR_O && quarantined(line.owner)) {
+        txn.lost_line = true;
+        ++lost_lines;
+        if (regs) regs->raise(IRQ_LOST_LINE);
+        line.state = DIR_I;
+        line.presence = 0;
+        line.owner = -1;
+    }
+    for (int agent : quarantined_) line.presence &= ~agent_bit(agent);
+    if (line.state == DIR_S && line.presence == 0) line.state = DIR_I;
     const int r = txn.req.src;
     const AgentSet self = agent_bit(r);
     const DirState state = line.state;
@@ -616,27 +676,51 @@ void HomeModel::apply(LineRec& line, Txn& txn, const Event& event) {
 }
 
 void HomeModel::apply_snp(Txn& txn, const Snp& snp, uint64_t cycle) {
-    if (snp.attempt != 0)
-        report_.error("%s: attempt %d, but every snoop is answered so none is resent",
-                      describe(snp).c_str(), snp.attempt);
+    if (quarantined(snp.dest))
+        report_.error("%s to a quarantined agent", describe(snp).c_str());
     auto it = txn.snoops.find(snp.dest);
     if (it == txn.snoops.end()) {
         report_.error("unexpected %s while %s is the line's head", describe(snp).c_str(),
                       name(txn).c_str());
         return;
     }
-    if (txn.snooped.count(snp.dest)) {
+    Tries& tries = txn.tries[snp.dest];
+    if (snp.attempt == 0 && txn.snooped.count(snp.dest)) {
         report_.error("second %s for %s", describe(snp).c_str(), name(txn).c_str());
         return;
     }
+    if (snp.attempt > 0) {
+        const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
+        if (!txn.snooped.count(snp.dest) || snp.attempt != tries.sent)
+            report_.error("%s for %s out of order, %d attempts sent before", describe(snp).c_str(),
+                          name(txn).c_str(), tries.sent);
+        else if (txn.answers[snp.dest] != A_NONE)
+            report_.error("%s for %s resent after the agent's answer settled it",
+                          describe(snp).c_str(), name(txn).c_str());
+        else if (timeout == 0)
+            report_.error("%s for %s with timeouts disabled", describe(snp).c_str(),
+                          name(txn).c_str());
+        else if (cycle < txn.round_end[snp.attempt - 1] + timeout)
+            report_.error("%s for %s %llu cycles after attempt %d, before the timeout of %llu",
+                          describe(snp).c_str(), name(txn).c_str(),
+                          static_cast<unsigned long long>(cycle - txn.round_end[snp.attempt - 1]),
+                          snp.attempt - 1, static_cast<unsigned long long>(timeout));
+        ++resends;
+    }
+    tries.sent = snp.attempt + 1;
+    if (snp.attempt > 0) watch_.insert(txn.line);
+    txn.round_end[snp.attempt] = std::max(txn.round_end[snp.attempt], cycle);
+    txn.rounds = std::max(txn.rounds, snp.attempt + 1);
     if (it->second != snp.op)
         report_.error("%s for %s, expected %s", describe(snp).c_str(), name(txn).c_str(),
                       snp_op_name(it->second));
     if (is_forward(snp.op) && (snp.fwd_agent != txn.req.src || snp.fwd_txn != txn.req.txn))
         report_.error("%s for %s names the wrong requester", describe(snp).c_str(),
                       name(txn).c_str());
-    txn.snooped.insert(snp.dest);
-    txn.answers[snp.dest] = A_NONE;
+    if (snp.attempt == 0) {
+        txn.snooped.insert(snp.dest);
+        txn.answers[snp.dest] = A_NONE;
+    }
     bind_home_id(txn, snp.owner, "snoop", cycle);
 }
 
@@ -648,9 +732,16 @@ void HomeModel::apply_rsp(Txn& txn, const Rsp& rsp, uint64_t cycle) {
     if (rsp.grant != GRANT_I && txn.kind != K_CU_COMP)
         report_.error("%s for %s grants a state without data", describe(rsp).c_str(),
                       name(txn).c_str());
-    if (rsp.status != STATUS_OK && txn.kind != K_ATOMIC)
+    if (txn.waiter_lost && (rsp.op == RSP_COMP && txn.kind == K_CU_COMP)) {
+        if (rsp.status != STATUS_POISON)
+            report_.error("%s for %s, which waited on a quarantined agent, must carry poison",
+                          describe(rsp).c_str(), name(txn).c_str());
+        check_lost_timing(txn, cycle, "Comp");
+    } else if (rsp.status != STATUS_OK && txn.kind != K_ATOMIC &&
+               !(txn.waiter_lost && rsp.status == STATUS_POISON)) {
         report_.error("%s for %s has status %d", describe(rsp).c_str(), name(txn).c_str(),
                       rsp.status);
+    }
 
     auto complete = [&]() {
         if (txn.completed)
@@ -741,7 +832,7 @@ void HomeModel::apply_data(Txn& txn, const DeliveryLine& delivery, bool from_hom
                     cycle <= txn.last_answer_cycle)
                     report_.error("data-out for %s before the owner answered the forward",
                                   name(txn).c_str());
-                else if (answer->second != A_NO_COPY)
+                else if (answer->second != A_NO_COPY && answer->second != A_LOST)
                     report_.error("data-out for %s although the owner served the forward",
                                   name(txn).c_str());
                 break;
@@ -750,6 +841,13 @@ void HomeModel::apply_data(Txn& txn, const DeliveryLine& delivery, bool from_hom
                 report_.error("data-out for %s, which completes without data", name(txn).c_str());
                 break;
         }
+    }
+    if (from_home && (txn.waiter_lost || txn.lost_line)) {
+        if (!delivery.data.poison[0] || !delivery.data.poison[1])
+            report_.error("data-out for %s, which waited on a quarantined agent, is not poisoned "
+                          "in both beats", name(txn).c_str());
+        if (txn.waiter_lost) check_lost_timing(txn, cycle, "data-out");
+        ++poisoned_waiters;
     }
     if (txn.completed) {
         report_.error("second data for %s", name(txn).c_str());
@@ -770,16 +868,26 @@ void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
         return;
     }
     auto snooped = txn.snoops.find(srsp.src);
+    Tries& tries = txn.tries[srsp.src];
     if (snooped == txn.snoops.end() || !txn.snooped.count(srsp.src) ||
-        txn.answers[srsp.src] != A_NONE) {
+        srsp.attempt >= tries.sent || tries.answered.count(srsp.attempt)) {
         report_.error("testbench: %s does not fit %s", describe(srsp).c_str(), name(txn).c_str());
         return;
     }
+    tries.answered.insert(srsp.attempt);
+    if (txn.answers[srsp.src] != A_NONE) return;  // settled, this only ends the hold
     Answer answer = srsp.op == SRSP_INV_ACK   ? A_INV_ACK
                     : srsp.op == SRSP_NO_COPY ? A_NO_COPY
                                               : A_FWD_DONE;
-    if (answer == A_NO_COPY && is_forward(snooped->second)) ++forwards_no_copy;
-    txn.answers[srsp.src] = answer;
+    // a no-data answer to a recall or forward waits for every earlier attempt
+    const bool final = answer == A_FWD_DONE || snooped->second == SNP_INVALIDATE ||
+                       static_cast<int>(tries.answered.size()) == tries.sent;
+    if (final) settle(txn, srsp.src, answer, cycle);
+}
+
+void HomeModel::settle(Txn& txn, int agent, Answer answer, uint64_t cycle) {
+    if (answer == A_NO_COPY && is_forward(txn.snoops[agent])) ++forwards_no_copy;
+    txn.answers[agent] = answer;
     txn.last_answer_cycle = cycle;
 }
 
@@ -797,14 +905,16 @@ void HomeModel::apply_din(Txn& txn, const DinLine& din, uint64_t cycle) {
         return;
     }
     auto snooped = txn.snoops.find(din.src);
+    Tries& tries = txn.tries[din.src];
     if (snooped == txn.snoops.end() || !txn.snooped.count(din.src) ||
-        txn.answers[din.src] != A_NONE) {
-        report_.error("testbench: snoop data from agent %d does not fit %s", din.src,
-                      name(txn).c_str());
+        din.attempt >= tries.sent || tries.answered.count(din.attempt)) {
+        report_.error("testbench: snoop data from agent %d attempt %d does not fit %s", din.src,
+                      din.attempt, name(txn).c_str());
         return;
     }
-    txn.answers[din.src] = A_DATA;
-    txn.last_answer_cycle = cycle;
+    tries.answered.insert(din.attempt);
+    if (txn.answers[din.src] == A_DATA) return;  // a second copy is never written
+    settle(txn, din.src, A_DATA, cycle);
     txn.have_dirty = true;
     txn.dirty = din;
 }
@@ -850,10 +960,88 @@ void HomeModel::complete_late(Txn* txn, const Event& event) {
 }
 
 bool HomeModel::retire_ready(const Txn& txn) const {
+    if (txn.write_lost && txn.kind == K_WB_DBID && txn.completed) return !holding(txn);
     if (!txn.completed || !answers_done(txn)) return false;
     if (txn.needs_compack && !txn.compack_seen) return false;
     if ((txn.kind == K_WB_DBID || txn.kind == K_WRITE_NOSNP) && !txn.write_seen) return false;
-    return true;
+    return !holding(txn);
+}
+
+// A tracker that resent a snoop keeps its line and home ID until every attempt is
+// answered or the last timeout has expired.
+bool HomeModel::holding(const Txn& txn) const {
+    if (txn.rounds <= 1) return false;
+    bool open = false;
+    for (auto& [agent, tries] : txn.tries)
+        if (static_cast<int>(tries.answered.size()) < tries.sent && !quarantined(agent))
+            open = true;
+    return open && now_ < hold_until(txn);
+}
+
+uint64_t HomeModel::hold_until(const Txn& txn) const {
+    const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
+    return txn.rounds ? txn.round_end[txn.rounds - 1] + timeout : 0;
+}
+
+void HomeModel::check_lost_timing(const Txn& txn, uint64_t cycle, const char* what) {
+    if (cycle < txn.lost_after)
+        report_.error("%s for %s %llu cycles before the last timeout of its quarantined agent "
+                      "expired", what, name(txn).c_str(),
+                      static_cast<unsigned long long>(txn.lost_after - cycle));
+}
+
+void HomeModel::quarantine(int agent) {
+    quarantined_.insert(agent);
+    owed_[agent][0] = owed_[agent][1] = 0;
+    granted_[agent][0] = granted_[agent][1] = 0;
+    const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
+    for (auto& [key, owned] : by_key_) {
+        Txn& txn = *owned;
+        auto snooped = txn.snoops.find(agent);
+        if (snooped != txn.snoops.end() && txn.snooped.count(agent) &&
+            txn.answers[agent] == A_NONE) {
+            txn.answers[agent] = A_LOST;
+            txn.waiter_lost = true;
+            txn.lost_after = std::max(txn.lost_after, txn.round_end[3] + timeout);
+            if (is_forward(snooped->second) || snooped->second == SNP_RECALL) {
+                txn.lost_line = true;
+                ++lost_lines;
+                if (regs) regs->raise(IRQ_LOST_LINE);
+            }
+            if (!is_forward(snooped->second) && snooped->second != SNP_RECALL)
+                golden_.taint(txn.line);
+        }
+        if (txn.req.src == agent && (txn.kind == K_WB_DBID || txn.kind == K_WRITE_NOSNP) &&
+            txn.looked_up && !txn.write_seen)
+            txn.write_lost = true;
+        if (txn.waiter_lost || txn.write_lost) watch_.insert(txn.line);
+    }
+    tick();
+}
+
+void HomeModel::tick() {
+    if (watch_.empty()) return;
+    const std::vector<uint64_t> lines(watch_.begin(), watch_.end());
+    for (uint64_t line_addr : lines) {
+        drain(line_addr);
+        const LineRec& line = rec(line_addr);
+        bool special = false;
+        for (const Txn* txn : line.order)
+            special = special || txn->rounds > 1 || txn->write_lost || txn->waiter_lost;
+        if (!special) watch_.erase(line_addr);
+    }
+}
+
+void HomeModel::write_data_withheld(uint64_t line_addr) {
+    LineRec& line = rec(line_addr);
+    if (line.order.empty()) {
+        report_.error("testbench: no request on line 0x%llx waits for write data",
+                      static_cast<unsigned long long>(line_addr));
+        return;
+    }
+    line.order.front()->write_lost = true;
+    watch_.insert(line_addr);
+    drain(line_addr);
 }
 
 void HomeModel::retire(LineRec& line, Txn* txn) {
@@ -883,10 +1071,28 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         for (int beat = 0; beat < BEATS; ++beat) write.strb[beat] |= txn->write.mask[beat];
         writes = true;
     }
+    if ((txn->lost_line && (txn->kind == K_FORWARD || txn->kind == K_READ_RECALL ||
+                            txn->kind == K_READ_HOME)) ||
+        (txn->write_lost && !txn->write_seen)) {
+        write = ExpectedWrite{};
+        write.strb = full_mask();
+        write.data.poison = {true, true};
+        write.any_bytes = true;
+        write.cause = txn->write_lost ? "poison for write data that never came" : "lost line";
+        writes = true;
+        LineData lost = golden_.get(txn->line);
+        lost.poison = {true, true};
+        golden_.set(txn->line, lost);
+    }
     if (writes) {
         line.expected_writes.push_back(write);
         match_writes(txn->line);
     }
+    if (txn->home_id >= 0)
+        for (auto& [agent, tries] : txn->tries)
+            for (int attempt = 0; attempt < tries.sent; ++attempt)
+                if (!tries.answered.count(attempt) && !quarantined(agent))
+                    orphans_.insert({txn->home_id, agent, attempt});
 
     // the write takes effect at its place in the line's order
     if (txn->kind == K_WRITE_NOSNP) {
@@ -923,7 +1129,7 @@ void HomeModel::match_writes(uint64_t line_addr) {
                 report_.error("memory write (%s) line 0x%llx beat %d: WUSER %d, expected %d",
                               expected.cause.c_str(), static_cast<unsigned long long>(line_addr),
                               beat, seen.data.poison[beat], expected.data.poison[beat]);
-            for (int i = 0; i < BEAT_BYTES; ++i) {
+            for (int i = 0; i < BEAT_BYTES && !expected.any_bytes; ++i) {
                 const int index = beat * BEAT_BYTES + i;
                 if (((seen.strb[beat] >> i) & 1u) &&
                     seen.data.bytes[index] != expected.data.bytes[index]) {

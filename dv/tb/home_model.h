@@ -5,9 +5,11 @@
 #include <map>
 #include <memory>
 #include <set>
+#include <tuple>
 #include <vector>
 
 #include "common.h"
+#include "ras_regs.h"
 
 namespace lhn {
 
@@ -89,6 +91,21 @@ public:
     DirState dir_state(uint64_t line) const;
     AgentSet dir_presence(uint64_t line) const;
 
+    // timeouts, resends and quarantine
+    RasRegs* regs = nullptr;
+    void quarantine(int agent);
+    void release(int agent) { quarantined_.erase(agent); }
+    bool quarantined(int agent) const { return quarantined_.count(agent) != 0; }
+    // the head of the line waits for write data that will never come
+    void write_data_withheld(uint64_t line);
+    // retires heads whose hold or lost write ends without a port event
+    void tick();
+    int resends = 0;
+    int late_answers_dropped = 0;
+    int lost_lines = 0;
+    int poisoned_waiters = 0;
+    int rejected_requests = 0;
+
 private:
     enum Kind {
         K_READ_HOME,     // data from memory after any invalidations
@@ -101,7 +118,13 @@ private:
         K_ATOMIC
     };
 
-    enum Answer { A_NONE, A_INV_ACK, A_NO_COPY, A_FWD_DONE, A_DATA };
+    enum Answer { A_NONE, A_INV_ACK, A_NO_COPY, A_FWD_DONE, A_DATA, A_LOST };
+
+    // attempts of one snoop to one agent
+    struct Tries {
+        int sent = 0;
+        std::set<int> answered;
+    };
 
     struct Txn {
         uint64_t serial = 0;
@@ -136,6 +159,15 @@ private:
         DinLine write;
         bool compack_seen = false;
         std::string row;
+
+        std::map<int, Tries> tries;
+        uint64_t round_end[4] = {};  // when the last snoop of each attempt left
+        int rounds = 0;
+        bool lost_line = false;      // owned by a quarantined agent at lookup
+        bool waiter_lost = false;    // an agent it waits for was quarantined
+        bool write_lost = false;     // its write data will never come
+        uint64_t lost_after = 0;     // quarantine acts only after the last timeout
+        bool rejected = false;       // from a quarantined agent, answered with an error
     };
 
     enum EventKind { EV_SNP, EV_RSP, EV_DOUT, EV_FWD_DATA, EV_SRSP, EV_DIN };
@@ -154,6 +186,7 @@ private:
         LineData data;
         LineMask strb{};
         std::string cause;
+        bool any_bytes = false;  // a poisoned line whose bytes are not defined
     };
 
     struct LineRec {
@@ -198,6 +231,15 @@ private:
     std::map<Key, std::unique_ptr<Txn>> by_key_;
     std::map<int, Txn*> by_home_id_;
     std::set<Key> dropped_keys_;
+    std::set<int> quarantined_;
+    // attempts left unanswered when their tracker retired: (home ID, agent, attempt)
+    std::multiset<std::tuple<int, int, int>> orphans_;
+    std::set<uint64_t> watch_;
+
+    bool holding(const Txn& txn) const;
+    uint64_t hold_until(const Txn& txn) const;
+    void settle(Txn& txn, int agent, Answer answer, uint64_t cycle);
+    void check_lost_timing(const Txn& txn, uint64_t cycle, const char* what);
 
     int owed_[AGENTS][2] = {};
     int granted_[AGENTS][2] = {};

@@ -9,6 +9,15 @@ extern "C" int lhn_ram_flip(int ram_id, int addr, int width) {
     (void)addr;
     lhn::RamFlips& flips = lhn::ram_flips;
     ++flips.reads;
+    if (!flips.targets.empty()) {
+        const lhn::RamFlips::Target target = flips.targets.front();
+        if (ram_id >= target.ram_first && ram_id <= target.ram_last &&
+            (target.addr < 0 || target.addr == addr) && target.bit < width) {
+            flips.targets.pop_front();
+            flips.applied.push_back({ram_id, addr, target.bit, width});
+            return target.bit;
+        }
+    }
     if (!flips.enabled || width <= 0 || !flips.rng.chance(flips.rate)) return -1;
     ++flips.flips;
     if (ram_id >= 0 && ram_id < 16) ++flips.per_ram[ram_id];

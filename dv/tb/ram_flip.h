@@ -2,6 +2,8 @@
 #pragma once
 
 #include <cstdint>
+#include <deque>
+#include <vector>
 
 #include "common.h"
 
@@ -14,6 +16,23 @@ struct RamFlips {
     uint64_t reads = 0;
     uint64_t flips = 0;
     uint64_t per_ram[16] = {};
+
+    // directed flips: the next read of a RAM in [ram_first, ram_last], at addr or any
+    // address (-1), gets this bit flipped
+    struct Target {
+        int ram_first = 0;
+        int ram_last = 0;
+        int addr = -1;
+        int bit = 0;
+    };
+    std::deque<Target> targets;
+    struct Applied {
+        int ram;
+        int addr;
+        int bit;
+        int width;
+    };
+    std::vector<Applied> applied;
 };
 
 extern RamFlips ram_flips;

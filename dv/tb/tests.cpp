@@ -1036,6 +1036,7 @@ void random_run(Env& env, uint64_t cycles, bool backpressure, bool errors) {
     env.run(cycles);
     env.quiesce(100000);
     print_stats(env);
+    if (errors) check_error_registers(env);
 }
 
 // few lines, many agents: forwards, invalidations, crossings and non-coherent writes
@@ -1200,6 +1201,7 @@ std::vector<TestCase> build_registry() {
     for (uint64_t seed : {1, 2})
         list.push_back({"random_hot." + std::to_string(seed), seed, 400000,
                         [](Env& env) { random_hot(env, 60000); }});
+    for (const TestCase& test : ras_tests()) list.push_back(test);
     return list;
 }
 

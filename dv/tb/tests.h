@@ -18,4 +18,8 @@ struct TestCase {
 
 const std::vector<TestCase>& all_tests();
 
+// registers, timeouts, resends, quarantine, watchdog and scrubber
+std::vector<TestCase> ras_tests();
+void check_error_registers(Env& env);
+
 }  // namespace lhn
