@@ -645,8 +645,13 @@ void Agent::quarantine() {
         spare_grants_[cls] = 0;
     }
     env_.model.quarantine(id);
-    env_.regs.quarantine(id);
     env_.report.info("agent %d quarantined", id);
+}
+
+// a grant kept past its reclaim, so the resent request is credit misuse
+void Agent::spend_ignored_grant(int cls) {
+    ++spare_grants_[cls];
+    use_grants(cls);
 }
 
 void Agent::drop_withheld_data() {

@@ -142,6 +142,7 @@ public:
     void quarantine();
     void release_quarantine() { quarantined = false; }
     void drop_withheld_data();
+    void spend_ignored_grant(int cls);
     std::vector<std::pair<uint64_t, Snp>> held_snoops;
 
     Traffic traffic;

@@ -237,6 +237,7 @@ void Ddr::update() {
         b_active_ = false;
         --writes_outstanding_;
         ++writes_done;
+        if (b_txn_.resp != AXI_RESP_OKAY && on_write_error) on_write_error(b_txn_.line, b_txn_.resp);
     }
 }
 

@@ -59,6 +59,7 @@ public:
     // hooks toward the scoreboard and golden values
     std::function<void(const MemWrite&)> on_write;
     std::function<void(uint64_t line, int beat_mask, int resp)> on_read_error;
+    std::function<void(uint64_t line, int resp)> on_write_error;  // at the B response
 
     // forced errors for directed tests: next read (or write) of a line gets this response
     void force_read_error(uint64_t line, int resp, int beat_mask) {

@@ -4,6 +4,7 @@
 #include <cstdio>
 
 #include "Vlhn_top.h"
+#include "ras_account.h"
 #include "verilated.h"
 
 namespace lhn {
@@ -66,7 +67,11 @@ Env::Env(Vlhn_top* top, VerilatedContext* context, uint64_t seed)
     for (Fabric* fabric : {&rsp_fabric, &snp_fabric, &dout_fabric}) fabric->reset();
 
     ddr.on_write = [this](const MemWrite& write) { model.on_mem_write(write); };
-    ddr.on_read_error = [this](uint64_t line, int, int) { golden.taint(line); };
+    ddr.on_read_error = [this](uint64_t line, int, int resp) {
+        golden.taint(line);
+        regs.memory_error(false, resp, line);
+    };
+    ddr.on_write_error = [this](uint64_t line, int resp) { regs.memory_error(true, resp, line); };
     context_->fatalOnError(false);
 
     // A falling edge on rst_n before the first clock edge resets the random start state,
@@ -604,7 +609,7 @@ void Env::process() {
         last_progress = now;
         Agent& agent = *agents[srsp_agent_];
         const OutSrsp out = agent.srsp_out[srsp_index_];
-        if (agent.quarantined) ++quarantine_drops;
+        account_srsp(*this, agent, out);
         agent.srsp_out.erase(agent.srsp_out.begin() + srsp_index_);
         srsp_agent_ = srsp_index_ = -1;
         report.debug("srsp %s", describe(out.msg.srsp).c_str());
@@ -616,7 +621,7 @@ void Env::process() {
         last_progress = now;
         Agent& agent = *agents[din_agent_];
         OutDin& out = agent.din_out[din_index_];
-        if (agent.quarantined) ++quarantine_drops;
+        account_din_beat(*this, agent, out, out.next_beat);
         if (++out.next_beat == BEATS) {
             DinLine line;
             const Din& first = out.beats[0].din;

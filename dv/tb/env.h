@@ -83,7 +83,6 @@ public:
     Apb apb;
     RasRegs regs;
     bool irq = false;
-    uint64_t quarantine_drops = 0;  // messages the home must drop from quarantined agents
 
     Agent& agent(int index) { return *agents.at(index); }
 

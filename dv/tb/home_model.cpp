@@ -19,6 +19,11 @@ bool is_forward(int op) { return op == SNP_FWD_SHARED || op == SNP_FWD_UNIQUE; }
 
 }  // namespace
 
+RasRegs& HomeModel::ras() {
+    static RasRegs spare;
+    return regs ? *regs : spare;
+}
+
 std::string HomeModel::name(const Txn& txn) const {
     char text[200];
     std::snprintf(text, sizeof text, "%s src %d txn %d line 0x%llx (%s)",
@@ -56,6 +61,9 @@ void HomeModel::on_req(const Req& req, const ReqMeta& meta) {
     const Key key{req.src, req.txn};
     if (meta.bad_header || !req_op_known(req.op)) {
         dropped_keys_.insert(key);
+        ras().count(CNT_REQ_HEADER_PARITY);
+        ras().raise(IRQ_REQ_PARITY);
+        ras().log(REG_REQ_ERR_LOG, RasRegs::req_log(REQ_ERR_HEADER, req.src, req.txn));
         return;
     }
     if (by_key_.count(key)) {
@@ -75,13 +83,18 @@ void HomeModel::on_req(const Req& req, const ReqMeta& meta) {
 
     if (meta.bad_payload) {
         txn->must_retry = true;
+        ras().count(CNT_REQ_PAYLOAD_PARITY);
+        ras().raise(IRQ_REQ_PARITY);
+        ras().log(REG_REQ_ERR_LOG, RasRegs::req_log(REQ_ERR_PAYLOAD, req.src, req.txn));
         return;
     }
     if (quarantined(req.src)) {
         txn->rejected = true;
         ++rejected_requests;
-        if (regs) regs->log(REG_REQ_ERR_LOG, RasRegs::req_log(REQ_ERR_QUARANTINED, req.src,
-                                                              req.txn));
+        ras().count(CNT_REQ_QUARANTINED);
+        ras().raise(IRQ_QUARANTINED_TRAFFIC);
+        ras().log(REG_REQ_ERR_LOG,
+                  RasRegs::req_log(REQ_ERR_FROM_QUARANTINED, req.src, req.txn));
         return;
     }
     if (req.credit_used) {
@@ -91,6 +104,9 @@ void HomeModel::on_req(const Req& req, const ReqMeta& meta) {
         } else {
             txn->misuse = true;
             ++credit_misuse;
+            ras().count(CNT_CREDIT_MISUSE);
+            ras().raise(IRQ_CREDIT_MISUSE);
+            ras().log(REG_REQ_ERR_LOG, RasRegs::req_log(REQ_ERR_MISUSE, req.src, req.txn));
         }
     }
     rec(txn->line).order.push_back(txn);
@@ -172,6 +188,7 @@ void HomeModel::on_rsp(const Rsp& rsp) {
             report_.error("Retry for %s carries class %d", name(*txn).c_str(), rsp.credit_class);
         ++owed_[rsp.dest][txn->cls];
         ++retries[txn->cls];
+        ras().count(CNT_RETRY);
         const uint64_t line = txn->line;
         auto& order = rec(line).order;
         auto position = std::find(order.begin(), order.end(), txn);
@@ -241,12 +258,11 @@ void HomeModel::on_srsp(const Srsp& srsp, uint64_t line, bool expected_by_sender
         if (orphan != orphans_.end()) {
             orphans_.erase(orphan);
             ++late_answers_dropped;
-            if (regs) {
-                regs->count(REG_UNEXPECTED_COUNT);
-                regs->raise(IRQ_UNEXPECTED);
-                regs->log(REG_ANSWER_ERR_LOG, RasRegs::answer_log(ANSWER_SNOOP_RESPONSE, srsp.src,
-                                                                  srsp.owner, srsp.attempt));
-            }
+            ras().count(CNT_UNEXPECTED_ANSWER);
+            ras().raise(IRQ_UNEXPECTED);
+            ras().log(REG_ANSWER_ERR_LOG,
+                      RasRegs::answer_log(ANSWER_UNEXPECTED, MSG_SNOOP_RESPONSE, srsp.op,
+                                          srsp.src, srsp.owner, srsp.attempt));
             return;
         }
     }
@@ -262,12 +278,11 @@ void HomeModel::on_din(const DinLine& din, uint64_t line, bool expected_by_sende
         if (orphan != orphans_.end()) {
             orphans_.erase(orphan);
             ++late_answers_dropped;
-            if (regs) {
-                regs->count(REG_UNEXPECTED_COUNT);
-                regs->raise(IRQ_UNEXPECTED);
-                regs->log(REG_ANSWER_ERR_LOG, RasRegs::answer_log(ANSWER_SNOOP_DATA, din.src,
-                                                                  din.owner, din.attempt));
-            }
+            ras().count(CNT_UNEXPECTED_ANSWER, BEATS);
+            ras().raise(IRQ_UNEXPECTED);
+            ras().log(REG_ANSWER_ERR_LOG,
+                      RasRegs::answer_log(ANSWER_UNEXPECTED, MSG_SNOOP_DATA, din.kind, din.src,
+                                          din.owner, din.attempt));
             return;
         }
     }
@@ -394,6 +409,7 @@ void HomeModel::drain(uint64_t line_addr) {
             if (decision == D_GONE) continue;
         }
         if (!head->looked_up) lookup(line, *head);
+        expire_holds(*head);
         if (retire_ready(*head)) {
             retire(line, head);
             continue;
@@ -443,7 +459,10 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
     if (line.state == DIR_O && quarantined(line.owner)) {
         txn.lost_line = true;
         ++lost_lines;
-        if (regs) regs->raise(IRQ_LOST_LINE);
+        ras().count(CNT_LOST_LINE);
+        ras().raise(IRQ_LOST_LINE);
+        // the home ID is not known before the first message, tests leave it out
+        ras().log(REG_RECOVERY_LOG, RasRegs::recovery_log(RECOVERY_LOST_LINE, line.owner, 0));
         line.state = DIR_I;
         line.presence = 0;
         line.owner = -1;
@@ -690,12 +709,12 @@ void HomeModel::apply_snp(Txn& txn, const Snp& snp, uint64_t cycle) {
         return;
     }
     if (snp.attempt > 0) {
-        const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
+        const uint64_t timeout = ras().snoop_timeout();
         if (!txn.snooped.count(snp.dest) || snp.attempt != tries.sent)
             report_.error("%s for %s out of order, %d attempts sent before", describe(snp).c_str(),
                           name(txn).c_str(), tries.sent);
-        else if (txn.answers[snp.dest] != A_NONE)
-            report_.error("%s for %s resent after the agent's answer settled it",
+        else if (txn.answers[snp.dest] != A_NONE || tries.held != A_NONE)
+            report_.error("%s for %s resent to an agent that has answered",
                           describe(snp).c_str(), name(txn).c_str());
         else if (timeout == 0)
             report_.error("%s for %s with timeouts disabled", describe(snp).c_str(),
@@ -706,6 +725,7 @@ void HomeModel::apply_snp(Txn& txn, const Snp& snp, uint64_t cycle) {
                           static_cast<unsigned long long>(cycle - txn.round_end[snp.attempt - 1]),
                           snp.attempt - 1, static_cast<unsigned long long>(timeout));
         ++resends;
+        if (snp.attempt == txn.rounds) ras().raise(IRQ_SNOOP_TIMEOUT);
     }
     tries.sent = snp.attempt + 1;
     if (snp.attempt > 0) watch_.insert(txn.line);
@@ -732,7 +752,11 @@ void HomeModel::apply_rsp(Txn& txn, const Rsp& rsp, uint64_t cycle) {
     if (rsp.grant != GRANT_I && txn.kind != K_CU_COMP)
         report_.error("%s for %s grants a state without data", describe(rsp).c_str(),
                       name(txn).c_str());
-    if (txn.waiter_lost && (rsp.op == RSP_COMP && txn.kind == K_CU_COMP)) {
+    if (txn.write_lost && txn.kind == K_WRITE_NOSNP && rsp.op == RSP_COMP) {
+        if (rsp.status != STATUS_ERROR)
+            report_.error("%s for %s, whose write data never came, must carry an error",
+                          describe(rsp).c_str(), name(txn).c_str());
+    } else if (txn.waiter_lost && (rsp.op == RSP_COMP && txn.kind == K_CU_COMP)) {
         if (rsp.status != STATUS_POISON)
             report_.error("%s for %s, which waited on a quarantined agent, must carry poison",
                           describe(rsp).c_str(), name(txn).c_str());
@@ -782,6 +806,8 @@ void HomeModel::apply_rsp(Txn& txn, const Rsp& rsp, uint64_t cycle) {
                 if (txn.dbid_seen)
                     report_.error("second DBID for %s", name(txn).c_str());
                 txn.dbid_seen = true;
+            } else if (rsp.op == RSP_COMP && txn.write_lost) {
+                complete();
             } else if (rsp.op == RSP_COMP) {
                 if (!txn.dbid_seen || !txn.write_seen || cycle <= txn.write_cycle)
                     report_.error("Comp for %s before its write data arrived", name(txn).c_str());
@@ -875,17 +901,29 @@ void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
         return;
     }
     tries.answered.insert(srsp.attempt);
-    if (txn.answers[srsp.src] != A_NONE) return;  // settled, this only ends the hold
+    if (txn.answers[srsp.src] != A_NONE) {
+        // the agent gave its final answer, so this one only counts for its attempt
+        ras().count(CNT_DUPLICATE_ANSWER);
+        ras().raise(IRQ_UNEXPECTED);
+        ras().log(REG_ANSWER_ERR_LOG,
+                  RasRegs::answer_log(ANSWER_DUPLICATE, MSG_SNOOP_RESPONSE, srsp.op, srsp.src,
+                                      srsp.owner, srsp.attempt));
+        return;
+    }
     Answer answer = srsp.op == SRSP_INV_ACK   ? A_INV_ACK
                     : srsp.op == SRSP_NO_COPY ? A_NO_COPY
                                               : A_FWD_DONE;
     // a no-data answer to a recall or forward waits for every earlier attempt
     const bool final = answer == A_FWD_DONE || snooped->second == SNP_INVALIDATE ||
                        static_cast<int>(tries.answered.size()) == tries.sent;
-    if (final) settle(txn, srsp.src, answer, cycle);
+    if (final)
+        settle(txn, srsp.src, answer, cycle);
+    else
+        tries.held = answer;
 }
 
 void HomeModel::settle(Txn& txn, int agent, Answer answer, uint64_t cycle) {
+    txn.tries[agent].held = A_NONE;
     if (answer == A_NO_COPY && is_forward(txn.snoops[agent])) ++forwards_no_copy;
     txn.answers[agent] = answer;
     txn.last_answer_cycle = cycle;
@@ -913,7 +951,15 @@ void HomeModel::apply_din(Txn& txn, const DinLine& din, uint64_t cycle) {
         return;
     }
     tries.answered.insert(din.attempt);
-    if (txn.answers[din.src] == A_DATA) return;  // a second copy is never written
+    if (txn.answers[din.src] != A_NONE) {
+        // a late copy is never written
+        ras().count(CNT_DUPLICATE_ANSWER, BEATS);
+        ras().raise(IRQ_UNEXPECTED);
+        ras().log(REG_ANSWER_ERR_LOG,
+                  RasRegs::answer_log(ANSWER_DUPLICATE, MSG_SNOOP_DATA, din.kind, din.src,
+                                      din.owner, din.attempt));
+        return;
+    }
     settle(txn, din.src, A_DATA, cycle);
     txn.have_dirty = true;
     txn.dirty = din;
@@ -959,8 +1005,19 @@ void HomeModel::complete_late(Txn* txn, const Event& event) {
     by_key_.erase(Key{txn->req.src, txn->req.txn});
 }
 
+// Held answers become final when the timeout of the last attempt expires.
+void HomeModel::expire_holds(Txn& txn) {
+    if (txn.rounds == 0 || now_ < hold_until(txn)) return;
+    for (auto& [agent, tries] : txn.tries) {
+        if (tries.held != A_NONE && txn.answers[agent] == A_NONE) {
+            settle(txn, agent, tries.held, now_);
+            txn.expired = true;
+        }
+    }
+}
+
 bool HomeModel::retire_ready(const Txn& txn) const {
-    if (txn.write_lost && txn.kind == K_WB_DBID && txn.completed) return !holding(txn);
+    if (txn.write_lost && txn.completed && answers_done(txn)) return !holding(txn);
     if (!txn.completed || !answers_done(txn)) return false;
     if (txn.needs_compack && !txn.compack_seen) return false;
     if ((txn.kind == K_WB_DBID || txn.kind == K_WRITE_NOSNP) && !txn.write_seen) return false;
@@ -980,6 +1037,7 @@ bool HomeModel::holding(const Txn& txn) const {
 
 uint64_t HomeModel::hold_until(const Txn& txn) const {
     const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
+    if (!timeout) return ~0ull;
     return txn.rounds ? txn.round_end[txn.rounds - 1] + timeout : 0;
 }
 
@@ -994,7 +1052,9 @@ void HomeModel::quarantine(int agent) {
     quarantined_.insert(agent);
     owed_[agent][0] = owed_[agent][1] = 0;
     granted_[agent][0] = granted_[agent][1] = 0;
-    const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
+    const uint64_t timeout = ras().snoop_timeout();
+    ras().quarantine(agent);
+    ras().raise(IRQ_QUARANTINE);
     for (auto& [key, owned] : by_key_) {
         Txn& txn = *owned;
         auto snooped = txn.snoops.find(agent);
@@ -1002,12 +1062,16 @@ void HomeModel::quarantine(int agent) {
             txn.answers[agent] == A_NONE) {
             txn.answers[agent] = A_LOST;
             txn.waiter_lost = true;
-            txn.lost_after = std::max(txn.lost_after, txn.round_end[3] + timeout);
-            if (is_forward(snooped->second) || snooped->second == SNP_RECALL) {
-                txn.lost_line = true;
-                ++lost_lines;
-                if (regs) regs->raise(IRQ_LOST_LINE);
+            if (txn.tries[agent].sent == 4) {
+                // the job whose last timeout found the agent silent
+                txn.expired = true;
+                txn.lost_after = std::max(txn.lost_after, txn.round_end[3] + timeout);
+                ras().count(CNT_QUARANTINE);
+                ras().log(REG_REQ_ERR_LOG,
+                          RasRegs::req_log(REQ_ERR_AGENT_QUARANTINED, agent, txn.home_id));
             }
+            if (is_forward(snooped->second) || snooped->second == SNP_RECALL)
+                txn.lost_line = true;
             if (!is_forward(snooped->second) && snooped->second != SNP_RECALL)
                 golden_.taint(txn.line);
         }
@@ -1032,6 +1096,16 @@ void HomeModel::tick() {
     }
 }
 
+void HomeModel::reclaim_credit(int agent, int cls) {
+    if (granted_[agent][cls] <= 0)
+        report_.error("testbench: agent %d holds no granted credit of class %d to reclaim", agent,
+                      cls);
+    --granted_[agent][cls];
+    ras().count(CNT_CREDIT_RECLAIM);
+    ras().raise(IRQ_CREDIT_RECLAIM);
+    ras().log(REG_RECOVERY_LOG, RasRegs::recovery_log(RECOVERY_CREDIT, agent, 0, cls));
+}
+
 void HomeModel::write_data_withheld(uint64_t line_addr) {
     LineRec& line = rec(line_addr);
     if (line.order.empty()) {
@@ -1039,7 +1113,12 @@ void HomeModel::write_data_withheld(uint64_t line_addr) {
                       static_cast<unsigned long long>(line_addr));
         return;
     }
-    line.order.front()->write_lost = true;
+    Txn& head = *line.order.front();
+    head.write_lost = true;
+    ras().count(CNT_WATCHDOG);
+    ras().raise(IRQ_WATCHDOG);
+    ras().log(REG_RECOVERY_LOG,
+              RasRegs::recovery_log(RECOVERY_WRITE_DATA, head.req.src, head.home_id));
     watch_.insert(line_addr);
     drain(line_addr);
 }
@@ -1088,11 +1167,18 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         line.expected_writes.push_back(write);
         match_writes(txn->line);
     }
-    if (txn->home_id >= 0)
-        for (auto& [agent, tries] : txn->tries)
-            for (int attempt = 0; attempt < tries.sent; ++attempt)
-                if (!tries.answered.count(attempt) && !quarantined(agent))
-                    orphans_.insert({txn->home_id, agent, attempt});
+    for (auto& [agent, tries] : txn->tries)
+        for (int attempt = 0; attempt < tries.sent; ++attempt)
+            if (!tries.answered.count(attempt) && !quarantined(agent)) {
+                if (txn->home_id >= 0) orphans_.insert({txn->home_id, agent, attempt});
+                txn->expired = true;
+            }
+    if (txn->rounds > 1 || txn->expired) {
+        const int timeouts = txn->rounds - 1 + (txn->expired ? 1 : 0);
+        ras().count(CNT_RESEND, static_cast<uint64_t>(txn->rounds - 1));
+        ras().count(CNT_SNOOP_TIMEOUT, static_cast<uint64_t>(timeouts));
+        if (timeouts) ras().raise(IRQ_SNOOP_TIMEOUT);
+    }
 
     // the write takes effect at its place in the line's order
     if (txn->kind == K_WRITE_NOSNP) {

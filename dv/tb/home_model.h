@@ -98,6 +98,8 @@ public:
     bool quarantined(int agent) const { return quarantined_.count(agent) != 0; }
     // the head of the line waits for write data that will never come
     void write_data_withheld(uint64_t line);
+    // the watchdog freed a tracker held for a granted credit
+    void reclaim_credit(int agent, int cls);
     // retires heads whose hold or lost write ends without a port event
     void tick();
     int resends = 0;
@@ -124,6 +126,7 @@ private:
     struct Tries {
         int sent = 0;
         std::set<int> answered;
+        Answer held = A_NONE;  // a no-data answer waiting for the earlier attempts
     };
 
     struct Txn {
@@ -168,6 +171,7 @@ private:
         bool write_lost = false;     // its write data will never come
         uint64_t lost_after = 0;     // quarantine acts only after the last timeout
         bool rejected = false;       // from a quarantined agent, answered with an error
+        bool expired = false;        // the last timeout ended the job
     };
 
     enum EventKind { EV_SNP, EV_RSP, EV_DOUT, EV_FWD_DATA, EV_SRSP, EV_DIN };
@@ -236,6 +240,8 @@ private:
     std::multiset<std::tuple<int, int, int>> orphans_;
     std::set<uint64_t> watch_;
 
+    RasRegs& ras();
+    void expire_holds(Txn& txn);
     bool holding(const Txn& txn) const;
     uint64_t hold_until(const Txn& txn) const;
     void settle(Txn& txn, int agent, Answer answer, uint64_t cycle);

@@ -6,48 +6,51 @@ namespace lhn {
 
 namespace {
 
+const char* const counter_names[COUNTERS] = {
+    "DIR_CE_COUNT", "DIR_UE_COUNT", "LB_CE_COUNT", "LB_UE_COUNT", "ALC_CE_COUNT",
+    "ALC_UE_COUNT", "REQ_HEADER_PARITY_COUNT", "REQ_PAYLOAD_PARITY_COUNT",
+    "SRSP_PARITY_COUNT", "DIN_HEADER_PARITY_COUNT", "DIN_PAYLOAD_PARITY_COUNT",
+    "UNEXPECTED_ANSWER_COUNT", "DUPLICATE_ANSWER_COUNT", "UNEXPECTED_WRITE_COUNT",
+    "CREDIT_MISUSE_COUNT", "RETRY_COUNT", "AXI_READ_ERROR_COUNT", "AXI_WRITE_ERROR_COUNT",
+    "SNOOP_TIMEOUT_COUNT", "RESEND_COUNT", "QUARANTINE_COUNT", "QUARANTINE_DROP_COUNT",
+    "REQ_QUARANTINED_COUNT", "WATCHDOG_COUNT", "CREDIT_RECLAIM_COUNT", "LOST_LINE_COUNT",
+    "BCAST_OVERFLOW_COUNT"};
+
 std::vector<RegSpec> build_table() {
     std::vector<RegSpec> table = {
         {REG_ID, "ID", REG_RO, 0xffffffffu,
          static_cast<uint32_t>(AGENTS) | (static_cast<uint32_t>(TRACKERS) << 16) | (1u << 24)},
         {REG_GEOMETRY, "GEOMETRY", REG_RO, 0x00ffffffu,
          static_cast<uint32_t>(SETS) | (static_cast<uint32_t>(WAYS) << 16)},
-        {REG_CTRL, "CTRL", REG_RW, 0x3u, 0},
-        {REG_SNOOP_TIMEOUT, "SNOOP_TIMEOUT", REG_RW, 0xffffu, 1024},
-        {REG_SCRUB_INTERVAL, "SCRUB_INTERVAL", REG_RW, 0xffffffu, 4096},
-        {REG_WATCHDOG, "WATCHDOG", REG_RW, 0xffffffu, 65535},
+        {REG_CTRL, "CTRL", REG_RW, 0x1u, 0},
+        {REG_SNOOP_TIMEOUT, "SNOOP_TIMEOUT", REG_RW, 0xffffu, 0x400},
+        {REG_SCRUB_INTERVAL, "SCRUB_INTERVAL", REG_RW, 0xffffffu, 0x1000},
+        {REG_WATCHDOG, "WATCHDOG", REG_RW, 0xffffffu, 0xffff},
         {REG_IRQ_STATUS, "IRQ_STATUS", REG_RW1C, IRQ_BITS, 0},
         {REG_IRQ_ENABLE, "IRQ_ENABLE", REG_RW, IRQ_BITS, IRQ_ENABLE_RESET},
-        {REG_DIR_CE_COUNT, "DIR_CE_COUNT", REG_COUNTER, 0xffffffffu, 0},
-        {REG_DIR_UE_COUNT, "DIR_UE_COUNT", REG_COUNTER, 0xffffffffu, 0},
-        {REG_LB_CE_COUNT, "LB_CE_COUNT", REG_COUNTER, 0xffffffffu, 0},
-        {REG_LB_UE_COUNT, "LB_UE_COUNT", REG_COUNTER, 0xffffffffu, 0},
-        {REG_PARITY_COUNT, "PARITY_COUNT", REG_COUNTER, 0xffffffffu, 0},
-        {REG_UNEXPECTED_COUNT, "UNEXPECTED_COUNT", REG_COUNTER, 0xffffffffu, 0},
-        {REG_RETRY_COUNT, "RETRY_COUNT", REG_COUNTER, 0xffffffffu, 0},
-        {REG_CREDIT_MISUSE_COUNT, "CREDIT_MISUSE_COUNT", REG_COUNTER, 0xffffffffu, 0},
-        {REG_AXI_ERROR_COUNT, "AXI_ERROR_COUNT", REG_COUNTER, 0xffffffffu, 0},
-        {REG_QUARANTINE_DROP_COUNT, "QUARANTINE_DROP_COUNT", REG_COUNTER, 0xffffffffu, 0},
-        {REG_DIR_ERR_LOG, "DIR_ERR_LOG", REG_RW1C, 0x07fffff3u, 0},
-        {REG_REQ_ERR_LOG, "REQ_ERR_LOG", REG_RW1C, 0x00ff7f07u, 0},
-        {REG_ANSWER_ERR_LOG, "ANSWER_ERR_LOG", REG_RW1C, 0x037f7f0fu, 0},
-        {REG_AXI_ERR_LOG, "AXI_ERR_LOG", REG_RW1C, 0x0000000fu, 0},
+        {REG_DIR_ERR_LOG, "DIR_ERR_LOG", REG_LOG, 0x87fffff3u, 0},
+        {REG_LB_ERR_LOG, "LB_ERR_LOG", REG_LOG, 0x807fff07u, 0},
+        {REG_REQ_ERR_LOG, "REQ_ERR_LOG", REG_LOG, 0x80ff7f0fu, 0},
+        {REG_ANSWER_ERR_LOG, "ANSWER_ERR_LOG", REG_LOG, 0x837f7fffu, 0},
+        {REG_AXI_ERR_LOG, "AXI_ERR_LOG", REG_LOG, 0x8000000fu, 0},
         {REG_AXI_ERR_LINE_LO, "AXI_ERR_LINE_LO", REG_RO, 0xffffffffu, 0},
         {REG_AXI_ERR_LINE_HI, "AXI_ERR_LINE_HI", REG_RO, 0x3ffu, 0},
+        {REG_RECOVERY_LOG, "RECOVERY_LOG", REG_LOG, 0x80ff7f07u, 0},
         {REG_SCRUB_STATUS, "SCRUB_STATUS", REG_RO, 0x800007ffu, 0},
+        {REG_BCAST_MODE, "BCAST_MODE", REG_RW1C, 0x1u, 0},
     };
-    static const char* quarantine_names[] = {"QUARANTINE0", "QUARANTINE1", "QUARANTINE2",
-                                             "QUARANTINE3"};
     for (int i = 0; i < 4; ++i) {
         const int first = 32 * i;
         const int count = std::clamp(AGENTS - first, 0, 32);
         const uint32_t mask = count == 32 ? 0xffffffffu : (1u << count) - 1u;
-        table.push_back({REG_QUARANTINE0 + 4 * i, quarantine_names[i], REG_RW1C, mask, 0});
+        table.push_back({REG_QUARANTINE0 + 4 * i, "QUARANTINE" + std::to_string(i), REG_RW1C,
+                         mask, 0});
     }
-    static const char* bcast_names[] = {"BCAST_SET0", "BCAST_SET1", "BCAST_SET2", "BCAST_SET3",
-                                        "BCAST_SET4", "BCAST_SET5", "BCAST_SET6", "BCAST_SET7"};
     for (int i = 0; i < 8; ++i)
-        table.push_back({REG_BCAST_SET0 + 4 * i, bcast_names[i], REG_RW, 0x87ffffffu, 0});
+        table.push_back({REG_BCAST_SET0 + 4 * i, "BCAST_SET" + std::to_string(i), REG_BCAST,
+                         0x87ffffffu, 0});
+    for (int k = 0; k < COUNTERS; ++k)
+        table.push_back({counter_offset(k), counter_names[k], REG_RC, 0xffffffffu, 0});
     std::sort(table.begin(), table.end(),
               [](const RegSpec& a, const RegSpec& b) { return a.offset < b.offset; });
     return table;
@@ -89,42 +92,51 @@ void RasRegs::write(int offset, uint32_t data) {
         case REG_RW:
             value = data & spec->mask;
             break;
-        case REG_COUNTER:
+        case REG_RC:
             value = 0;
             break;
         case REG_RW1C:
-            // a log clears as a whole when its valid bit is written, so it can take the next
-            // first error
-            if (offset >= REG_DIR_ERR_LOG && offset <= REG_AXI_ERR_LOG) {
-                if (data & 1u) {
-                    value = 0;
-                    if (offset == REG_AXI_ERR_LOG) {
-                        value_[index(REG_AXI_ERR_LINE_LO)] = 0;
-                        value_[index(REG_AXI_ERR_LINE_HI)] = 0;
-                    }
-                }
-            } else {
-                value &= ~(data & spec->mask);
-            }
+            value &= ~(data & spec->mask);
+            break;
+        case REG_LOG:
+            if (data & LOG_VALID)
+                value = 0;
+            else if (data & LOG_OVERFLOW)
+                value &= ~LOG_OVERFLOW;
+            break;
+        case REG_BCAST:
+            // software can only clear an entry
+            if (!(data & (1u << 31))) value = 0;
             break;
     }
 }
 
-void RasRegs::count(int offset, uint64_t events) {
-    uint32_t& value = value_[index(offset)];
+void RasRegs::count(int counter, uint64_t events) {
+    uint32_t& value = value_[index(counter_offset(counter))];
     const uint64_t sum = static_cast<uint64_t>(value) + events;
     value = sum > 0xffffffffull ? 0xffffffffu : static_cast<uint32_t>(sum);
 }
 
 void RasRegs::log(int offset, uint32_t entry) {
     uint32_t& value = value_[index(offset)];
-    if (value & 1u) return;
-    value = entry | 1u;
+    if (value & LOG_VALID)
+        value |= LOG_OVERFLOW;
+    else
+        value = entry | LOG_VALID;
+}
+
+void RasRegs::memory_error(bool write, int resp, uint64_t line) {
+    count(write ? CNT_AXI_WRITE_ERROR : CNT_AXI_READ_ERROR);
+    raise(write ? IRQ_AXI_WRITE : IRQ_AXI_READ);
+    if (!(value_[index(REG_AXI_ERR_LOG)] & LOG_VALID)) {
+        value_[index(REG_AXI_ERR_LINE_LO)] = static_cast<uint32_t>(line);
+        value_[index(REG_AXI_ERR_LINE_HI)] = static_cast<uint32_t>(line >> 32) & 0x3ffu;
+    }
+    log(REG_AXI_ERR_LOG, (write ? 2u : 0u) | (static_cast<uint32_t>(resp & 3) << 2));
 }
 
 void RasRegs::quarantine(int agent) {
     value_[index(REG_QUARANTINE0 + 4 * (agent / 32))] |= 1u << (agent % 32);
-    raise(IRQ_QUARANTINE);
 }
 
 bool RasRegs::quarantined(int agent) const {
@@ -135,15 +147,24 @@ bool RasRegs::irq() const {
     return (read(REG_IRQ_STATUS) & read(REG_IRQ_ENABLE)) != 0;
 }
 
-uint32_t RasRegs::req_log(int kind, int agent, int txn) {
-    return 1u | (static_cast<uint32_t>(kind) << 1) | (static_cast<uint32_t>(agent) << 8) |
-           (static_cast<uint32_t>(txn & 0xff) << 16);
+uint32_t RasRegs::req_log(int cause, int agent, int txn) {
+    return LOG_VALID | (static_cast<uint32_t>(cause) << 1) |
+           (static_cast<uint32_t>(agent & 0x7f) << 8) | (static_cast<uint32_t>(txn & 0xff) << 16);
 }
 
-uint32_t RasRegs::answer_log(int type, int agent, int home_id, int attempt) {
-    return 1u | (static_cast<uint32_t>(type) << 1) | (static_cast<uint32_t>(agent) << 8) |
+uint32_t RasRegs::answer_log(int cause, int message, int op, int agent, int home_id,
+                             int attempt) {
+    return LOG_VALID | (static_cast<uint32_t>(cause) << 1) |
+           (static_cast<uint32_t>(message) << 4) | (static_cast<uint32_t>(op & 3) << 6) |
+           (static_cast<uint32_t>(agent & 0x7f) << 8) |
            (static_cast<uint32_t>(home_id & 0x7f) << 16) |
            (static_cast<uint32_t>(attempt & 3) << 24);
+}
+
+uint32_t RasRegs::recovery_log(int cause, int agent, int home_id, int cls) {
+    return LOG_VALID | (static_cast<uint32_t>(cause) << 1) |
+           (static_cast<uint32_t>(agent & 0x7f) << 8) |
+           (static_cast<uint32_t>(home_id & 0x7f) << 16) | (static_cast<uint32_t>(cls & 1) << 23);
 }
 
 }  // namespace lhn

@@ -9,11 +9,11 @@
 
 namespace lhn {
 
-enum RegAccess { REG_RO, REG_RW, REG_RW1C, REG_COUNTER };
+enum RegAccess { REG_RO, REG_RW, REG_RW1C, REG_RC, REG_LOG, REG_BCAST };
 
 struct RegSpec {
     int offset;
-    const char* name;
+    std::string name;
     RegAccess access;
     uint32_t mask;   // bits that exist
     uint32_t reset;
@@ -28,25 +28,53 @@ constexpr int REG_SCRUB_INTERVAL = 0x018;
 constexpr int REG_WATCHDOG = 0x01c;
 constexpr int REG_IRQ_STATUS = 0x020;
 constexpr int REG_IRQ_ENABLE = 0x024;
-constexpr int REG_DIR_CE_COUNT = 0x030;
-constexpr int REG_DIR_UE_COUNT = 0x034;
-constexpr int REG_LB_CE_COUNT = 0x038;
-constexpr int REG_LB_UE_COUNT = 0x03c;
-constexpr int REG_PARITY_COUNT = 0x040;
-constexpr int REG_UNEXPECTED_COUNT = 0x044;
-constexpr int REG_RETRY_COUNT = 0x048;
-constexpr int REG_CREDIT_MISUSE_COUNT = 0x04c;
-constexpr int REG_AXI_ERROR_COUNT = 0x050;
-constexpr int REG_QUARANTINE_DROP_COUNT = 0x054;
 constexpr int REG_DIR_ERR_LOG = 0x060;
+constexpr int REG_LB_ERR_LOG = 0x064;
 constexpr int REG_REQ_ERR_LOG = 0x068;
 constexpr int REG_ANSWER_ERR_LOG = 0x06c;
 constexpr int REG_AXI_ERR_LOG = 0x070;
 constexpr int REG_AXI_ERR_LINE_LO = 0x074;
 constexpr int REG_AXI_ERR_LINE_HI = 0x078;
+constexpr int REG_RECOVERY_LOG = 0x07c;
 constexpr int REG_QUARANTINE0 = 0x080;
 constexpr int REG_BCAST_SET0 = 0x0a0;
 constexpr int REG_SCRUB_STATUS = 0x0c0;
+constexpr int REG_BCAST_MODE = 0x0c4;
+constexpr int REG_COUNTER0 = 0x100;
+
+// event counters, at REG_COUNTER0 + 4k
+enum Counter : int {
+    CNT_DIR_CE = 0,
+    CNT_DIR_UE,
+    CNT_LB_CE,
+    CNT_LB_UE,
+    CNT_ALC_CE,
+    CNT_ALC_UE,
+    CNT_REQ_HEADER_PARITY,
+    CNT_REQ_PAYLOAD_PARITY,
+    CNT_SRSP_PARITY,
+    CNT_DIN_HEADER_PARITY,
+    CNT_DIN_PAYLOAD_PARITY,
+    CNT_UNEXPECTED_ANSWER,
+    CNT_DUPLICATE_ANSWER,
+    CNT_UNEXPECTED_WRITE,
+    CNT_CREDIT_MISUSE,
+    CNT_RETRY,
+    CNT_AXI_READ_ERROR,
+    CNT_AXI_WRITE_ERROR,
+    CNT_SNOOP_TIMEOUT,
+    CNT_RESEND,
+    CNT_QUARANTINE,
+    CNT_QUARANTINE_DROP,
+    CNT_REQ_QUARANTINED,
+    CNT_WATCHDOG,
+    CNT_CREDIT_RECLAIM,
+    CNT_LOST_LINE,
+    CNT_BCAST_OVERFLOW,
+    COUNTERS
+};
+
+constexpr int counter_offset(int counter) { return REG_COUNTER0 + 4 * counter; }
 
 // interrupt status bits
 enum IrqBit : int {
@@ -64,20 +92,31 @@ enum IrqBit : int {
     IRQ_WATCHDOG = 11,
     IRQ_BCAST_OVERFLOW = 12,
     IRQ_LOST_LINE = 13,
-    IRQ_ALC_ERROR = 14
+    IRQ_ALC_UE = 14,
+    IRQ_SNOOP_TIMEOUT = 15,
+    IRQ_CREDIT_RECLAIM = 16,
+    IRQ_QUARANTINED_TRAFFIC = 17
 };
 
-constexpr uint32_t IRQ_BITS = 0x7fffu;
+constexpr uint32_t IRQ_BITS = 0x3ffffu;
 constexpr uint32_t IRQ_ENABLE_RESET = (1u << IRQ_DIR_UE) | (1u << IRQ_LB_UE) |
                                       (1u << IRQ_AXI_WRITE) | (1u << IRQ_QUARANTINE) |
                                       (1u << IRQ_WATCHDOG) | (1u << IRQ_BCAST_OVERFLOW) |
-                                      (1u << IRQ_LOST_LINE) | (1u << IRQ_ALC_ERROR);
+                                      (1u << IRQ_LOST_LINE) | (1u << IRQ_ALC_UE);
 
-// log field codes
-enum ReqErrKind { REQ_ERR_HEADER = 0, REQ_ERR_PAYLOAD = 1, REQ_ERR_MISUSE = 2,
-                  REQ_ERR_QUARANTINED = 3 };
-enum AnswerErrType { ANSWER_SNOOP_RESPONSE = 0, ANSWER_SNOOP_DATA = 1, ANSWER_WRITE_DATA = 2,
-                     ANSWER_COMPACK = 3, ANSWER_PARITY = 4 };
+constexpr uint32_t LOG_VALID = 1u;
+constexpr uint32_t LOG_OVERFLOW = 1u << 31;
+
+// log causes
+enum ReqErrCause { REQ_ERR_HEADER = 0, REQ_ERR_PAYLOAD = 1, REQ_ERR_MISUSE = 2,
+                   REQ_ERR_FROM_QUARANTINED = 3, REQ_ERR_AGENT_QUARANTINED = 4 };
+enum AnswerErrCause { ANSWER_UNEXPECTED = 0, ANSWER_DUPLICATE = 1, ANSWER_SRSP_PARITY = 2,
+                      ANSWER_DIN_HEADER = 3, ANSWER_DIN_PAYLOAD = 4,
+                      ANSWER_FROM_QUARANTINED = 5 };
+enum AnswerMessage { MSG_SNOOP_RESPONSE = 0, MSG_COMPACK = 1, MSG_SNOOP_DATA = 2,
+                     MSG_WRITE_DATA = 3 };
+enum RecoveryCause { RECOVERY_WRITE_DATA = 0, RECOVERY_COMPACK = 1, RECOVERY_CREDIT = 2,
+                     RECOVERY_LOST_LINE = 3 };
 
 const std::vector<RegSpec>& register_table();
 const RegSpec* find_register(int offset);
@@ -98,18 +137,23 @@ public:
     void set_dont_care(int offset, uint32_t bits) { loose_[index(offset)] = bits; }
 
     // events
-    void count(int offset, uint64_t events = 1);
+    void count(int counter, uint64_t events = 1);
     void raise(int bit) { value_[index(REG_IRQ_STATUS)] |= 1u << bit; }
-    void log(int offset, uint32_t value);  // first error after the valid bit was cleared
+    // the first event of a log group after its valid bit was cleared; later ones overflow
+    void log(int offset, uint32_t value);
     void quarantine(int agent);
+    void memory_error(bool write, int resp, uint64_t line);
     bool irq() const;
 
     uint32_t snoop_timeout() const { return read(REG_SNOOP_TIMEOUT) & 0xffffu; }
     uint32_t watchdog() const { return read(REG_WATCHDOG) & 0xffffffu; }
+    uint32_t counter(int counter) const { return read(counter_offset(counter)); }
     bool quarantined(int agent) const;
 
-    static uint32_t req_log(int kind, int agent, int txn);
-    static uint32_t answer_log(int type, int agent, int home_id, int attempt);
+    static uint32_t req_log(int cause, int agent, int txn);
+    static uint32_t answer_log(int cause, int message, int op, int agent, int home_id,
+                               int attempt);
+    static uint32_t recovery_log(int cause, int agent, int home_id, int cls = 0);
 
 private:
     static int index(int offset) { return offset >> 2; }

@@ -8,7 +8,8 @@ TB_CHECKERS ?= $(sort $(wildcard dv/checkers/*.sv))
 VERILATOR_COVERAGE ?= verilator_coverage
 
 TB_SRCS := $(addprefix $(TB_DIR)/,tb_main.cpp env.cpp agent.cpp home_model.cpp \
-  ddr_model.cpp msg.cpp common.cpp tests.cpp ram_flip.cpp ras_regs.cpp tests_ras.cpp)
+  ddr_model.cpp msg.cpp common.cpp tests.cpp ram_flip.cpp ras_regs.cpp ras_account.cpp \
+  tests_ras.cpp)
 TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.h) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv \
   rtl/*/*.f) $(TB_CHECKERS)
 

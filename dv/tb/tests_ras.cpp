@@ -123,11 +123,9 @@ void ras_setup(Env& env, uint32_t timeout) {
     if (timeout) set_timeout(env, timeout);
 }
 
-void expect_quarantine_regs(Env& env, const char* when) {
-    for (int i = 0; i < 4; ++i) expect_reg(env, REG_QUARANTINE0 + 4 * i, when);
-    expect_reg(env, REG_IRQ_STATUS, when);
-    expect_reg(env, REG_QUARANTINE_DROP_COUNT, when);
-    expect_irq(env, when);
+void expect_all_regs_except_scrub(Env& env, const char* when) {
+    env.regs.set_dont_care(REG_SCRUB_STATUS, 0x800007ffu);
+    expect_all_regs(env, when);
 }
 
 void release_agent(Env& env, int agent) {
@@ -136,74 +134,85 @@ void release_agent(Env& env, int agent) {
     env.agent(agent).release_quarantine();
 }
 
-void sync_drop_count(Env& env) {
-    env.regs.count(REG_QUARANTINE_DROP_COUNT, env.quarantine_drops);
-    env.quarantine_drops = 0;
+// every register against the model, and the pin, once the events have settled
+void settle_and_check(Env& env, const char* when) {
+    env.run(40);
+    expect_all_regs(env, when);
+    expect_irq(env, when);
 }
 
 // directed: registers
 
 void test_registers_reset(Env& env) {
     env.check_irq = false;
-    // every register in the first cycles after reset, before the init walk ends
+    const auto& table = register_table();
+
+    // every register from the first cycle after reset, while the init walk runs
     env.reset_dut(6, false);
-    for (const RegSpec& spec : register_table()) env.apb_read(spec.offset);
     const size_t first = env.apb.log.size();
-    env.run_until([&] { return env.apb.queue.empty() && env.apb.phase == Apb::IDLE; }, 400,
+    for (const RegSpec& spec : table) env.apb_read(spec.offset);
+    env.run_until([&] { return env.apb.log.size() >= first + table.size(); }, 400,
                   "the reads after reset");
+    check(env, env.apb.log[first].addr == table.front().offset, "log order");
     check(env, !env.init_done, "the init walk ended before the register reads did");
-    size_t index = first - register_table().size();
-    for (const RegSpec& spec : register_table()) {
-        const Apb::Op& done = env.apb.log.at(index++);
-        check(env, done.addr == spec.offset && !done.slverr && done.data == spec.reset,
-              "%s after reset: 0x%08x%s, expected 0x%08x", spec.name, done.data,
-              done.slverr ? " with PSLVERR" : "", spec.reset);
+    for (size_t i = 0; i < table.size(); ++i) {
+        const Apb::Op& done = env.apb.log.at(first + i);
+        check(env, done.addr == table[i].offset && !done.slverr && done.data == table[i].reset,
+              "%s after reset: 0x%08x%s, expected 0x%08x", table[i].name.c_str(), done.data,
+              done.slverr ? " with PSLVERR" : "", table[i].reset);
     }
     env.wait_init();
 
-    // unmapped words answer PSLVERR, mapped ones never
-    int errors = 0, mapped_errors = 0;
-    for (int offset = 0; offset < 0x1000; offset += 4) {
-        const size_t before = env.apb.log.size();
-        env.apb_read(offset);
-        env.run_until([&] { return env.apb.log.size() > before; }, 64, "an APB read");
-        const bool slverr = env.apb.log.back().slverr;
-        if (env.regs.mapped(offset)) {
-            mapped_errors += slverr;
+    // unmapped words read 0 with PSLVERR, mapped ones never raise it
+    int missing = 0, spurious = 0, nonzero = 0;
+    const size_t before = env.apb.log.size();
+    for (int offset = 0; offset < 0x1000; offset += 4) env.apb_read(offset);
+    env.run_until([&] { return env.apb.log.size() >= before + 1024; }, 4000, "the read sweep");
+    for (int i = 0; i < 1024; ++i) {
+        const Apb::Op& done = env.apb.log[before + static_cast<size_t>(i)];
+        if (env.regs.mapped(done.addr)) {
+            spurious += done.slverr;
         } else {
-            errors += !slverr;
-            check(env, env.apb.log.back().data == 0 || errors > 4,
-                  "unmapped read of 0x%03x returns 0x%08x", offset, env.apb.log.back().data);
+            missing += !done.slverr;
+            nonzero += done.data != 0;
         }
     }
-    check(env, errors == 0, "%d unmapped reads without PSLVERR", errors);
-    check(env, mapped_errors == 0, "%d mapped reads with PSLVERR", mapped_errors);
-    const size_t before = env.apb.log.size();
+    check(env, missing == 0, "%d unmapped reads without PSLVERR", missing);
+    check(env, nonzero == 0, "%d unmapped reads returned data", nonzero);
+    check(env, spurious == 0, "%d mapped reads with PSLVERR", spurious);
+
+    // unmapped writes are dropped with PSLVERR, writes to read-only registers without
+    const size_t writes = env.apb.log.size();
     env.apb_write(0x0fc, 0xffffffffu);
-    env.apb_write(0x064, 0xffffffffu);
-    env.run_until([&] { return env.apb.log.size() >= before + 2; }, 64, "unmapped writes");
-    check(env, env.apb.log[before].slverr && env.apb.log[before + 1].slverr,
-          "an unmapped write completed without PSLVERR");
-    expect_all_regs(env, "after unmapped writes");
+    env.apb_write(0x16c, 0xffffffffu);
+    env.apb_write(0xffc, 0xffffffffu);
+    env.apb_write(REG_ID, 0);
+    env.apb_write(REG_SCRUB_STATUS, 0xffffffffu);
+    env.run_until([&] { return env.apb.log.size() >= writes + 5; }, 64, "the writes");
+    for (int i = 0; i < 5; ++i) {
+        const Apb::Op& done = env.apb.log[writes + static_cast<size_t>(i)];
+        check(env, done.slverr == !env.regs.mapped(done.addr), "write to 0x%03x: PSLVERR %d",
+              done.addr, done.slverr);
+    }
+    expect_all_regs(env, "after the writes");
 }
 
 void test_registers_access(Env& env) {
     env.check_irq = false;
-    const uint32_t patterns[] = {0xffffffffu, 0x00000000u, 0xa5a5a5a5u, 0x5a5a5a5au, 0x00000001u};
+    const uint32_t patterns[] = {0xffffffffu, 0x00000000u, 0xa5a5a5a5u, 0x5a5a5a5au, 0x00000001u,
+                                 0x80000000u};
 
-    // read-write fields keep what was written, read-only ones ignore writes
+    // every access type with every pattern; scrub enable is left for the end
     for (const RegSpec& spec : register_table()) {
         if (spec.offset == REG_CTRL) continue;
         for (uint32_t pattern : patterns) {
-            if (spec.access == REG_RW1C || spec.access == REG_COUNTER) pattern = 0xffffffffu;
             reg_write(env, spec.offset, pattern);
             expect_reg(env, spec.offset, "after a write");
         }
+        if (spec.access == REG_RW) reg_write(env, spec.offset, spec.reset);
     }
-    for (uint32_t pattern : {0x2u, 0x0u, 0xfffffffcu})
-        reg_write(env, REG_CTRL, pattern), expect_reg(env, REG_CTRL, "CTRL");
 
-    // back to back: a write and its read in consecutive transfers, then a run of reads
+    // back to back: writes and reads in consecutive transfers
     for (uint32_t value : {0x1234u, 0x00beefu, 0x0400u}) {
         const size_t before = env.apb.log.size();
         env.apb_write(REG_SNOOP_TIMEOUT, value);
@@ -223,41 +232,45 @@ void test_registers_access(Env& env) {
 
     // PSTRB and PPROT are ignored
     for (int variant = 0; variant < 8; ++variant) {
-        Apb::Op op;
-        op.write = true;
-        op.addr = REG_SCRUB_INTERVAL;
-        op.data = 0x00100010u * static_cast<uint32_t>(variant + 1);
-        op.strb = static_cast<uint32_t>(variant * 2) & 0xfu;
-        op.prot = variant;
-        const size_t before = env.apb.log.size();
-        env.apb_access(op);
+        Apb::Op write;
+        write.write = true;
+        write.addr = REG_SCRUB_INTERVAL;
+        write.data = 0x00100010u * static_cast<uint32_t>(variant + 1);
+        write.strb = static_cast<uint32_t>(variant * 2) & 0xfu;
+        write.prot = variant;
         Apb::Op read;
         read.addr = REG_SCRUB_INTERVAL;
         read.prot = 7 - variant;
         read.strb = static_cast<uint32_t>(variant);
+        const size_t before = env.apb.log.size();
+        env.apb_access(write);
         env.apb_access(read);
         env.run_until([&] { return env.apb.log.size() >= before + 2; }, 64, "PSTRB write");
-        env.regs.write(REG_SCRUB_INTERVAL, op.data);
+        env.regs.write(REG_SCRUB_INTERVAL, write.data);
         check(env, !env.apb.log[before].slverr && !env.apb.log[before + 1].slverr,
-              "PSLVERR with PSTRB 0x%x PPROT %d", op.strb, op.prot);
+              "PSLVERR with PSTRB 0x%x PPROT %d", write.strb, write.prot);
         check(env, env.apb.log[before + 1].data == env.regs.read(REG_SCRUB_INTERVAL),
-              "write with PSTRB 0x%x reads back 0x%08x, expected 0x%08x", op.strb,
+              "write with PSTRB 0x%x reads back 0x%08x, expected 0x%08x", write.strb,
               env.apb.log[before + 1].data, env.regs.read(REG_SCRUB_INTERVAL));
     }
+    reg_write(env, REG_SCRUB_INTERVAL, 0x1000);
 
-    // defaults back, so the design runs as after reset
-    for (const RegSpec& spec : register_table())
-        if (spec.access == REG_RW) reg_write(env, spec.offset, spec.reset);
-    expect_all_regs(env, "after restoring the reset values");
+    // scrub enable, with the scrubber then free to move its status
+    for (uint32_t pattern : {0xfffffffeu, 0xffffffffu, 0x0u}) {
+        reg_write(env, REG_CTRL, pattern);
+        expect_reg(env, REG_CTRL, "CTRL");
+    }
+    expect_all_regs_except_scrub(env, "at the end");
 }
 
 // directed: counters, logs and interrupts
 
-// Parity errors on the three input channels in one cycle, repeated.
 void test_counters_same_cycle(Env& env) {
-    ras_setup(env, 0);
+    env.check_irq = false;
     const int rounds = 10;
     Lines lines(300);
+
+    // parity errors on the three input channels in one cycle
     for (int round = 0; round < rounds; ++round) {
         const uint64_t at = env.now + 6;
         env.agent(32).issue_dropped(REQ_READ_NOSNP, lines.fresh(), true);
@@ -268,103 +281,85 @@ void test_counters_same_cycle(Env& env) {
         env.agent(34).din_out.back().ready_at = at;
         env.run(30);
     }
-    env.regs.count(REG_PARITY_COUNT, rounds * (1 + 1 + BEATS));
-    env.regs.raise(IRQ_REQ_PARITY);
-    env.regs.raise(IRQ_ANSWER_PARITY);
-    env.regs.log(REG_REQ_ERR_LOG, RasRegs::req_log(REQ_ERR_HEADER, 32, 255));
-    // the answer log takes one of the two parity errors of the first cycle
-    env.regs.log(REG_ANSWER_ERR_LOG, RasRegs::answer_log(ANSWER_PARITY, 0, 0, 0));
-    env.regs.set_dont_care(REG_ANSWER_ERR_LOG, 0x037f7f00u);
-    expect_reg(env, REG_PARITY_COUNT, "after parity errors on every input in one cycle");
-    expect_reg(env, REG_REQ_ERR_LOG, "after parity errors");
-    expect_reg(env, REG_ANSWER_ERR_LOG, "after parity errors");
-    expect_reg(env, REG_IRQ_STATUS, "after parity errors");
-    expect_irq(env, "parity bits are not enabled at reset");
-    const uint32_t agent = (reg_read(env, REG_ANSWER_ERR_LOG) >> 8) & 0x7f;
-    check(env, agent == 33 || agent == 34, "answer log names agent %u", agent);
+    // the answer log takes one of the two answer errors of the first cycle
+    env.regs.set_dont_care(REG_ANSWER_ERR_LOG, 0x037ffffeu);
+    settle_and_check(env, "after parity errors on every input in one cycle");
+    check(env, env.regs.counter(CNT_DIN_HEADER_PARITY) == 2u * rounds, "model count");
+    const uint32_t answer = reg_read(env, REG_ANSWER_ERR_LOG);
+    const uint32_t cause = (answer >> 1) & 7, agent = (answer >> 8) & 0x7f;
+    check(env, (cause == ANSWER_SRSP_PARITY && agent == 33) ||
+                   (cause == ANSWER_DIN_HEADER && agent == 34),
+          "answer log 0x%08x names neither parity error of the first cycle", answer);
 
-    // unexpected answers on both answer channels in one cycle
+    // unexpected answers on both answer channels in one cycle, a data beat counts once
     for (int round = 0; round < rounds; ++round) {
         const uint64_t at = env.now + 6;
         env.agent(33).send_bogus_srsp(SRSP_NO_COPY, 9, 0, 0, false);
         env.agent(33).srsp_out.back().ready_at = at;
         env.agent(34).send_bogus_din(DIN_SNOOP_FWD, 9, 0, 0, false);
         env.agent(34).din_out.back().ready_at = at;
+        env.agent(35).send_bogus_srsp(SRSP_COMP_ACK, 9, 0, 0, false);
+        env.agent(35).srsp_out.back().ready_at = at + 1;
         env.run(30);
     }
-    // a data answer counts once per message
-    env.regs.count(REG_UNEXPECTED_COUNT, 2 * rounds);
-    env.regs.raise(IRQ_UNEXPECTED);
-    expect_reg(env, REG_UNEXPECTED_COUNT, "after unexpected answers in one cycle");
+    settle_and_check(env, "after unexpected answers in one cycle");
 
-    // any write clears a counter, the logs keep their first error until cleared
-    reg_write(env, REG_PARITY_COUNT, 0x1234u);
-    expect_reg(env, REG_PARITY_COUNT, "after a write");
+    // a write clears a counter, the logs keep their first event until cleared
+    reg_write(env, counter_offset(CNT_REQ_HEADER_PARITY), 0x1234u);
+    reg_write(env, REG_REQ_ERR_LOG, LOG_OVERFLOW);
+    expect_reg(env, REG_REQ_ERR_LOG, "overflow cleared");
     env.agent(35).issue_dropped(REQ_READ_NOSNP, lines.fresh(), true);
     env.run(30);
-    env.regs.count(REG_PARITY_COUNT);
-    env.regs.log(REG_REQ_ERR_LOG, RasRegs::req_log(REQ_ERR_HEADER, 35, 255));
-    expect_reg(env, REG_PARITY_COUNT, "after one more error");
-    expect_reg(env, REG_REQ_ERR_LOG, "first error kept");
-    reg_write(env, REG_REQ_ERR_LOG, 1);
+    settle_and_check(env, "after one more header error");
+    reg_write(env, REG_REQ_ERR_LOG, LOG_VALID);
     expect_reg(env, REG_REQ_ERR_LOG, "log cleared");
-    env.agent(35).issue_dropped(REQ_READ_NOSNP, lines.fresh(), true);
+    env.agent(35).issue_dropped(9, lines.fresh(), false);
     env.run(30);
-    env.regs.count(REG_PARITY_COUNT);
-    env.regs.log(REG_REQ_ERR_LOG, RasRegs::req_log(REQ_ERR_HEADER, 35, 255));
-    expect_reg(env, REG_REQ_ERR_LOG, "log re-armed");
-    expect_all_regs(env, "at the end");
+    settle_and_check(env, "a reserved opcode re-arms the log");
 }
 
 void test_irq_enable_clear(Env& env) {
-    ras_setup(env, 0);
+    env.check_irq = false;
     Lines lines(320);
 
-    // credit misuse, logged and counted, interrupt status only
+    // credit misuse raises a status bit that is not enabled at reset
     IssueOptions claim;
     claim.claim_credit = true;
-    const int handle = complete(env, 3, REQ_READ_SHARED, lines.fresh(), claim);
-    env.regs.count(REG_CREDIT_MISUSE_COUNT);
-    env.regs.raise(IRQ_CREDIT_MISUSE);
-    env.regs.log(REG_REQ_ERR_LOG,
-                 RasRegs::req_log(REQ_ERR_MISUSE, 3, request_of(env, 3, handle).txn));
-    expect_all_regs(env, "after credit misuse");
-    expect_irq(env, "misuse is not enabled");
+    complete(env, 3, REQ_READ_SHARED, lines.fresh(), claim);
+    settle_and_check(env, "after credit misuse");
 
-    // enable, clear, disable
     reg_write(env, REG_IRQ_ENABLE, env.regs.read(REG_IRQ_ENABLE) | (1u << IRQ_CREDIT_MISUSE));
     expect_irq(env, "misuse enabled");
     reg_write(env, REG_IRQ_STATUS, 1u << IRQ_REQ_PARITY);
-    expect_reg(env, REG_IRQ_STATUS, "clearing a bit that is not set");
-    expect_irq(env, "misuse still set");
+    expect_irq(env, "clearing a bit that is not set");
     reg_write(env, REG_IRQ_STATUS, 1u << IRQ_CREDIT_MISUSE);
     expect_irq(env, "misuse cleared");
 
-    // an AXI write error is enabled at reset, so irq follows at once
+    // a memory write error is enabled at reset
     const uint64_t line = lines.fresh();
     own(env, 4, line, true);
     env.ddr.force_write_error(line, 2);
     complete(env, 4, REQ_WRITEBACK_FULL, line);
     env.quiesce();
-    env.regs.count(REG_AXI_ERROR_COUNT);
-    env.regs.raise(IRQ_AXI_WRITE);
-    env.regs.log(REG_AXI_ERR_LOG, 1u | 2u | (2u << 2));
-    const uint64_t address = line;
-    env.regs.set_dont_care(REG_AXI_ERR_LINE_LO, 0);
-    check(env, reg_read(env, REG_AXI_ERR_LINE_LO) == static_cast<uint32_t>(address) &&
-               reg_read(env, REG_AXI_ERR_LINE_HI) == static_cast<uint32_t>(address >> 32),
-          "AXI error line address does not name line 0x%llx",
-          static_cast<unsigned long long>(address));
-    expect_reg(env, REG_AXI_ERR_LOG, "after a write error");
-    expect_reg(env, REG_AXI_ERROR_COUNT, "after a write error");
-    expect_irq(env, "AXI write error");
+    settle_and_check(env, "after a write error");
     reg_write(env, REG_IRQ_ENABLE, 0);
     expect_irq(env, "every source disabled");
     reg_write(env, REG_IRQ_ENABLE, IRQ_BITS);
     expect_irq(env, "every source enabled");
+
+    // a read error and payload parity on write data, both not enabled at reset
+    const uint64_t other = lines.fresh();
+    env.ddr.force_read_error(other, 3, 2);
+    complete(env, 5, REQ_READ_SHARED, other);
+    own(env, 6, lines.fresh(), true);
+    IssueOptions bad;
+    bad.bad_payload = true;
+    complete(env, 7, REQ_READ_SHARED, lines.fresh(), bad);
+    settle_and_check(env, "after a read error and payload parity");
     reg_write(env, REG_IRQ_STATUS, IRQ_BITS);
-    expect_irq(env, "every bit cleared");
-    expect_all_regs(env, "at the end");
+    settle_and_check(env, "every bit cleared");
+    reg_write(env, REG_IRQ_ENABLE, IRQ_ENABLE_RESET);
+    settle_and_check(env, "at the end");
 }
 
 // directed: resends
@@ -375,7 +370,8 @@ const char* kind_name(int kind) {
     return kind == KIND_INVALIDATE ? "invalidate" : kind == KIND_FORWARD ? "forward" : "recall";
 }
 
-// One snoop whose first `lost` attempts never reach the agent, so it answers attempt `lost`.
+// The first `lost` attempts of one snoop never reach the agent, so it answers attempt
+// `lost`.
 void lost_snoops(Env& env, int lost) {
     const uint32_t timeout = 150;
     ras_setup(env, timeout);
@@ -384,21 +380,19 @@ void lost_snoops(Env& env, int lost) {
         for (int round = 0; round < 2; ++round) {
             const uint64_t line = lines.fresh();
             const int target = 1 + kind * 2 + round, requester = 10 + kind * 2 + round;
-            int handle = -1;
+            int handle = -1, agent = requester;
             if (kind == KIND_INVALIDATE) {
-                share(env, {target}, line);
-                env.agent(target).faults.lose_snoops(line, 0, lost - 1);
+                share(env, {target, 20}, line);
                 handle = start(env, requester, REQ_READ_UNIQUE, line);
             } else if (kind == KIND_FORWARD) {
                 own(env, target, line, round == 1);
-                env.agent(target).faults.lose_snoops(line, 0, lost - 1);
                 handle = start(env, requester, REQ_READ_SHARED, line);
             } else {
                 own(env, target, line, true);
-                env.agent(target).faults.lose_snoops(line, 0, lost - 1);
-                handle = start(env, 32 + round, REQ_READ_NOSNP, line);
+                agent = 32 + round;
+                handle = start(env, agent, REQ_READ_NOSNP, line);
             }
-            const int agent = kind == KIND_RECALL ? 32 + round : requester;
+            env.agent(target).faults.lose_snoops(line, 0, lost - 1);
             const int resends = env.model.resends;
             wait_done(env, agent, handle);
             const auto& request = request_of(env, agent, handle);
@@ -409,13 +403,15 @@ void lost_snoops(Env& env, int lost) {
                   kind_name(kind), lost,
                   static_cast<unsigned long long>(request.done_cycle - request.accept_cycle),
                   lost);
+            check(env, request.done_cycle - request.accept_cycle <= lost * (timeout + 16) + 300,
+                  "%s lost %d times completed after %llu cycles", kind_name(kind), lost,
+                  static_cast<unsigned long long>(request.done_cycle - request.accept_cycle));
             check(env, !poisoned(request.received), "%s recovered by a resend returned poison",
                   kind_name(kind));
             complete(env, 35, REQ_READ_NOSNP, line);
         }
     }
-    expect_quarantine_regs(env, "no agent quarantined");
-    expect_reg(env, REG_UNEXPECTED_COUNT, "resends alone");
+    settle_and_check(env, "after the resends");
 }
 
 // Quarantine with a waiter of every kind. Each round quarantines its own agent, which is
@@ -432,36 +428,32 @@ void test_quarantine_waiters(Env& env) {
         switch (kind) {
             case 0:  // read behind an invalidation
                 share(env, {silent, 20}, line);
-                env.agent(silent).faults.lose_snoops(line, 0, LAST_ATTEMPT);
                 handle = start(env, requester, REQ_READ_UNIQUE, line);
                 break;
             case 1:  // forward to the owner
                 own(env, silent, line, true);
-                env.agent(silent).faults.lose_snoops(line, 0, LAST_ATTEMPT);
                 handle = start(env, requester, REQ_READ_SHARED, line);
                 break;
             case 2:  // recall of the owner
                 own(env, silent, line, true);
-                env.agent(silent).faults.lose_snoops(line, 0, LAST_ATTEMPT);
                 agent = 33;
                 handle = start(env, agent, REQ_READ_NOSNP, line);
                 break;
             case 3:  // CleanUnique behind an invalidation
                 share(env, {silent, requester}, line);
-                env.agent(silent).faults.lose_snoops(line, 0, LAST_ATTEMPT);
                 handle = start(env, requester, REQ_CLEAN_UNIQUE, line);
                 break;
-            case 4: {  // the silent agent's own writeback waits for data
+            default: {  // the silent agent's own writeback waits for its data
                 written = lines.fresh();
                 own(env, silent, written, true);
                 env.agent(silent).faults.write[written].lose = true;
                 complete(env, silent, REQ_WRITEBACK_FULL, written);
                 share(env, {silent}, line);
-                env.agent(silent).faults.lose_snoops(line, 0, LAST_ATTEMPT);
                 handle = start(env, requester, REQ_READ_UNIQUE, line);
                 break;
             }
         }
+        env.agent(silent).faults.lose_snoops(line, 0, LAST_ATTEMPT);
         wait_done(env, agent, handle, 8 * timeout + 4000);
         const auto& request = request_of(env, agent, handle);
         check(env, env.agent(silent).quarantined, "round %d: agent %d never lost its last "
@@ -475,11 +467,9 @@ void test_quarantine_waiters(Env& env) {
         check(env, request.done_cycle - request.accept_cycle >= 4 * timeout,
               "round %d: waiter completed %llu cycles after acceptance, before four timeouts",
               kind, static_cast<unsigned long long>(request.done_cycle - request.accept_cycle));
-        env.run(200);
-        sync_drop_count(env);
-        expect_quarantine_regs(env, "quarantined");
+        settle_and_check(env, "after the quarantine");
 
-        // later requests of the line see the poison that the model expects
+        // the next requests of the lines see what the model expects
         complete(env, 34, REQ_READ_NOSNP, line);
         if (written) {
             const int read = complete(env, 34, REQ_READ_NOSNP, written);
@@ -487,12 +477,12 @@ void test_quarantine_waiters(Env& env) {
                   "writeback data that never came read back without poison");
         }
         release_agent(env, silent);
-        expect_quarantine_regs(env, "released");
+        settle_and_check(env, "after the release");
     }
 }
 
-// The agent quarantined while it owns other lines and has a writeback whose data never
-// comes. Its owned lines are lost: read back and written with poison.
+// The agent is quarantined while it owns other lines and has a writeback whose second
+// beat never comes. Its owned lines are lost, read back and written with poison.
 void test_dr08_lost_line(Env& env) {
     const uint32_t timeout = 100;
     ras_setup(env, timeout);
@@ -507,7 +497,7 @@ void test_dr08_lost_line(Env& env) {
     complete(env, silent, REQ_WRITEBACK_PARTIAL, writeback);
     share(env, {silent, 6}, trigger);
     env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
-    complete(env, 7, REQ_READ_UNIQUE, trigger);
+    complete(env, 7, REQ_READ_UNIQUE, trigger, {});
     env.run(200);
     env.agent(silent).drop_withheld_data();
 
@@ -519,14 +509,13 @@ void test_dr08_lost_line(Env& env) {
         check(env, poisoned(request_of(env, 33, again).received), "line 0x%llx lost its poison "
               "after the first touch", static_cast<unsigned long long>(line));
     }
-    env.regs.raise(IRQ_LOST_LINE);
-    sync_drop_count(env);
-    expect_quarantine_regs(env, "after lost lines");
-    check(env, env.model.lost_lines >= 2, "%d lost lines seen, expected the two owned lines",
+    check(env, env.model.lost_lines == 2, "%d lost lines, expected the two owned lines",
           env.model.lost_lines);
+    env.regs.set_dont_care(REG_RECOVERY_LOG, 0x007f0000u);
+    settle_and_check(env, "after the lost lines");
 }
 
-// A late answer to an attempt of a tracker that has retired is dropped and counted.
+// A late answer to an attempt of a job that has ended is dropped and counted.
 void test_late_answer_after_resend(Env& env) {
     const uint32_t timeout = 200;
     ras_setup(env, timeout);
@@ -535,29 +524,25 @@ void test_late_answer_after_resend(Env& env) {
     share(env, {1, 2}, line);
     env.agent(1).faults.delay_snoop(line, 0, timeout + 60);
     env.agent(1).faults.delay_snoop(line, 1, 3 * timeout);
-    const int handle = complete(env, 3, REQ_READ_UNIQUE, line);
+    complete(env, 3, REQ_READ_UNIQUE, line);
     check(env, env.model.resends == 1, "%d resends, expected one", env.model.resends);
 
     // reuse every home ID while the late answer is on its way
-    std::vector<std::pair<int, int>> handles;
     for (int round = 0; round < 3; ++round) {
+        std::vector<std::pair<int, int>> handles;
         for (int agent = 8; agent < 30; ++agent)
             handles.push_back({agent, start(env, agent, REQ_READ_SHARED, lines.fresh())});
         for (auto [agent, h] : handles) wait_done(env, agent, h);
-        handles.clear();
     }
     env.quiesce();
     check(env, env.model.late_answers_dropped == 1, "%d late answers dropped, expected one",
           env.model.late_answers_dropped);
-    env.regs.raise(IRQ_UNEXPECTED);
-    expect_reg(env, REG_UNEXPECTED_COUNT, "after the late answer");
-    expect_reg(env, REG_ANSWER_ERR_LOG, "after the late answer");
+    settle_and_check(env, "after the late answer");
     complete(env, 33, REQ_READ_NOSNP, line);
-    (void)handle;
 }
 
 // The owner serves attempt 0 of a forward but its answer is late, and the resent forward
-// finds it in S. The requester must receive the line once.
+// finds it in S or I. The requester must receive the line once.
 void test_dr09_resent_forward(Env& env) {
     const uint32_t timeout = 150;
     ras_setup(env, timeout);
@@ -569,12 +554,13 @@ void test_dr09_resent_forward(Env& env) {
         env.agent(owner).faults.delay_snoop(line, 0, timeout + 80);
         const int op = round < 2 ? REQ_READ_SHARED : REQ_READ_UNIQUE;
         const int handle = complete(env, requester, op, line);
-        check(env, env.model.resends >= round + 1, "no resend in round %d", round);
+        check(env, env.model.resends == round + 1, "%d resends after round %d",
+              env.model.resends, round);
         check(env, !poisoned(request_of(env, requester, handle).received), "poison after a "
               "resent forward");
         complete(env, 33, REQ_READ_NOSNP, line);
     }
-    expect_quarantine_regs(env, "after resent forwards");
+    settle_and_check(env, "after the resent forwards");
 }
 
 // directed: counterexamples of the message model that need a resend
@@ -587,10 +573,12 @@ void test_model_forward_resend_nocopy_first(Env& env) {
         const uint64_t line = lines.fresh();
         const int owner = 1 + round, requester = 10 + round;
         own(env, owner, line, round == 1);
-        env.agent(owner).faults.hold[{line, 0}] = timeout + 100;
-        env.agent(owner).faults.delay_snoop(line, 1, 200);
+        env.agent(owner).faults.hold[{line, 0}] = timeout + 40;
+        env.agent(owner).faults.delay_snoop(line, 1, 100);
         const int before = env.model.forwards_no_copy;
         complete(env, requester, REQ_READ_SHARED, line);
+        env.run(3 * timeout);
+        check(env, env.model.resends == round + 1, "no resend in round %d", round);
         check(env, env.model.forwards_no_copy == before, "the NoCopy to attempt 0 settled the "
               "forward");
         check(env, env.model.dir_state(line) == DIR_S &&
@@ -598,6 +586,7 @@ void test_model_forward_resend_nocopy_first(Env& env) {
               "directory after the resent forward is not S with owner and requester");
         complete(env, 33, REQ_READ_NOSNP, line);
     }
+    settle_and_check(env, "at the end");
 }
 
 void test_model_recall_resend_nocopy(Env& env) {
@@ -608,13 +597,15 @@ void test_model_recall_resend_nocopy(Env& env) {
         const uint64_t line = lines.fresh();
         const int owner = 1 + round;
         own(env, owner, line, true);
-        env.agent(owner).faults.delay_snoop(line, 0, timeout + 200);
+        env.agent(owner).faults.delay_snoop(line, 0, timeout + 60);
         const LineData expected = env.golden.get(line);
         const int handle = complete(env, 32 + round, REQ_READ_NOSNP, line);
+        check(env, env.model.resends == round + 1, "no resend in round %d", round);
         check(env, request_of(env, 32 + round, handle).received.bytes == expected.bytes,
               "ReadNoSnp after a resent recall did not return the owner's data");
         complete(env, 34, REQ_READ_NOSNP, line);
     }
+    settle_and_check(env, "at the end");
 }
 
 void test_model_forward_repeat_shared(Env& env) {
@@ -627,11 +618,13 @@ void test_model_forward_repeat_shared(Env& env) {
         own(env, owner, line, false);
         env.agent(owner).faults.delay_snoop(line, 0, timeout + 100);
         complete(env, requester, REQ_READ_SHARED, line);
-        env.run(400);
+        env.run(3 * timeout);
+        check(env, env.model.resends == round + 1, "no resend in round %d", round);
         check(env, env.agent(owner).state(line) == Agent::S, "owner left S after the repeated "
               "forward");
         complete(env, 33, REQ_READ_NOSNP, line);
     }
+    settle_and_check(env, "at the end");
 }
 
 void test_model_late_answer_owner_reuse(Env& env) {
@@ -646,35 +639,45 @@ void test_model_late_answer_owner_reuse(Env& env) {
         env.agent(owner).faults.delay_snoop(line, 1, 150);
         complete(env, requester, REQ_READ_SHARED, line);
         const int upgrade = complete(env, requester, REQ_CLEAN_UNIQUE, line);
+        check(env, env.model.resends == round + 1, "no resend in round %d", round);
         check(env, env.agent(owner).state(line) == Agent::I, "the old owner keeps a copy after "
               "the CleanUnique");
         check(env, request_of(env, requester, upgrade).status == STATUS_OK, "CleanUnique status "
               "%d", request_of(env, requester, upgrade).status);
         complete(env, 33, REQ_READ_NOSNP, line);
     }
+    settle_and_check(env, "at the end");
 }
 
-// directed: credits of quarantined agents
+// directed: credits
 
-// An agent that is owed a credit is quarantined before a tracker frees. It must never be
-// granted, and every other retried request still completes.
-void test_credit_to_quarantined(Env& env) {
-    const uint32_t timeout = 100;
-    ras_setup(env, timeout);
-    Lines lines(1400);
-    const int silent = 4;
+// Start a job that quarantines `silent` after four timeouts, and fill the table with slow
+// reads so that `silent` is retried meanwhile.
+std::vector<std::pair<int, int>> fill_while_quarantining(Env& env, Lines& lines, int silent,
+                                                         int& upgrade) {
     const uint64_t trigger = lines.fresh();
     share(env, {silent}, trigger);
     env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
-    env.ddr.config.latency = 1500;
-    const int upgrade = start(env, 20, REQ_READ_UNIQUE, trigger);
-
+    upgrade = start(env, 20, REQ_READ_UNIQUE, trigger);
     std::vector<std::pair<int, int>> handles;
     for (int agent = 8; agent < 32; ++agent)
         if (agent != 20)
             for (int k = 0; k < 3; ++k)
                 handles.push_back({agent, start(env, agent, REQ_READ_SHARED, lines.fresh())});
     env.run(100);
+    return handles;
+}
+
+// An agent owed a credit is quarantined before a tracker frees. It is never granted, and
+// every other retried request still completes.
+void test_credit_to_quarantined(Env& env) {
+    const uint32_t timeout = 100;
+    ras_setup(env, timeout);
+    Lines lines(1400);
+    const int silent = 4;
+    env.ddr.config.latency = 1500;
+    int upgrade = -1;
+    auto handles = fill_while_quarantining(env, lines, silent, upgrade);
     const int retried = start(env, silent, REQ_READ_SHARED, lines.fresh());
     env.run_until([&] { return request_of(env, silent, retried).retries > 0; }, 2000,
                   "a Retry for the agent to be quarantined");
@@ -685,30 +688,30 @@ void test_credit_to_quarantined(Env& env) {
     env.ddr.config.latency = 40;
     env.quiesce();
     check(env, env.model.retries[CLASS_READ] > 0, "no read was retried");
-    sync_drop_count(env);
-    expect_quarantine_regs(env, "after the quarantine");
+    settle_and_check(env, "after the quarantine");
 }
 
-// A granted credit that the agent never spends holds a tracker until the agent is
-// quarantined. After that, 56 reads fit at once again.
-void test_reclaimed_held_credit(Env& env) {
+// 56 reads at once fit only when no tracker is held for a credit.
+void expect_full_table(Env& env, Lines& lines, const char* when) {
+    const int retries = env.model.retries[CLASS_READ];
+    std::vector<std::pair<int, int>> handles;
+    for (int k = 0; k < TRACKERS - WB_RESERVE; ++k)
+        handles.push_back({8 + k % 24, start(env, 8 + k % 24, REQ_READ_SHARED, lines.fresh())});
+    for (auto [agent, handle] : handles) wait_done(env, agent, handle, 20000);
+    check(env, env.model.retries[CLASS_READ] == retries, "%s: %d of %d reads retried", when,
+          env.model.retries[CLASS_READ] - retries, TRACKERS - WB_RESERVE);
+}
+
+// A granted credit that the agent keeps holds a tracker until the agent is quarantined.
+void test_quarantine_frees_held_credit(Env& env) {
     const uint32_t timeout = 1000;
     ras_setup(env, timeout);
     Lines lines(1500);
     const int silent = 4;
-    const uint64_t trigger = lines.fresh();
-    share(env, {silent}, trigger);
-    env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
     env.agent(silent).faults.ignore_grants = true;
     env.ddr.config.latency = 600;
-    const int upgrade = start(env, 20, REQ_READ_UNIQUE, trigger);
-
-    std::vector<std::pair<int, int>> handles;
-    for (int agent = 8; agent < 32; ++agent)
-        if (agent != 20)
-            for (int k = 0; k < 3; ++k)
-                handles.push_back({agent, start(env, agent, REQ_READ_SHARED, lines.fresh())});
-    env.run(50);
+    int upgrade = -1;
+    auto handles = fill_while_quarantining(env, lines, silent, upgrade);
     start(env, silent, REQ_READ_SHARED, lines.fresh());
     for (auto [agent, handle] : handles) wait_done(env, agent, handle, 20000);
     env.run_until([&] { return env.agent(silent).faults.grants_ignored > 0; }, 5000,
@@ -716,20 +719,54 @@ void test_reclaimed_held_credit(Env& env) {
     env.run_until([&] { return env.agent(silent).quarantined; }, 8 * timeout, "the quarantine");
     wait_done(env, 20, upgrade, 10000);
     env.run(200);
-
-    // 56 reads in flight at once need every tracker outside the writeback reserve
-    const int retries = env.model.retries[CLASS_READ];
-    handles.clear();
-    for (int k = 0; k < TRACKERS - WB_RESERVE; ++k)
-        handles.push_back({8 + k % 24, start(env, 8 + k % 24, REQ_READ_SHARED, lines.fresh())});
-    for (auto [agent, handle] : handles) wait_done(env, agent, handle, 20000);
-    check(env, env.model.retries[CLASS_READ] == retries, "%d of %d reads retried after the held "
-          "tracker was reclaimed", env.model.retries[CLASS_READ] - retries,
-          TRACKERS - WB_RESERVE);
+    expect_full_table(env, lines, "after the quarantine");
     env.ddr.config.latency = 40;
     env.quiesce();
-    sync_drop_count(env);
-    expect_quarantine_regs(env, "after the reclaim");
+    settle_and_check(env, "after the reclaim");
+}
+
+// A granted credit that a live agent keeps is reclaimed by the watchdog, and spending it
+// afterwards is credit misuse.
+void test_watchdog_reclaims_held_credit(Env& env) {
+    ras_setup(env, 0);
+    const uint32_t period = 1500;
+    reg_write(env, REG_WATCHDOG, period);
+    Lines lines(1550);
+    const int keeper = 4;
+    env.agent(keeper).faults.ignore_grants = true;
+    env.ddr.config.latency = 600;
+    std::vector<std::pair<int, int>> handles;
+    for (int agent = 8; agent < 32; ++agent)
+        for (int k = 0; k < 3; ++k)
+            handles.push_back({agent, start(env, agent, REQ_READ_SHARED, lines.fresh())});
+    env.run(50);
+    start(env, keeper, REQ_READ_SHARED, lines.fresh());
+    env.run_until([&] { return env.agent(keeper).faults.grants_ignored > 0; }, 5000,
+                  "a grant to the agent that keeps it");
+    const uint64_t granted = env.now;
+    for (auto [agent, handle] : handles) wait_done(env, agent, handle, 20000);
+
+    // poll the status bit, which is not enabled at reset
+    while (!(reg_read(env, REG_IRQ_STATUS) & (1u << IRQ_CREDIT_RECLAIM))) {
+        if (env.now - granted > 2 * period + 200) {
+            env.report.error("no credit reclaim %llu cycles after the grant",
+                             static_cast<unsigned long long>(env.now - granted));
+            throw TestAbort("reclaim");
+        }
+        env.run(20);
+    }
+    check(env, env.now - granted >= period, "credit reclaimed %llu cycles after the grant, "
+          "before the watchdog period of %u", static_cast<unsigned long long>(env.now - granted),
+          period);
+    env.model.reclaim_credit(keeper, CLASS_READ);
+    expect_full_table(env, lines, "after the reclaim");
+
+    env.agent(keeper).faults.ignore_grants = false;
+    env.agent(keeper).spend_ignored_grant(CLASS_READ);
+    env.ddr.config.latency = 40;
+    env.quiesce();
+    check(env, env.model.credit_misuse == 1, "a credit spent after its reclaim was not misuse");
+    settle_and_check(env, "after the reclaim");
 }
 
 // Requests of a quarantined agent complete with an error and change nothing. After its
@@ -744,13 +781,12 @@ void test_quarantined_requests(Env& env) {
     env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
     complete(env, 9, REQ_READ_UNIQUE, trigger);
     check(env, env.agent(silent).quarantined, "the agent was not quarantined");
+    env.run(200);
 
     const uint64_t line = lines.fresh();
-    int first_txn = -1;
-    for (int op : {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_EVICT, REQ_READ_NOSNP}) {
+    for (int op : {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_EVICT, REQ_WRITE_NOSNP}) {
         const int handle = complete(env, silent, op, line);
         const auto& request = request_of(env, silent, handle);
-        if (first_txn < 0) first_txn = request.txn;
         check(env, request.status == STATUS_ERROR && request.last_rsp == RSP_COMP,
               "%s of a quarantined agent ended with %d status %d", req_op_name(op),
               request.last_rsp, request.status);
@@ -758,97 +794,118 @@ void test_quarantined_requests(Env& env) {
     check(env, env.model.dir_state(line) == DIR_I, "a quarantined agent's request changed the "
           "directory");
     env.agent(silent).send_bogus_srsp(SRSP_INV_ACK, 3, 0, line, false);
+    env.agent(silent).send_bogus_srsp(SRSP_COMP_ACK, 3, 0, line, false);
     env.agent(silent).send_bogus_din(DIN_SNOOP, 3, 0, line, false);
     env.run(100);
-    sync_drop_count(env);
-    expect_reg(env, REG_REQ_ERR_LOG, "after requests of a quarantined agent");
-    expect_quarantine_regs(env, "requests of a quarantined agent");
+    settle_and_check(env, "requests and answers of a quarantined agent");
 
     release_agent(env, silent);
-    expect_quarantine_regs(env, "after the release");
+    settle_and_check(env, "after the release");
     const int handle = complete(env, silent, REQ_READ_SHARED, line);
     check(env, request_of(env, silent, handle).status == STATUS_OK &&
-               request_of(env, silent, handle).got_data,
+                   request_of(env, silent, handle).got_data,
           "a released agent is not served");
-    (void)first_txn;
 }
 
 // directed: watchdog and scrubber
 
 void test_watchdog_withheld_beat(Env& env) {
     ras_setup(env, 0);
-    const uint32_t bound = 2000;
-    reg_write(env, REG_WATCHDOG, bound);
+    const uint32_t period = 2000;
+    reg_write(env, REG_WATCHDOG, period);
     Lines lines(1700);
+
+    // a writeback whose second beat is held back, then released too late
     const uint64_t line = lines.fresh();
     own(env, 3, line, true);
     env.agent(3).faults.write[line].beats = 1;
     const int handle = complete(env, 3, REQ_WRITEBACK_FULL, line);
-    const uint64_t start_cycle = env.agent(3).request(handle).accept_cycle;
-    env.run(bound / 2);
-    expect_reg(env, REG_IRQ_STATUS, "before the watchdog bound");
-    env.run_until([&] { return env.irq; }, bound + 2000, "the watchdog interrupt");
-    check(env, env.now - start_cycle >= bound, "watchdog fired %llu cycles after the data "
-          "stopped, before its bound of %u", static_cast<unsigned long long>(env.now - start_cycle),
-          bound);
-    env.regs.raise(IRQ_WATCHDOG);
-    env.agent(3).drop_withheld_data();
     env.model.write_data_withheld(line);
-    expect_reg(env, REG_IRQ_STATUS, "after the watchdog");
+    const auto& writeback = request_of(env, 3, handle);
+    env.run(period / 2);
+    check(env, !env.irq, "irq before the watchdog period");
+    env.run_until([&] { return env.irq; }, 2 * period + 200, "the watchdog interrupt");
+    check(env, env.now - writeback.accept_cycle >= period, "watchdog acted %llu cycles after "
+          "the request, before its period of %u",
+          static_cast<unsigned long long>(env.now - writeback.accept_cycle), period);
+    check(env, env.now - writeback.done_cycle <= 2 * period + 16 + 40, "watchdog acted %llu "
+          "cycles after the CompDBID", static_cast<unsigned long long>(env.now -
+                                                                        writeback.done_cycle));
+    for (auto& out : env.agent(3).din_out) {
+        out.beats_to_send = BEATS;
+        out.expected = false;
+    }
+    env.run(100);
+    settle_and_check(env, "after the watchdog on a writeback");
     const int read = complete(env, 8, REQ_READ_SHARED, line);
     check(env, poisoned(env.agent(8).request(read).received), "a writeback cut by the watchdog "
           "read back without poison");
+
+    // a WriteNoSnp whose data never comes gets Comp with an error
+    reg_write(env, REG_IRQ_STATUS, IRQ_BITS);
+    const uint64_t other = lines.fresh();
+    env.agent(33).faults.write[other].lose = true;
+    const int write = start(env, 33, REQ_WRITE_NOSNP, other);
+    env.run_until([&] { return request_of(env, 33, write).stage == Agent::WAIT_COMP; }, 2000,
+                  "the DBID");
+    env.model.write_data_withheld(other);
+    wait_done(env, 33, write, 3 * period);
+    check(env, request_of(env, 33, write).status == STATUS_ERROR, "WriteNoSnp cut by the "
+          "watchdog completed with status %d", request_of(env, 33, write).status);
+    settle_and_check(env, "after the watchdog on a WriteNoSnp");
+    const int check_read = complete(env, 34, REQ_READ_NOSNP, other);
+    check(env, poisoned(request_of(env, 34, check_read).received), "a WriteNoSnp cut by the "
+          "watchdog read back without poison");
     reg_write(env, REG_IRQ_STATUS, 1u << IRQ_WATCHDOG);
     expect_irq(env, "watchdog cleared");
 }
 
 // A set lives in bank set[1:0], row set / 4.
 constexpr int SCRUB_SET = 100;
+constexpr uint32_t SCRUB_INTERVAL = 16;
 
 void scrub_flip(Env& env, int bits) {
-    ras_setup(env, 0);
+    env.check_irq = false;
     Lines lines(1800);
     for (int k = 0; k < 8; ++k) own(env, k, lines.fresh(), k % 2);
     env.quiesce();
-    env.run(100);
 
-    // flips land on the next reads of one row, which only the scrubber reads here
+    // the flips land on the next reads of one row, which only the scrubber reads here
     const int bank = SCRUB_SET % DIR_BANKS, row = SCRUB_SET / DIR_BANKS;
     for (int bit = 0; bit < bits; ++bit)
         ram_flips.targets.push_back({RAM_DIR_BANK0 + bank, RAM_DIR_BANK0 + bank, row, 3 + 5 * bit});
-    reg_write(env, REG_SCRUB_INTERVAL, 8);
+    reg_write(env, REG_SCRUB_INTERVAL, SCRUB_INTERVAL);
     reg_write(env, REG_CTRL, 1);
-    env.run_until([&] { return ram_flips.applied.size() >= 1; }, 8 * SCRUB_SET + 4000,
-                  "the scrubber's read of the row");
-    env.run(8 * 64);
+    env.run_until([&] { return !ram_flips.applied.empty(); },
+                  SCRUB_INTERVAL * (SCRUB_SET + 8) + 1000, "the scrubber's read of the row");
+    env.run(SCRUB_INTERVAL * 8);
     reg_write(env, REG_CTRL, 0);
     check(env, ram_flips.applied.size() == static_cast<size_t>(bits), "%zu of %d flips applied "
           "to the row", ram_flips.applied.size(), bits);
     ram_flips.targets.clear();
-    const int set = SCRUB_SET;
+
     if (bits == 1) {
-        env.regs.count(REG_DIR_CE_COUNT);
+        env.regs.count(CNT_DIR_CE);
         env.regs.raise(IRQ_DIR_CE);
-        env.regs.log(REG_DIR_ERR_LOG, static_cast<uint32_t>(set) << 16);
+        env.regs.log(REG_DIR_ERR_LOG, static_cast<uint32_t>(SCRUB_SET) << 16);
     } else {
-        env.regs.count(REG_DIR_UE_COUNT);
+        env.regs.count(CNT_DIR_UE);
         env.regs.raise(IRQ_DIR_UE);
-        env.regs.log(REG_DIR_ERR_LOG, 2u | (static_cast<uint32_t>(set) << 16));
+        env.regs.log(REG_DIR_ERR_LOG, 2u | (static_cast<uint32_t>(SCRUB_SET) << 16));
     }
     env.regs.set_dont_care(REG_DIR_ERR_LOG, 0x0000fff0u);
     env.regs.set_dont_care(REG_SCRUB_STATUS, 0x800007ffu);
-    expect_reg(env, REG_DIR_CE_COUNT, "after the scrub pass");
-    expect_reg(env, REG_DIR_UE_COUNT, "after the scrub pass");
-    expect_reg(env, REG_DIR_ERR_LOG, "after the scrub pass");
-    expect_reg(env, REG_IRQ_STATUS, "after the scrub pass");
-    expect_irq(env, "after the scrub pass");
+    settle_and_check(env, "after the scrub");
     check(env, ((reg_read(env, REG_DIR_ERR_LOG) >> 8) & 0xff) != 0, "syndrome zero in the log");
+    const uint32_t status = reg_read(env, REG_SCRUB_STATUS) & 0x7ffu;
+    check(env, status > SCRUB_SET && status < SCRUB_SET + 64, "scrubber stopped at set %u",
+          status);
 
-    // a corrected row stays corrected, the traffic after it sees a clean directory
+    // a corrected row stays corrected, and the lines keep their owners
     reg_write(env, REG_CTRL, 1);
-    env.run(8 * 600);
+    env.run(SCRUB_INTERVAL * 200);
     reg_write(env, REG_CTRL, 0);
-    expect_reg(env, REG_DIR_CE_COUNT, "after a second pass");
+    settle_and_check(env, "after more scrubbing");
     for (int k = 0; k < 8; ++k)
         complete(env, 20 + k, REQ_READ_SHARED, line_at((1800 + 41 * k) % SETS, 3));
 }
@@ -861,20 +918,12 @@ void test_scrub_double_flip(Env& env) { scrub_flip(env, 2); }
 
 // The random error tests end with the registers, against the events the harness caused.
 void check_error_registers(Env& env) {
-    env.regs.count(REG_AXI_ERROR_COUNT, static_cast<uint64_t>(env.ddr.read_errors) +
-                                            static_cast<uint64_t>(env.ddr.write_errors));
-    env.regs.count(REG_RETRY_COUNT, static_cast<uint64_t>(env.model.retries[CLASS_READ]) +
-                                        static_cast<uint64_t>(env.model.retries[CLASS_WRITEBACK]));
-    if (env.ddr.read_errors) env.regs.raise(IRQ_AXI_READ);
-    if (env.ddr.write_errors) env.regs.raise(IRQ_AXI_WRITE);
-    if (env.ddr.read_errors + env.ddr.write_errors) {
-        env.regs.log(REG_AXI_ERR_LOG, 0);
-        env.regs.set_dont_care(REG_AXI_ERR_LOG, 0xeu);
-        env.regs.set_dont_care(REG_AXI_ERR_LINE_LO, 0xffffffffu);
-        env.regs.set_dont_care(REG_AXI_ERR_LINE_HI, 0x3ffu);
-    }
-    expect_all_regs(env, "after random errors");
-    expect_irq(env, "after random errors");
+    // which memory error is logged first depends on response timing the harness does not
+    // follow, so only valid and overflow are compared
+    env.regs.set_dont_care(REG_AXI_ERR_LOG, 0xeu);
+    env.regs.set_dont_care(REG_AXI_ERR_LINE_LO, 0xffffffffu);
+    env.regs.set_dont_care(REG_AXI_ERR_LINE_HI, 0x3ffu);
+    settle_and_check(env, "after random errors");
 }
 
 std::vector<TestCase> ras_tests() {
@@ -889,7 +938,8 @@ std::vector<TestCase> ras_tests() {
         {"ras_quarantine_waiters", 1, 80000, test_quarantine_waiters},
         {"ras_quarantined_requests", 1, 40000, test_quarantined_requests},
         {"ras_credit_to_quarantined", 1, 80000, test_credit_to_quarantined},
-        {"ras_reclaimed_held_credit", 1, 80000, test_reclaimed_held_credit},
+        {"ras_quarantine_frees_held_credit", 1, 80000, test_quarantine_frees_held_credit},
+        {"ras_watchdog_reclaims_held_credit", 1, 80000, test_watchdog_reclaims_held_credit},
         {"review_late_answer_after_resend", 1, 60000, test_late_answer_after_resend},
         {"dr08_quarantine_lost_line", 1, 60000, test_dr08_lost_line},
         {"dr09_resent_forward_no_double_data", 1, 60000, test_dr09_resent_forward},
