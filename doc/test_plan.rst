@@ -30,6 +30,10 @@ The harness in ``dv/tb`` runs on Verilator and on the simulator's verilate mode
   and memory models reset too, an access on every input in the first cycle after
   reset, and a random initial state for the design.
 * A cycle watchdog in every test.
+* Agents that lose or hold snoops, lose or delay snoop answers, and lose write data
+  or send only its first beat, per line and attempt, and agents that keep a credit
+  grant unused. A register model of the register map, moved by every event the
+  harness causes, against which the RAS tests read every register.
 
 Directed tests
 --------------
@@ -95,6 +99,83 @@ Directed tests
    * - ``reset_mid_traffic``
      - Reset in mid-traffic, then traffic again.
 
+Registers, timeouts and recovery
+--------------------------------
+
+The RAS tests set ``SNOOP_TIMEOUT`` to 100 to 300 cycles so that resends come
+quickly, and compare every register with the register model at the end of each step.
+Until the RAS unit is in ``lhn_top`` they fail and are listed as known failures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it shows
+   * - ``ras_model_selfcheck``
+     - The home model accepts legal resend and quarantine sequences with the right
+       counts, and reports a resend before the timeout, home data while a NoCopy is
+       held, a request served while a resent job holds its line, quarantine effects
+       before the last timeout, unpoisoned data for a waiter and a snoop to a
+       quarantined agent. Runs without the RAS unit.
+   * - ``ras_registers_reset``
+     - Every register at its reset value from the first cycle after reset, PSLVERR and
+       0 on every unmapped word, unmapped writes dropped with PSLVERR, writes to
+       read-only registers dropped without it.
+   * - ``ras_registers_access``
+     - Every access type (RO, RW, RW1C, RC, logs, broadcast-set entries) with six
+       patterns, back-to-back writes and reads, PSTRB and PPROT ignored.
+   * - ``ras_counters_same_cycle``
+     - Parity errors on the request, snoop-response and data-in channels in one cycle,
+       and unexpected answers and CompAcks together, all counted. First-event capture,
+       overflow, clearing the overflow alone and re-arming a log.
+   * - ``ras_irq_enable_clear``
+     - Status bits set whether enabled or not, irq as the OR of enabled status bits,
+       RW1C clearing, memory read and write errors in their log with the line address.
+   * - ``ras_snoop_lost_once``, ``ras_snoop_lost_twice``, ``ras_snoop_lost_three_times``
+     - An invalidation, a forward (clean and dirty) and a recall whose first one, two
+       or three attempts never reach the agent complete on the next attempt, within
+       the resend bounds, with resends and timeouts counted and nobody quarantined.
+   * - ``ras_quarantine_waiters``
+     - A sharer or owner that never answers is quarantined after attempt 3. Its waiter
+       (read behind an invalidation, forward, recall, CleanUnique, and its own
+       writeback waiting for data) completes with poison after four timeouts, and the
+       agent is released through ``QUARANTINE0``.
+   * - ``ras_quarantined_requests``
+     - Requests of a quarantined agent get Comp with status error and change nothing,
+       its answers are dropped and counted, and it is served again after release.
+   * - ``ras_credit_to_quarantined``
+     - The corner case of the requirements: an agent owed a credit is quarantined
+       before a tracker frees, and is never granted.
+   * - ``ras_quarantine_frees_held_credit``
+     - A tracker held for a grant that the agent keeps is freed when the agent is
+       quarantined, so 56 reads fit at once afterwards.
+   * - ``ras_watchdog_reclaims_held_credit``
+     - The watchdog frees a tracker held for a grant that a live agent keeps, within
+       its period bounds, and the credit spent afterwards is credit misuse.
+   * - ``ras_watchdog_withheld_beat``
+     - A writeback whose second beat is withheld and a WriteNoSnp whose data never
+       comes are written with poison and retired by the watchdog, the WriteNoSnp gets
+       Comp with status error, and the late beat is counted as unexpected.
+   * - ``ras_scrub_single_flip``, ``ras_scrub_double_flip``
+     - The patrol scrubber finds a one-bit flip in set 100 and corrects it, or a
+       two-bit flip and logs it uncorrectable, with set, counters and status.
+   * - ``review_late_answer_after_resend``
+     - Review case R-5. An invalidation ack is late, so attempt 1 is sent, and its
+       answer to attempt 1 arrives after the job ended and its home ID was reused. It
+       is dropped and counted as unexpected.
+   * - ``dr08_quarantine_lost_line``
+     - DR-08. A quarantined agent's dirty and clean owned lines return poison and are
+       written with poison when touched, and its writeback whose second beat never
+       came is written with poison.
+   * - ``dr09_resent_forward_no_double_data``
+     - DR-09. The owner serves attempt 0 of a forward but answers late, the resent
+       forward finds it in S or I, and the requester receives the line once.
+   * - ``test_model_forward_resend_nocopy_first``, ``test_model_recall_resend_nocopy``,
+       ``test_model_forward_repeat_shared``, ``test_model_late_answer_owner_reuse``
+     - The message-model counterexamples that need a resend, as the protocol models
+       document gives them.
+
 Random tests and measurements
 -----------------------------
 
@@ -103,6 +184,8 @@ seeds, and ``random_hot`` concentrates the traffic on a few lines. ``random_back
 ``random_errors`` adds injected memory errors and poisoned data. ``random_throughput``
 measures completed line requests per cycle over a steady-state window with the
 40-cycle memory model and no backpressure, against the target of 0.45.
+``random_errors`` ends by reading every register and comparing it with the register
+model, which has counted the memory errors and retries the run caused.
 ``random_flips`` flips one stored bit per 1,000 RAM reads through the RAM wrappers'
 hook and reports the throughput against the same run without flips.
 
@@ -147,10 +230,6 @@ and each will get its directed test with the part.
      - Flip two bits in the entry of a line owned dirty by A, then A writes it back,
        and separately sends an atomic. The data must reach memory and the atomic
        must see it. Needs the victim engine.
-   * - R-5, late answer after a resend
-     - Delay an invalidation ack past the timeout so that attempt 1 is sent, answer
-       attempt 0, then reuse the home ID for another line. The late ack must be
-       dropped. Needs the RAS unit.
    * - R-6, failed atomic on a poisoned line
      - A owns a line dirty with beat 0 poisoned, B's compare-and-swap on beat 0
        fails, and a later read must return poison in beat 0 and A's data in beat 1.
@@ -159,8 +238,6 @@ and each will get its directed test with the part.
      - Atomic cases of the design review. Need the atomic units.
    * - DR-03, DR-06
      - Victim cases. Need the victim engine.
-   * - DR-08, DR-09
-     - Quarantine and resend cases. Need the RAS unit.
    * - Model cases
-     - The directed tests listed in the protocol models document that need a resend
-       or a victim wait for the RAS unit and the victim engine.
+     - The directed tests listed in the protocol models document that need a victim
+       wait for the victim engine.

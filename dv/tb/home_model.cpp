@@ -38,6 +38,7 @@ void HomeModel::reset() {
     by_home_id_.clear();
     dropped_keys_.clear();
     quarantined_.clear();
+    quarantine_cycle_.clear();
     orphans_.clear();
     watch_.clear();
     for (auto& row : owed_) row[0] = row[1] = 0;
@@ -218,6 +219,12 @@ void HomeModel::on_rsp(const Rsp& rsp) {
 }
 
 void HomeModel::on_snp(const Snp& snp) {
+    // the harness quarantines at the last attempt, the home one timeout later, and a
+    // snoop queued by then may still leave
+    auto since = quarantine_cycle_.find(snp.dest);
+    if (since != quarantine_cycle_.end() && quarantined(snp.dest) &&
+        now_ > since->second + ras().snoop_timeout() + 64)
+        report_.error("%s to a quarantined agent", describe(snp).c_str());
     Event event{EV_SNP};
     event.snp = snp;
     enqueue(snp.line, event);
@@ -695,8 +702,6 @@ void HomeModel::apply(LineRec& line, Txn& txn, const Event& event) {
 }
 
 void HomeModel::apply_snp(Txn& txn, const Snp& snp, uint64_t cycle) {
-    if (quarantined(snp.dest))
-        report_.error("%s to a quarantined agent", describe(snp).c_str());
     auto it = txn.snoops.find(snp.dest);
     if (it == txn.snoops.end()) {
         report_.error("unexpected %s while %s is the line's head", describe(snp).c_str(),
@@ -1049,12 +1054,28 @@ void HomeModel::check_lost_timing(const Txn& txn, uint64_t cycle, const char* wh
 }
 
 void HomeModel::quarantine(int agent) {
-    quarantined_.insert(agent);
     owed_[agent][0] = owed_[agent][1] = 0;
     granted_[agent][0] = granted_[agent][1] = 0;
     const uint64_t timeout = ras().snoop_timeout();
     ras().quarantine(agent);
     ras().raise(IRQ_QUARANTINE);
+
+    // A head whose snoops went out but that has no response yet is still undecided. A
+    // snoop to the agent on its line shows that it was accepted, so it is decided here
+    // to let its snoops be applied before the agent is marked lost.
+    std::vector<uint64_t> undecided;
+    for (auto& [addr, line] : lines_) {
+        if (line.order.empty() || line.order.front()->decided) continue;
+        for (const Event& event : line.events)
+            if (event.kind == EV_SNP && event.snp.dest == agent) {
+                line.order.front()->decided = true;
+                undecided.push_back(addr);
+                break;
+            }
+    }
+    for (uint64_t addr : undecided) drain(addr);
+    quarantined_.insert(agent);
+    quarantine_cycle_[agent] = now_;
     for (auto& [key, owned] : by_key_) {
         Txn& txn = *owned;
         auto snooped = txn.snoops.find(agent);

@@ -236,6 +236,7 @@ private:
     std::map<int, Txn*> by_home_id_;
     std::set<Key> dropped_keys_;
     std::set<int> quarantined_;
+    std::map<int, uint64_t> quarantine_cycle_;
     // attempts left unanswered when their tracker retired: (home ID, agent, attempt)
     std::multiset<std::tuple<int, int, int>> orphans_;
     std::set<uint64_t> watch_;

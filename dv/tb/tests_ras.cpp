@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cstdarg>
 #include <cstdio>
+#include <functional>
 
 #include "env.h"
 #include "ram_flip.h"
@@ -101,7 +102,7 @@ void expect_reg(Env& env, int offset, const char* when) {
     const uint32_t loose = env.regs.dont_care(offset);
     const RegSpec* spec = find_register(offset);
     check(env, (seen & ~loose) == (expected & ~loose), "%s %s reads 0x%08x, expected 0x%08x",
-          when, spec ? spec->name : "register", seen, expected);
+          when, spec ? spec->name.c_str() : "register", seen, expected);
 }
 
 void expect_all_regs(Env& env, const char* when) {
@@ -914,6 +915,249 @@ void test_scrub_single_flip(Env& env) { scrub_flip(env, 1); }
 
 void test_scrub_double_flip(Env& env) { scrub_flip(env, 2); }
 
+// model self-check: the resend and quarantine rules on hand-made port sequences
+
+class Bench {
+public:
+    Bench(uint32_t timeout, bool verbose) {
+        // the errors of illegal sequences are expected, so they are printed only on request
+        report.printed_limit = verbose ? 40 : 0;
+        report.verbose = verbose;
+        model.regs = &regs;
+        regs.write(REG_SNOOP_TIMEOUT, timeout);
+    }
+
+    Report report;
+    uint64_t now = 1;
+    Golden golden{report};
+    HomeModel model{report, golden, now};
+    RasRegs regs;
+
+    void at(uint64_t cycle) {
+        while (now < cycle) {
+            ++now;
+            model.tick();
+        }
+    }
+    void req(int op, int src, int txn, uint64_t line) {
+        Req req;
+        req.op = op;
+        req.src = src;
+        req.txn = txn;
+        req.addr = addr_of(line);
+        model.on_req(req, {});
+    }
+    void snp(int op, int dest, int owner, int attempt, uint64_t line, int fwd_agent = 0,
+             int fwd_txn = 0) {
+        model.on_snp({op, dest, owner, attempt, line, fwd_agent, fwd_txn});
+    }
+    void srsp(int op, int src, int owner, int attempt, uint64_t line) {
+        model.on_srsp({op, src, owner, attempt}, line, true);
+    }
+    void data(int dest, int txn, int home_id, int grant, uint64_t line, bool from_home,
+              bool poison = false) {
+        DeliveryLine delivery{dest, txn, home_id, grant, golden.get(line)};
+        delivery.data.poison = {poison, poison};
+        if (from_home)
+            model.on_dout(delivery);
+        else
+            model.on_forward_data(delivery, line);
+    }
+    void poison_write(uint64_t line) {
+        MemWrite write;
+        write.line = line;
+        write.strb = full_mask();
+        write.data.poison = {true, true};
+        model.on_mem_write(write);
+    }
+
+    // agent 1 takes the line in E
+    void owned_by_one(uint64_t line) {
+        req(REQ_READ_UNIQUE, 1, 2, line);
+        at(now + 2);
+        data(1, 2, 3, GRANT_E, line, true);
+        at(now + 2);
+        srsp(SRSP_COMP_ACK, 1, 3, 0, line);
+        at(now + 2);
+    }
+
+    // agent 0 reads the owned line, the forward is resent at 112 after attempt 0 at 12
+    void resent_forward(uint64_t line) {
+        owned_by_one(line);
+        at(10);
+        req(REQ_READ_SHARED, 0, 1, line);
+        at(12);
+        snp(SNP_FWD_SHARED, 1, 7, 0, line, 0, 1);
+        at(14);
+        data(0, 1, 7, GRANT_S, line, false);
+        at(16);
+        srsp(SRSP_COMP_ACK, 0, 7, 0, line);
+        at(112);
+        snp(SNP_FWD_SHARED, 1, 7, 1, line, 0, 1);
+    }
+
+    // agent 32's ReadNoSnp recalls the owner four times
+    void recall_to_silence(uint64_t line) {
+        owned_by_one(line);
+        at(10);
+        req(REQ_READ_NOSNP, 32, 4, line);
+        for (int attempt = 0; attempt <= LAST_ATTEMPT; ++attempt) {
+            at(12 + 100 * static_cast<uint64_t>(attempt));
+            snp(SNP_RECALL, 1, 9, attempt, line);
+        }
+        at(313);
+        model.quarantine(1);
+    }
+};
+
+void test_model_selfcheck(Env& env) {
+    const uint64_t line = line_at(5, 3);
+    struct Case {
+        const char* name;
+        bool legal;
+        std::function<void(Bench&)> steps;
+        std::function<bool(Bench&)> counts;
+    };
+    const std::vector<Case> cases = {
+        {"held NoCopy, then FwdDone", true,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(120);
+             b.srsp(SRSP_NO_COPY, 1, 7, 0, line);
+             b.at(130);
+             b.srsp(SRSP_FWD_DONE, 1, 7, 1, line);
+             b.at(140);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_RESEND) == 1 && b.regs.counter(CNT_SNOOP_TIMEOUT) == 1 &&
+                    b.regs.counter(CNT_DUPLICATE_ANSWER) == 0;
+         }},
+        {"home data while NoCopy is held", false,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(120);
+             b.srsp(SRSP_NO_COPY, 1, 7, 0, line);
+             b.at(125);
+             b.data(0, 1, 7, GRANT_S, line, true);
+         },
+         nullptr},
+        {"resend before the timeout", false,
+         [&](Bench& b) {
+             b.owned_by_one(line);
+             b.at(10);
+             b.req(REQ_READ_SHARED, 0, 1, line);
+             b.at(12);
+             b.snp(SNP_FWD_SHARED, 1, 7, 0, line, 0, 1);
+             b.at(60);
+             b.snp(SNP_FWD_SHARED, 1, 7, 1, line, 0, 1);
+         },
+         nullptr},
+        {"late answer after the hold, duplicate inside it", true,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(118);
+             b.srsp(SRSP_FWD_DONE, 1, 7, 0, line);
+             b.at(230);
+             b.req(REQ_READ_SHARED, 2, 5, line);
+             b.at(236);
+             b.data(2, 5, 9, GRANT_S, line, true);
+             b.at(240);
+             b.srsp(SRSP_COMP_ACK, 2, 9, 0, line);
+             b.at(300);
+             b.srsp(SRSP_NO_COPY, 1, 7, 1, line);
+             b.at(310);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_UNEXPECTED_ANSWER) == 1 &&
+                    b.regs.counter(CNT_SNOOP_TIMEOUT) == 2 && b.model.late_answers_dropped == 1;
+         }},
+        {"next request served during the hold", false,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(118);
+             b.srsp(SRSP_FWD_DONE, 1, 7, 0, line);
+             b.at(150);
+             b.req(REQ_READ_SHARED, 2, 5, line);
+             b.at(160);
+             b.data(2, 5, 9, GRANT_S, line, true);
+         },
+         nullptr},
+        {"duplicate answer inside the hold", true,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(118);
+             b.srsp(SRSP_FWD_DONE, 1, 7, 0, line);
+             b.at(150);
+             b.srsp(SRSP_NO_COPY, 1, 7, 1, line);
+             b.at(160);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_DUPLICATE_ANSWER) == 1 &&
+                    b.regs.counter(CNT_UNEXPECTED_ANSWER) == 0;
+         }},
+        {"quarantine, poisoned data after the last timeout", true,
+         [&](Bench& b) {
+             b.recall_to_silence(line);
+             b.at(420);
+             b.data(32, 4, 9, GRANT_I, line, true, true);
+             b.at(430);
+             b.poison_write(line);
+             b.at(440);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_QUARANTINE) == 1 && b.regs.quarantined(1) &&
+                    b.regs.counter(CNT_SNOOP_TIMEOUT) == 4 && b.regs.counter(CNT_RESEND) == 3;
+         }},
+        {"quarantine, data before the last timeout", false,
+         [&](Bench& b) {
+             b.recall_to_silence(line);
+             b.at(380);
+             b.data(32, 4, 9, GRANT_I, line, true, true);
+             b.at(390);
+             b.poison_write(line);
+         },
+         nullptr},
+        {"quarantine, data without poison", false,
+         [&](Bench& b) {
+             b.recall_to_silence(line);
+             b.at(420);
+             b.data(32, 4, 9, GRANT_I, line, true, false);
+             b.at(430);
+             b.poison_write(line);
+         },
+         nullptr},
+        {"snoop to a quarantined agent", false,
+         [&](Bench& b) {
+             b.recall_to_silence(line);
+             b.at(420);
+             b.data(32, 4, 9, GRANT_I, line, true, true);
+             b.poison_write(line);
+             b.at(430);
+             b.req(REQ_READ_NOSNP, 33, 6, line);
+             b.at(500);
+             b.snp(SNP_RECALL, 1, 10, 0, line);
+         },
+         nullptr},
+    };
+    for (const Case& test : cases) {
+        Bench bench(100, env.report.verbose);
+        test.steps(bench);
+        if (test.legal) {
+            bench.model.final_check();
+            check(env, bench.report.errors == 0, "model self-check '%s': %d errors on a legal "
+                  "sequence", test.name, bench.report.errors);
+            check(env, bench.model.idle(), "model self-check '%s': the model is not idle",
+                  test.name);
+            if (test.counts)
+                check(env, test.counts(bench), "model self-check '%s': counters differ",
+                      test.name);
+        } else {
+            check(env, bench.report.errors > 0, "model self-check '%s': an illegal sequence "
+                  "passed", test.name);
+        }
+    }
+}
+
 }  // namespace
 
 // The random error tests end with the registers, against the events the harness caused.
@@ -928,6 +1172,7 @@ void check_error_registers(Env& env) {
 
 std::vector<TestCase> ras_tests() {
     return {
+        {"ras_model_selfcheck", 1, 2000, test_model_selfcheck},
         {"ras_registers_reset", 1, 40000, test_registers_reset},
         {"ras_registers_access", 1, 40000, test_registers_access},
         {"ras_counters_same_cycle", 1, 20000, test_counters_same_cycle},
