@@ -73,14 +73,16 @@ test or run that covers it, or says plainly that none is written yet.
      - A line owned by a quarantined agent is a lost line, returned and written with
        poison. A tracker waiting for a quarantined agent's data writes poison and
        retires.
-     - not yet written (RAS unit not built)
+     - ``dr08_quarantine_lost_line`` and ``ras_quarantine_waiters`` (known failures
+       until the RAS unit is in the top)
    * - DR-09
      - A forward resent as a recall let the owner's late forward and the home both
        send the line.
      - high
      - Attempt numbers on snoops and answers, a forward resent as a forward, and a
        late no-copy answer held until earlier attempts settle.
-     - message model; top-level test not yet written (timeouts not built)
+     - message model; ``dr09_resent_forward_no_double_data`` (known failure until
+       the RAS unit is in the top)
    * - DR-10
      - The write slot halved same-set bursts and capped random issue near 0.67 per
        cycle.
@@ -150,7 +152,8 @@ test or run that covers it, or says plainly that none is written yet.
      - high
      - A home ID that resent a snoop is not reused until every attempt is answered
        or the last timeout expires.
-     - not yet written (timeouts not built)
+     - ``review_late_answer_after_resend`` (known failure until the RAS unit is in
+       the top)
    * - R-6
      - A failed atomic on a poisoned line dropped the recalled dirty data, so a later
        read returned old memory data as good.

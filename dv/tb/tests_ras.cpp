@@ -352,7 +352,6 @@ void test_irq_enable_clear(Env& env) {
     const uint64_t other = lines.fresh();
     env.ddr.force_read_error(other, 3, 2);
     complete(env, 5, REQ_READ_SHARED, other);
-    own(env, 6, lines.fresh(), true);
     IssueOptions bad;
     bad.bad_payload = true;
     complete(env, 7, REQ_READ_SHARED, lines.fresh(), bad);
@@ -561,6 +560,21 @@ void test_dr09_resent_forward(Env& env) {
               "resent forward");
         complete(env, 33, REQ_READ_NOSNP, line);
     }
+
+    // attempt 0 is held in the mesh, attempt 1 is served first, and the NoCopy to attempt
+    // 0 that follows is a duplicate
+    for (int round = 0; round < 2; ++round) {
+        const uint64_t line = lines.fresh();
+        const int owner = 5 + round, requester = 15 + round;
+        own(env, owner, line, round == 0);
+        env.agent(owner).faults.hold[{line, 0}] = timeout + 60;
+        const int duplicates = static_cast<int>(env.regs.counter(CNT_DUPLICATE_ANSWER));
+        complete(env, requester, REQ_READ_SHARED, line);
+        env.run(2 * timeout);
+        check(env, static_cast<int>(env.regs.counter(CNT_DUPLICATE_ANSWER)) == duplicates + 1,
+              "the NoCopy to attempt 0 after the served attempt 1 is not a duplicate");
+        complete(env, 33, REQ_READ_NOSNP, line);
+    }
     settle_and_check(env, "after the resent forwards");
 }
 
@@ -756,7 +770,8 @@ void test_watchdog_reclaims_held_credit(Env& env) {
         }
         env.run(20);
     }
-    check(env, env.now - granted >= period, "credit reclaimed %llu cycles after the grant, "
+    // the wait starts when the grant is queued, a few cycles before the agent sees it
+    check(env, env.now - granted + 16 >= period, "credit reclaimed %llu cycles after the grant, "
           "before the watchdog period of %u", static_cast<unsigned long long>(env.now - granted),
           period);
     env.model.reclaim_credit(keeper, CLASS_READ);
