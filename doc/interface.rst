@@ -907,8 +907,8 @@ Resends follow three rules, which the message model showed to be needed:
   overtakes the data answer of an earlier attempt would otherwise settle the recall
   and drop the dirty data. Such an answer is held: the agent gets no further resend,
   and the answer becomes final when no attempt of the job has unanswered snoops, or
-  when the timeout of attempt 3 expires. A data answer or FwdDone from a held agent
-  replaces the held answer.
+  when the timeout of attempt 3 expires (see below). A data answer or FwdDone from a
+  held agent replaces the held answer.
 * An agent serves a forward only while it holds the line exclusive or modified.
   Otherwise it answers NoCopy, so a repeated forward that reaches the former owner
   in S cannot send the line twice.
@@ -917,14 +917,18 @@ Resends follow three rules, which the message model showed to be needed:
   only the ID is not enough, because a late attempt could still act on a line its
   agent has taken again.
 
-A timeout that expires when no agent is silent (every pending agent has a held
-answer, or only earlier attempts are unanswered) sends nothing. The attempt number
-still advances and the timer restarts, so the job waits at most as long as with three
-resends. The snoop unit therefore reports a job done only when no agent is pending and
-no attempt has unanswered snoops, when the timeout of attempt 3 expires, or at a
-quarantine (below). An answer to the old job that arrives after that is unexpected, or
-is taken by the next job of the home ID only when it matches that job's agent and
-attempt.
+A timeout that expires when no agent is silent but an answer is held sends nothing.
+The attempt number still advances and the timer restarts, up to the timeout of
+attempt 3, so the job waits at most as long as with three resends. This covers an
+answer that is slower than the timeout: a NoCopy to attempt 0 that is held while the
+FwdDone to attempt 1 is still on its way must not make the home send the line again.
+A timeout that expires when no agent is silent and no answer is held settles the job,
+even if earlier attempts are still unanswered.
+
+The snoop unit therefore reports a job done when no agent is pending and no attempt
+has unanswered snoops, at an expiry as above, or at a quarantine (below). An answer to
+the old job that arrives after that is unexpected, or is taken by the next job of the
+home ID only when it matches that job's agent and attempt.
 
 For example, a forward to A1 is resent after its timeout. A1 answers attempt 1 with
 FwdDone, and the home keeps the tracker and its home ID. A1's NoCopy to attempt 0

@@ -107,6 +107,7 @@ module lhn_dir
   dir_lookup_t             lookup_d0;
   dir_lookup_t             scrub_lookup_d0;
   logic                    scrub_fire_d0;
+  logic                    lookup_fire_d0;
   set_t                    lookup_set_d0;
   bank_t                   lookup_bank_d0;
   logic                    fire_d0;
@@ -132,7 +133,8 @@ module lhn_dir
   assign dir_trk_busy_set = lookup_set_d0;
   assign dir_trk_lookup_ready = trk_dir_lookup_valid &&
       |(dir_trk_bank_free & (BANKS'(1) << lookup_bank_d0));
-  assign fire_d0 = (trk_dir_lookup_valid && dir_trk_lookup_ready) || scrub_fire_d0;
+  assign lookup_fire_d0 = trk_dir_lookup_valid && dir_trk_lookup_ready;
+  assign fire_d0 = lookup_fire_d0 || scrub_fire_d0;
 
   // Set compare against the four lookups ahead
   assign ahead_d0[0] = valid_d1 && (line_set(lookup_d1.line) == lookup_set_d0);

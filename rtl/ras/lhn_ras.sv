@@ -348,11 +348,10 @@ module lhn_ras
     endcase
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_data_q  <= '0;
-      read_error_q <= 1'b0;
-    end else if (apb_setup) begin
+  // The read register has no reset, so a read whose setup phase falls in the two
+  // cycles of the reset synchronizer still returns the reset values.
+  always_ff @(posedge clk) begin
+    if (apb_setup) begin
       read_data_q  <= apb_pwrite ? '0 : read_word;
       read_error_q <= !read_mapped;
     end

@@ -2,8 +2,9 @@
 // answer is held until every attempt is answered, the latest attempt, the number of
 // unanswered snoops per attempt and the timeout. The job is settled when no agent is
 // silent and no attempt has unanswered snoops, when a pending agent was quarantined,
-// or when the timeout of attempt 3 expires. An expiry that finds nobody silent sends
-// nothing, but still advances the attempt and restarts the timer.
+// or at an expiry that finds nobody silent. An expiry that finds nobody silent but a
+// held answer sends nothing, and advances the attempt and restarts the timer instead,
+// up to attempt 3, because the held agent's data may still be on its way.
 module lhn_snoop_owner
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -143,7 +144,8 @@ module lhn_snoop_owner
 
   assign settle = active_q && !done_ready_q && (pending_next & ~held_next) == '0 &&
       (!outstanding_next || lost_q || quarantine_hit != '0);
-  assign expire_wait = expire_grant && silent == '0 && attempt_q != LAST_ATTEMPT;
+  assign expire_wait = expire_grant && silent == '0 && held_q != '0 &&
+      attempt_q != LAST_ATTEMPT;
   assign expire_settle = expire_grant && !expire_resend && !expire_wait;
 
   // Job state
@@ -161,11 +163,13 @@ module lhn_snoop_owner
       attempt_q <= '0;
       for (int index = 0; index < ATTEMPTS; index++) out_q[index] <= '0;
     end else if (job_write) begin
+      // A job may send its first snoop in the cycle it arrives.
       active_q  <= 1'b1;
       pending_q <= job_targets;
       held_q    <= '0;
       attempt_q <= '0;
       for (int index = 0; index < ATTEMPTS; index++) out_q[index] <= '0;
+      out_q[0] <= out_count_t'(send_valid);
     end else begin
       if (done_grant) active_q <= 1'b0;
       if (expire_settle || settle) begin
@@ -175,7 +179,7 @@ module lhn_snoop_owner
         pending_q <= pending_next;
         held_q    <= held_next;
       end
-      if (expire_grant && attempt_q != LAST_ATTEMPT) attempt_q <= attempt_q + attempt_t'(1);
+      if (expire_grant && (expire_resend || expire_wait)) attempt_q <= attempt_q + attempt_t'(1);
       for (int index = 0; index < ATTEMPTS; index++) out_q[index] <= out_next[index];
     end
   end
@@ -187,12 +191,12 @@ module lhn_snoop_owner
       timer_q   <= '0;
       running_q <= 1'b0;
       expired_q <= 1'b0;
-    end else if (job_write || done_grant || done_ready_q || (expire_grant && !expire_wait)) begin
-      running_q <= 1'b0;
-      expired_q <= 1'b0;
     end else if ((send_valid && send_last) || expire_wait) begin
       timer_q   <= timeout;
       running_q <= timeout != '0;
+      expired_q <= 1'b0;
+    end else if (job_write || done_grant || done_ready_q || expire_grant) begin
+      running_q <= 1'b0;
       expired_q <= 1'b0;
     end else if (running_q) begin
       timer_q   <= timer_q - 16'd1;
