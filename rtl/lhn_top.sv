@@ -337,30 +337,30 @@ module lhn_top
   );
 
   lhn_snoop u_snoop (
-      .clk                  (clk),
-      .rst_n                (rst_n_sync),
-      .dir_snp_job_valid    (dir_snp_job_valid),
-      .dir_snp_job          (dir_snp_job),
-      .ras_snp_timeout      (ras_snp_timeout),
-      .ras_snp_quarantine   (ras_quarantine),
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .dir_snp_job_valid       (dir_snp_job_valid),
+      .dir_snp_job             (dir_snp_job),
+      .ras_snp_timeout         (ras_snp_timeout),
+      .ras_snp_quarantine      (ras_quarantine),
       .snp_ras_quarantine_valid(snp_ras_quarantine_valid),
-      .snp_ras_quarantine   (snp_ras_quarantine),
-      .snp_egr_snp_valid    (snp_egr_snp_valid),
-      .egr_snp_snp_ready    (egr_snp_snp_ready),
-      .snp_egr_snp          (snp_egr_snp),
-      .srsp_fire            (srsp_fire),
-      .srsp_msg             (srsp_msg),
-      .din_fire             (din_fire),
-      .din_msg              (din_msg),
-      .snp_lb_din_accept    (snp_lb_din_accept),
-      .snp_trk_done_valid   (snp_trk_done_valid),
-      .snp_trk_done         (snp_trk_done),
-      .snp_trk_compack_valid(snp_trk_compack_valid),
-      .snp_trk_compack_owner(snp_trk_compack_owner),
-      .snp_trk_compack_agent(snp_trk_compack_agent),
-      .snp_ras_evt_valid    (snp_ras_evt_valid),
-      .snp_ras_evt          (snp_ras_evt),
-      .snp_ras_evt_count    (snp_ras_evt_count)
+      .snp_ras_quarantine      (snp_ras_quarantine),
+      .snp_egr_snp_valid       (snp_egr_snp_valid),
+      .egr_snp_snp_ready       (egr_snp_snp_ready),
+      .snp_egr_snp             (snp_egr_snp),
+      .srsp_fire               (srsp_fire),
+      .srsp_msg                (srsp_msg),
+      .din_fire                (din_fire),
+      .din_msg                 (din_msg),
+      .snp_lb_din_accept       (snp_lb_din_accept),
+      .snp_trk_done_valid      (snp_trk_done_valid),
+      .snp_trk_done            (snp_trk_done),
+      .snp_trk_compack_valid   (snp_trk_compack_valid),
+      .snp_trk_compack_owner   (snp_trk_compack_owner),
+      .snp_trk_compack_agent   (snp_trk_compack_agent),
+      .snp_ras_evt_valid       (snp_ras_evt_valid),
+      .snp_ras_evt             (snp_ras_evt),
+      .snp_ras_evt_count       (snp_ras_evt_count)
   );
 
   lhn_linebuf u_linebuf (
@@ -485,17 +485,41 @@ module lhn_top
 
   // RAS event sources
   // The line cache and the victim engine are not built yet, so their sources are idle.
-  assign src_ras[RAS_SRC_INGRESS] = '{valid: ing_ras_evt_valid, evt: ing_ras_evt, count: ing_ras_evt_count};
-  assign src_ras[RAS_SRC_TRACKER] = '{valid: trk_ras_evt_valid, evt: trk_ras_evt, count: trk_ras_evt_count};
-  assign src_ras[RAS_SRC_DIR]     = '{valid: dir_ras_evt_valid, evt: dir_ras_evt, count: dir_ras_evt_count};
-  assign src_ras[RAS_SRC_SNOOP]   = '{valid: snp_ras_evt_valid, evt: snp_ras_evt, count: snp_ras_evt_count};
-  assign src_ras[RAS_SRC_LINEBUF] = '{valid: lb_ras_evt_valid, evt: lb_ras_evt, count: lb_ras_evt_count};
-  assign src_ras[RAS_SRC_AXI]     = '{valid: axi_ras_evt_valid, evt: axi_ras_evt, count: axi_ras_evt_count};
-  assign src_ras[RAS_SRC_ALC]     = '0;
-  assign src_ras[RAS_SRC_VICTIM]  = '0;
+  assign src_ras[RAS_SRC_INGRESS] = '{
+          valid: ing_ras_evt_valid,
+          evt: ing_ras_evt,
+          count: ing_ras_evt_count
+      };
+  assign src_ras[RAS_SRC_TRACKER] = '{
+          valid: trk_ras_evt_valid,
+          evt: trk_ras_evt,
+          count: trk_ras_evt_count
+      };
+  assign src_ras[RAS_SRC_DIR] = '{
+          valid: dir_ras_evt_valid,
+          evt: dir_ras_evt,
+          count: dir_ras_evt_count
+      };
+  assign src_ras[RAS_SRC_SNOOP] = '{
+          valid: snp_ras_evt_valid,
+          evt: snp_ras_evt,
+          count: snp_ras_evt_count
+      };
+  assign src_ras[RAS_SRC_LINEBUF] = '{
+          valid: lb_ras_evt_valid,
+          evt: lb_ras_evt,
+          count: lb_ras_evt_count
+      };
+  assign src_ras[RAS_SRC_AXI] = '{
+          valid: axi_ras_evt_valid,
+          evt: axi_ras_evt,
+          count: axi_ras_evt_count
+      };
+  assign src_ras[RAS_SRC_ALC] = '0;
+  assign src_ras[RAS_SRC_VICTIM] = '0;
 
   // The broadcast-set table is built with the victim engine.
-  assign dir_ras_bcast        = '0;
+  assign dir_ras_bcast = '0;
   assign dir_ras_global_bcast = 1'b0;
 
   lhn_ras u_ras (
@@ -531,8 +555,7 @@ module lhn_top
   // The broadcast-set clears reach the directory with the victim engine.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_ras;
-  assign unused_ras = ^{ras_dir_bcast_clear_valid,
-                        ras_dir_bcast_clear_index, ras_dir_global_clear};
+  assign unused_ras = ^{ras_dir_bcast_clear_valid, ras_dir_bcast_clear_index, ras_dir_global_clear};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -23,7 +23,7 @@ module lhn_ras_chk
     input logic [IRQ_BITS-1:0] irq_status_q,
     input logic [IRQ_BITS-1:0] irq_enable_q,
     input logic [IRQ_BITS-1:0] irq_set_r2,
-    input logic [COUNT_W-1:0]  counter_q[COUNTERS],
+    input logic [COUNT_W-1:0] counter_q[COUNTERS],
     input logic [COUNTERS-1:0] counter_clear,
 
     input logic       snp_ras_quarantine_valid,
@@ -50,13 +50,16 @@ module lhn_ras_chk
   else $error("ras: PSLVERR outside an access phase");
 
   apb_setup_first :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    apb_psel && apb_penable |-> $past(apb_psel && !apb_penable))
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && apb_penable |-> $past(
+      apb_psel && !apb_penable
+  ))
   else $error("ras: access phase without a setup phase");
 
   apb_known :
   assert property (@(posedge clk) disable iff (!rst_n)
-    apb_psel && apb_penable && !apb_pwrite |-> !$isunknown({apb_prdata, apb_pslverr}))
+    apb_psel && apb_penable && !apb_pwrite |-> !$isunknown(
+      {apb_prdata, apb_pslverr}
+  ))
   else $error("ras: read data unknown");
 
   // Interrupt
@@ -65,8 +68,11 @@ module lhn_ras_chk
   else $error("ras: irq %0d with status %h and enable %h", irq, irq_status_q, irq_enable_q);
 
   irq_cause_sets_status :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (irq_set_r2 != '0) |=> (irq_status_q & $past(irq_set_r2)) == $past(irq_set_r2))
+  assert property (@(posedge clk) disable iff (!rst_n) (irq_set_r2 != '0) |=> (irq_status_q & $past(
+      irq_set_r2
+  )) == $past(
+      irq_set_r2
+  ))
   else $error("ras: interrupt cause did not set its status bit");
 
   // Counters move up and stop at all ones, except on a clear
@@ -85,8 +91,7 @@ module lhn_ras_chk
     end
 
     counter_monotonic :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      !clear_prev_q |-> value >= value_prev_q)
+    assert property (@(posedge clk) disable iff (!rst_n) !clear_prev_q |-> value >= value_prev_q)
     else $error("ras: counter %0d went down without a clear", counter);
 
     counter_saturates :
@@ -97,10 +102,15 @@ module lhn_ras_chk
 
   // Quarantine mask grows only by a quarantine from the snoop unit
   quarantine_from_snoop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (ras_quarantine & ~$past(ras_quarantine)) == '0 ||
-    $past(snp_ras_quarantine_valid) && (ras_quarantine & ~$past(ras_quarantine) &
-    ~$past(snp_ras_quarantine)) == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) (ras_quarantine & ~$past(
+      ras_quarantine
+  )) == '0 || $past(
+      snp_ras_quarantine_valid
+  ) && (ras_quarantine & ~$past(
+      ras_quarantine
+  ) & ~$past(
+      snp_ras_quarantine
+  )) == '0)
   else $error("ras: agent quarantined without a snoop timeout");
 
   // Scrub request

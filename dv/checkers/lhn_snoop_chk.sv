@@ -28,15 +28,15 @@ module lhn_snoop_chk
     input logic      snp_trk_done_valid,
     input snp_done_t snp_trk_done,
 
-    input agent_vec_t pending_q[OWNERS],
-    input attempt_t   attempt_q[OWNERS],
-    input agent_vec_t ras_snp_quarantine,
-    input logic       snp_ras_quarantine_valid,
-    input agent_vec_t snp_ras_quarantine,
-    input logic       expire_fire,
-    input logic       expire_is_resend,
-    input logic       expire_is_quarantine,
-    input logic [$clog2(OWNERS)-1:0] expire_index,
+    input agent_vec_t                      pending_q               [OWNERS],
+    input attempt_t                        attempt_q               [OWNERS],
+    input agent_vec_t                      ras_snp_quarantine,
+    input logic                            snp_ras_quarantine_valid,
+    input agent_vec_t                      snp_ras_quarantine,
+    input logic                            expire_fire,
+    input logic                            expire_is_resend,
+    input logic                            expire_is_quarantine,
+    input logic       [$clog2(OWNERS)-1:0] expire_index,
 
     input logic       work_valid_q,
     input logic       work_last_q,
@@ -173,7 +173,7 @@ module lhn_snoop_chk
         if (done_here) job_open_q <= 1'b0;
         if (snoop_here && snp_egr_snp.attempt != round_q) begin
           round_q <= snp_egr_snp.attempt;
-          sent_q  <= '0;
+          sent_q <= '0;
           sent_q[snp_egr_snp.dest] <= 1'b1;
         end else if (snoop_here) begin
           sent_q[snp_egr_snp.dest] <= 1'b1;

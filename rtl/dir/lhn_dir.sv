@@ -124,7 +124,9 @@ module lhn_dir
   end
 
   assign dir_ras_scrub_ready = ras_dir_scrub_valid && !trk_dir_lookup_valid &&
-      |(dir_trk_bank_free & (BANKS'(1) << set_bank(ras_dir_scrub_set)));
+      |(dir_trk_bank_free & (BANKS'(1) << set_bank(
+      ras_dir_scrub_set
+  )));
   assign scrub_fire_d0 = ras_dir_scrub_valid && dir_ras_scrub_ready;
   assign lookup_d0 = trk_dir_lookup_valid ? trk_dir_lookup : scrub_lookup_d0;
 
@@ -361,14 +363,12 @@ module lhn_dir
       evt_count_d4  <= '0;
       superseded_d4 <= 1'b0;
     end else begin
-      valid_d4      <= valid_d3;
-      job_valid_d4  <= valid_d3 && job_valid_d3 && !scrub_d3;
-      evt_count_d4  <= '0;
-      evt_count_d4[EVT_DIR_CORRECTABLE] <= valid_d3 && report_d3.valid &&
-          !report_d3.uncorrectable;
-      evt_count_d4[EVT_DIR_UNCORRECTABLE] <= valid_d3 && report_d3.valid &&
-          report_d3.uncorrectable;
-      evt_valid_d4  <= valid_d3 && evt_valid_d3;
+      valid_d4 <= valid_d3;
+      job_valid_d4 <= valid_d3 && job_valid_d3 && !scrub_d3;
+      evt_count_d4 <= '0;
+      evt_count_d4[EVT_DIR_CORRECTABLE] <= valid_d3 && report_d3.valid && !report_d3.uncorrectable;
+      evt_count_d4[EVT_DIR_UNCORRECTABLE] <= valid_d3 && report_d3.valid && report_d3.uncorrectable;
+      evt_valid_d4 <= valid_d3 && evt_valid_d3;
       superseded_d4 <= valid_d3 && (superseded_d3 || (fire_d0 && ahead_d0[2]));
     end
   end

@@ -178,17 +178,17 @@ module lhn_ingress
   assign held_high_onehot      = {<<{held_high_reversed}};
 
   // Credits
-  logic                 retry_i1;
-  logic                 credit_consume_i1;
-  logic   [CLASSES-1:0] candidate_valid;
-  agent_t               candidate_agent   [CLASSES];
-  logic                 writeback_owed;
-  logic   [CLASSES-1:0] grant_take;
-  logic                 reclaim_allowed;
-  logic                 reclaim_fire;
-  logic                 reclaim_overdue;
-  agent_t               reclaim_agent;
-  credit_class_e        reclaim_class;
+  logic                        retry_i1;
+  logic                        credit_consume_i1;
+  logic          [CLASSES-1:0] candidate_valid;
+  agent_t                      candidate_agent   [CLASSES];
+  logic                        writeback_owed;
+  logic          [CLASSES-1:0] grant_take;
+  logic                        reclaim_allowed;
+  logic                        reclaim_fire;
+  logic                        reclaim_overdue;
+  agent_t                      reclaim_agent;
+  credit_class_e               reclaim_class;
 
   assign reclaim_allowed = !(valid_i1_q && req_i1.credit_used);
 
@@ -462,11 +462,10 @@ module lhn_ingress
   evt_count_t evt_count_i1;
   evt_count_t evt_count_q;
 
-  logic request_evt_i1;
+  logic       request_evt_i1;
 
-  assign request_evt_i1 = valid_i1_q && (!header_ok_i1 || !payload_ok_i1 || misuse_i1 ||
-      error_i1);
-  assign evt_valid_i1 = request_evt_i1 || reclaim_overdue;
+  assign request_evt_i1 = valid_i1_q && (!header_ok_i1 || !payload_ok_i1 || misuse_i1 || error_i1);
+  assign evt_valid_i1   = request_evt_i1 || reclaim_overdue;
 
   always_comb begin
     evt_count_i1                         = '0;

@@ -346,12 +346,12 @@ module lhn_linebuf
     end
 
     if (din_applied_a && din_payload_bad_a) begin
-      evt_valid_next  = 1'b1;
-      evt_next        = '0;
-      evt_next.kind   = EVT_DIN_PAYLOAD_PARITY;
-      evt_next.agent  = din_a.src;
-      evt_next.owner  = din_a.owner;
-      evt_next.detail = din_a.kind;
+      evt_valid_next    = 1'b1;
+      evt_next          = '0;
+      evt_next.kind     = EVT_DIN_PAYLOAD_PARITY;
+      evt_next.agent    = din_a.src;
+      evt_next.owner    = din_a.owner;
+      evt_next.detail   = din_a.kind;
       evt_next.syndrome = 8'({1'b1, din_a.attempt});
     end
 
@@ -371,9 +371,9 @@ module lhn_linebuf
 
   for (genvar b = 0; b < BEATS; b++) begin : gen_evt_bank
     always_comb begin
-      evt_raised[b]                        = '0;
-      evt_raised[b][EVT_LB_CORRECTABLE]    = ecc_valid_m1[b] && !ecc_uncorrectable_m1[b];
-      evt_raised[b][EVT_LB_UNCORRECTABLE]  = ecc_valid_m1[b] && ecc_uncorrectable_m1[b];
+      evt_raised[b]                       = '0;
+      evt_raised[b][EVT_LB_CORRECTABLE]   = ecc_valid_m1[b] && !ecc_uncorrectable_m1[b];
+      evt_raised[b][EVT_LB_UNCORRECTABLE] = ecc_valid_m1[b] && ecc_uncorrectable_m1[b];
     end
   end
 

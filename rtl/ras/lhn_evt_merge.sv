@@ -10,7 +10,7 @@ module lhn_evt_merge
 ) (
     input  logic       clk,
     input  logic       rst_n,
-    input  evt_count_t raised [N],
+    input  evt_count_t raised  [N],
     output evt_count_t strobe_q
 );
 

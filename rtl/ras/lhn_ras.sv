@@ -62,10 +62,10 @@ module lhn_ras
   // verilator lint_on UNUSEDSIGNAL
 
   // APB phases
-  logic        apb_setup;
-  logic        apb_write;
-  word_index_t access_word;
-  logic [31:0] write_data;
+  logic               apb_setup;
+  logic               apb_write;
+  word_index_t        access_word;
+  logic        [31:0] write_data;
 
   assign apb_setup   = apb_psel && !apb_penable;
   assign apb_write   = apb_psel && apb_penable && apb_pwrite;
@@ -73,20 +73,20 @@ module lhn_ras
   assign write_data  = apb_pwdata;
 
   // Control registers
-  logic                           scrub_enable_q;
-  snoop_timeout_t                 snoop_timeout_q;
-  period_t                        scrub_interval_q;
-  period_t                        watchdog_q;
-  logic           [IRQ_BITS-1:0]  irq_status_q;
-  logic           [IRQ_BITS-1:0]  irq_enable_q;
-  logic           [IRQ_BITS-1:0]  irq_set_r2;
+  logic                          scrub_enable_q;
+  snoop_timeout_t                snoop_timeout_q;
+  period_t                       scrub_interval_q;
+  period_t                       watchdog_q;
+  logic           [IRQ_BITS-1:0] irq_status_q;
+  logic           [IRQ_BITS-1:0] irq_enable_q;
+  logic           [IRQ_BITS-1:0] irq_set_r2;
 
-  logic write_ctrl;
-  logic write_snoop_timeout;
-  logic write_scrub_interval;
-  logic write_watchdog;
-  logic write_irq_status;
-  logic write_irq_enable;
+  logic                          write_ctrl;
+  logic                          write_snoop_timeout;
+  logic                          write_scrub_interval;
+  logic                          write_watchdog;
+  logic                          write_irq_status;
+  logic                          write_irq_enable;
 
   assign write_ctrl           = apb_write && access_word == word_of(REG_CTRL);
   assign write_snoop_timeout  = apb_write && access_word == word_of(REG_SNOOP_TIMEOUT);
@@ -124,16 +124,17 @@ module lhn_ras
   assign irq = |(irq_status_q & irq_enable_q);
 
   // Counters and logs
-  logic [COUNTERS-1:0] counter_clear;
-  logic [    LOGS-1:0] log_clear;
-  logic [    LOGS-1:0] log_overflow_clear;
-  logic [ COUNT_W-1:0] counter_q           [COUNTERS];
-  logic [        31:0] log_word            [    LOGS];
-  line_t               axi_line_q;
+  logic  [COUNTERS-1:0] counter_clear;
+  logic  [    LOGS-1:0] log_clear;
+  logic  [    LOGS-1:0] log_overflow_clear;
+  logic  [ COUNT_W-1:0] counter_q          [COUNTERS];
+  logic  [        31:0] log_word           [    LOGS];
+  line_t                axi_line_q;
 
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : gen_counter_clear
-    assign counter_clear[counter] = apb_write &&
-        access_word == word_of(REG_COUNTER_BASE) + word_index_t'(counter);
+    assign counter_clear[counter] = apb_write && access_word == word_of(
+        REG_COUNTER_BASE
+    ) + word_index_t'(counter);
   end
 
   for (genvar log = 0; log < LOGS; log++) begin : gen_log_clear
@@ -169,8 +170,9 @@ module lhn_ras
   logic [QUARANTINE_BITS-1:0] quarantine_new;
 
   for (genvar index = 0; index < QUARANTINE_REGS; index++) begin : gen_release
-    assign quarantine_release[index*32+:32] = (apb_write && access_word ==
-        word_of(REG_QUARANTINE_BASE) + word_index_t'(index)) ? write_data : '0;
+    assign quarantine_release[index*32+:32] = (apb_write && access_word == word_of(
+        REG_QUARANTINE_BASE
+    ) + word_index_t'(index)) ? write_data : '0;
   end
 
   assign quarantine_new = QUARANTINE_BITS'(snp_ras_quarantine_valid ? snp_ras_quarantine : '0);
@@ -247,14 +249,15 @@ module lhn_ras
   assign ras_dir_scrub_set = scrub_set_q;
 
   // Broadcast-set clears
-  logic [BCAST_SETS-1:0] bcast_write;
-  logic                  bcast_found;
-  logic [BCAST_SETS-1:0] bcast_onehot;
+  logic [   BCAST_SETS-1:0] bcast_write;
+  logic                     bcast_found;
+  logic [   BCAST_SETS-1:0] bcast_onehot;
   logic [BCAST_INDEX_W-1:0] bcast_index;
 
   for (genvar entry = 0; entry < BCAST_SETS; entry++) begin : gen_bcast_write
-    assign bcast_write[entry] = apb_write && !write_data[31] &&
-        access_word == word_of(REG_BCAST_BASE) + word_index_t'(entry);
+    assign bcast_write[entry] = apb_write && !write_data[31] && access_word == word_of(
+        REG_BCAST_BASE
+    ) + word_index_t'(entry);
   end
 
   lhn_ffs #(
@@ -272,8 +275,7 @@ module lhn_ras
       ras_dir_global_clear      <= 1'b0;
     end else begin
       ras_dir_bcast_clear_valid <= bcast_found;
-      ras_dir_global_clear      <= apb_write && write_data[0] &&
-          access_word == word_of(REG_BCAST_MODE);
+      ras_dir_global_clear <= apb_write && write_data[0] && access_word == word_of(REG_BCAST_MODE);
     end
   end
 
@@ -293,12 +295,16 @@ module lhn_ras
     read_word   = '0;
     read_mapped = 1'b1;
     case (access_word)
-      word_of(REG_ID): begin
+      word_of(
+          REG_ID
+      ): begin
         read_word[15:0]  = 16'(AGENTS);
         read_word[23:16] = 8'(TRACKERS);
         read_word[31:24] = 8'(BLOCK_REVISION);
       end
-      word_of(REG_GEOMETRY): begin
+      word_of(
+          REG_GEOMETRY
+      ): begin
         read_word[15:0]  = 16'(SETS);
         read_word[23:16] = 8'(WAYS);
       end
@@ -311,11 +317,13 @@ module lhn_ras
       word_of(REG_AXI_LINE_LO):    read_word = axi_line_q[31:0];
       word_of(REG_AXI_LINE_HI):    read_word[LINE_W-33:0] = axi_line_q[LINE_W-1:32];
       word_of(REG_RECOVERY_LOG):   read_word = log_word[LOG_RECOVERY];
-      word_of(REG_SCRUB_STATUS): begin
+      word_of(
+          REG_SCRUB_STATUS
+      ): begin
         read_word[10:0] = 11'(scrub_set_q);
         read_word[31]   = scrub_pass_q;
       end
-      word_of(REG_BCAST_MODE): read_word[0] = dir_ras_global_bcast;
+      word_of(REG_BCAST_MODE):     read_word[0] = dir_ras_global_bcast;
       default: begin
         read_mapped = 1'b0;
         for (int log = 0; log < int'(LOG_AXI) + 1; log++) begin

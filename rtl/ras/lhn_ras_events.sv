@@ -17,10 +17,10 @@ module lhn_ras_events
     input logic [    LOGS-1:0] log_clear,
     input logic [    LOGS-1:0] log_overflow_clear,
 
-    output logic   [ COUNT_W-1:0] counter_q   [COUNTERS],
-    output logic   [        31:0] log_word    [    LOGS],
-    output line_t                 axi_line_q,
-    output logic   [IRQ_BITS-1:0] irq_set_r2
+    output logic  [ COUNT_W-1:0] counter_q [COUNTERS],
+    output logic  [        31:0] log_word  [    LOGS],
+    output line_t                axi_line_q,
+    output logic  [IRQ_BITS-1:0] irq_set_r2
 );
 
   localparam int LOG_COUNT_W = 5;
@@ -61,7 +61,7 @@ module lhn_ras_events
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : gen_counter
     localparam evt_count_t MASK = counter_mask(counter);
 
-    increment_t           increment;
+    increment_t             increment;
     logic       [COUNT_W:0] sum;
 
     always_comb begin
@@ -126,9 +126,10 @@ module lhn_ras_events
             events = events + log_count_t'(count_r2[source][kind]);
           end
         end
-        if (valid_r1_q[source] && src_r1_q[source].valid &&
-            kind_log(src_r1_q[source].evt.kind) == log_e'(log) &&
-            (src_r1_q[source].count & (evt_count_t'(1) << src_r1_q[source].evt.kind)) != '0) begin
+        if (valid_r1_q[source] && src_r1_q[source].valid && kind_log(
+                src_r1_q[source].evt.kind
+            ) == log_e'(log) && (src_r1_q[source].count &
+                                 (evt_count_t'(1) << src_r1_q[source].evt.kind)) != '0) begin
           record_found = 1'b1;
           record       = src_r1_q[source].evt;
         end
@@ -139,8 +140,7 @@ module lhn_ras_events
     // the log is valid, a second one in the capturing cycle, or one without its record.
     assign armed = !log_valid_q[log] || log_clear[log];
     assign capture = armed && record_found;
-    assign overflow_set = (events != '0) &&
-        (!armed || events > log_count_t'(1) || !record_found);
+    assign overflow_set = (events != '0) && (!armed || events > log_count_t'(1) || !record_found);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

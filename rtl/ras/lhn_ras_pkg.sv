@@ -33,33 +33,33 @@ package lhn_ras_pkg;
   localparam int INCREMENT_W = 6;
 
   typedef enum logic [COUNTER_INDEX_W-1:0] {
-    CNT_DIR_CE              = 5'd0,
-    CNT_DIR_UE              = 5'd1,
-    CNT_LB_CE               = 5'd2,
-    CNT_LB_UE               = 5'd3,
-    CNT_ALC_CE              = 5'd4,
-    CNT_ALC_UE              = 5'd5,
-    CNT_REQ_HEADER_PARITY   = 5'd6,
-    CNT_REQ_PAYLOAD_PARITY  = 5'd7,
-    CNT_SRSP_PARITY         = 5'd8,
-    CNT_DIN_HEADER_PARITY   = 5'd9,
-    CNT_DIN_PAYLOAD_PARITY  = 5'd10,
-    CNT_UNEXPECTED_ANSWER   = 5'd11,
-    CNT_DUPLICATE_ANSWER    = 5'd12,
-    CNT_UNEXPECTED_WRITE    = 5'd13,
-    CNT_CREDIT_MISUSE       = 5'd14,
-    CNT_RETRY               = 5'd15,
-    CNT_AXI_READ_ERROR      = 5'd16,
-    CNT_AXI_WRITE_ERROR     = 5'd17,
-    CNT_SNOOP_TIMEOUT       = 5'd18,
-    CNT_RESEND              = 5'd19,
-    CNT_QUARANTINE          = 5'd20,
-    CNT_QUARANTINE_DROP     = 5'd21,
-    CNT_REQ_QUARANTINED     = 5'd22,
-    CNT_WATCHDOG            = 5'd23,
-    CNT_CREDIT_RECLAIM      = 5'd24,
-    CNT_LOST_LINE           = 5'd25,
-    CNT_BCAST_OVERFLOW      = 5'd26
+    CNT_DIR_CE             = 5'd0,
+    CNT_DIR_UE             = 5'd1,
+    CNT_LB_CE              = 5'd2,
+    CNT_LB_UE              = 5'd3,
+    CNT_ALC_CE             = 5'd4,
+    CNT_ALC_UE             = 5'd5,
+    CNT_REQ_HEADER_PARITY  = 5'd6,
+    CNT_REQ_PAYLOAD_PARITY = 5'd7,
+    CNT_SRSP_PARITY        = 5'd8,
+    CNT_DIN_HEADER_PARITY  = 5'd9,
+    CNT_DIN_PAYLOAD_PARITY = 5'd10,
+    CNT_UNEXPECTED_ANSWER  = 5'd11,
+    CNT_DUPLICATE_ANSWER   = 5'd12,
+    CNT_UNEXPECTED_WRITE   = 5'd13,
+    CNT_CREDIT_MISUSE      = 5'd14,
+    CNT_RETRY              = 5'd15,
+    CNT_AXI_READ_ERROR     = 5'd16,
+    CNT_AXI_WRITE_ERROR    = 5'd17,
+    CNT_SNOOP_TIMEOUT      = 5'd18,
+    CNT_RESEND             = 5'd19,
+    CNT_QUARANTINE         = 5'd20,
+    CNT_QUARANTINE_DROP    = 5'd21,
+    CNT_REQ_QUARANTINED    = 5'd22,
+    CNT_WATCHDOG           = 5'd23,
+    CNT_CREDIT_RECLAIM     = 5'd24,
+    CNT_LOST_LINE          = 5'd25,
+    CNT_BCAST_OVERFLOW     = 5'd26
   } counter_e;
 
   // interrupt causes
@@ -239,7 +239,9 @@ package lhn_ras_pkg;
   function automatic logic [30:1] log_fields(evt_t evt);
     logic [31:0] word;
     word = '0;
-    case (kind_log(evt.kind))
+    case (kind_log(
+        evt.kind
+    ))
       LOG_DIR: begin
         word[1]     = evt.kind == EVT_DIR_UNCORRECTABLE;
         word[7:4]   = evt.way;

@@ -16,10 +16,10 @@ module lhn_snoop
     input snp_job_t dir_snp_job,
 
     // timeouts and quarantine
-    input  logic [15:0] ras_snp_timeout,
-    input  agent_vec_t  ras_snp_quarantine,
-    output logic        snp_ras_quarantine_valid,
-    output agent_vec_t  snp_ras_quarantine,
+    input  logic       [15:0] ras_snp_timeout,
+    input  agent_vec_t        ras_snp_quarantine,
+    output logic              snp_ras_quarantine_valid,
+    output agent_vec_t        snp_ras_quarantine,
 
     // snoops toward egress
     output logic snp_egr_snp_valid,
@@ -119,14 +119,14 @@ module lhn_snoop
 
   // per-owner job state, the pending vectors are read by the bound checker
   // verilator lint_off UNUSEDSIGNAL
-  agent_vec_t                            pending_q           [OWNERS];
+  agent_vec_t                            pending_q            [OWNERS];
   // verilator lint_on UNUSEDSIGNAL
-  agent_vec_t                            silent              [OWNERS];
-  snp_op_e                               job_op_q            [OWNERS];
-  attempt_t                              attempt_q           [OWNERS];
-  agent_t                                fwd_agent_q         [OWNERS];
-  txn_t                                  fwd_txn_q           [OWNERS];
-  line_t                                 job_line_q          [OWNERS];
+  agent_vec_t                            silent               [OWNERS];
+  snp_op_e                               job_op_q             [OWNERS];
+  attempt_t                              attempt_q            [OWNERS];
+  agent_t                                fwd_agent_q          [OWNERS];
+  txn_t                                  fwd_txn_q            [OWNERS];
+  line_t                                 job_line_q           [OWNERS];
   owner_vec_t                            got_data_q;
   owner_vec_t                            fwd_done_q;
   owner_vec_t                            no_copy_q;
@@ -226,7 +226,7 @@ module lhn_snoop
   owner_t                                quarantine_owner;
   logic                                  evt_any;
   evt_t                                  evt_next;
-  evt_count_t                            evt_raised          [3];
+  evt_count_t                            evt_raised           [     3];
   owner_vec_t                            expire_arb_grant;
   logic                                  quarantine_found;
   agent_vec_t                            quarantine_onehot;
@@ -621,17 +621,17 @@ module lhn_snoop
       evt_next.kind = din_parity_evt ? EVT_DIN_HEADER_PARITY :
           din_quarantine_evt ? EVT_QUARANTINE_DROP :
           din_duplicate_evt ? EVT_SNOOP_DUPLICATE : EVT_SNOOP_UNEXPECTED;
-      evt_next.agent    = din_q.src;
-      evt_next.owner    = din_q.owner;
-      evt_next.detail   = din_q.kind;
+      evt_next.agent = din_q.src;
+      evt_next.owner = din_q.owner;
+      evt_next.detail = din_q.kind;
       evt_next.syndrome = 8'({1'b1, din_q.attempt});
     end else begin
       evt_next.kind = srsp_parity_evt ? EVT_SRSP_PARITY :
           srsp_quarantine_evt ? EVT_QUARANTINE_DROP :
           srsp_duplicate_evt ? EVT_SNOOP_DUPLICATE : EVT_SNOOP_UNEXPECTED;
-      evt_next.agent    = srsp_q.src;
-      evt_next.owner    = srsp_q.owner;
-      evt_next.detail   = srsp_q.op;
+      evt_next.agent = srsp_q.src;
+      evt_next.owner = srsp_q.owner;
+      evt_next.detail = srsp_q.op;
       evt_next.syndrome = 8'(srsp_q.attempt);
     end
   end

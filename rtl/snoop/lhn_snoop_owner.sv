@@ -13,13 +13,13 @@ module lhn_snoop_owner
     input logic rst_n,
 
     // job and sends
-    input logic       job_write,
-    input snp_op_e    job_op,
-    input agent_vec_t job_targets,
-    input logic       send_valid,
-    input attempt_t   send_attempt,
-    input logic       send_last,
-    input logic [15:0] timeout,
+    input logic              job_write,
+    input snp_op_e           job_op,
+    input agent_vec_t        job_targets,
+    input logic              send_valid,
+    input attempt_t          send_attempt,
+    input logic              send_last,
+    input logic       [15:0] timeout,
 
     // answers for this home ID, already checked for parity and quarantine
     input logic       srsp_valid,
@@ -65,66 +65,65 @@ module lhn_snoop_owner
 
   typedef logic [OUT_W-1:0] out_count_t;
 
-  logic                  active_q;
-  agent_vec_t            pending_q;
-  agent_vec_t            held_q;
-  attempt_t              attempt_q;
-  snp_op_e               op_q;
-  out_count_t            out_q          [ATTEMPTS];
-  out_count_t            out_next       [ATTEMPTS];
-  logic       [    15:0] timer_q;
-  logic                  running_q;
-  logic                  expired_q;
-  logic                  done_ready_q;
-  logic                  got_data_q;
-  logic                  fwd_done_q;
-  logic                  no_copy_q;
-  logic                  lost_q;
+  logic              active_q;
+  agent_vec_t        pending_q;
+  agent_vec_t        held_q;
+  attempt_t          attempt_q;
+  snp_op_e           op_q;
+  out_count_t        out_q            [ATTEMPTS];
+  out_count_t        out_next         [ATTEMPTS];
+  logic       [15:0] timer_q;
+  logic              running_q;
+  logic              expired_q;
+  logic              done_ready_q;
+  logic              got_data_q;
+  logic              fwd_done_q;
+  logic              no_copy_q;
+  logic              lost_q;
 
-  logic                  data_job;
-  logic                  forward_job;
-  logic                  srsp_pending;
-  logic                  din_pending;
-  logic                  srsp_in_range;
-  logic                  din_in_range;
-  logic                  srsp_no_data;
-  logic                  srsp_final;
-  logic                  din_final;
-  agent_vec_t            final_clear;
-  agent_vec_t            held_set;
-  agent_vec_t            quarantine_hit;
-  agent_vec_t            pending_next;
-  agent_vec_t            held_next;
-  logic                  outstanding_next;
-  logic                  settle;
-  logic                  expire_settle;
-  logic                  expire_wait;
+  logic              data_job;
+  logic              forward_job;
+  logic              srsp_pending;
+  logic              din_pending;
+  logic              srsp_in_range;
+  logic              din_in_range;
+  logic              srsp_no_data;
+  logic              srsp_final;
+  logic              din_final;
+  agent_vec_t        final_clear;
+  agent_vec_t        held_set;
+  agent_vec_t        quarantine_hit;
+  agent_vec_t        pending_next;
+  agent_vec_t        held_next;
+  logic              outstanding_next;
+  logic              settle;
+  logic              expire_settle;
+  logic              expire_wait;
 
-  assign data_job    = op_q inside {SNP_RECALL, SNP_FWD_SHARED, SNP_FWD_UNIQUE};
+  assign data_job = op_q inside {SNP_RECALL, SNP_FWD_SHARED, SNP_FWD_UNIQUE};
   assign forward_job = op_q inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE};
 
   // Answer classes
-  assign srsp_in_range  = active_q && srsp_attempt <= attempt_q;
-  assign din_in_range   = active_q && din_attempt <= attempt_q;
-  assign srsp_pending   = |(pending_q & srsp_agent);
-  assign din_pending    = |(pending_q & din_agent);
-  assign srsp_taken     = srsp_valid && srsp_in_range && srsp_pending;
-  assign din_taken      = din_valid && din_in_range && din_pending;
-  assign srsp_duplicate = srsp_valid && srsp_in_range && !srsp_pending &&
-      out_q[srsp_attempt] != '0;
-  assign din_duplicate  = din_valid && din_in_range && !din_pending && out_q[din_attempt] != '0;
+  assign srsp_in_range = active_q && srsp_attempt <= attempt_q;
+  assign din_in_range = active_q && din_attempt <= attempt_q;
+  assign srsp_pending = |(pending_q & srsp_agent);
+  assign din_pending = |(pending_q & din_agent);
+  assign srsp_taken = srsp_valid && srsp_in_range && srsp_pending;
+  assign din_taken = din_valid && din_in_range && din_pending;
+  assign srsp_duplicate = srsp_valid && srsp_in_range && !srsp_pending && out_q[srsp_attempt] != '0;
+  assign din_duplicate = din_valid && din_in_range && !din_pending && out_q[din_attempt] != '0;
 
   // A no-data answer to a recall or forward after a resend is held, because an
   // earlier attempt may still bring the dirty data.
-  assign srsp_no_data   = srsp_op inside {SRSP_INV_ACK, SRSP_NO_COPY};
-  assign srsp_final     = srsp_taken && !(srsp_no_data && data_job && attempt_q != '0);
-  assign din_final      = din_taken && din_beat;
-  assign held_set       = (srsp_taken && !srsp_final) ? srsp_agent : '0;
-  assign final_clear    = (srsp_final ? srsp_agent : '0) | (din_final ? din_agent : '0);
+  assign srsp_no_data = srsp_op inside {SRSP_INV_ACK, SRSP_NO_COPY};
+  assign srsp_final = srsp_taken && !(srsp_no_data && data_job && attempt_q != '0);
+  assign din_final = din_taken && din_beat;
+  assign held_set = (srsp_taken && !srsp_final) ? srsp_agent : '0;
+  assign final_clear = (srsp_final ? srsp_agent : '0) | (din_final ? din_agent : '0);
   assign quarantine_hit = pending_q & quarantine;
 
-  assign pending_next   = pending_q & ~final_clear & ~quarantine;
-  assign held_next      = (held_q | held_set) & ~final_clear & ~quarantine;
+  assign pending_next = pending_q & ~final_clear & ~quarantine;
+  assign held_next = (held_q | held_set) & ~final_clear & ~quarantine;
 
   // Unanswered snoops per attempt
   always_comb begin
@@ -144,8 +143,7 @@ module lhn_snoop_owner
 
   assign settle = active_q && !done_ready_q && (pending_next & ~held_next) == '0 &&
       (!outstanding_next || lost_q || quarantine_hit != '0);
-  assign expire_wait = expire_grant && silent == '0 && held_q != '0 &&
-      attempt_q != LAST_ATTEMPT;
+  assign expire_wait = expire_grant && silent == '0 && held_q != '0 && attempt_q != LAST_ATTEMPT;
   assign expire_settle = expire_grant && !expire_resend && !expire_wait;
 
   // Job state

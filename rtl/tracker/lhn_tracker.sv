@@ -56,10 +56,12 @@ module lhn_tracker
     // line buffers
     output logic     trk_lb_send_valid,
     input  logic     lb_trk_send_ready,
-    output logic [OWNERS-1:0] trk_lb_poison,
     output lb_send_t trk_lb_send,
     input  logic     lb_trk_send_done_valid,
     input  owner_t   lb_trk_send_done_owner,
+
+    // lines given up, poisoned whole
+    output logic [OWNERS-1:0] trk_lb_poison,
 
     // responses
     output logic trk_egr_rsp_valid,
@@ -126,23 +128,6 @@ module lhn_tracker
   trk_vec_t                                        entry_send_poison;
   trk_vec_t                                        entry_data_wait;
   trk_vec_t                                        entry_ack_wait;
-  trk_vec_t                                        entry_ack_alone;
-  trk_vec_t                                        entry_spoil;
-
-  // watchdog and quarantined writers
-  localparam int AGE_W = 2;
-  localparam logic [AGE_W-1:0] AGE_OVERDUE = 2'd2;
-  logic          [     AGE_W-1:0]                  age_q                  [    TRACKERS];
-  trk_vec_t                                        writer_quarantined_q;
-  trk_vec_t                                        overdue;
-  trk_vec_t                                        abort_request;
-  trk_vec_t                                        abort_grant;
-  trk_t                                            abort_index;
-  logic                                            abort_valid;
-  trk_vec_t                                        data_abort;
-  trk_vec_t                                        ack_abort;
-  logic                                            watchdog_evt;
-  logic                                            watchdog_ack;
   trk_vec_t                                        entry_retire_ready;
   trk_vec_t                                        entry_record_valid;
 
@@ -207,11 +192,29 @@ module lhn_tracker
   logic                                            din_parity_evt;
   logic                                            din_unexpected_evt;
   logic                                            compack_unexpected_evt;
-  logic                                            din_quarantine_evt;
-  evt_count_t                                      evt_count_next;
   logic                                            evt_any;
   evt_t                                            evt_next;
   line_t                                           result_line;
+
+  // watchdog and quarantined writers
+  localparam int AGE_W = 2;
+  localparam logic [AGE_W-1:0] AGE_OVERDUE = 2'd2;
+
+  logic       [AGE_W-1:0] age_q                [TRACKERS];
+  trk_vec_t               entry_ack_alone;
+  trk_vec_t               entry_spoil;
+  trk_vec_t               writer_quarantined_q;
+  trk_vec_t               overdue;
+  trk_vec_t               abort_request;
+  trk_vec_t               abort_grant;
+  trk_t                   abort_index;
+  logic                   abort_valid;
+  trk_vec_t               data_abort;
+  trk_vec_t               ack_abort;
+  logic                   watchdog_evt;
+  logic                   watchdog_ack;
+  logic                   din_quarantine_evt;
+  evt_count_t             evt_count_next;
 
   // Shared buses toward the entries
   assign alloc_request = '{
@@ -261,9 +264,15 @@ module lhn_tracker
       din_q.kind      <= din_msg.din.kind;
       din_q.src       <= din_msg.din.src;
       din_q.owner     <= din_msg.din.owner;
-      din_q.attempt   <= din_msg.din.attempt;
       din_q.beat      <= din_msg.din.beat;
       din_q.parity_ok <= din_msg.header_parity == din_header_parity(din_msg.din);
+    end
+  end
+
+  // Beats of quarantined agents are dropped and counted.
+  always_ff @(posedge clk) begin
+    if (din_fire) begin
+      din_q.attempt     <= din_msg.din.attempt;
       din_q.quarantined <= agent_in(ras_trk_quarantine, din_msg.din.src);
     end
   end
@@ -668,9 +677,9 @@ module lhn_tracker
     end else if (din_parity_evt || din_quarantine_evt || din_unexpected_evt) begin
       evt_next.kind = din_parity_evt ? EVT_DIN_HEADER_PARITY :
           din_quarantine_evt ? EVT_QUARANTINE_DROP : EVT_DIN_UNEXPECTED;
-      evt_next.agent    = din_q.src;
-      evt_next.owner    = din_q.owner;
-      evt_next.detail   = din_q.kind;
+      evt_next.agent = din_q.src;
+      evt_next.owner = din_q.owner;
+      evt_next.detail = din_q.kind;
       evt_next.syndrome = 8'({1'b1, din_q.attempt});
     end else if (watchdog_evt) begin
       evt_next.kind   = EVT_WATCHDOG;

@@ -94,8 +94,7 @@ module lhn_tracker_read_fsm
   assign send_start = gather_done && send_needed_q;
   assign rsp_start = gather_done && !send_needed_q && !forward_q;
   assign lost_answer = snoop_answer && snoop_lost;
-  assign spoil_now = (start && result.lost_line) ||
-      (lost_answer && (forward_q || snoop_recall_q));
+  assign spoil_now = (start && result.lost_line) || (lost_answer && (forward_q || snoop_recall_q));
   assign wr_start = (snoop_answer && snoop_got_data) || spoil_now;
 
   // State
@@ -186,7 +185,11 @@ module lhn_tracker_read_fsm
   assign wr_req = wr_req_q;
   assign send_req = send_req_q;
   assign rsp_req = rsp_req_q;
-  assign response = '{op: RSP_COMP, status: poison_q ? STATUS_POISON : STATUS_OK, grant: grant_q};
+  assign response = '{
+          op: RSP_COMP,
+          status: poison_q ? STATUS_POISON : STATUS_OK,
+          grant: grant_q
+      };
   assign send_state = grant_q;
   assign send_poison = poison_q;
   assign ack_wait = ack_wait_q;

@@ -148,15 +148,15 @@ module lhn_tracker_write_fsm
     end
   end
 
-  assign rsp_req   = rsp_req_q;
-  assign response  = '{
+  assign rsp_req = rsp_req_q;
+  assign response = '{
           op: rsp_op_q,
           status: aborted_q ? STATUS_ERROR : lost_q ? STATUS_POISON : STATUS_OK,
           grant: GRANT_I
       };
-  assign spoil     = spoil_now;
-  assign wr_req    = wr_req_q;
+  assign spoil = spoil_now;
+  assign wr_req = wr_req_q;
   assign data_wait = data_wait_q;
-  assign finished  = state_q == WRITE_CLOSE && !(rsp_req_q || wr_req_q || wr_wait_q);
+  assign finished = state_q == WRITE_CLOSE && !(rsp_req_q || wr_req_q || wr_wait_q);
 
 endmodule
