@@ -997,7 +997,8 @@ began. A ``WATCHDOG`` of 0 disables it.
      - the CompDBID or DBID is handed to the output arbitration
      - Both beats of the line are poisoned, whatever has arrived, and the whole line
        is written to memory (all 64 strobes, ``WUSER`` on both beats). A WriteNoSnp
-       gets Comp with status error. The tracker retires. Write data that arrives later is unexpected.
+       gets Comp with status error. The tracker retires, and write data that arrives
+       later is unexpected.
    * - CompAck
      - the data or Comp that needs it is handed out
      - The tracker retires as if the CompAck had arrived. A CompAck that arrives
