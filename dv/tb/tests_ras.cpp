@@ -148,8 +148,10 @@ void test_registers_reset(Env& env) {
     env.check_irq = false;
     const auto& table = register_table();
 
-    // every register from the first cycle after reset, while the init walk runs
+    // every register from the first cycle after reset, while the init walk runs; the
+    // block leaves reset two cycles after the pin rises
     env.reset_dut(6, false);
+    env.run(2);
     const size_t first = env.apb.log.size();
     for (const RegSpec& spec : table) env.apb_read(spec.offset);
     env.run_until([&] { return env.apb.log.size() >= first + table.size(); }, 400,
@@ -448,7 +450,7 @@ void test_quarantine_waiters(Env& env) {
                 own(env, silent, written, true);
                 env.agent(silent).faults.write[written].lose = true;
                 complete(env, silent, REQ_WRITEBACK_FULL, written);
-                share(env, {silent}, line);
+                share(env, {silent, 21}, line);
                 handle = start(env, requester, REQ_READ_UNIQUE, line);
                 break;
             }
@@ -671,7 +673,7 @@ void test_model_late_answer_owner_reuse(Env& env) {
 std::vector<std::pair<int, int>> fill_while_quarantining(Env& env, Lines& lines, int silent,
                                                          int& upgrade) {
     const uint64_t trigger = lines.fresh();
-    share(env, {silent}, trigger);
+    share(env, {silent, 21}, trigger);
     env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
     upgrade = start(env, 20, REQ_READ_UNIQUE, trigger);
     std::vector<std::pair<int, int>> handles;
@@ -793,7 +795,7 @@ void test_quarantined_requests(Env& env) {
     Lines lines(1600);
     const int silent = 6;
     const uint64_t trigger = lines.fresh();
-    share(env, {silent}, trigger);
+    share(env, {silent, 10}, trigger);
     env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
     complete(env, 9, REQ_READ_UNIQUE, trigger);
     check(env, env.agent(silent).quarantined, "the agent was not quarantined");
@@ -809,8 +811,11 @@ void test_quarantined_requests(Env& env) {
     }
     check(env, env.model.dir_state(line) == DIR_I, "a quarantined agent's request changed the "
           "directory");
+    // one at a time, so the log takes the first
     env.agent(silent).send_bogus_srsp(SRSP_INV_ACK, 3, 0, line, false);
+    env.run(20);
     env.agent(silent).send_bogus_srsp(SRSP_COMP_ACK, 3, 0, line, false);
+    env.run(20);
     env.agent(silent).send_bogus_din(DIN_SNOOP, 3, 0, line, false);
     env.run(100);
     settle_and_check(env, "requests and answers of a quarantined agent");
