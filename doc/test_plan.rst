@@ -104,7 +104,8 @@ Registers, timeouts and recovery
 
 The RAS tests set ``SNOOP_TIMEOUT`` to 100 to 300 cycles so that resends come
 quickly, and compare every register with the register model at the end of each step.
-Until the RAS unit is in ``lhn_top`` they fail and are listed as known failures.
+Those that fail against the current RTL are listed with their reason in
+``dv/tb/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
