@@ -189,13 +189,21 @@ void test_reset_init(Env& env) {
         const int read = start(env, 0, REQ_READ_SHARED, line);
         env.agent(34).send_bogus_srsp(SRSP_COMP_ACK, 3, 0, line, false);
         env.agent(35).send_bogus_din(DIN_SNOOP, 3, 0, line, false);
-        env.apb_read(0x000);
-        env.apb_read(0x004);
+        const size_t apb_first = env.apb.log.size();
+        env.apb_read(REG_ID);
+        env.apb_read(REG_GEOMETRY);
+        env.apb_read(REG_ID);
         const int apb_before = env.apb.done;
 
         env.run(8);
-        check(env, env.apb.done - apb_before == 2, "APB: %d of 2 reads completed in the first "
+        check(env, env.apb.done - apb_before == 3, "APB: %d of 3 reads completed in the first "
               "8 cycles after reset", env.apb.done - apb_before);
+        // the first read's access phase falls in the reset synchronizer's cycles, the
+        // others come after the block has left reset
+        for (size_t i = apb_first + 1; i < env.apb.log.size(); ++i)
+            check(env, env.apb.log[i].data == env.regs.read(env.apb.log[i].addr),
+                  "APB read of 0x%03x after reset returned 0x%08x, expected 0x%08x",
+                  env.apb.log[i].addr, env.apb.log[i].data, env.regs.read(env.apb.log[i].addr));
         check(env, env.apb.slverr == 0, "APB: PSLVERR on a read after reset");
         check(env, !env.init_done, "inputs ready within 8 cycles of reset");
 
@@ -210,9 +218,6 @@ void test_reset_init(Env& env) {
               "request accepted before the init walk ended");
         env.quiesce();
     }
-    for (uint32_t value : env.apb.read_data)
-        check(env, value == 0, "APB read returned 0x%08x while the register unit is not built",
-              value);
 }
 
 // directed: protocol table rows
