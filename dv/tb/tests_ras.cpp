@@ -422,7 +422,8 @@ void test_quarantine_waiters(Env& env) {
     const uint32_t timeout = 120;
     ras_setup(env, timeout);
     Lines lines(600);
-    for (int kind = 0; kind < 5; ++kind) {
+    // the invalidation waiters first, then the owner's
+    for (int kind : {0, 4, 3, 1, 2}) {
         const int silent = 2 + kind, requester = 12 + kind;
         const uint64_t line = lines.fresh();
         int handle = -1, agent = requester;
