@@ -605,11 +605,16 @@ void Env::process() {
         agent.on_req_accepted(out);
     }
 
+    if (srsp_fire_ || din_fire_)
+        account_answers(*this, srsp_fire_ ? agents[srsp_agent_].get() : nullptr,
+                        srsp_fire_ ? &agents[srsp_agent_]->srsp_out[srsp_index_] : nullptr,
+                        din_fire_ ? agents[din_agent_].get() : nullptr,
+                        din_fire_ ? &agents[din_agent_]->din_out[din_index_] : nullptr);
+
     if (srsp_fire_) {
         last_progress = now;
         Agent& agent = *agents[srsp_agent_];
         const OutSrsp out = agent.srsp_out[srsp_index_];
-        account_srsp(*this, agent, out);
         agent.srsp_out.erase(agent.srsp_out.begin() + srsp_index_);
         srsp_agent_ = srsp_index_ = -1;
         report.debug("srsp %s", describe(out.msg.srsp).c_str());
@@ -621,7 +626,6 @@ void Env::process() {
         last_progress = now;
         Agent& agent = *agents[din_agent_];
         OutDin& out = agent.din_out[din_index_];
-        account_din_beat(*this, agent, out, out.next_beat);
         if (++out.next_beat == BEATS) {
             DinLine line;
             const Din& first = out.beats[0].din;

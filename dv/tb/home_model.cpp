@@ -906,6 +906,7 @@ void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
         return;
     }
     tries.answered.insert(srsp.attempt);
+    txn.answered_cycle = cycle;
     if (txn.answers[srsp.src] != A_NONE) {
         // the agent gave its final answer, so this one only counts for its attempt
         ras().count(CNT_DUPLICATE_ANSWER);
@@ -956,6 +957,7 @@ void HomeModel::apply_din(Txn& txn, const DinLine& din, uint64_t cycle) {
         return;
     }
     tries.answered.insert(din.attempt);
+    txn.answered_cycle = cycle;
     if (txn.answers[din.src] != A_NONE) {
         // a late copy is never written
         ras().count(CNT_DUPLICATE_ANSWER, BEATS);
@@ -1040,10 +1042,14 @@ bool HomeModel::holding(const Txn& txn) const {
     return open && now_ < hold_until(txn);
 }
 
+// A timeout that finds no silent agent sends nothing, but the attempt number advances
+// and the timer restarts, so the job lasts until the timeout of attempt 3.
 uint64_t HomeModel::hold_until(const Txn& txn) const {
     const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
     if (!timeout) return ~0ull;
-    return txn.rounds ? txn.round_end[txn.rounds - 1] + timeout : 0;
+    if (!txn.rounds) return 0;
+    const uint64_t left = static_cast<uint64_t>(4 - (txn.rounds - 1));
+    return txn.round_end[txn.rounds - 1] + left * timeout;
 }
 
 void HomeModel::check_lost_timing(const Txn& txn, uint64_t cycle, const char* what) {
@@ -1195,7 +1201,16 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
                 txn->expired = true;
             }
     if (txn->rounds > 1 || txn->expired) {
-        const int timeouts = txn->rounds - 1 + (txn->expired ? 1 : 0);
+        // every timeout up to attempt 3 when the job ran out, otherwise those that expired
+        // before its last answer
+        int timeouts = 4;
+        if (!txn->expired) {
+            const uint64_t timeout = std::max<uint64_t>(1, ras().snoop_timeout());
+            const uint64_t last = txn->round_end[txn->rounds - 1];
+            const uint64_t idle = txn->answered_cycle > last ? txn->answered_cycle - last : 0;
+            timeouts = txn->rounds - 1 +
+                       static_cast<int>(std::min<uint64_t>(4 - txn->rounds, idle / timeout));
+        }
         ras().count(CNT_RESEND, static_cast<uint64_t>(txn->rounds - 1));
         ras().count(CNT_SNOOP_TIMEOUT, static_cast<uint64_t>(timeouts));
         if (timeouts) ras().raise(IRQ_SNOOP_TIMEOUT);

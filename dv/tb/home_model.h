@@ -172,6 +172,7 @@ private:
         uint64_t lost_after = 0;     // quarantine acts only after the last timeout
         bool rejected = false;       // from a quarantined agent, answered with an error
         bool expired = false;        // the last timeout ended the job
+        uint64_t answered_cycle = 0; // the last answer of any attempt
     };
 
     enum EventKind { EV_SNP, EV_RSP, EV_DOUT, EV_FWD_DATA, EV_SRSP, EV_DIN };

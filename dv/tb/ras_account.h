@@ -7,7 +7,10 @@ namespace lhn {
 
 class Env;
 
-void account_srsp(Env& env, const Agent& agent, const OutSrsp& out);
-void account_din_beat(Env& env, const Agent& agent, const OutDin& out, int beat);
+// One cycle's snoop response and data-in beat, either may be null. Events are logged in
+// the home's order: data-in parity, snoop-response parity, then the other data-in and
+// snoop-response events.
+void account_answers(Env& env, const Agent* srsp_agent, const OutSrsp* srsp,
+                     const Agent* din_agent, const OutDin* din);
 
 }  // namespace lhn

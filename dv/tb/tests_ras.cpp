@@ -284,15 +284,13 @@ void test_counters_same_cycle(Env& env) {
         env.agent(34).din_out.back().ready_at = at;
         env.run(30);
     }
-    // the answer log takes one of the two answer errors of the first cycle
-    env.regs.set_dont_care(REG_ANSWER_ERR_LOG, 0x037ffffeu);
+    // the answer log takes the data-in parity error of the first cycle
     settle_and_check(env, "after parity errors on every input in one cycle");
     check(env, env.regs.counter(CNT_DIN_HEADER_PARITY) == 2u * rounds, "model count");
     const uint32_t answer = reg_read(env, REG_ANSWER_ERR_LOG);
-    const uint32_t cause = (answer >> 1) & 7, agent = (answer >> 8) & 0x7f;
-    check(env, (cause == ANSWER_SRSP_PARITY && agent == 33) ||
-                   (cause == ANSWER_DIN_HEADER && agent == 34),
-          "answer log 0x%08x names neither parity error of the first cycle", answer);
+    check(env, ((answer >> 1) & 7) == ANSWER_DIN_HEADER && ((answer >> 8) & 0x7f) == 34,
+          "answer log 0x%08x does not hold the data-in parity error of the first cycle",
+          answer);
 
     // unexpected answers on both answer channels in one cycle, a data beat counts once
     for (int round = 0; round < rounds; ++round) {
@@ -526,7 +524,8 @@ void test_late_answer_after_resend(Env& env) {
     const uint64_t line = lines.fresh();
     share(env, {1, 2}, line);
     env.agent(1).faults.delay_snoop(line, 0, timeout + 60);
-    env.agent(1).faults.delay_snoop(line, 1, 3 * timeout);
+    // after the timeout of attempt 3, which ends the job without a resend
+    env.agent(1).faults.delay_snoop(line, 1, 4 * timeout + 100);
     complete(env, 3, REQ_READ_UNIQUE, line);
     check(env, env.model.resends == 1, "%d resends, expected one", env.model.resends);
 
@@ -1078,28 +1077,28 @@ void test_model_selfcheck(Env& env) {
              b.resent_forward(line);
              b.at(118);
              b.srsp(SRSP_FWD_DONE, 1, 7, 0, line);
-             b.at(230);
+             b.at(420);
              b.req(REQ_READ_SHARED, 2, 5, line);
-             b.at(236);
+             b.at(426);
              b.data(2, 5, 9, GRANT_S, line, true);
-             b.at(240);
+             b.at(430);
              b.srsp(SRSP_COMP_ACK, 2, 9, 0, line);
-             b.at(300);
+             b.at(500);
              b.srsp(SRSP_NO_COPY, 1, 7, 1, line);
-             b.at(310);
+             b.at(510);
          },
          [](Bench& b) {
              return b.regs.counter(CNT_UNEXPECTED_ANSWER) == 1 &&
-                    b.regs.counter(CNT_SNOOP_TIMEOUT) == 2 && b.model.late_answers_dropped == 1;
+                    b.regs.counter(CNT_SNOOP_TIMEOUT) == 4 && b.model.late_answers_dropped == 1;
          }},
         {"next request served during the hold", false,
          [&](Bench& b) {
              b.resent_forward(line);
              b.at(118);
              b.srsp(SRSP_FWD_DONE, 1, 7, 0, line);
-             b.at(150);
+             b.at(300);
              b.req(REQ_READ_SHARED, 2, 5, line);
-             b.at(160);
+             b.at(310);
              b.data(2, 5, 9, GRANT_S, line, true);
          },
          nullptr},
