@@ -873,6 +873,12 @@ void HomeModel::apply_data(Txn& txn, const DeliveryLine& delivery, bool from_hom
                 break;
         }
     }
+    // after a resend the home sends data only once every attempt is answered or the
+    // timeout of attempt 3 has expired
+    if (from_home && txn.rounds > 1 && !every_attempt_answered(txn) && cycle < hold_until(txn))
+        report_.error("data-out for %s %llu cycles before the timeout of attempt 3, with an "
+                      "attempt unanswered", name(txn).c_str(),
+                      static_cast<unsigned long long>(hold_until(txn) - cycle));
     if (from_home && (txn.waiter_lost || txn.lost_line)) {
         if (!delivery.data.poison[0] || !delivery.data.poison[1])
             report_.error("data-out for %s, which waited on a quarantined agent, is not poisoned "
@@ -1029,6 +1035,13 @@ bool HomeModel::retire_ready(const Txn& txn) const {
     if (txn.needs_compack && !txn.compack_seen) return false;
     if ((txn.kind == K_WB_DBID || txn.kind == K_WRITE_NOSNP) && !txn.write_seen) return false;
     return !holding(txn);
+}
+
+bool HomeModel::every_attempt_answered(const Txn& txn) const {
+    for (auto& [agent, tries] : txn.tries)
+        if (static_cast<int>(tries.answered.size()) < tries.sent && !quarantined(agent))
+            return false;
+    return true;
 }
 
 // A tracker that resent a snoop keeps its line and home ID until every attempt is

@@ -245,6 +245,7 @@ private:
     RasRegs& ras();
     void expire_holds(Txn& txn);
     bool holding(const Txn& txn) const;
+    bool every_attempt_answered(const Txn& txn) const;
     uint64_t hold_until(const Txn& txn) const;
     void settle(Txn& txn, int agent, Answer answer, uint64_t cycle);
     void check_lost_timing(const Txn& txn, uint64_t cycle, const char* what);

@@ -398,14 +398,15 @@ void lost_snoops(Env& env, int lost) {
             const auto& request = request_of(env, agent, handle);
             check(env, env.model.resends - resends == lost, "%s: %d resends, expected %d",
                   kind_name(kind), env.model.resends - resends, lost);
-            check(env, request.done_cycle - request.accept_cycle >= lost * timeout,
-                  "%s lost %d times completed after %llu cycles, under %d timeouts",
-                  kind_name(kind), lost,
-                  static_cast<unsigned long long>(request.done_cycle - request.accept_cycle),
-                  lost);
-            check(env, request.done_cycle - request.accept_cycle <= lost * (timeout + 16) + 300,
-                  "%s lost %d times completed after %llu cycles", kind_name(kind), lost,
-                  static_cast<unsigned long long>(request.done_cycle - request.accept_cycle));
+            // a lost attempt is never answered, so the data waits for the timeout of
+            // attempt 3; a forward's line comes from the owner as soon as it is served
+            const uint64_t took = request.done_cycle - request.accept_cycle;
+            const uint64_t first = kind == KIND_FORWARD ? lost : 4;
+            check(env, took >= first * timeout, "%s lost %d times completed after %llu cycles, "
+                  "under %llu timeouts", kind_name(kind), lost,
+                  static_cast<unsigned long long>(took), static_cast<unsigned long long>(first));
+            check(env, took <= first * (timeout + 16) + 300, "%s lost %d times completed after "
+                  "%llu cycles", kind_name(kind), lost, static_cast<unsigned long long>(took));
             check(env, !poisoned(request.received), "%s recovered by a resend returned poison",
                   kind_name(kind));
             complete(env, 35, REQ_READ_NOSNP, line);
