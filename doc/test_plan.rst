@@ -137,8 +137,8 @@ Those that fail against the current RTL are listed with their reason in
      - An invalidation, a forward (clean and dirty) and a recall whose first one, two
        or three attempts never reach the agent are served on the next attempt, with
        resends and timeouts counted and nobody quarantined. The owner's forwarded line
-       comes at once, and data from the home waits for the timeout of attempt 3,
-       because the lost attempts are never answered.
+       comes at once, and data from the home waits for the timeout after the answered
+       attempt, because the lost attempts are never answered.
    * - ``ras_quarantine_waiters``
      - A sharer or owner that never answers is quarantined after attempt 3. Its waiter
        (read behind an invalidation, forward, recall, CleanUnique, and its own

@@ -481,7 +481,8 @@ void Agent::answer(const Snp& snp, int op) {
     const int wait = delay_for != snoop_delay_for_line.end()
                          ? delay_for->second
                          : delay(snoop_delay_min, snoop_delay_max);
-    const AnswerFault* fault = faults.for_snoop(snp.line, snp.attempt);
+    AnswerFault taken;
+    const AnswerFault* fault = faults.take_snoop(snp.line, snp.attempt, taken) ? &taken : nullptr;
     if (fault && fault->lose) {
         lose_answer(snp);
         return;
@@ -509,7 +510,8 @@ void Agent::answer_data(const Snp& snp, int kind, const CacheLine& entry) {
     const int wait = delay_for != snoop_delay_for_line.end()
                          ? delay_for->second
                          : delay(snoop_delay_min, snoop_delay_max);
-    const AnswerFault* fault = faults.for_snoop(snp.line, snp.attempt);
+    AnswerFault taken;
+    const AnswerFault* fault = faults.take_snoop(snp.line, snp.attempt, taken) ? &taken : nullptr;
     if (fault && fault->lose) {
         lose_answer(snp);
         return;

@@ -31,10 +31,18 @@ struct AnswerFaults {
     int snoops_lost = 0;
     int writes_lost = 0;
 
-    const AnswerFault* for_snoop(uint64_t line, int attempt) const {
+    // a fault for one attempt is used once, so a later job of the line is not touched
+    bool take_snoop(uint64_t line, int attempt, AnswerFault& fault) {
         auto it = snoop.find({line, attempt});
-        if (it == snoop.end()) it = snoop.find({line, -1});
-        return it == snoop.end() ? nullptr : &it->second;
+        if (it != snoop.end()) {
+            fault = it->second;
+            snoop.erase(it);
+            return true;
+        }
+        it = snoop.find({line, -1});
+        if (it == snoop.end()) return false;
+        fault = it->second;
+        return true;
     }
 
     void lose_snoop(uint64_t line, int attempt = -1) { snoop[{line, attempt}].lose = true; }

@@ -928,13 +928,18 @@ void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
     // a no-data answer to a recall or forward waits for every earlier attempt
     const bool final = answer == A_FWD_DONE || snooped->second == SNP_INVALIDATE ||
                        static_cast<int>(tries.answered.size()) == tries.sent;
-    if (final)
+    if (final) {
         settle(txn, srsp.src, answer, cycle);
-    else
+    } else {
         tries.held = answer;
+        txn.held_spans.push_back({cycle, ~0ull});
+    }
 }
 
 void HomeModel::settle(Txn& txn, int agent, Answer answer, uint64_t cycle) {
+    if (txn.tries[agent].held != A_NONE)
+        for (auto& span : txn.held_spans)
+            if (span.second == ~0ull) span.second = cycle;
     txn.tries[agent].held = A_NONE;
     if (answer == A_NO_COPY && is_forward(txn.snoops[agent])) ++forwards_no_copy;
     txn.answers[agent] = answer;
@@ -1055,14 +1060,35 @@ bool HomeModel::holding(const Txn& txn) const {
     return open && now_ < hold_until(txn);
 }
 
-// A timeout that finds no silent agent sends nothing, but the attempt number advances
-// and the timer restarts, so the job lasts until the timeout of attempt 3.
+// After the last resend, each timeout that finds an answer held sends nothing but
+// advances the attempt, up to the timeout of attempt 3. The first timeout that finds
+// no answer held ends the job, even with earlier attempts unanswered.
 uint64_t HomeModel::hold_until(const Txn& txn) const {
     const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
     if (!timeout) return ~0ull;
     if (!txn.rounds) return 0;
-    const uint64_t left = static_cast<uint64_t>(4 - (txn.rounds - 1));
-    return txn.round_end[txn.rounds - 1] + left * timeout;
+    const uint64_t last = txn.round_end[txn.rounds - 1];
+    const int left = 4 - (txn.rounds - 1);
+    uint64_t expiry = last;
+    for (int step = 0; step < left; ++step) {
+        expiry += timeout;
+        bool held = false;
+        for (auto& span : txn.held_spans)
+            held = held || (span.first <= expiry && expiry < span.second);
+        if (!held) break;
+    }
+    return expiry;
+}
+
+int HomeModel::expiries_before(const Txn& txn, uint64_t cycle) const {
+    const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
+    if (!timeout || !txn.rounds) return 0;
+    const uint64_t last = txn.round_end[txn.rounds - 1];
+    const uint64_t end = hold_until(txn);
+    int count = 0;
+    for (uint64_t expiry = last + timeout; expiry <= std::min(cycle, end); expiry += timeout)
+        ++count;
+    return count;
 }
 
 void HomeModel::check_lost_timing(const Txn& txn, uint64_t cycle, const char* what) {
@@ -1216,14 +1242,8 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
     if (txn->rounds > 1 || txn->expired) {
         // every timeout up to attempt 3 when the job ran out, otherwise those that expired
         // before its last answer
-        int timeouts = 4;
-        if (!txn->expired) {
-            const uint64_t timeout = std::max<uint64_t>(1, ras().snoop_timeout());
-            const uint64_t last = txn->round_end[txn->rounds - 1];
-            const uint64_t idle = txn->answered_cycle > last ? txn->answered_cycle - last : 0;
-            timeouts = txn->rounds - 1 +
-                       static_cast<int>(std::min<uint64_t>(4 - txn->rounds, idle / timeout));
-        }
+        const uint64_t end = txn->expired ? hold_until(*txn) : txn->answered_cycle;
+        const int timeouts = txn->rounds - 1 + expiries_before(*txn, end);
         ras().count(CNT_RESEND, static_cast<uint64_t>(txn->rounds - 1));
         ras().count(CNT_SNOOP_TIMEOUT, static_cast<uint64_t>(timeouts));
         if (timeouts) ras().raise(IRQ_SNOOP_TIMEOUT);

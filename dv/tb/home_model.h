@@ -173,6 +173,7 @@ private:
         bool rejected = false;       // from a quarantined agent, answered with an error
         bool expired = false;        // the last timeout ended the job
         uint64_t answered_cycle = 0; // the last answer of any attempt
+        std::vector<std::pair<uint64_t, uint64_t>> held_spans;  // cycles with a held answer
     };
 
     enum EventKind { EV_SNP, EV_RSP, EV_DOUT, EV_FWD_DATA, EV_SRSP, EV_DIN };
@@ -247,6 +248,7 @@ private:
     bool holding(const Txn& txn) const;
     bool every_attempt_answered(const Txn& txn) const;
     uint64_t hold_until(const Txn& txn) const;
+    int expiries_before(const Txn& txn, uint64_t cycle) const;
     void settle(Txn& txn, int agent, Answer answer, uint64_t cycle);
     void check_lost_timing(const Txn& txn, uint64_t cycle, const char* what);
 

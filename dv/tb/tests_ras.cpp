@@ -398,10 +398,10 @@ void lost_snoops(Env& env, int lost) {
             const auto& request = request_of(env, agent, handle);
             check(env, env.model.resends - resends == lost, "%s: %d resends, expected %d",
                   kind_name(kind), env.model.resends - resends, lost);
-            // a lost attempt is never answered, so the data waits for the timeout of
-            // attempt 3; a forward's line comes from the owner as soon as it is served
+            // a lost attempt is never answered, so data from the home waits for the
+            // timeout after the answered attempt; a forward's line comes from the owner
             const uint64_t took = request.done_cycle - request.accept_cycle;
-            const uint64_t first = kind == KIND_FORWARD ? lost : 4;
+            const uint64_t first = kind == KIND_FORWARD ? lost : lost + 1;
             check(env, took >= first * timeout, "%s lost %d times completed after %llu cycles, "
                   "under %llu timeouts", kind_name(kind), lost,
                   static_cast<unsigned long long>(took), static_cast<unsigned long long>(first));
@@ -525,7 +525,7 @@ void test_late_answer_after_resend(Env& env) {
     const uint64_t line = lines.fresh();
     share(env, {1, 2}, line);
     env.agent(1).faults.delay_snoop(line, 0, timeout + 60);
-    // after the timeout of attempt 3, which ends the job without a resend
+    // long after the job ends at the timeout of attempt 1
     env.agent(1).faults.delay_snoop(line, 1, 4 * timeout + 100);
     complete(env, 3, REQ_READ_UNIQUE, line);
     check(env, env.model.resends == 1, "%d resends, expected one", env.model.resends);
@@ -557,11 +557,13 @@ void test_dr09_resent_forward(Env& env) {
         env.agent(owner).faults.delay_snoop(line, 0, timeout + 80);
         const int op = round < 2 ? REQ_READ_SHARED : REQ_READ_UNIQUE;
         const int handle = complete(env, requester, op, line);
-        check(env, env.model.resends == round + 1, "%d resends after round %d",
-              env.model.resends, round);
         check(env, !poisoned(request_of(env, requester, handle).received), "poison after a "
               "resent forward");
+        // the requester has its line before the timeout, the next request of the line
+        // waits for the resent job to end
         complete(env, 33, REQ_READ_NOSNP, line);
+        check(env, env.model.resends == round + 1, "%d resends after round %d",
+              env.model.resends, round);
     }
 
     // attempt 0 is held in the mesh, attempt 1 is served first, and the NoCopy to attempt
@@ -1053,6 +1055,27 @@ void test_model_selfcheck(Env& env) {
              return b.regs.counter(CNT_RESEND) == 1 && b.regs.counter(CNT_SNOOP_TIMEOUT) == 1 &&
                     b.regs.counter(CNT_DUPLICATE_ANSWER) == 0;
          }},
+        {"held NoCopy keeps the job past two timeouts", true,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(120);
+             b.srsp(SRSP_NO_COPY, 1, 7, 0, line);
+             b.at(350);
+             b.srsp(SRSP_FWD_DONE, 1, 7, 1, line);
+             b.at(360);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_SNOOP_TIMEOUT) == 3 && b.regs.counter(CNT_RESEND) == 1;
+         }},
+        {"home data at a timeout while NoCopy is held", false,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(120);
+             b.srsp(SRSP_NO_COPY, 1, 7, 0, line);
+             b.at(250);
+             b.data(0, 1, 7, GRANT_S, line, true);
+         },
+         nullptr},
         {"home data while NoCopy is held", false,
          [&](Bench& b) {
              b.resent_forward(line);
@@ -1090,16 +1113,16 @@ void test_model_selfcheck(Env& env) {
          },
          [](Bench& b) {
              return b.regs.counter(CNT_UNEXPECTED_ANSWER) == 1 &&
-                    b.regs.counter(CNT_SNOOP_TIMEOUT) == 4 && b.model.late_answers_dropped == 1;
+                    b.regs.counter(CNT_SNOOP_TIMEOUT) == 2 && b.model.late_answers_dropped == 1;
          }},
         {"next request served during the hold", false,
          [&](Bench& b) {
              b.resent_forward(line);
              b.at(118);
              b.srsp(SRSP_FWD_DONE, 1, 7, 0, line);
-             b.at(300);
+             b.at(150);
              b.req(REQ_READ_SHARED, 2, 5, line);
-             b.at(310);
+             b.at(160);
              b.data(2, 5, 9, GRANT_S, line, true);
          },
          nullptr},
