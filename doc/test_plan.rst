@@ -104,7 +104,8 @@ Registers, timeouts and recovery
 
 The RAS tests set ``SNOOP_TIMEOUT`` to 100 to 300 cycles so that resends come
 quickly, and compare every register with the register model at the end of each step.
-Until the RAS unit is in ``lhn_top`` they fail and are listed as known failures.
+Those that fail against the current RTL are listed with their reason in
+``dv/tb/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -134,8 +135,10 @@ Until the RAS unit is in ``lhn_top`` they fail and are listed as known failures.
        RW1C clearing, memory read and write errors in their log with the line address.
    * - ``ras_snoop_lost_once``, ``ras_snoop_lost_twice``, ``ras_snoop_lost_three_times``
      - An invalidation, a forward (clean and dirty) and a recall whose first one, two
-       or three attempts never reach the agent complete on the next attempt, within
-       the resend bounds, with resends and timeouts counted and nobody quarantined.
+       or three attempts never reach the agent are served on the next attempt, with
+       resends and timeouts counted and nobody quarantined. The owner's forwarded line
+       comes at once, and data from the home waits for the timeout after the answered
+       attempt, because the lost attempts are never answered.
    * - ``ras_quarantine_waiters``
      - A sharer or owner that never answers is quarantined after attempt 3. Its waiter
        (read behind an invalidation, forward, recall, CleanUnique, and its own

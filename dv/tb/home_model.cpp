@@ -873,6 +873,12 @@ void HomeModel::apply_data(Txn& txn, const DeliveryLine& delivery, bool from_hom
                 break;
         }
     }
+    // after a resend the home sends data only once every attempt is answered or the
+    // timeout of attempt 3 has expired
+    if (from_home && txn.rounds > 1 && !every_attempt_answered(txn) && cycle < hold_until(txn))
+        report_.error("data-out for %s %llu cycles before the timeout of attempt 3, with an "
+                      "attempt unanswered", name(txn).c_str(),
+                      static_cast<unsigned long long>(hold_until(txn) - cycle));
     if (from_home && (txn.waiter_lost || txn.lost_line)) {
         if (!delivery.data.poison[0] || !delivery.data.poison[1])
             report_.error("data-out for %s, which waited on a quarantined agent, is not poisoned "
@@ -906,6 +912,7 @@ void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
         return;
     }
     tries.answered.insert(srsp.attempt);
+    txn.answered_cycle = cycle;
     if (txn.answers[srsp.src] != A_NONE) {
         // the agent gave its final answer, so this one only counts for its attempt
         ras().count(CNT_DUPLICATE_ANSWER);
@@ -921,13 +928,18 @@ void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
     // a no-data answer to a recall or forward waits for every earlier attempt
     const bool final = answer == A_FWD_DONE || snooped->second == SNP_INVALIDATE ||
                        static_cast<int>(tries.answered.size()) == tries.sent;
-    if (final)
+    if (final) {
         settle(txn, srsp.src, answer, cycle);
-    else
+    } else {
         tries.held = answer;
+        txn.held_spans.push_back({cycle, ~0ull});
+    }
 }
 
 void HomeModel::settle(Txn& txn, int agent, Answer answer, uint64_t cycle) {
+    if (txn.tries[agent].held != A_NONE)
+        for (auto& span : txn.held_spans)
+            if (span.second == ~0ull) span.second = cycle;
     txn.tries[agent].held = A_NONE;
     if (answer == A_NO_COPY && is_forward(txn.snoops[agent])) ++forwards_no_copy;
     txn.answers[agent] = answer;
@@ -956,6 +968,7 @@ void HomeModel::apply_din(Txn& txn, const DinLine& din, uint64_t cycle) {
         return;
     }
     tries.answered.insert(din.attempt);
+    txn.answered_cycle = cycle;
     if (txn.answers[din.src] != A_NONE) {
         // a late copy is never written
         ras().count(CNT_DUPLICATE_ANSWER, BEATS);
@@ -1029,6 +1042,13 @@ bool HomeModel::retire_ready(const Txn& txn) const {
     return !holding(txn);
 }
 
+bool HomeModel::every_attempt_answered(const Txn& txn) const {
+    for (auto& [agent, tries] : txn.tries)
+        if (static_cast<int>(tries.answered.size()) < tries.sent && !quarantined(agent))
+            return false;
+    return true;
+}
+
 // A tracker that resent a snoop keeps its line and home ID until every attempt is
 // answered or the last timeout has expired.
 bool HomeModel::holding(const Txn& txn) const {
@@ -1040,10 +1060,35 @@ bool HomeModel::holding(const Txn& txn) const {
     return open && now_ < hold_until(txn);
 }
 
+// After the last resend, each timeout that finds an answer held sends nothing but
+// advances the attempt, up to the timeout of attempt 3. The first timeout that finds
+// no answer held ends the job, even with earlier attempts unanswered.
 uint64_t HomeModel::hold_until(const Txn& txn) const {
     const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
     if (!timeout) return ~0ull;
-    return txn.rounds ? txn.round_end[txn.rounds - 1] + timeout : 0;
+    if (!txn.rounds) return 0;
+    const uint64_t last = txn.round_end[txn.rounds - 1];
+    const int left = 4 - (txn.rounds - 1);
+    uint64_t expiry = last;
+    for (int step = 0; step < left; ++step) {
+        expiry += timeout;
+        bool held = false;
+        for (auto& span : txn.held_spans)
+            held = held || (span.first <= expiry && expiry < span.second);
+        if (!held) break;
+    }
+    return expiry;
+}
+
+int HomeModel::expiries_before(const Txn& txn, uint64_t cycle) const {
+    const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
+    if (!timeout || !txn.rounds) return 0;
+    const uint64_t last = txn.round_end[txn.rounds - 1];
+    const uint64_t end = hold_until(txn);
+    int count = 0;
+    for (uint64_t expiry = last + timeout; expiry <= std::min(cycle, end); expiry += timeout)
+        ++count;
+    return count;
 }
 
 void HomeModel::check_lost_timing(const Txn& txn, uint64_t cycle, const char* what) {
@@ -1195,7 +1240,10 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
                 txn->expired = true;
             }
     if (txn->rounds > 1 || txn->expired) {
-        const int timeouts = txn->rounds - 1 + (txn->expired ? 1 : 0);
+        // every timeout up to attempt 3 when the job ran out, otherwise those that expired
+        // before its last answer
+        const uint64_t end = txn->expired ? hold_until(*txn) : txn->answered_cycle;
+        const int timeouts = txn->rounds - 1 + expiries_before(*txn, end);
         ras().count(CNT_RESEND, static_cast<uint64_t>(txn->rounds - 1));
         ras().count(CNT_SNOOP_TIMEOUT, static_cast<uint64_t>(timeouts));
         if (timeouts) ras().raise(IRQ_SNOOP_TIMEOUT);

@@ -148,8 +148,10 @@ void test_registers_reset(Env& env) {
     env.check_irq = false;
     const auto& table = register_table();
 
-    // every register from the first cycle after reset, while the init walk runs
+    // every register from the first cycle after reset, while the init walk runs; the
+    // block leaves reset two cycles after the pin rises
     env.reset_dut(6, false);
+    env.run(2);
     const size_t first = env.apb.log.size();
     for (const RegSpec& spec : table) env.apb_read(spec.offset);
     env.run_until([&] { return env.apb.log.size() >= first + table.size(); }, 400,
@@ -282,15 +284,13 @@ void test_counters_same_cycle(Env& env) {
         env.agent(34).din_out.back().ready_at = at;
         env.run(30);
     }
-    // the answer log takes one of the two answer errors of the first cycle
-    env.regs.set_dont_care(REG_ANSWER_ERR_LOG, 0x037ffffeu);
+    // the answer log takes the data-in parity error of the first cycle
     settle_and_check(env, "after parity errors on every input in one cycle");
     check(env, env.regs.counter(CNT_DIN_HEADER_PARITY) == 2u * rounds, "model count");
     const uint32_t answer = reg_read(env, REG_ANSWER_ERR_LOG);
-    const uint32_t cause = (answer >> 1) & 7, agent = (answer >> 8) & 0x7f;
-    check(env, (cause == ANSWER_SRSP_PARITY && agent == 33) ||
-                   (cause == ANSWER_DIN_HEADER && agent == 34),
-          "answer log 0x%08x names neither parity error of the first cycle", answer);
+    check(env, ((answer >> 1) & 7) == ANSWER_DIN_HEADER && ((answer >> 8) & 0x7f) == 34,
+          "answer log 0x%08x does not hold the data-in parity error of the first cycle",
+          answer);
 
     // unexpected answers on both answer channels in one cycle, a data beat counts once
     for (int round = 0; round < rounds; ++round) {
@@ -398,14 +398,15 @@ void lost_snoops(Env& env, int lost) {
             const auto& request = request_of(env, agent, handle);
             check(env, env.model.resends - resends == lost, "%s: %d resends, expected %d",
                   kind_name(kind), env.model.resends - resends, lost);
-            check(env, request.done_cycle - request.accept_cycle >= lost * timeout,
-                  "%s lost %d times completed after %llu cycles, under %d timeouts",
-                  kind_name(kind), lost,
-                  static_cast<unsigned long long>(request.done_cycle - request.accept_cycle),
-                  lost);
-            check(env, request.done_cycle - request.accept_cycle <= lost * (timeout + 16) + 300,
-                  "%s lost %d times completed after %llu cycles", kind_name(kind), lost,
-                  static_cast<unsigned long long>(request.done_cycle - request.accept_cycle));
+            // a lost attempt is never answered, so data from the home waits for the
+            // timeout after the answered attempt; a forward's line comes from the owner
+            const uint64_t took = request.done_cycle - request.accept_cycle;
+            const uint64_t first = kind == KIND_FORWARD ? lost : lost + 1;
+            check(env, took >= first * timeout, "%s lost %d times completed after %llu cycles, "
+                  "under %llu timeouts", kind_name(kind), lost,
+                  static_cast<unsigned long long>(took), static_cast<unsigned long long>(first));
+            check(env, took <= first * (timeout + 16) + 300, "%s lost %d times completed after "
+                  "%llu cycles", kind_name(kind), lost, static_cast<unsigned long long>(took));
             check(env, !poisoned(request.received), "%s recovered by a resend returned poison",
                   kind_name(kind));
             complete(env, 35, REQ_READ_NOSNP, line);
@@ -420,7 +421,8 @@ void test_quarantine_waiters(Env& env) {
     const uint32_t timeout = 120;
     ras_setup(env, timeout);
     Lines lines(600);
-    for (int kind = 0; kind < 5; ++kind) {
+    // the invalidation waiters first, then the owner's
+    for (int kind : {0, 4, 3, 1, 2}) {
         const int silent = 2 + kind, requester = 12 + kind;
         const uint64_t line = lines.fresh();
         int handle = -1, agent = requester;
@@ -448,7 +450,7 @@ void test_quarantine_waiters(Env& env) {
                 own(env, silent, written, true);
                 env.agent(silent).faults.write[written].lose = true;
                 complete(env, silent, REQ_WRITEBACK_FULL, written);
-                share(env, {silent}, line);
+                share(env, {silent, 21}, line);
                 handle = start(env, requester, REQ_READ_UNIQUE, line);
                 break;
             }
@@ -523,7 +525,8 @@ void test_late_answer_after_resend(Env& env) {
     const uint64_t line = lines.fresh();
     share(env, {1, 2}, line);
     env.agent(1).faults.delay_snoop(line, 0, timeout + 60);
-    env.agent(1).faults.delay_snoop(line, 1, 3 * timeout);
+    // long after the job ends at the timeout of attempt 1
+    env.agent(1).faults.delay_snoop(line, 1, 4 * timeout + 100);
     complete(env, 3, REQ_READ_UNIQUE, line);
     check(env, env.model.resends == 1, "%d resends, expected one", env.model.resends);
 
@@ -554,11 +557,13 @@ void test_dr09_resent_forward(Env& env) {
         env.agent(owner).faults.delay_snoop(line, 0, timeout + 80);
         const int op = round < 2 ? REQ_READ_SHARED : REQ_READ_UNIQUE;
         const int handle = complete(env, requester, op, line);
-        check(env, env.model.resends == round + 1, "%d resends after round %d",
-              env.model.resends, round);
         check(env, !poisoned(request_of(env, requester, handle).received), "poison after a "
               "resent forward");
+        // the requester has its line before the timeout, the next request of the line
+        // waits for the resent job to end
         complete(env, 33, REQ_READ_NOSNP, line);
+        check(env, env.model.resends == round + 1, "%d resends after round %d",
+              env.model.resends, round);
     }
 
     // attempt 0 is held in the mesh, attempt 1 is served first, and the NoCopy to attempt
@@ -671,7 +676,7 @@ void test_model_late_answer_owner_reuse(Env& env) {
 std::vector<std::pair<int, int>> fill_while_quarantining(Env& env, Lines& lines, int silent,
                                                          int& upgrade) {
     const uint64_t trigger = lines.fresh();
-    share(env, {silent}, trigger);
+    share(env, {silent, 21}, trigger);
     env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
     upgrade = start(env, 20, REQ_READ_UNIQUE, trigger);
     std::vector<std::pair<int, int>> handles;
@@ -793,7 +798,7 @@ void test_quarantined_requests(Env& env) {
     Lines lines(1600);
     const int silent = 6;
     const uint64_t trigger = lines.fresh();
-    share(env, {silent}, trigger);
+    share(env, {silent, 10}, trigger);
     env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
     complete(env, 9, REQ_READ_UNIQUE, trigger);
     check(env, env.agent(silent).quarantined, "the agent was not quarantined");
@@ -809,8 +814,11 @@ void test_quarantined_requests(Env& env) {
     }
     check(env, env.model.dir_state(line) == DIR_I, "a quarantined agent's request changed the "
           "directory");
+    // one at a time, so the log takes the first
     env.agent(silent).send_bogus_srsp(SRSP_INV_ACK, 3, 0, line, false);
+    env.run(20);
     env.agent(silent).send_bogus_srsp(SRSP_COMP_ACK, 3, 0, line, false);
+    env.run(20);
     env.agent(silent).send_bogus_din(DIN_SNOOP, 3, 0, line, false);
     env.run(100);
     settle_and_check(env, "requests and answers of a quarantined agent");
@@ -1047,6 +1055,27 @@ void test_model_selfcheck(Env& env) {
              return b.regs.counter(CNT_RESEND) == 1 && b.regs.counter(CNT_SNOOP_TIMEOUT) == 1 &&
                     b.regs.counter(CNT_DUPLICATE_ANSWER) == 0;
          }},
+        {"held NoCopy keeps the job past two timeouts", true,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(120);
+             b.srsp(SRSP_NO_COPY, 1, 7, 0, line);
+             b.at(350);
+             b.srsp(SRSP_FWD_DONE, 1, 7, 1, line);
+             b.at(360);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_SNOOP_TIMEOUT) == 3 && b.regs.counter(CNT_RESEND) == 1;
+         }},
+        {"home data at a timeout while NoCopy is held", false,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(120);
+             b.srsp(SRSP_NO_COPY, 1, 7, 0, line);
+             b.at(250);
+             b.data(0, 1, 7, GRANT_S, line, true);
+         },
+         nullptr},
         {"home data while NoCopy is held", false,
          [&](Bench& b) {
              b.resent_forward(line);
@@ -1072,15 +1101,15 @@ void test_model_selfcheck(Env& env) {
              b.resent_forward(line);
              b.at(118);
              b.srsp(SRSP_FWD_DONE, 1, 7, 0, line);
-             b.at(230);
+             b.at(420);
              b.req(REQ_READ_SHARED, 2, 5, line);
-             b.at(236);
+             b.at(426);
              b.data(2, 5, 9, GRANT_S, line, true);
-             b.at(240);
+             b.at(430);
              b.srsp(SRSP_COMP_ACK, 2, 9, 0, line);
-             b.at(300);
+             b.at(500);
              b.srsp(SRSP_NO_COPY, 1, 7, 1, line);
-             b.at(310);
+             b.at(510);
          },
          [](Bench& b) {
              return b.regs.counter(CNT_UNEXPECTED_ANSWER) == 1 &&
