@@ -1262,6 +1262,9 @@ answers every transfer in its access phase (``PREADY`` is always high, also in t
 first cycle after reset). Read data is driven in the access phase. A write takes
 effect at the end of its access phase, so the next transfer reads the new value.
 
+A transfer whose setup phase falls in the two cycles of the reset synchronizer is
+answered as well: a read returns the reset value, and a write is dropped.
+
 ``PSTRB`` is ignored, so every write writes the whole word, and ``PPROT`` is ignored.
 An offset that the table does not list is unmapped: a read returns 0, a write is
 dropped, and ``PSLVERR`` is high in the access phase. A write to a read-only register
