@@ -10,7 +10,7 @@ interface is specified in [doc/interface.rst](doc/interface.rst).
              request      snoop resp    data in                 APB4
                 |             |            |                      |
            +----v----+        |            |                 +----v----+
-           | ingress |        |            |                 |   RAS   |  (not built)
+           | ingress |        |            |                 |   RAS   |
            | credits |        |            |                 +---------+
            +----+----+        |            |
                 |             |            |
@@ -41,13 +41,14 @@ retry and round-robin credit grants with the writeback reserve, per-line wait ch
 the 64-entry tracker table with every non-atomic flow of the protocol table, the
 four-bank directory pipeline with bypass, SECDED and pLRU, the snoop fan-out and
 collector, the line buffers with byte-rank merge and SECDED per 64 bits, the AXI4 port
-with per-line ordering, and credit-based egress.
+with per-line ordering, and credit-based egress. The RAS unit holds the registers,
+error counters, logs and interrupt, and with the snoop unit and trackers it runs snoop
+timeouts, resends, quarantine, the tracker watchdog and the patrol scrubber.
 
 Not built yet:
 
 - directory victim engine (victim buffer, back-invalidation, broadcast-set table)
 - atomic ALU and atomic line cache (an atomic completes with status error)
-- RAS unit (registers read 0, no snoop timeouts, resend or quarantine, no interrupt)
 
 ## Building and testing
 
@@ -86,15 +87,15 @@ exists but is not part of CI yet), and layout (`make pnr` is not written).
 | --- | --- |
 | Victim engine not built | A miss in a set with no invalid way replays until an Evict, writeback or non-coherent request frees a way. Tests keep at most 16 lines per set. DR-03, DR-06 and R-4 have no top-level test. |
 | Atomic ALU and atomic line cache not built | An atomic completes with status error. The hot-line and atomic home-time targets are not measured. DR-01, DR-02, DR-12, DR-13 and R-6 have no test. |
-| RAS unit not built | Registers read 0 and ignore writes, and the interrupt stays low. Error events are raised inside the block but not logged or counted. There are no snoop timeouts, resends or quarantine, so a lost answer or lost write data hangs its tracker. DR-08, DR-09 and R-5 have no test. |
+| Broadcast-set registers read 0 | The RAS unit has the table view and clears, but the table is built with the victim engine, so its inputs are tied to 0 until it is connected. |
+| A two-bit directory error cannot be injected | `ras_scrub_double_flip` is a known failure: the RAM wrappers ask the flip hook once per read and a corrected row is written back after each read. |
+| The RAS unit is not in the mutant run | Of its three rows (31 to 33), 31 and 32 were killed; row 33's line moved when the file was reformatted after the draw, so it was not run and `ras` is not in `dv/mutants/units.txt`. |
 | lhn128 and the layout build are not tested at the top level | Both are linted and elaborated. The directory testbench runs all three builds on the simulator, which covers the lhn128 presence format (R-3) at unit level only. |
-| A lost line's memory write is not poisoned | The memory write request carries no poison flag. It only matters once quarantine exists. |
-| Secondary error events can be dropped | A unit with two events in one cycle keeps the more severe one. |
-| A credited request with a header parity error leaks its held tracker | The header cannot be trusted, so the held tracker is not released. |
+| A credited request with a header parity error holds its tracker for two watchdog periods | The header cannot be trusted, so the held tracker is released only by the watchdog's credit reclaim. |
 | Two-line message model checks ReadShared, WriteBack and Evict only | The full model at three agents and two lines runs past five minutes, so recall, the other requests and resends are checked on one line. |
 | Timing is met by a small margin | The worst path (ingress credit arbiter, +4.5 ps) varies by about 100 ps between synthesis runs, and layout has not been run. |
 | A read of a line can pass a later write of its own tracker | When a recall returns dirty data while the tracker's memory read is still queued, the dirty-byte write is issued and the read is not held behind it. The requester's data is correct, because recalled bytes win over memory bytes in the line buffer, but the memory port's checker and the environment flag it: `order_same_line` fails on seeds 2, 9 and 13 (seed 1, the one in the suite, passes). |
 | Test `dr05_read_behind_two_writes` fails | The memory port releases a read of a line when the first of two writes in flight to it answers, not the last, so the read can return the older write. |
 | Mutants of the tracker, snoop unit, line buffers, memory port and egress are not in CI | Their rows (13 to 30 of `dv/mutants/mutants.tsv`) are drawn, but a run needs a full top-level build per mutant and had not finished, so `dv/mutants/units.txt` lists only the directory, ingress and hazard units. |
-| Some model counterexamples have no top-level test | The tests that need a resend or a victim entry wait for the RAS unit and the victim engine. |
+| Some model counterexamples have no top-level test | The tests that need a victim entry wait for the victim engine. |
 | Coverage is not in CI, formal proofs and layout not run | `make coverage-top` measured 92.9% of lines and 98.0% of branches, but it is not part of CI yet and has no exclusion list. SymbiYosys proofs and `make pnr` are not written. |
