@@ -3,11 +3,12 @@
 // run in the tracker table, which drives the directory pipeline, the snoop unit,
 // the memory port and the line buffers. Atomics run at home in the atomic line
 // cache and its ALU, and the victim engine drains entries that the directory
-// evicts. Egress arbitrates the three fabric output channels under credits. The
-// RAS unit is not built yet, so its outputs are tied to idle values here.
+// evicts. Egress arbitrates the three fabric output channels under credits, and
+// the RAS unit collects every unit's error events behind the register port.
 module lhn_top
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
+  import lhn_ras_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -101,6 +102,7 @@ module lhn_top
   rsp_t ing_egr_rsp;
   logic ing_ras_evt_valid;
   evt_t ing_ras_evt;
+  evt_count_t ing_ras_evt_count;
 
   // hazard
   trk_vec_t haz_trk_head;
@@ -123,6 +125,7 @@ module lhn_top
   axi_req_t trk_axi_wr;
   logic trk_lb_send_valid;
   lb_send_t trk_lb_send;
+  logic [OWNERS-1:0] trk_lb_poison;
   logic trk_egr_rsp_valid;
   rsp_t trk_egr_rsp;
   logic trk_ras_evt_valid;
@@ -163,6 +166,7 @@ module lhn_top
   logic alc_ras_evt_valid;
   evt_t alc_ras_evt;
   evt_count_t alc_ras_evt_count;
+  evt_count_t trk_ras_evt_count;
 
   // directory
   logic dir_init_done;
@@ -177,8 +181,6 @@ module lhn_top
   evt_t dir_ras_evt;
   logic dir_vic_alloc_valid;
   vic_alloc_t dir_vic_alloc;
-  bcast_entry_t [BCAST_SETS-1:0] dir_ras_bcast;
-  logic dir_ras_global_bcast;
 
   // victim engine
   victim_vec_t vic_dir_valid;
@@ -205,6 +207,7 @@ module lhn_top
   logic vic_ras_evt_valid;
   evt_t vic_ras_evt;
   evt_count_t vic_ras_evt_count;
+  evt_count_t dir_ras_evt_count;
 
   // snoop unit
   logic snp_egr_snp_valid;
@@ -217,6 +220,7 @@ module lhn_top
   agent_t snp_trk_compack_agent;
   logic snp_ras_evt_valid;
   evt_t snp_ras_evt;
+  evt_count_t snp_ras_evt_count;
 
   // line buffers
   logic lb_trk_send_ready;
@@ -235,6 +239,7 @@ module lhn_top
   beat_data_t [BEATS-1:0] lb_alc_read_data;
   logic [BEATS-1:0] lb_alc_read_poison;
   logic lb_alc_copy_ready;
+  evt_count_t lb_ras_evt_count;
 
   // memory port
   logic axi_trk_rd_ready;
@@ -250,6 +255,7 @@ module lhn_top
   lb_wread_t axi_lb_wread;
   logic axi_ras_evt_valid;
   evt_t axi_ras_evt;
+  evt_count_t axi_ras_evt_count;
 
   // egress
   logic [RSP_SOURCES-1:0] src_egr_rsp_valid;
@@ -259,8 +265,18 @@ module lhn_top
   logic egr_snp_snp_ready;
   logic egr_lb_dout_ready;
 
-  // units not built yet: RAS quarantine mask and broadcast-set clears
+  // RAS
   agent_vec_t ras_quarantine;
+  ras_src_t [RAS_SOURCES-1:0] src_ras;
+  logic snp_ras_quarantine_valid;
+  agent_vec_t snp_ras_quarantine;
+  snoop_timeout_t ras_snp_timeout;
+  logic ras_watchdog_tick;
+  logic ras_dir_scrub_valid;
+  set_t ras_dir_scrub_set;
+  logic dir_ras_scrub_ready;
+  bcast_entry_t [BCAST_SETS-1:0] dir_ras_bcast;
+  logic dir_ras_global_bcast;
   logic ras_dir_bcast_clear_valid;
   logic [BCAST_INDEX_W-1:0] ras_dir_bcast_clear_index;
   logic ras_dir_global_clear;
@@ -299,6 +315,7 @@ module lhn_top
       .req_msg           (req_msg),
       .dir_ing_init_done (dir_init_done),
       .ras_ing_quarantine(ras_quarantine),
+      .ras_watchdog_tick (ras_watchdog_tick),
       .trk_ing_free      (trk_retire),
       .ing_alloc_valid   (ing_alloc_valid),
       .ing_alloc_id      (ing_alloc_id),
@@ -307,7 +324,8 @@ module lhn_top
       .egr_ing_rsp_ready (egr_ing_rsp_ready),
       .ing_egr_rsp       (ing_egr_rsp),
       .ing_ras_evt_valid (ing_ras_evt_valid),
-      .ing_ras_evt       (ing_ras_evt)
+      .ing_ras_evt       (ing_ras_evt),
+      .ing_ras_evt_count (ing_ras_evt_count)
   );
 
   lhn_hazard u_hazard (
@@ -378,6 +396,7 @@ module lhn_top
       .trk_lb_send_valid     (trk_lb_send_valid),
       .lb_trk_send_ready     (lb_trk_send_ready),
       .trk_lb_send           (trk_lb_send),
+      .trk_lb_poison         (trk_lb_poison),
       .lb_trk_send_done_valid(lb_trk_send_done_valid),
       .lb_trk_send_done_owner(lb_trk_send_done_owner),
       .trk_egr_rsp_valid     (trk_egr_rsp_valid),
@@ -397,8 +416,11 @@ module lhn_top
       .trk_alc_flushed_trk        (trk_alc_flushed_trk),
       .alc_trk_done_valid         (alc_trk_done_valid),
       .alc_trk_done_trk           (alc_trk_done_trk),
+      .ras_trk_quarantine    (ras_quarantine),
+      .ras_watchdog_tick     (ras_watchdog_tick),
       .trk_ras_evt_valid     (trk_ras_evt_valid),
-      .trk_ras_evt           (trk_ras_evt)
+      .trk_ras_evt           (trk_ras_evt),
+      .trk_ras_evt_count     (trk_ras_evt_count)
   );
 
   lhn_dir u_dir (
@@ -429,32 +451,41 @@ module lhn_top
       .ras_dir_bcast_clear_valid(ras_dir_bcast_clear_valid),
       .ras_dir_bcast_clear_index(ras_dir_bcast_clear_index),
       .ras_dir_global_clear(ras_dir_global_clear),
+      .ras_dir_scrub_valid (ras_dir_scrub_valid),
+      .ras_dir_scrub_set   (ras_dir_scrub_set),
+      .dir_ras_scrub_ready (dir_ras_scrub_ready),
       .dir_ras_evt_valid   (dir_ras_evt_valid),
-      .dir_ras_evt         (dir_ras_evt)
+      .dir_ras_evt         (dir_ras_evt),
+      .dir_ras_evt_count   (dir_ras_evt_count)
   );
 
   lhn_snoop u_snoop (
-      .clk                  (clk),
-      .rst_n                (rst_n_sync),
-      .dir_snp_job_valid    (dir_snp_job_valid),
-      .dir_snp_job          (dir_snp_job),
-      .vic_snp_job_valid    (vic_snp_job_valid),
-      .vic_snp_job          (vic_snp_job),
-      .snp_egr_snp_valid    (snp_egr_snp_valid),
-      .egr_snp_snp_ready    (egr_snp_snp_ready),
-      .snp_egr_snp          (snp_egr_snp),
-      .srsp_fire            (srsp_fire),
-      .srsp_msg             (srsp_msg),
-      .din_fire             (din_fire),
-      .din_msg              (din_msg),
-      .snp_lb_din_accept    (snp_lb_din_accept),
-      .snp_trk_done_valid   (snp_trk_done_valid),
-      .snp_trk_done         (snp_trk_done),
-      .snp_trk_compack_valid(snp_trk_compack_valid),
-      .snp_trk_compack_owner(snp_trk_compack_owner),
-      .snp_trk_compack_agent(snp_trk_compack_agent),
-      .snp_ras_evt_valid    (snp_ras_evt_valid),
-      .snp_ras_evt          (snp_ras_evt)
+      .clk                     (clk),
+      .rst_n                   (rst_n_sync),
+      .dir_snp_job_valid       (dir_snp_job_valid),
+      .dir_snp_job             (dir_snp_job),
+      .vic_snp_job_valid       (vic_snp_job_valid),
+      .vic_snp_job             (vic_snp_job),
+      .ras_snp_timeout         (ras_snp_timeout),
+      .ras_snp_quarantine      (ras_quarantine),
+      .snp_ras_quarantine_valid(snp_ras_quarantine_valid),
+      .snp_ras_quarantine      (snp_ras_quarantine),
+      .snp_egr_snp_valid       (snp_egr_snp_valid),
+      .egr_snp_snp_ready       (egr_snp_snp_ready),
+      .snp_egr_snp             (snp_egr_snp),
+      .srsp_fire               (srsp_fire),
+      .srsp_msg                (srsp_msg),
+      .din_fire                (din_fire),
+      .din_msg                 (din_msg),
+      .snp_lb_din_accept       (snp_lb_din_accept),
+      .snp_trk_done_valid      (snp_trk_done_valid),
+      .snp_trk_done            (snp_trk_done),
+      .snp_trk_compack_valid   (snp_trk_compack_valid),
+      .snp_trk_compack_owner   (snp_trk_compack_owner),
+      .snp_trk_compack_agent   (snp_trk_compack_agent),
+      .snp_ras_evt_valid       (snp_ras_evt_valid),
+      .snp_ras_evt             (snp_ras_evt),
+      .snp_ras_evt_count       (snp_ras_evt_count)
   );
 
   lhn_linebuf u_linebuf (
@@ -464,6 +495,7 @@ module lhn_top
       .ing_alloc_id          (ing_alloc_id),
       .vic_lb_clear_valid    (vic_lb_clear_valid),
       .vic_lb_clear_line     (vic_lb_clear_line),
+      .trk_lb_poison         (trk_lb_poison),
       .din_fire              (din_fire),
       .din_msg               (din_msg),
       .snp_lb_din_accept     (snp_lb_din_accept),
@@ -496,7 +528,8 @@ module lhn_top
       .lb_alc_copy_ready     (lb_alc_copy_ready),
       .alc_lb_copy           (alc_lb_copy),
       .lb_ras_evt_valid      (lb_ras_evt_valid),
-      .lb_ras_evt            (lb_ras_evt)
+      .lb_ras_evt            (lb_ras_evt),
+      .lb_ras_evt_count      (lb_ras_evt_count)
   );
 
   lhn_axi u_axi (
@@ -553,7 +586,8 @@ module lhn_top
       .m_axi_rvalid          (m_axi_rvalid),
       .m_axi_rready          (m_axi_rready),
       .axi_ras_evt_valid     (axi_ras_evt_valid),
-      .axi_ras_evt           (axi_ras_evt)
+      .axi_ras_evt           (axi_ras_evt),
+      .axi_ras_evt_count     (axi_ras_evt_count)
   );
 
   lhn_alc u_alc (
@@ -691,27 +725,76 @@ module lhn_top
       .dout_credit_return(dout_credit_return)
   );
 
-  // RAS unit not built yet: no quarantine, registers read as zero, no interrupt
-  assign ras_quarantine = '0;
-  assign ras_dir_bcast_clear_valid = 1'b0;
-  assign ras_dir_bcast_clear_index = '0;
-  assign ras_dir_global_clear = 1'b0;
-  assign apb_prdata     = '0;
-  assign apb_pready     = 1'b1;
-  assign apb_pslverr    = 1'b0;
-  assign irq            = 1'b0;
+  // RAS event sources
+  assign src_ras[RAS_SRC_INGRESS] = '{
+          valid: ing_ras_evt_valid,
+          evt: ing_ras_evt,
+          count: ing_ras_evt_count
+      };
+  assign src_ras[RAS_SRC_TRACKER] = '{
+          valid: trk_ras_evt_valid,
+          evt: trk_ras_evt,
+          count: trk_ras_evt_count
+      };
+  assign src_ras[RAS_SRC_DIR] = '{
+          valid: dir_ras_evt_valid,
+          evt: dir_ras_evt,
+          count: dir_ras_evt_count
+      };
+  assign src_ras[RAS_SRC_SNOOP] = '{
+          valid: snp_ras_evt_valid,
+          evt: snp_ras_evt,
+          count: snp_ras_evt_count
+      };
+  assign src_ras[RAS_SRC_LINEBUF] = '{
+          valid: lb_ras_evt_valid,
+          evt: lb_ras_evt,
+          count: lb_ras_evt_count
+      };
+  assign src_ras[RAS_SRC_AXI] = '{
+          valid: axi_ras_evt_valid,
+          evt: axi_ras_evt,
+          count: axi_ras_evt_count
+      };
+  assign src_ras[RAS_SRC_ALC] = '{
+          valid: alc_ras_evt_valid,
+          evt: alc_ras_evt,
+          count: alc_ras_evt_count
+      };
+  assign src_ras[RAS_SRC_VICTIM] = '{
+          valid: vic_ras_evt_valid,
+          evt: vic_ras_evt,
+          count: vic_ras_evt_count
+      };
 
-  // Error events are consumed by the RAS logs, which are not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_evt;
-  assign unused_evt = ^{ing_ras_evt_valid, ing_ras_evt, trk_ras_evt_valid, trk_ras_evt,
-                        dir_ras_evt_valid, dir_ras_evt, snp_ras_evt_valid, snp_ras_evt,
-                        lb_ras_evt_valid, lb_ras_evt, axi_ras_evt_valid, axi_ras_evt,
-                        alc_ras_evt_valid, alc_ras_evt, alc_ras_evt_count,
-                        vic_ras_evt_valid, vic_ras_evt, vic_ras_evt_count, dir_ras_bcast,
-                        dir_ras_global_bcast,
-                        apb_paddr, apb_psel, apb_penable, apb_pwrite, apb_pwdata,
-                        apb_pstrb, apb_pprot};
-  /* verilator lint_on UNUSEDSIGNAL */
+  lhn_ras u_ras (
+      .clk                      (clk),
+      .rst_n                    (rst_n_sync),
+      .apb_paddr                (apb_paddr),
+      .apb_psel                 (apb_psel),
+      .apb_penable              (apb_penable),
+      .apb_pwrite               (apb_pwrite),
+      .apb_pwdata               (apb_pwdata),
+      .apb_pstrb                (apb_pstrb),
+      .apb_pprot                (apb_pprot),
+      .apb_prdata               (apb_prdata),
+      .apb_pready               (apb_pready),
+      .apb_pslverr              (apb_pslverr),
+      .irq                      (irq),
+      .src_ras                  (src_ras),
+      .snp_ras_quarantine_valid (snp_ras_quarantine_valid),
+      .snp_ras_quarantine       (snp_ras_quarantine),
+      .ras_quarantine           (ras_quarantine),
+      .ras_snp_timeout          (ras_snp_timeout),
+      .ras_watchdog_tick        (ras_watchdog_tick),
+      .ras_dir_scrub_valid      (ras_dir_scrub_valid),
+      .ras_dir_scrub_set        (ras_dir_scrub_set),
+      .dir_ras_scrub_ready      (dir_ras_scrub_ready),
+      .dir_ras_bcast            (dir_ras_bcast),
+      .dir_ras_global_bcast     (dir_ras_global_bcast),
+      .ras_dir_bcast_clear_valid(ras_dir_bcast_clear_valid),
+      .ras_dir_bcast_clear_index(ras_dir_bcast_clear_index),
+      .ras_dir_global_clear     (ras_dir_global_clear)
+  );
 
 endmodule

@@ -12,7 +12,7 @@ bind lhn_dir lhn_dir_chk u_lhn_dir_chk (
     .dir_trk_result      (dir_trk_result),
     .dir_snp_job_valid   (dir_snp_job_valid),
     .dir_snp_job         (dir_snp_job),
-    .dir_ras_evt_valid   (dir_ras_evt_valid),
+    .dir_ras_evt_valid   (dir_ras_evt_valid && (work_d4 != WORK_SCRUB)),
     .dir_ras_evt         (dir_ras_evt),
     .vic_dir_valid       (vic_dir_valid),
     .vic_dir_line        (vic_dir_line),

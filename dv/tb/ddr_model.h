@@ -62,6 +62,7 @@ public:
     // read address taken, and last read beat taken
     std::function<void(uint64_t line)> on_read;
     std::function<void(uint64_t line)> on_read_done;
+    std::function<void(uint64_t line, int resp)> on_write_error;  // at the B response
 
     // forced errors for directed tests: next read (or write) of a line gets this response
     void force_read_error(uint64_t line, int resp, int beat_mask) {

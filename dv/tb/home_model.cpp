@@ -19,6 +19,11 @@ bool is_forward(int op) { return op == SNP_FWD_SHARED || op == SNP_FWD_UNIQUE; }
 
 }  // namespace
 
+RasRegs& HomeModel::ras() {
+    static RasRegs spare;
+    return regs ? *regs : spare;
+}
+
 std::string HomeModel::name(const Txn& txn) const {
     char text[200];
     if (txn.victim) {
@@ -40,6 +45,10 @@ void HomeModel::reset() {
     by_key_.clear();
     by_home_id_.clear();
     dropped_keys_.clear();
+    quarantined_.clear();
+    quarantine_cycle_.clear();
+    orphans_.clear();
+    watch_.clear();
     for (auto& row : owed_) row[0] = row[1] = 0;
     for (auto& row : granted_) row[0] = row[1] = 0;
     read_grants_over_writeback_ = 0;
@@ -67,6 +76,9 @@ void HomeModel::on_req(const Req& req, const ReqMeta& meta) {
     const Key key{req.src, req.txn};
     if (meta.bad_header || !req_op_known(req.op)) {
         dropped_keys_.insert(key);
+        ras().count(CNT_REQ_HEADER_PARITY);
+        ras().raise(IRQ_REQ_PARITY);
+        ras().log(REG_REQ_ERR_LOG, RasRegs::req_log(REQ_ERR_HEADER, req.src, req.txn));
         return;
     }
     if (by_key_.count(key)) {
@@ -87,6 +99,18 @@ void HomeModel::on_req(const Req& req, const ReqMeta& meta) {
 
     if (meta.bad_payload) {
         txn->must_retry = true;
+        ras().count(CNT_REQ_PAYLOAD_PARITY);
+        ras().raise(IRQ_REQ_PARITY);
+        ras().log(REG_REQ_ERR_LOG, RasRegs::req_log(REQ_ERR_PAYLOAD, req.src, req.txn));
+        return;
+    }
+    if (quarantined(req.src)) {
+        txn->rejected = true;
+        ++rejected_requests;
+        ras().count(CNT_REQ_QUARANTINED);
+        ras().raise(IRQ_QUARANTINED_TRAFFIC);
+        ras().log(REG_REQ_ERR_LOG,
+                  RasRegs::req_log(REQ_ERR_FROM_QUARANTINED, req.src, req.txn));
         return;
     }
     if (req.credit_used) {
@@ -96,6 +120,9 @@ void HomeModel::on_req(const Req& req, const ReqMeta& meta) {
         } else {
             txn->misuse = true;
             ++credit_misuse;
+            ras().count(CNT_CREDIT_MISUSE);
+            ras().raise(IRQ_CREDIT_MISUSE);
+            ras().log(REG_REQ_ERR_LOG, RasRegs::req_log(REQ_ERR_MISUSE, req.src, req.txn));
         }
     }
     rec(txn->line).order.push_back(txn);
@@ -120,6 +147,10 @@ void HomeModel::on_rsp(const Rsp& rsp) {
         }
         if (rsp.txn != 0)
             report_.error("credit grant to agent %d carries txn %d", rsp.dest, rsp.txn);
+        if (quarantined(rsp.dest)) {
+            report_.error("credit grant to agent %d, which is quarantined", rsp.dest);
+            return;
+        }
         --owed_[rsp.dest][cls];
         ++granted_[rsp.dest][cls];
         ++grants[cls];
@@ -152,6 +183,14 @@ void HomeModel::on_rsp(const Rsp& rsp) {
     }
     Txn* txn = it->second.get();
 
+    if (txn->rejected) {
+        if (rsp.op != RSP_COMP || rsp.status != STATUS_ERROR)
+            report_.error("%s for %s from a quarantined agent, expected Comp with status error",
+                          describe(rsp).c_str(), name(*txn).c_str());
+        by_key_.erase(it);
+        return;
+    }
+
     if (rsp.op == RSP_RETRY) {
         if (txn->retired_early && !txn->decided) {
             --late_completions;
@@ -165,6 +204,7 @@ void HomeModel::on_rsp(const Rsp& rsp) {
             report_.error("Retry for %s carries class %d", name(*txn).c_str(), rsp.credit_class);
         ++owed_[rsp.dest][txn->cls];
         ++retries[txn->cls];
+        ras().count(CNT_RETRY);
         const uint64_t line = txn->line;
         auto& order = rec(line).order;
         auto position = std::find(order.begin(), order.end(), txn);
@@ -194,6 +234,12 @@ void HomeModel::on_rsp(const Rsp& rsp) {
 }
 
 void HomeModel::on_snp(const Snp& snp) {
+    // the harness quarantines at the last attempt, the home one timeout later, and a
+    // snoop queued by then may still leave
+    auto since = quarantine_cycle_.find(snp.dest);
+    if (since != quarantine_cycle_.end() && quarantined(snp.dest) &&
+        now_ > since->second + ras().snoop_timeout() + 64)
+        report_.error("%s to a quarantined agent", describe(snp).c_str());
     Event event{EV_SNP};
     event.snp = snp;
     enqueue(snp.line, event);
@@ -232,6 +278,19 @@ void HomeModel::on_forward_data(const DeliveryLine& delivery, uint64_t line) {
 
 void HomeModel::on_srsp(const Srsp& srsp, uint64_t line, bool expected_by_sender) {
     if (!expected_by_sender) return;
+    if (srsp.op != SRSP_COMP_ACK) {
+        auto orphan = orphans_.find({srsp.owner, srsp.src, srsp.attempt});
+        if (orphan != orphans_.end()) {
+            orphans_.erase(orphan);
+            ++late_answers_dropped;
+            ras().count(CNT_UNEXPECTED_ANSWER);
+            ras().raise(IRQ_UNEXPECTED);
+            ras().log(REG_ANSWER_ERR_LOG,
+                      RasRegs::answer_log(ANSWER_UNEXPECTED, MSG_SNOOP_RESPONSE, srsp.op,
+                                          srsp.src, srsp.owner, srsp.attempt));
+            return;
+        }
+    }
     Event event{EV_SRSP};
     event.srsp = srsp;
     enqueue(line, event);
@@ -239,6 +298,19 @@ void HomeModel::on_srsp(const Srsp& srsp, uint64_t line, bool expected_by_sender
 
 void HomeModel::on_din(const DinLine& din, uint64_t line, bool expected_by_sender) {
     if (!expected_by_sender) return;
+    if (din.kind != DIN_WRITE) {
+        auto orphan = orphans_.find({din.owner, din.src, din.attempt});
+        if (orphan != orphans_.end()) {
+            orphans_.erase(orphan);
+            ++late_answers_dropped;
+            ras().count(CNT_UNEXPECTED_ANSWER, BEATS);
+            ras().raise(IRQ_UNEXPECTED);
+            ras().log(REG_ANSWER_ERR_LOG,
+                      RasRegs::answer_log(ANSWER_UNEXPECTED, MSG_SNOOP_DATA, din.kind, din.src,
+                                          din.owner, din.attempt));
+            return;
+        }
+    }
     Event event{EV_DIN};
     event.din = din;
     enqueue(line, event);
@@ -367,6 +439,7 @@ void HomeModel::drain(uint64_t line_addr) {
             if (decision == D_GONE) continue;
         }
         if (!head->looked_up) lookup(line, *head);
+        expire_holds(*head);
         if (retire_ready(*head)) {
             retire(line, head);
             continue;
@@ -416,6 +489,19 @@ void HomeModel::drain(uint64_t line_addr) {
 
 void HomeModel::lookup(LineRec& line, Txn& txn) {
     txn.looked_up = true;
+    if (line.state == DIR_O && quarantined(line.owner)) {
+        txn.lost_line = true;
+        ++lost_lines;
+        ras().count(CNT_LOST_LINE);
+        ras().raise(IRQ_LOST_LINE);
+        // the home ID is not known before the first message, tests leave it out
+        ras().log(REG_RECOVERY_LOG, RasRegs::recovery_log(RECOVERY_LOST_LINE, line.owner, 0));
+        line.state = DIR_I;
+        line.presence = 0;
+        line.owner = -1;
+    }
+    for (int agent : quarantined_) line.presence &= ~agent_bit(agent);
+    if (line.state == DIR_S && line.presence == 0) line.state = DIR_I;
     const int r = txn.req.src;
     const AgentSet self = agent_bit(r);
     const DirState state = line.state;
@@ -668,27 +754,50 @@ void HomeModel::apply(LineRec& line, Txn& txn, const Event& event) {
 }
 
 void HomeModel::apply_snp(Txn& txn, const Snp& snp, uint64_t cycle) {
-    if (snp.attempt != 0)
-        report_.error("%s: attempt %d, but every snoop is answered so none is resent",
-                      describe(snp).c_str(), snp.attempt);
     auto it = txn.snoops.find(snp.dest);
     if (it == txn.snoops.end()) {
         report_.error("unexpected %s while %s is the line's head", describe(snp).c_str(),
                       name(txn).c_str());
         return;
     }
-    if (txn.snooped.count(snp.dest)) {
+    Tries& tries = txn.tries[snp.dest];
+    if (snp.attempt == 0 && txn.snooped.count(snp.dest)) {
         report_.error("second %s for %s", describe(snp).c_str(), name(txn).c_str());
         return;
     }
+    if (snp.attempt > 0) {
+        const uint64_t timeout = ras().snoop_timeout();
+        if (!txn.snooped.count(snp.dest) || snp.attempt != tries.sent)
+            report_.error("%s for %s out of order, %d attempts sent before", describe(snp).c_str(),
+                          name(txn).c_str(), tries.sent);
+        else if (txn.answers[snp.dest] != A_NONE || tries.held != A_NONE)
+            report_.error("%s for %s resent to an agent that has answered",
+                          describe(snp).c_str(), name(txn).c_str());
+        else if (timeout == 0)
+            report_.error("%s for %s with timeouts disabled", describe(snp).c_str(),
+                          name(txn).c_str());
+        else if (cycle < txn.round_end[snp.attempt - 1] + timeout)
+            report_.error("%s for %s %llu cycles after attempt %d, before the timeout of %llu",
+                          describe(snp).c_str(), name(txn).c_str(),
+                          static_cast<unsigned long long>(cycle - txn.round_end[snp.attempt - 1]),
+                          snp.attempt - 1, static_cast<unsigned long long>(timeout));
+        ++resends;
+        if (snp.attempt == txn.rounds) ras().raise(IRQ_SNOOP_TIMEOUT);
+    }
+    tries.sent = snp.attempt + 1;
+    if (snp.attempt > 0) watch_.insert(txn.line);
+    txn.round_end[snp.attempt] = std::max(txn.round_end[snp.attempt], cycle);
+    txn.rounds = std::max(txn.rounds, snp.attempt + 1);
     if (it->second != snp.op)
         report_.error("%s for %s, expected %s", describe(snp).c_str(), name(txn).c_str(),
                       snp_op_name(it->second));
     if (is_forward(snp.op) && (snp.fwd_agent != txn.req.src || snp.fwd_txn != txn.req.txn))
         report_.error("%s for %s names the wrong requester", describe(snp).c_str(),
                       name(txn).c_str());
-    txn.snooped.insert(snp.dest);
-    txn.answers[snp.dest] = A_NONE;
+    if (snp.attempt == 0) {
+        txn.snooped.insert(snp.dest);
+        txn.answers[snp.dest] = A_NONE;
+    }
     if (!txn.first_snoop_cycle) txn.first_snoop_cycle = cycle;
     bind_home_id(txn, snp.owner, "snoop", cycle);
 }
@@ -701,9 +810,20 @@ void HomeModel::apply_rsp(Txn& txn, const Rsp& rsp, uint64_t cycle) {
     if (rsp.grant != GRANT_I && txn.kind != K_CU_COMP)
         report_.error("%s for %s grants a state without data", describe(rsp).c_str(),
                       name(txn).c_str());
-    if (rsp.status != STATUS_OK && txn.kind != K_ATOMIC)
+    if (txn.write_lost && txn.kind == K_WRITE_NOSNP && rsp.op == RSP_COMP) {
+        if (rsp.status != STATUS_ERROR)
+            report_.error("%s for %s, whose write data never came, must carry an error",
+                          describe(rsp).c_str(), name(txn).c_str());
+    } else if (txn.waiter_lost && (rsp.op == RSP_COMP && txn.kind == K_CU_COMP)) {
+        if (rsp.status != STATUS_POISON)
+            report_.error("%s for %s, which waited on a quarantined agent, must carry poison",
+                          describe(rsp).c_str(), name(txn).c_str());
+        check_lost_timing(txn, cycle, "Comp");
+    } else if (rsp.status != STATUS_OK && txn.kind != K_ATOMIC &&
+               !(txn.waiter_lost && rsp.status == STATUS_POISON)) {
         report_.error("%s for %s has status %d", describe(rsp).c_str(), name(txn).c_str(),
                       rsp.status);
+    }
 
     auto complete = [&]() {
         if (txn.completed)
@@ -744,6 +864,8 @@ void HomeModel::apply_rsp(Txn& txn, const Rsp& rsp, uint64_t cycle) {
                 if (txn.dbid_seen)
                     report_.error("second DBID for %s", name(txn).c_str());
                 txn.dbid_seen = true;
+            } else if (rsp.op == RSP_COMP && txn.write_lost) {
+                complete();
             } else if (rsp.op == RSP_COMP) {
                 if (!txn.dbid_seen || !txn.write_seen || cycle <= txn.write_cycle)
                     report_.error("Comp for %s before its write data arrived", name(txn).c_str());
@@ -794,7 +916,7 @@ void HomeModel::apply_data(Txn& txn, const DeliveryLine& delivery, bool from_hom
                     cycle <= txn.last_answer_cycle)
                     report_.error("data-out for %s before the owner answered the forward",
                                   name(txn).c_str());
-                else if (answer->second != A_NO_COPY)
+                else if (answer->second != A_NO_COPY && answer->second != A_LOST)
                     report_.error("data-out for %s although the owner served the forward",
                                   name(txn).c_str());
                 break;
@@ -803,6 +925,19 @@ void HomeModel::apply_data(Txn& txn, const DeliveryLine& delivery, bool from_hom
                 report_.error("data-out for %s, which completes without data", name(txn).c_str());
                 break;
         }
+    }
+    // after a resend the home sends data only once every attempt is answered or the
+    // timeout of attempt 3 has expired
+    if (from_home && txn.rounds > 1 && !every_attempt_answered(txn) && cycle < hold_until(txn))
+        report_.error("data-out for %s %llu cycles before the timeout of attempt 3, with an "
+                      "attempt unanswered", name(txn).c_str(),
+                      static_cast<unsigned long long>(hold_until(txn) - cycle));
+    if (from_home && (txn.waiter_lost || txn.lost_line)) {
+        if (!delivery.data.poison[0] || !delivery.data.poison[1])
+            report_.error("data-out for %s, which waited on a quarantined agent, is not poisoned "
+                          "in both beats", name(txn).c_str());
+        if (txn.waiter_lost) check_lost_timing(txn, cycle, "data-out");
+        ++poisoned_waiters;
     }
     if (txn.completed) {
         report_.error("second data for %s", name(txn).c_str());
@@ -824,16 +959,44 @@ void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
         return;
     }
     auto snooped = txn.snoops.find(srsp.src);
+    Tries& tries = txn.tries[srsp.src];
     if (snooped == txn.snoops.end() || !txn.snooped.count(srsp.src) ||
-        txn.answers[srsp.src] != A_NONE) {
+        srsp.attempt >= tries.sent || tries.answered.count(srsp.attempt)) {
         report_.error("testbench: %s does not fit %s", describe(srsp).c_str(), name(txn).c_str());
+        return;
+    }
+    tries.answered.insert(srsp.attempt);
+    txn.answered_cycle = cycle;
+    if (txn.answers[srsp.src] != A_NONE) {
+        // the agent gave its final answer, so this one only counts for its attempt
+        ras().count(CNT_DUPLICATE_ANSWER);
+        ras().raise(IRQ_UNEXPECTED);
+        ras().log(REG_ANSWER_ERR_LOG,
+                  RasRegs::answer_log(ANSWER_DUPLICATE, MSG_SNOOP_RESPONSE, srsp.op, srsp.src,
+                                      srsp.owner, srsp.attempt));
         return;
     }
     Answer answer = srsp.op == SRSP_INV_ACK   ? A_INV_ACK
                     : srsp.op == SRSP_NO_COPY ? A_NO_COPY
                                               : A_FWD_DONE;
-    if (answer == A_NO_COPY && is_forward(snooped->second)) ++forwards_no_copy;
-    txn.answers[srsp.src] = answer;
+    // a no-data answer to a recall or forward waits for every earlier attempt
+    const bool final = answer == A_FWD_DONE || snooped->second == SNP_INVALIDATE ||
+                       static_cast<int>(tries.answered.size()) == tries.sent;
+    if (final) {
+        settle(txn, srsp.src, answer, cycle);
+    } else {
+        tries.held = answer;
+        txn.held_spans.push_back({cycle, ~0ull});
+    }
+}
+
+void HomeModel::settle(Txn& txn, int agent, Answer answer, uint64_t cycle) {
+    if (txn.tries[agent].held != A_NONE)
+        for (auto& span : txn.held_spans)
+            if (span.second == ~0ull) span.second = cycle;
+    txn.tries[agent].held = A_NONE;
+    if (answer == A_NO_COPY && is_forward(txn.snoops[agent])) ++forwards_no_copy;
+    txn.answers[agent] = answer;
     txn.last_answer_cycle = cycle;
 }
 
@@ -851,14 +1014,25 @@ void HomeModel::apply_din(Txn& txn, const DinLine& din, uint64_t cycle) {
         return;
     }
     auto snooped = txn.snoops.find(din.src);
+    Tries& tries = txn.tries[din.src];
     if (snooped == txn.snoops.end() || !txn.snooped.count(din.src) ||
-        txn.answers[din.src] != A_NONE) {
-        report_.error("testbench: snoop data from agent %d does not fit %s", din.src,
-                      name(txn).c_str());
+        din.attempt >= tries.sent || tries.answered.count(din.attempt)) {
+        report_.error("testbench: snoop data from agent %d attempt %d does not fit %s", din.src,
+                      din.attempt, name(txn).c_str());
         return;
     }
-    txn.answers[din.src] = A_DATA;
-    txn.last_answer_cycle = cycle;
+    tries.answered.insert(din.attempt);
+    txn.answered_cycle = cycle;
+    if (txn.answers[din.src] != A_NONE) {
+        // a late copy is never written
+        ras().count(CNT_DUPLICATE_ANSWER, BEATS);
+        ras().raise(IRQ_UNEXPECTED);
+        ras().log(REG_ANSWER_ERR_LOG,
+                  RasRegs::answer_log(ANSWER_DUPLICATE, MSG_SNOOP_DATA, din.kind, din.src,
+                                      din.owner, din.attempt));
+        return;
+    }
+    settle(txn, din.src, A_DATA, cycle);
     txn.have_dirty = true;
     txn.dirty = din;
 }
@@ -903,11 +1077,170 @@ void HomeModel::complete_late(Txn* txn, const Event& event) {
     by_key_.erase(Key{txn->req.src, txn->req.txn});
 }
 
+// Held answers become final when the timeout of the last attempt expires.
+void HomeModel::expire_holds(Txn& txn) {
+    if (txn.rounds == 0 || now_ < hold_until(txn)) return;
+    for (auto& [agent, tries] : txn.tries) {
+        if (tries.held != A_NONE && txn.answers[agent] == A_NONE) {
+            settle(txn, agent, tries.held, now_);
+            txn.expired = true;
+        }
+    }
+}
+
 bool HomeModel::retire_ready(const Txn& txn) const {
+    if (txn.write_lost && txn.completed && answers_done(txn)) return !holding(txn);
     if (!txn.completed || !answers_done(txn)) return false;
     if (txn.needs_compack && !txn.compack_seen) return false;
     if ((txn.kind == K_WB_DBID || txn.kind == K_WRITE_NOSNP) && !txn.write_seen) return false;
+    return !holding(txn);
+}
+
+bool HomeModel::every_attempt_answered(const Txn& txn) const {
+    for (auto& [agent, tries] : txn.tries)
+        if (static_cast<int>(tries.answered.size()) < tries.sent && !quarantined(agent))
+            return false;
     return true;
+}
+
+// A tracker that resent a snoop keeps its line and home ID until every attempt is
+// answered or the last timeout has expired.
+bool HomeModel::holding(const Txn& txn) const {
+    if (txn.rounds <= 1) return false;
+    bool open = false;
+    for (auto& [agent, tries] : txn.tries)
+        if (static_cast<int>(tries.answered.size()) < tries.sent && !quarantined(agent))
+            open = true;
+    return open && now_ < hold_until(txn);
+}
+
+// After the last resend, each timeout that finds an answer held sends nothing but
+// advances the attempt, up to the timeout of attempt 3. The first timeout that finds
+// no answer held ends the job, even with earlier attempts unanswered.
+uint64_t HomeModel::hold_until(const Txn& txn) const {
+    const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
+    if (!timeout) return ~0ull;
+    if (!txn.rounds) return 0;
+    const uint64_t last = txn.round_end[txn.rounds - 1];
+    const int left = 4 - (txn.rounds - 1);
+    uint64_t expiry = last;
+    for (int step = 0; step < left; ++step) {
+        expiry += timeout;
+        bool held = false;
+        for (auto& span : txn.held_spans)
+            held = held || (span.first <= expiry && expiry < span.second);
+        if (!held) break;
+    }
+    return expiry;
+}
+
+int HomeModel::expiries_before(const Txn& txn, uint64_t cycle) const {
+    const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
+    if (!timeout || !txn.rounds) return 0;
+    const uint64_t last = txn.round_end[txn.rounds - 1];
+    const uint64_t end = hold_until(txn);
+    int count = 0;
+    for (uint64_t expiry = last + timeout; expiry <= std::min(cycle, end); expiry += timeout)
+        ++count;
+    return count;
+}
+
+void HomeModel::check_lost_timing(const Txn& txn, uint64_t cycle, const char* what) {
+    if (cycle < txn.lost_after)
+        report_.error("%s for %s %llu cycles before the last timeout of its quarantined agent "
+                      "expired", what, name(txn).c_str(),
+                      static_cast<unsigned long long>(txn.lost_after - cycle));
+}
+
+void HomeModel::quarantine(int agent) {
+    owed_[agent][0] = owed_[agent][1] = 0;
+    granted_[agent][0] = granted_[agent][1] = 0;
+    const uint64_t timeout = ras().snoop_timeout();
+    ras().quarantine(agent);
+    ras().raise(IRQ_QUARANTINE);
+
+    // A head whose snoops went out but that has no response yet is still undecided. A
+    // snoop to the agent on its line shows that it was accepted, so it is decided here
+    // to let its snoops be applied before the agent is marked lost.
+    std::vector<uint64_t> undecided;
+    for (auto& [addr, line] : lines_) {
+        if (line.order.empty() || line.order.front()->decided) continue;
+        for (const Event& event : line.events)
+            if (event.kind == EV_SNP && event.snp.dest == agent) {
+                line.order.front()->decided = true;
+                undecided.push_back(addr);
+                break;
+            }
+    }
+    for (uint64_t addr : undecided) drain(addr);
+    quarantined_.insert(agent);
+    quarantine_cycle_[agent] = now_;
+    for (auto& [key, owned] : by_key_) {
+        Txn& txn = *owned;
+        auto snooped = txn.snoops.find(agent);
+        if (snooped != txn.snoops.end() && txn.snooped.count(agent) &&
+            txn.answers[agent] == A_NONE) {
+            txn.answers[agent] = A_LOST;
+            txn.waiter_lost = true;
+            if (txn.tries[agent].sent == 4) {
+                // the job whose last timeout found the agent silent
+                txn.expired = true;
+                txn.lost_after = std::max(txn.lost_after, txn.round_end[3] + timeout);
+                ras().count(CNT_QUARANTINE);
+                ras().log(REG_REQ_ERR_LOG,
+                          RasRegs::req_log(REQ_ERR_AGENT_QUARANTINED, agent, txn.home_id));
+            }
+            if (is_forward(snooped->second) || snooped->second == SNP_RECALL)
+                txn.lost_line = true;
+            if (!is_forward(snooped->second) && snooped->second != SNP_RECALL)
+                golden_.taint(txn.line);
+        }
+        if (txn.req.src == agent && (txn.kind == K_WB_DBID || txn.kind == K_WRITE_NOSNP) &&
+            txn.looked_up && !txn.write_seen)
+            txn.write_lost = true;
+        if (txn.waiter_lost || txn.write_lost) watch_.insert(txn.line);
+    }
+    tick();
+}
+
+void HomeModel::tick() {
+    if (watch_.empty()) return;
+    const std::vector<uint64_t> lines(watch_.begin(), watch_.end());
+    for (uint64_t line_addr : lines) {
+        drain(line_addr);
+        const LineRec& line = rec(line_addr);
+        bool special = false;
+        for (const Txn* txn : line.order)
+            special = special || txn->rounds > 1 || txn->write_lost || txn->waiter_lost;
+        if (!special) watch_.erase(line_addr);
+    }
+}
+
+void HomeModel::reclaim_credit(int agent, int cls) {
+    if (granted_[agent][cls] <= 0)
+        report_.error("testbench: agent %d holds no granted credit of class %d to reclaim", agent,
+                      cls);
+    --granted_[agent][cls];
+    ras().count(CNT_CREDIT_RECLAIM);
+    ras().raise(IRQ_CREDIT_RECLAIM);
+    ras().log(REG_RECOVERY_LOG, RasRegs::recovery_log(RECOVERY_CREDIT, agent, 0, cls));
+}
+
+void HomeModel::write_data_withheld(uint64_t line_addr) {
+    LineRec& line = rec(line_addr);
+    if (line.order.empty()) {
+        report_.error("testbench: no request on line 0x%llx waits for write data",
+                      static_cast<unsigned long long>(line_addr));
+        return;
+    }
+    Txn& head = *line.order.front();
+    head.write_lost = true;
+    ras().count(CNT_WATCHDOG);
+    ras().raise(IRQ_WATCHDOG);
+    ras().log(REG_RECOVERY_LOG,
+              RasRegs::recovery_log(RECOVERY_WRITE_DATA, head.req.src, head.home_id));
+    watch_.insert(line_addr);
+    drain(line_addr);
 }
 
 void HomeModel::retire(LineRec& line, Txn* txn) {
@@ -947,9 +1280,37 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         write.cause = "dirty bytes of a broadcast";
         writes = true;
     }
+    if ((txn->lost_line && (txn->kind == K_FORWARD || txn->kind == K_READ_RECALL ||
+                            txn->kind == K_READ_HOME)) ||
+        (txn->write_lost && !txn->write_seen)) {
+        write = ExpectedWrite{};
+        write.strb = full_mask();
+        write.data.poison = {true, true};
+        write.any_bytes = true;
+        write.cause = txn->write_lost ? "poison for write data that never came" : "lost line";
+        writes = true;
+        LineData lost = golden_.get(txn->line);
+        lost.poison = {true, true};
+        golden_.set(txn->line, lost);
+    }
     if (writes) {
         line.expected_writes.push_back(write);
         match_writes(txn->line);
+    }
+    for (auto& [agent, tries] : txn->tries)
+        for (int attempt = 0; attempt < tries.sent; ++attempt)
+            if (!tries.answered.count(attempt) && !quarantined(agent)) {
+                if (txn->home_id >= 0) orphans_.insert({txn->home_id, agent, attempt});
+                txn->expired = true;
+            }
+    if (txn->rounds > 1 || txn->expired) {
+        // every timeout up to attempt 3 when the job ran out, otherwise those that expired
+        // before its last answer
+        const uint64_t end = txn->expired ? hold_until(*txn) : txn->answered_cycle;
+        const int timeouts = txn->rounds - 1 + expiries_before(*txn, end);
+        ras().count(CNT_RESEND, static_cast<uint64_t>(txn->rounds - 1));
+        ras().count(CNT_SNOOP_TIMEOUT, static_cast<uint64_t>(timeouts));
+        if (timeouts) ras().raise(IRQ_SNOOP_TIMEOUT);
     }
 
     // the write takes effect at its place in the line's order
@@ -995,7 +1356,7 @@ void HomeModel::match_writes(uint64_t line_addr) {
                 report_.error("memory write (%s) line 0x%llx beat %d: WUSER %d, expected %d",
                               expected.cause.c_str(), static_cast<unsigned long long>(line_addr),
                               beat, seen.data.poison[beat], expected.data.poison[beat]);
-            for (int i = 0; i < BEAT_BYTES; ++i) {
+            for (int i = 0; i < BEAT_BYTES && !expected.any_bytes; ++i) {
                 const int index = beat * BEAT_BYTES + i;
                 if (((seen.strb[beat] >> i) & 1u) &&
                     seen.data.bytes[index] != expected.data.bytes[index]) {

@@ -5,10 +5,12 @@
 #include <map>
 #include <memory>
 #include <set>
+#include <tuple>
 #include <vector>
 
 #include "presence.h"
 #include "common.h"
+#include "ras_regs.h"
 
 namespace lhn {
 
@@ -130,6 +132,23 @@ public:
     bool line_cached(uint64_t line) const;
     const std::set<uint64_t>& atomic_lines() const { return atomic_lines_; }
 
+    // timeouts, resends and quarantine
+    RasRegs* regs = nullptr;
+    void quarantine(int agent);
+    void release(int agent) { quarantined_.erase(agent); }
+    bool quarantined(int agent) const { return quarantined_.count(agent) != 0; }
+    // the head of the line waits for write data that will never come
+    void write_data_withheld(uint64_t line);
+    // the watchdog freed a tracker held for a granted credit
+    void reclaim_credit(int agent, int cls);
+    // retires heads whose hold or lost write ends without a port event
+    void tick();
+    int resends = 0;
+    int late_answers_dropped = 0;
+    int lost_lines = 0;
+    int poisoned_waiters = 0;
+    int rejected_requests = 0;
+
 private:
     enum Kind {
         K_READ_HOME,     // data from memory after any invalidations
@@ -143,7 +162,14 @@ private:
         K_VICTIM         // back-invalidation of an evicted entry, no request
     };
 
-    enum Answer { A_NONE, A_INV_ACK, A_NO_COPY, A_FWD_DONE, A_DATA };
+    enum Answer { A_NONE, A_INV_ACK, A_NO_COPY, A_FWD_DONE, A_DATA, A_LOST };
+
+    // attempts of one snoop to one agent
+    struct Tries {
+        int sent = 0;
+        std::set<int> answered;
+        Answer held = A_NONE;  // a no-data answer waiting for the earlier attempts
+    };
 
     struct Txn {
         uint64_t serial = 0;
@@ -202,6 +228,18 @@ private:
         int amo_status = STATUS_OK;
         uint64_t amo_result = 0;
         uint64_t first_snoop_cycle = 0;
+
+        std::map<int, Tries> tries;
+        uint64_t round_end[4] = {};  // when the last snoop of each attempt left
+        int rounds = 0;
+        bool lost_line = false;      // owned by a quarantined agent at lookup
+        bool waiter_lost = false;    // an agent it waits for was quarantined
+        bool write_lost = false;     // its write data will never come
+        uint64_t lost_after = 0;     // quarantine acts only after the last timeout
+        bool rejected = false;       // from a quarantined agent, answered with an error
+        bool expired = false;        // the last timeout ended the job
+        uint64_t answered_cycle = 0; // the last answer of any attempt
+        std::vector<std::pair<uint64_t, uint64_t>> held_spans;  // cycles with a held answer
     };
 
     enum EventKind { EV_SNP, EV_RSP, EV_DOUT, EV_FWD_DATA, EV_SRSP, EV_DIN };
@@ -220,6 +258,7 @@ private:
         LineData data;
         LineMask strb{};
         std::string cause;
+        bool any_bytes = false;  // a poisoned line whose bytes are not defined
         // strobes may be any superset of strb, every strobed byte must match data
         bool superset = false;
     };
@@ -326,6 +365,20 @@ private:
     std::map<Key, std::unique_ptr<Txn>> by_key_;
     std::map<int, Txn*> by_home_id_;
     std::set<Key> dropped_keys_;
+    std::set<int> quarantined_;
+    std::map<int, uint64_t> quarantine_cycle_;
+    // attempts left unanswered when their tracker retired: (home ID, agent, attempt)
+    std::multiset<std::tuple<int, int, int>> orphans_;
+    std::set<uint64_t> watch_;
+
+    RasRegs& ras();
+    void expire_holds(Txn& txn);
+    bool holding(const Txn& txn) const;
+    bool every_attempt_answered(const Txn& txn) const;
+    uint64_t hold_until(const Txn& txn) const;
+    int expiries_before(const Txn& txn, uint64_t cycle) const;
+    void settle(Txn& txn, int agent, Answer answer, uint64_t cycle);
+    void check_lost_timing(const Txn& txn, uint64_t cycle, const char* what);
 
     std::set<uint64_t> atomic_lines_;
 

@@ -28,4 +28,8 @@ std::vector<TestCase> layout_tests(const std::vector<TestCase>& lhn36);
 
 const std::vector<TestCase>& all_tests();
 
+// registers, timeouts, resends, quarantine, watchdog and scrubber
+std::vector<TestCase> ras_tests();
+void check_error_registers(Env& env);
+
 }  // namespace lhn

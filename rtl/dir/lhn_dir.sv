@@ -52,8 +52,14 @@ module lhn_dir
     input  logic         [BCAST_INDEX_W-1:0] ras_dir_bcast_clear_index,
     input  logic                             ras_dir_global_clear,
 
-    output logic dir_ras_evt_valid,
-    output evt_t dir_ras_evt
+    // patrol scrub, taken in a D0 slot that no lookup wants
+    input  logic ras_dir_scrub_valid,
+    input  set_t ras_dir_scrub_set,
+    output logic dir_ras_scrub_ready,
+
+    output logic       dir_ras_evt_valid,
+    output evt_t       dir_ras_evt,
+    output evt_count_t dir_ras_evt_count
 );
 
   localparam int AHEAD = 4;
@@ -110,6 +116,7 @@ module lhn_dir
   way_vec_t              touched_d4;
   logic                  evt_valid_d4;
   evt_t                  evt_d4;
+  evt_count_t            evt_count_d4;
 
   logic                  init_active;
   row_addr_t             init_row_q;
@@ -136,6 +143,8 @@ module lhn_dir
   dir_lookup_t             rewrite_lookup;
   logic                    rewrite_fire_d0;
   logic                    lookup_fire_d0;
+  dir_lookup_t             scrub_lookup_d0;
+  logic                    scrub_fire_d0;
   dir_lookup_t             lookup_d0;
   dir_work_e               work_d0;
 
@@ -153,6 +162,17 @@ module lhn_dir
   assign rewrite_fire_d0 = rewrite_valid && !trk_dir_lookup_valid &&
       dir_trk_bank_free[set_bank(rewrite_set)];
 
+  // A scrub runs as a lookup whose line only carries the set. It takes a slot that
+  // neither a lookup nor a rewrite wants, and only its corrections are written back.
+  always_comb begin
+    scrub_lookup_d0 = '0;
+    scrub_lookup_d0.line[SET_LSB-LINE_OFFSET_W+:$bits(set_t)] = ras_dir_scrub_set;
+  end
+
+  assign scrub_fire_d0 = ras_dir_scrub_valid && !trk_dir_lookup_valid && !rewrite_valid &&
+      dir_trk_bank_free[set_bank(ras_dir_scrub_set)];
+  assign dir_ras_scrub_ready = scrub_fire_d0;
+
   always_comb begin
     if (lookup_fire_d0) begin
       lookup_d0 = trk_dir_lookup;
@@ -160,6 +180,9 @@ module lhn_dir
     end else if (rewrite_fire_d0) begin
       lookup_d0 = rewrite_lookup;
       work_d0   = WORK_CLEAR;
+    end else if (scrub_fire_d0) begin
+      lookup_d0 = scrub_lookup_d0;
+      work_d0   = WORK_SCRUB;
     end else begin
       lookup_d0 = trk_dir_lookup;
       work_d0   = WORK_LOOKUP;
@@ -178,7 +201,7 @@ module lhn_dir
   assign lookup_set_d0 = line_set(lookup_d0.line);
   assign lookup_bank_d0 = set_bank(lookup_set_d0);
   assign dir_trk_busy_set = lookup_set_d0;
-  assign fire_d0 = lookup_fire_d0 || rewrite_fire_d0;
+  assign fire_d0 = lookup_fire_d0 || rewrite_fire_d0 || scrub_fire_d0;
 
   // Set compare against the four lookups ahead
   assign ahead_d0[0] = valid_d1 && (line_set(lookup_d1.line) == lookup_set_d0);
@@ -456,7 +479,7 @@ module lhn_dir
     if (report_d3.valid && report_d3.uncorrectable && (report_d3.plru || (|disabled_d3))) begin
       evt_valid_d3 = 1'b1;
       evt_d3.kind  = EVT_DIR_UNCORRECTABLE;
-    end else if (result_d3.lost_line) begin
+    end else if (result_d3.lost_line && (work_d3 == WORK_LOOKUP)) begin
       evt_valid_d3 = 1'b1;
       evt_d3.kind  = EVT_LOST_LINE;
       evt_d3.agent = result_d3.owner_agent;
@@ -477,12 +500,18 @@ module lhn_dir
       valid_d4      <= 1'b0;
       job_valid_d4  <= 1'b0;
       evt_valid_d4  <= 1'b0;
+      evt_count_d4  <= '0;
       superseded_d4 <= 1'b0;
       evict_d4      <= 1'b0;
     end else begin
       valid_d4      <= valid_d3;
       job_valid_d4  <= valid_d3 && (work_d3 == WORK_LOOKUP) && job_valid_d3;
-      evt_valid_d4  <= valid_d3 && (work_d3 == WORK_LOOKUP) && evt_valid_d3;
+      evt_valid_d4  <= valid_d3 && (work_d3 != WORK_CLEAR) && evt_valid_d3;
+      evt_count_d4  <= '0;
+      evt_count_d4[EVT_DIR_CORRECTABLE] <= valid_d3 && (work_d3 != WORK_CLEAR) &&
+          report_d3.valid && !report_d3.uncorrectable;
+      evt_count_d4[EVT_DIR_UNCORRECTABLE] <= valid_d3 && (work_d3 != WORK_CLEAR) &&
+          evt_valid_d3 && (evt_d3.kind == EVT_DIR_UNCORRECTABLE);
       evict_d4      <= valid_d3 && (work_d3 == WORK_LOOKUP) && evict_d3;
       superseded_d4 <= valid_d3 && (superseded_d3 || (fire_d0 && ahead_d0[2]));
     end
@@ -498,12 +527,17 @@ module lhn_dir
       evt_d4         <= evt_d3;
       evict_index_d4 <= evict_index_d3;
       evict_entry_d4 <= evict_entry_d3;
-      disabled_d4    <= (work_d3 == WORK_LOOKUP) ? disabled_d3 : '0;
+      disabled_d4    <= (work_d3 != WORK_CLEAR) ? disabled_d3 : '0;
       if (work_d3 == WORK_CLEAR) begin
         row_d4     <= row_clear_d3;
         touched_d4 <= '0;
         carry_d4   <= carry_age(carry_in_d3);
         write_d4   <= 1'b1;
+      end else if (work_d3 == WORK_SCRUB) begin
+        row_d4     <= row_in_d3;
+        touched_d4 <= '0;
+        carry_d4   <= carry_age(carry_in_d3);
+        write_d4   <= (source_d3 != ROW_FROM_RAM) || fixed_d3;
       end else begin
         row_d4     <= row_new_d3;
         touched_d4 <= touched_d3;
@@ -625,6 +659,11 @@ module lhn_dir
     if (table_overflow) begin
       overflow_set_q <= result_d4.set;
     end
+  end
+
+  always_comb begin
+    dir_ras_evt_count = evt_count_d4;
+    dir_ras_evt_count[EVT_BCAST_OVERFLOW] = table_overflow;
   end
 
   always_comb begin

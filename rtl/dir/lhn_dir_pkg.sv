@@ -106,7 +106,8 @@ package lhn_dir_pkg;
   // broadcast set and has no result.
   typedef enum logic [1:0] {
     WORK_LOOKUP = 2'd0,
-    WORK_CLEAR  = 2'd1
+    WORK_CLEAR  = 2'd1,
+    WORK_SCRUB  = 2'd2
   } dir_work_e;
 
   function automatic row_addr_t set_row(set_t set);

@@ -18,6 +18,9 @@ module lhn_linebuf
     input logic   vic_lb_clear_valid,
     input owner_t vic_lb_clear_line,
 
+    // lines given up by their trackers, poisoned with every byte written
+    input logic [OWNERS-1:0] trk_lb_poison,
+
     // data-in
     input logic     din_fire,
     input din_msg_t din_msg,
@@ -62,8 +65,9 @@ module lhn_linebuf
     input  lb_copy_t               alc_lb_copy,
 
     // error events
-    output logic lb_ras_evt_valid,
-    output evt_t lb_ras_evt
+    output logic       lb_ras_evt_valid,
+    output evt_t       lb_ras_evt,
+    output evt_count_t lb_ras_evt_count
 );
 
   localparam int DOUT_COUNT_W = $clog2(DOUT_SLOTS + 1);
@@ -202,6 +206,7 @@ module lhn_linebuf
         .flush_clear_line    (alc_lb_clear_line),
         .victim_clear_valid  (vic_lb_clear_valid),
         .victim_clear_line   (vic_lb_clear_line),
+        .spoil               (trk_lb_poison),
         .apply_valid         (apply_valid),
         .apply_line          (din_here ? din_a.owner : rbeat_here ? axi_lb_rbeat.owner :
                               alc_lb_copy.line),
@@ -379,8 +384,10 @@ module lhn_linebuf
     end
   end
 
-  // Events. One per cycle: we keep the most severe (uncorrectable, then payload
-  // parity, then correctable, bank 0 before bank 1) and drop the others.
+  // Events
+  // The record keeps the most severe (uncorrectable, then payload parity, then
+  // correctable, bank 0 before bank 1). The strobes count every event, and a kind
+  // raised by both banks in one cycle is counted over two cycles.
   logic evt_valid_next;
   evt_t evt_next;
 
@@ -400,12 +407,13 @@ module lhn_linebuf
     end
 
     if (din_applied_a && din_payload_bad_a) begin
-      evt_valid_next  = 1'b1;
-      evt_next        = '0;
-      evt_next.kind   = EVT_DIN_PAYLOAD_PARITY;
-      evt_next.agent  = din_a.src;
-      evt_next.owner  = din_a.owner;
-      evt_next.detail = {1'b0, din_a.beat};
+      evt_valid_next    = 1'b1;
+      evt_next          = '0;
+      evt_next.kind     = EVT_DIN_PAYLOAD_PARITY;
+      evt_next.agent    = din_a.src;
+      evt_next.owner    = din_a.owner;
+      evt_next.detail   = din_a.kind;
+      evt_next.syndrome = 8'({1'b1, din_a.attempt});
     end
 
     for (int b = BEATS - 1; b >= 0; b--) begin
@@ -419,6 +427,30 @@ module lhn_linebuf
       end
     end
   end
+
+  evt_count_t evt_raised[BEATS+1];
+
+  for (genvar b = 0; b < BEATS; b++) begin : gen_evt_bank
+    always_comb begin
+      evt_raised[b]                       = '0;
+      evt_raised[b][EVT_LB_CORRECTABLE]   = ecc_valid_m1[b] && !ecc_uncorrectable_m1[b];
+      evt_raised[b][EVT_LB_UNCORRECTABLE] = ecc_valid_m1[b] && ecc_uncorrectable_m1[b];
+    end
+  end
+
+  always_comb begin
+    evt_raised[BEATS]                         = '0;
+    evt_raised[BEATS][EVT_DIN_PAYLOAD_PARITY] = din_applied_a && din_payload_bad_a;
+  end
+
+  lhn_evt_merge #(
+      .N(BEATS + 1)
+  ) u_evt_merge (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .raised  (evt_raised),
+      .strobe_q(lb_ras_evt_count)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -67,6 +67,9 @@ module lhn_tracker
     input  logic     lb_trk_send_done_valid,
     input  owner_t   lb_trk_send_done_owner,
 
+    // lines given up, poisoned whole
+    output logic [OWNERS-1:0] trk_lb_poison,
+
     // responses
     output logic trk_egr_rsp_valid,
     input  logic egr_trk_rsp_ready,
@@ -88,8 +91,12 @@ module lhn_tracker
     input  logic         alc_trk_done_valid,
     input  trk_t         alc_trk_done_trk,
 
-    output logic trk_ras_evt_valid,
-    output evt_t trk_ras_evt
+    // RAS
+    input  agent_vec_t ras_trk_quarantine,
+    input  logic       ras_watchdog_tick,
+    output logic       trk_ras_evt_valid,
+    output evt_t       trk_ras_evt,
+    output evt_count_t trk_ras_evt_count
 );
 
   localparam int AXI_REQ_W = $bits(axi_req_t);
@@ -104,9 +111,21 @@ module lhn_tracker
     din_kind_e kind;
     agent_t    src;
     owner_t    owner;
+    attempt_t  attempt;
     logic      beat;
     logic      parity_ok;
+    logic      quarantined;
   } din_header_t;
+
+  // Agent IDs past AGENTS decode to nothing.
+  function automatic logic agent_in(agent_vec_t agents, agent_t agent);
+    logic found;
+    found = 1'b0;
+    for (int index = 0; index < AGENTS; index++) begin
+      found |= agents[index] && agent == AGENT_W'(index);
+    end
+    return found;
+  endfunction
 
   function automatic trk_vec_t owner_decode(owner_t owner);
     trk_vec_t onehot;
@@ -215,6 +234,26 @@ module lhn_tracker
   evt_t                                            evt_next;
   line_t                                           result_line;
 
+  // watchdog and quarantined writers
+  localparam int AGE_W = 2;
+  localparam logic [AGE_W-1:0] AGE_OVERDUE = 2'd2;
+
+  logic       [AGE_W-1:0] age_q                [TRACKERS];
+  trk_vec_t               entry_ack_alone;
+  trk_vec_t               entry_spoil;
+  trk_vec_t               writer_quarantined_q;
+  trk_vec_t               overdue;
+  trk_vec_t               abort_request;
+  trk_vec_t               abort_grant;
+  trk_t                   abort_index;
+  logic                   abort_valid;
+  trk_vec_t               data_abort;
+  trk_vec_t               ack_abort;
+  logic                   watchdog_evt;
+  logic                   watchdog_ack;
+  logic                   din_quarantine_evt;
+  evt_count_t             evt_count_next;
+
   // Shared buses toward the entries
   assign alloc_request = '{
           op: ing_alloc_req.op,
@@ -277,11 +316,20 @@ module lhn_tracker
     end
   end
 
+  // Beats of quarantined agents are dropped and counted.
+  always_ff @(posedge clk) begin
+    if (din_fire) begin
+      din_q.attempt     <= din_msg.din.attempt;
+      din_q.quarantined <= agent_in(ras_trk_quarantine, din_msg.din.src);
+    end
+  end
+
   assign din_write     = din_valid_q && din_q.kind == DIN_WRITE;
   assign din_owner_hit = owner_decode(din_q.owner);
 
   for (genvar index = 0; index < TRACKERS; index++) begin : gen_check
-    assign din_accept[index] = din_write && din_q.parity_ok && din_owner_hit[index] &&
+    assign din_accept[index] = din_write && din_q.parity_ok && !din_q.quarantined &&
+        din_owner_hit[index] &&
         entry_data_wait[index] && entry_request[index].src == din_q.src;
     assign data_done[index] = din_accept[index] && din_q.beat;
     assign compack_accept[index] = compack_hit[index] && entry_ack_wait[index] &&
@@ -310,8 +358,11 @@ module lhn_tracker
         .snoop_done    (snoop_done_hit[index]),
         .snoop_got_data(snp_trk_done.got_data),
         .snoop_fwd_done(snp_trk_done.fwd_done),
+        .snoop_lost    (snp_trk_done.lost),
         .compack       (compack_accept[index]),
         .data_done     (data_done[index]),
+        .data_abort    (data_abort[index]),
+        .ack_abort     (ack_abort[index]),
         .rd_grant      (rd_grant[index]),
         .rd_done       (rd_done_hit[index]),
         .rd_error      (axi_trk_rd_done_error),
@@ -344,6 +395,8 @@ module lhn_tracker
         .send_poison   (entry_send_poison[index]),
         .data_wait     (entry_data_wait[index]),
         .ack_wait      (entry_ack_wait[index]),
+        .ack_alone     (entry_ack_alone[index]),
+        .spoil         (entry_spoil[index]),
         .retire_ready  (entry_retire_ready[index]),
         .record_valid  (entry_record_valid[index]),
         .record_set    (entry_record_set[index]),
@@ -387,6 +440,58 @@ module lhn_tracker
             result: '0
         };
   end
+
+  assign trk_lb_poison = OWNERS'(entry_spoil);
+
+  // Watchdog
+  // Each entry that waits for write data or only for its CompAck ages by one at
+  // every watchdog period, and at two periods it is overdue. A writer found in the
+  // quarantine mask is given up at once. One entry is acted on per cycle.
+  for (genvar index = 0; index < TRACKERS; index++) begin : gen_watchdog
+    logic watched;
+
+    assign watched = entry_data_wait[index] || entry_ack_alone[index];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_q[index] <= '0;
+      end else if (!watched || abort_grant[index]) begin
+        age_q[index] <= '0;
+      end else if (ras_watchdog_tick && age_q[index] != AGE_OVERDUE) begin
+        age_q[index] <= age_q[index] + AGE_W'(1);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        writer_quarantined_q[index] <= 1'b0;
+      end else begin
+        writer_quarantined_q[index] <= entry_data_wait[index] &&
+            agent_in(ras_trk_quarantine, entry_request[index].src);
+      end
+    end
+
+    assign overdue[index] = watched && age_q[index] == AGE_OVERDUE;
+    assign abort_request[index] = overdue[index] ||
+        (writer_quarantined_q[index] && entry_data_wait[index]);
+  end
+
+  lhn_rr_arb #(
+      .N(TRACKERS)
+  ) u_abort_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (abort_request),
+      .advance    (abort_valid),
+      .grant      (abort_grant),
+      .grant_index(abort_index),
+      .grant_valid(abort_valid)
+  );
+
+  assign data_abort   = abort_grant & entry_data_wait;
+  assign ack_abort    = abort_grant & entry_ack_alone;
+  assign watchdog_evt = |(abort_grant & overdue);
+  assign watchdog_ack = |(abort_grant & entry_ack_alone);
 
   // Directory lookups
   // The lookup is offered from a register so that the arbiter and its 64-to-1
@@ -624,13 +729,27 @@ module lhn_tracker
   end
 
   // Error events
-  // Two events in one cycle keep the more severe one: a lost line first, then
-  // write-data header parity, unexpected write data and unexpected CompAck.
+  // The record keeps the more severe event: a lost line first, then write-data
+  // header parity, a beat from a quarantined agent, unexpected write data and an
+  // unexpected CompAck. The strobes count all of them.
   assign lost_line_evt = dir_trk_result_valid && !dir_trk_result.replay && dir_trk_result.lost_line;
   assign din_parity_evt = din_write && !din_q.parity_ok;
-  assign din_unexpected_evt = din_write && din_q.parity_ok && !trk_lb_din_accept;
+  assign din_quarantine_evt = din_write && din_q.parity_ok && din_q.quarantined;
+  assign din_unexpected_evt = din_write && din_q.parity_ok && !din_q.quarantined &&
+      !trk_lb_din_accept;
   assign compack_unexpected_evt = snp_trk_compack_valid && !(|compack_accept);
-  assign evt_any = lost_line_evt || din_parity_evt || din_unexpected_evt || compack_unexpected_evt;
+  assign evt_any = lost_line_evt || din_parity_evt || din_quarantine_evt || din_unexpected_evt ||
+      compack_unexpected_evt || watchdog_evt;
+
+  always_comb begin
+    evt_count_next                         = '0;
+    evt_count_next[EVT_LOST_LINE]          = lost_line_evt;
+    evt_count_next[EVT_DIN_HEADER_PARITY]  = din_parity_evt;
+    evt_count_next[EVT_QUARANTINE_DROP]    = din_quarantine_evt;
+    evt_count_next[EVT_DIN_UNEXPECTED]     = din_unexpected_evt;
+    evt_count_next[EVT_COMPACK_UNEXPECTED] = compack_unexpected_evt;
+    evt_count_next[EVT_WATCHDOG]           = watchdog_evt;
+  end
 
   always_comb begin
     result_line = '0;
@@ -650,11 +769,18 @@ module lhn_tracker
       evt_next.set   = dir_trk_result.set;
       evt_next.way   = dir_trk_result.way;
       evt_next.line  = result_line;
-    end else if (din_parity_evt || din_unexpected_evt) begin
-      evt_next.kind   = din_parity_evt ? EVT_DIN_HEADER_PARITY : EVT_DIN_UNEXPECTED;
-      evt_next.agent  = din_q.src;
-      evt_next.owner  = din_q.owner;
+    end else if (din_parity_evt || din_quarantine_evt || din_unexpected_evt) begin
+      evt_next.kind = din_parity_evt ? EVT_DIN_HEADER_PARITY :
+          din_quarantine_evt ? EVT_QUARANTINE_DROP : EVT_DIN_UNEXPECTED;
+      evt_next.agent = din_q.src;
+      evt_next.owner = din_q.owner;
       evt_next.detail = din_q.kind;
+      evt_next.syndrome = 8'({1'b1, din_q.attempt});
+    end else if (watchdog_evt) begin
+      evt_next.kind   = EVT_WATCHDOG;
+      evt_next.agent  = entry_request[abort_index].src;
+      evt_next.owner  = OWNER_W'(abort_index);
+      evt_next.detail = {1'b0, watchdog_ack};
     end else begin
       evt_next.kind  = EVT_COMPACK_UNEXPECTED;
       evt_next.agent = snp_trk_compack_agent;
@@ -665,8 +791,10 @@ module lhn_tracker
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_ras_evt_valid <= 1'b0;
+      trk_ras_evt_count <= '0;
     end else begin
       trk_ras_evt_valid <= evt_any;
+      trk_ras_evt_count <= evt_count_next;
     end
   end
 
@@ -682,7 +810,7 @@ module lhn_tracker
   logic unused_inputs;
   assign unused_inputs = ^{dir_trk_result.state_before,
                            dir_trk_result.requester_present,
-                           din_msg.payload_parity, din_msg.din.attempt, din_msg.din.poison,
+                           din_msg.payload_parity, din_msg.din.poison,
                            din_msg.din.mask, din_msg.din.data, ing_alloc_req.amo_op,
                            ing_alloc_req.amo_size64, ing_alloc_req.amo_posted,
                            ing_alloc_req.amo_operand, ing_alloc_req.credit_used,

@@ -40,6 +40,8 @@ module dir_tb;
   logic                    ras_dir_bcast_clear_valid;
   logic [BCAST_INDEX_W-1:0] ras_dir_bcast_clear_index;
   logic                    ras_dir_global_clear;
+  evt_count_t              dir_ras_evt_count;
+  logic                    dir_ras_scrub_ready;
   int                      cycle;
 
   lhn_dir dut (
@@ -70,8 +72,12 @@ module dir_tb;
       .ras_dir_bcast_clear_valid(ras_dir_bcast_clear_valid),
       .ras_dir_bcast_clear_index(ras_dir_bcast_clear_index),
       .ras_dir_global_clear(ras_dir_global_clear),
+      .ras_dir_scrub_valid (1'b0),
+      .ras_dir_scrub_set   ('0),
+      .dir_ras_scrub_ready (dir_ras_scrub_ready),
       .dir_ras_evt_valid   (dir_ras_evt_valid),
-      .dir_ras_evt         (dir_ras_evt)
+      .dir_ras_evt         (dir_ras_evt),
+      .dir_ras_evt_count   (dir_ras_evt_count)
   );
 
   initial begin

@@ -1,0 +1,1246 @@
+// Tests of the registers, timeouts, resends, quarantine, watchdog and scrubber
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+#include <functional>
+
+#include "env.h"
+#include "ram_flip.h"
+#include "tests.h"
+
+namespace lhn {
+
+namespace {
+
+constexpr int LAST_ATTEMPT = 3;
+constexpr int RAM_DIR_BANK0 = 0;
+constexpr int DIR_BANKS = 4;
+
+void check(Env& env, bool condition, const char* format, ...)
+    __attribute__((format(printf, 3, 4)));
+
+void check(Env& env, bool condition, const char* format, ...) {
+    if (condition) return;
+    char text[400];
+    va_list args;
+    va_start(args, format);
+    std::vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    env.report.error("check failed: %s", text);
+}
+
+uint64_t line_at(int set, int index) {
+    return (static_cast<uint64_t>(index + 1) << 15) | (static_cast<uint64_t>(set) << 4);
+}
+
+struct Lines {
+    int set;
+    int next = 0;
+    explicit Lines(int first_set) : set(first_set) {}
+    uint64_t fresh() { return line_at((set + 41 * next++) % SETS, 3); }
+};
+
+// requests
+
+int start(Env& env, int agent, int op, uint64_t line, const IssueOptions& options = {}) {
+    const int handle = env.agent(agent).issue(op, line, options);
+    if (handle < 0) throw TestAbort("issue refused");
+    return handle;
+}
+
+void wait_done(Env& env, int agent, int handle, uint64_t limit = 20000) {
+    char what[120];
+    const auto& request = env.agent(agent).request(handle);
+    std::snprintf(what, sizeof what, "%s of agent %d line 0x%llx", req_op_name(request.op), agent,
+                  static_cast<unsigned long long>(request.line));
+    env.run_until([&] { return env.agent(agent).done(handle); }, limit, what);
+}
+
+int complete(Env& env, int agent, int op, uint64_t line, const IssueOptions& options = {}) {
+    const int handle = start(env, agent, op, line, options);
+    wait_done(env, agent, handle);
+    return handle;
+}
+
+void own(Env& env, int agent, uint64_t line, bool dirty) {
+    complete(env, agent, REQ_READ_UNIQUE, line);
+    if (dirty) env.agent(agent).store_random(line);
+}
+
+void share(Env& env, const std::vector<int>& agents, uint64_t line) {
+    for (int agent : agents) complete(env, agent, REQ_READ_SHARED, line);
+}
+
+const Agent::Request& request_of(Env& env, int agent, int handle) {
+    return env.agent(agent).request(handle);
+}
+
+bool poisoned(const LineData& data) { return data.poison[0] && data.poison[1]; }
+
+// registers
+
+uint32_t reg_read(Env& env, int offset) {
+    const size_t before = env.apb.log.size();
+    env.apb_read(offset);
+    env.run_until([&] { return env.apb.log.size() > before; }, 64, "an APB read");
+    const Apb::Op& done = env.apb.log.back();
+    check(env, !done.slverr || !env.regs.mapped(offset), "PSLVERR on a read of register 0x%03x",
+          offset);
+    return done.data;
+}
+
+void reg_write(Env& env, int offset, uint32_t data) {
+    const size_t before = env.apb.log.size();
+    env.apb_write(offset, data);
+    env.run_until([&] { return env.apb.log.size() > before; }, 64, "an APB write");
+    env.regs.write(offset, data);
+}
+
+void expect_reg(Env& env, int offset, const char* when) {
+    const uint32_t seen = reg_read(env, offset);
+    const uint32_t expected = env.regs.read(offset);
+    const uint32_t loose = env.regs.dont_care(offset);
+    const RegSpec* spec = find_register(offset);
+    check(env, (seen & ~loose) == (expected & ~loose), "%s %s reads 0x%08x, expected 0x%08x",
+          when, spec ? spec->name.c_str() : "register", seen, expected);
+}
+
+void expect_all_regs(Env& env, const char* when) {
+    for (const RegSpec& spec : register_table()) expect_reg(env, spec.offset, when);
+}
+
+void expect_irq(Env& env, const char* when) {
+    env.run(4);
+    check(env, env.irq == env.regs.irq(), "%s: irq is %d, expected %d (status 0x%04x, enable "
+          "0x%04x)", when, env.irq, env.regs.irq(), env.regs.read(REG_IRQ_STATUS),
+          env.regs.read(REG_IRQ_ENABLE));
+}
+
+void set_timeout(Env& env, uint32_t cycles) { reg_write(env, REG_SNOOP_TIMEOUT, cycles); }
+
+// Every RAS test raises interrupts on purpose, and the APB checks replace the pin check.
+void ras_setup(Env& env, uint32_t timeout) {
+    env.check_irq = false;
+    if (timeout) set_timeout(env, timeout);
+}
+
+void expect_all_regs_except_scrub(Env& env, const char* when) {
+    env.regs.set_dont_care(REG_SCRUB_STATUS, 0x800007ffu);
+    expect_all_regs(env, when);
+}
+
+void release_agent(Env& env, int agent) {
+    reg_write(env, REG_QUARANTINE0 + 4 * (agent / 32), 1u << (agent % 32));
+    env.model.release(agent);
+    env.agent(agent).release_quarantine();
+}
+
+// every register against the model, and the pin, once the events have settled
+void settle_and_check(Env& env, const char* when) {
+    env.run(40);
+    expect_all_regs(env, when);
+    expect_irq(env, when);
+}
+
+// directed: registers
+
+void test_registers_reset(Env& env) {
+    env.check_irq = false;
+    const auto& table = register_table();
+
+    // every register from the first cycle after reset, while the init walk runs; the
+    // block leaves reset two cycles after the pin rises
+    env.reset_dut(6, false);
+    env.run(2);
+    const size_t first = env.apb.log.size();
+    for (const RegSpec& spec : table) env.apb_read(spec.offset);
+    env.run_until([&] { return env.apb.log.size() >= first + table.size(); }, 400,
+                  "the reads after reset");
+    check(env, env.apb.log[first].addr == table.front().offset, "log order");
+    check(env, !env.init_done, "the init walk ended before the register reads did");
+    for (size_t i = 0; i < table.size(); ++i) {
+        const Apb::Op& done = env.apb.log.at(first + i);
+        check(env, done.addr == table[i].offset && !done.slverr && done.data == table[i].reset,
+              "%s after reset: 0x%08x%s, expected 0x%08x", table[i].name.c_str(), done.data,
+              done.slverr ? " with PSLVERR" : "", table[i].reset);
+    }
+    env.wait_init();
+
+    // unmapped words read 0 with PSLVERR, mapped ones never raise it
+    int missing = 0, spurious = 0, nonzero = 0;
+    const size_t before = env.apb.log.size();
+    for (int offset = 0; offset < 0x1000; offset += 4) env.apb_read(offset);
+    env.run_until([&] { return env.apb.log.size() >= before + 1024; }, 4000, "the read sweep");
+    for (int i = 0; i < 1024; ++i) {
+        const Apb::Op& done = env.apb.log[before + static_cast<size_t>(i)];
+        if (env.regs.mapped(done.addr)) {
+            spurious += done.slverr;
+        } else {
+            missing += !done.slverr;
+            nonzero += done.data != 0;
+        }
+    }
+    check(env, missing == 0, "%d unmapped reads without PSLVERR", missing);
+    check(env, nonzero == 0, "%d unmapped reads returned data", nonzero);
+    check(env, spurious == 0, "%d mapped reads with PSLVERR", spurious);
+
+    // unmapped writes are dropped with PSLVERR, writes to read-only registers without
+    const size_t writes = env.apb.log.size();
+    env.apb_write(0x0fc, 0xffffffffu);
+    env.apb_write(0x16c, 0xffffffffu);
+    env.apb_write(0xffc, 0xffffffffu);
+    env.apb_write(REG_ID, 0);
+    env.apb_write(REG_SCRUB_STATUS, 0xffffffffu);
+    env.run_until([&] { return env.apb.log.size() >= writes + 5; }, 64, "the writes");
+    for (int i = 0; i < 5; ++i) {
+        const Apb::Op& done = env.apb.log[writes + static_cast<size_t>(i)];
+        check(env, done.slverr == !env.regs.mapped(done.addr), "write to 0x%03x: PSLVERR %d",
+              done.addr, done.slverr);
+    }
+    expect_all_regs(env, "after the writes");
+}
+
+void test_registers_access(Env& env) {
+    env.check_irq = false;
+    const uint32_t patterns[] = {0xffffffffu, 0x00000000u, 0xa5a5a5a5u, 0x5a5a5a5au, 0x00000001u,
+                                 0x80000000u};
+
+    // every access type with every pattern; scrub enable is left for the end
+    for (const RegSpec& spec : register_table()) {
+        if (spec.offset == REG_CTRL) continue;
+        for (uint32_t pattern : patterns) {
+            reg_write(env, spec.offset, pattern);
+            expect_reg(env, spec.offset, "after a write");
+        }
+        if (spec.access == REG_RW) reg_write(env, spec.offset, spec.reset);
+    }
+
+    // back to back: writes and reads in consecutive transfers
+    for (uint32_t value : {0x1234u, 0x00beefu, 0x0400u}) {
+        const size_t before = env.apb.log.size();
+        env.apb_write(REG_SNOOP_TIMEOUT, value);
+        env.apb_read(REG_SNOOP_TIMEOUT);
+        env.apb_write(REG_WATCHDOG, value << 4);
+        env.apb_read(REG_WATCHDOG);
+        env.apb_read(REG_SNOOP_TIMEOUT);
+        env.run_until([&] { return env.apb.log.size() >= before + 5; }, 64, "back-to-back");
+        env.regs.write(REG_SNOOP_TIMEOUT, value);
+        env.regs.write(REG_WATCHDOG, value << 4);
+        check(env, env.apb.log[before + 1].data == env.regs.read(REG_SNOOP_TIMEOUT) &&
+                   env.apb.log[before + 4].data == env.regs.read(REG_SNOOP_TIMEOUT) &&
+                   env.apb.log[before + 3].data == env.regs.read(REG_WATCHDOG),
+              "back-to-back accesses read 0x%x, 0x%x, 0x%x", env.apb.log[before + 1].data,
+              env.apb.log[before + 3].data, env.apb.log[before + 4].data);
+    }
+
+    // PSTRB and PPROT are ignored
+    for (int variant = 0; variant < 8; ++variant) {
+        Apb::Op write;
+        write.write = true;
+        write.addr = REG_SCRUB_INTERVAL;
+        write.data = 0x00100010u * static_cast<uint32_t>(variant + 1);
+        write.strb = static_cast<uint32_t>(variant * 2) & 0xfu;
+        write.prot = variant;
+        Apb::Op read;
+        read.addr = REG_SCRUB_INTERVAL;
+        read.prot = 7 - variant;
+        read.strb = static_cast<uint32_t>(variant);
+        const size_t before = env.apb.log.size();
+        env.apb_access(write);
+        env.apb_access(read);
+        env.run_until([&] { return env.apb.log.size() >= before + 2; }, 64, "PSTRB write");
+        env.regs.write(REG_SCRUB_INTERVAL, write.data);
+        check(env, !env.apb.log[before].slverr && !env.apb.log[before + 1].slverr,
+              "PSLVERR with PSTRB 0x%x PPROT %d", write.strb, write.prot);
+        check(env, env.apb.log[before + 1].data == env.regs.read(REG_SCRUB_INTERVAL),
+              "write with PSTRB 0x%x reads back 0x%08x, expected 0x%08x", write.strb,
+              env.apb.log[before + 1].data, env.regs.read(REG_SCRUB_INTERVAL));
+    }
+    reg_write(env, REG_SCRUB_INTERVAL, 0x1000);
+
+    // scrub enable, with the scrubber then free to move its status
+    for (uint32_t pattern : {0xfffffffeu, 0xffffffffu, 0x0u}) {
+        reg_write(env, REG_CTRL, pattern);
+        expect_reg(env, REG_CTRL, "CTRL");
+    }
+    expect_all_regs_except_scrub(env, "at the end");
+}
+
+// directed: counters, logs and interrupts
+
+void test_counters_same_cycle(Env& env) {
+    env.check_irq = false;
+    const int rounds = 10;
+    Lines lines(300);
+
+    // parity errors on the three input channels in one cycle
+    for (int round = 0; round < rounds; ++round) {
+        const uint64_t at = env.now + 6;
+        env.agent(32).issue_dropped(REQ_READ_NOSNP, lines.fresh(), true);
+        env.agent(32).req_out.back().ready_at = at;
+        env.agent(33).send_bogus_srsp(SRSP_INV_ACK, 5, 0, 0, true);
+        env.agent(33).srsp_out.back().ready_at = at;
+        env.agent(34).send_bogus_din(DIN_SNOOP, 5, 0, 0, true);
+        env.agent(34).din_out.back().ready_at = at;
+        env.run(30);
+    }
+    // the answer log takes the data-in parity error of the first cycle
+    settle_and_check(env, "after parity errors on every input in one cycle");
+    check(env, env.regs.counter(CNT_DIN_HEADER_PARITY) == 2u * rounds, "model count");
+    const uint32_t answer = reg_read(env, REG_ANSWER_ERR_LOG);
+    check(env, ((answer >> 1) & 7) == ANSWER_DIN_HEADER && ((answer >> 8) & 0x7f) == 34,
+          "answer log 0x%08x does not hold the data-in parity error of the first cycle",
+          answer);
+
+    // unexpected answers on both answer channels in one cycle, a data beat counts once
+    for (int round = 0; round < rounds; ++round) {
+        const uint64_t at = env.now + 6;
+        env.agent(33).send_bogus_srsp(SRSP_NO_COPY, 9, 0, 0, false);
+        env.agent(33).srsp_out.back().ready_at = at;
+        env.agent(34).send_bogus_din(DIN_SNOOP_FWD, 9, 0, 0, false);
+        env.agent(34).din_out.back().ready_at = at;
+        env.agent(35).send_bogus_srsp(SRSP_COMP_ACK, 9, 0, 0, false);
+        env.agent(35).srsp_out.back().ready_at = at + 1;
+        env.run(30);
+    }
+    settle_and_check(env, "after unexpected answers in one cycle");
+
+    // a write clears a counter, the logs keep their first event until cleared
+    reg_write(env, counter_offset(CNT_REQ_HEADER_PARITY), 0x1234u);
+    reg_write(env, REG_REQ_ERR_LOG, LOG_OVERFLOW);
+    expect_reg(env, REG_REQ_ERR_LOG, "overflow cleared");
+    env.agent(35).issue_dropped(REQ_READ_NOSNP, lines.fresh(), true);
+    env.run(30);
+    settle_and_check(env, "after one more header error");
+    reg_write(env, REG_REQ_ERR_LOG, LOG_VALID);
+    expect_reg(env, REG_REQ_ERR_LOG, "log cleared");
+    env.agent(35).issue_dropped(9, lines.fresh(), false);
+    env.run(30);
+    settle_and_check(env, "a reserved opcode re-arms the log");
+}
+
+void test_irq_enable_clear(Env& env) {
+    env.check_irq = false;
+    Lines lines(320);
+
+    // credit misuse raises a status bit that is not enabled at reset
+    IssueOptions claim;
+    claim.claim_credit = true;
+    complete(env, 3, REQ_READ_SHARED, lines.fresh(), claim);
+    settle_and_check(env, "after credit misuse");
+
+    reg_write(env, REG_IRQ_ENABLE, env.regs.read(REG_IRQ_ENABLE) | (1u << IRQ_CREDIT_MISUSE));
+    expect_irq(env, "misuse enabled");
+    reg_write(env, REG_IRQ_STATUS, 1u << IRQ_REQ_PARITY);
+    expect_irq(env, "clearing a bit that is not set");
+    reg_write(env, REG_IRQ_STATUS, 1u << IRQ_CREDIT_MISUSE);
+    expect_irq(env, "misuse cleared");
+
+    // a memory write error is enabled at reset
+    const uint64_t line = lines.fresh();
+    own(env, 4, line, true);
+    env.ddr.force_write_error(line, 2);
+    complete(env, 4, REQ_WRITEBACK_FULL, line);
+    env.quiesce();
+    settle_and_check(env, "after a write error");
+    reg_write(env, REG_IRQ_ENABLE, 0);
+    expect_irq(env, "every source disabled");
+    reg_write(env, REG_IRQ_ENABLE, IRQ_BITS);
+    expect_irq(env, "every source enabled");
+
+    // a read error and payload parity on write data, both not enabled at reset
+    const uint64_t other = lines.fresh();
+    env.ddr.force_read_error(other, 3, 2);
+    complete(env, 5, REQ_READ_SHARED, other);
+    IssueOptions bad;
+    bad.bad_payload = true;
+    complete(env, 7, REQ_READ_SHARED, lines.fresh(), bad);
+    settle_and_check(env, "after a read error and payload parity");
+    reg_write(env, REG_IRQ_STATUS, IRQ_BITS);
+    settle_and_check(env, "every bit cleared");
+    reg_write(env, REG_IRQ_ENABLE, IRQ_ENABLE_RESET);
+    settle_and_check(env, "at the end");
+}
+
+// directed: resends
+
+enum SnoopKind { KIND_INVALIDATE, KIND_FORWARD, KIND_RECALL };
+
+const char* kind_name(int kind) {
+    return kind == KIND_INVALIDATE ? "invalidate" : kind == KIND_FORWARD ? "forward" : "recall";
+}
+
+// The first `lost` attempts of one snoop never reach the agent, so it answers attempt
+// `lost`.
+void lost_snoops(Env& env, int lost) {
+    const uint32_t timeout = 150;
+    ras_setup(env, timeout);
+    Lines lines(400 + 16 * lost);
+    for (int kind : {KIND_INVALIDATE, KIND_FORWARD, KIND_RECALL}) {
+        for (int round = 0; round < 2; ++round) {
+            const uint64_t line = lines.fresh();
+            const int target = 1 + kind * 2 + round, requester = 10 + kind * 2 + round;
+            int handle = -1, agent = requester;
+            if (kind == KIND_INVALIDATE) {
+                share(env, {target, 20}, line);
+                handle = start(env, requester, REQ_READ_UNIQUE, line);
+            } else if (kind == KIND_FORWARD) {
+                own(env, target, line, round == 1);
+                handle = start(env, requester, REQ_READ_SHARED, line);
+            } else {
+                own(env, target, line, true);
+                agent = 32 + round;
+                handle = start(env, agent, REQ_READ_NOSNP, line);
+            }
+            env.agent(target).faults.lose_snoops(line, 0, lost - 1);
+            const int resends = env.model.resends;
+            wait_done(env, agent, handle);
+            const auto& request = request_of(env, agent, handle);
+            check(env, env.model.resends - resends == lost, "%s: %d resends, expected %d",
+                  kind_name(kind), env.model.resends - resends, lost);
+            // a lost attempt is never answered, so data from the home waits for the
+            // timeout after the answered attempt; a forward's line comes from the owner
+            const uint64_t took = request.done_cycle - request.accept_cycle;
+            const uint64_t first = kind == KIND_FORWARD ? lost : lost + 1;
+            check(env, took >= first * timeout, "%s lost %d times completed after %llu cycles, "
+                  "under %llu timeouts", kind_name(kind), lost,
+                  static_cast<unsigned long long>(took), static_cast<unsigned long long>(first));
+            check(env, took <= first * (timeout + 16) + 300, "%s lost %d times completed after "
+                  "%llu cycles", kind_name(kind), lost, static_cast<unsigned long long>(took));
+            check(env, !poisoned(request.received), "%s recovered by a resend returned poison",
+                  kind_name(kind));
+            complete(env, 35, REQ_READ_NOSNP, line);
+        }
+    }
+    settle_and_check(env, "after the resends");
+}
+
+// Quarantine with a waiter of every kind. Each round quarantines its own agent, which is
+// released at the end of the round.
+void test_quarantine_waiters(Env& env) {
+    const uint32_t timeout = 120;
+    ras_setup(env, timeout);
+    Lines lines(600);
+    // the invalidation waiters first, then the owner's
+    for (int kind : {0, 4, 3, 1, 2}) {
+        const int silent = 2 + kind, requester = 12 + kind;
+        const uint64_t line = lines.fresh();
+        int handle = -1, agent = requester;
+        uint64_t written = 0;
+        switch (kind) {
+            case 0:  // read behind an invalidation
+                share(env, {silent, 20}, line);
+                handle = start(env, requester, REQ_READ_UNIQUE, line);
+                break;
+            case 1:  // forward to the owner
+                own(env, silent, line, true);
+                handle = start(env, requester, REQ_READ_SHARED, line);
+                break;
+            case 2:  // recall of the owner
+                own(env, silent, line, true);
+                agent = 33;
+                handle = start(env, agent, REQ_READ_NOSNP, line);
+                break;
+            case 3:  // CleanUnique behind an invalidation
+                share(env, {silent, requester}, line);
+                handle = start(env, requester, REQ_CLEAN_UNIQUE, line);
+                break;
+            default: {  // the silent agent's own writeback waits for its data
+                written = lines.fresh();
+                own(env, silent, written, true);
+                env.agent(silent).faults.write[written].lose = true;
+                complete(env, silent, REQ_WRITEBACK_FULL, written);
+                share(env, {silent, 21}, line);
+                handle = start(env, requester, REQ_READ_UNIQUE, line);
+                break;
+            }
+        }
+        env.agent(silent).faults.lose_snoops(line, 0, LAST_ATTEMPT);
+        wait_done(env, agent, handle, 8 * timeout + 4000);
+        const auto& request = request_of(env, agent, handle);
+        check(env, env.agent(silent).quarantined, "round %d: agent %d never lost its last "
+              "attempt", kind, silent);
+        if (kind == 3)
+            check(env, request.status == STATUS_POISON, "CleanUnique waiting on a quarantined "
+                  "sharer completed with status %d", request.status);
+        else
+            check(env, poisoned(request.received), "round %d: waiter on a quarantined agent got "
+                  "data without poison", kind);
+        check(env, request.done_cycle - request.accept_cycle >= 4 * timeout,
+              "round %d: waiter completed %llu cycles after acceptance, before four timeouts",
+              kind, static_cast<unsigned long long>(request.done_cycle - request.accept_cycle));
+        settle_and_check(env, "after the quarantine");
+
+        // the next requests of the lines see what the model expects
+        complete(env, 34, REQ_READ_NOSNP, line);
+        if (written) {
+            const int read = complete(env, 34, REQ_READ_NOSNP, written);
+            check(env, poisoned(request_of(env, 34, read).received),
+                  "writeback data that never came read back without poison");
+        }
+        release_agent(env, silent);
+        settle_and_check(env, "after the release");
+    }
+}
+
+// The agent is quarantined while it owns other lines and has a writeback whose second
+// beat never comes. Its owned lines are lost, read back and written with poison.
+void test_dr08_lost_line(Env& env) {
+    const uint32_t timeout = 100;
+    ras_setup(env, timeout);
+    Lines lines(700);
+    const int silent = 5;
+    const uint64_t dirty = lines.fresh(), clean = lines.fresh(), writeback = lines.fresh();
+    const uint64_t trigger = lines.fresh();
+    own(env, silent, dirty, true);
+    own(env, silent, clean, false);
+    own(env, silent, writeback, true);
+    env.agent(silent).faults.write[writeback].beats = 1;
+    complete(env, silent, REQ_WRITEBACK_PARTIAL, writeback);
+    share(env, {silent, 6}, trigger);
+    env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
+    complete(env, 7, REQ_READ_UNIQUE, trigger, {});
+    env.run(200);
+    env.agent(silent).drop_withheld_data();
+
+    for (uint64_t line : {dirty, clean, writeback}) {
+        const int read = complete(env, 8, REQ_READ_SHARED, line);
+        check(env, poisoned(request_of(env, 8, read).received), "line 0x%llx of the quarantined "
+              "agent read back without poison", static_cast<unsigned long long>(line));
+        const int again = complete(env, 33, REQ_READ_NOSNP, line);
+        check(env, poisoned(request_of(env, 33, again).received), "line 0x%llx lost its poison "
+              "after the first touch", static_cast<unsigned long long>(line));
+    }
+    check(env, env.model.lost_lines == 2, "%d lost lines, expected the two owned lines",
+          env.model.lost_lines);
+    env.regs.set_dont_care(REG_RECOVERY_LOG, 0x007f0000u);
+    settle_and_check(env, "after the lost lines");
+}
+
+// A late answer to an attempt of a job that has ended is dropped and counted.
+void test_late_answer_after_resend(Env& env) {
+    const uint32_t timeout = 200;
+    ras_setup(env, timeout);
+    Lines lines(800);
+    const uint64_t line = lines.fresh();
+    share(env, {1, 2}, line);
+    env.agent(1).faults.delay_snoop(line, 0, timeout + 60);
+    // long after the job ends at the timeout of attempt 1
+    env.agent(1).faults.delay_snoop(line, 1, 4 * timeout + 100);
+    complete(env, 3, REQ_READ_UNIQUE, line);
+    check(env, env.model.resends == 1, "%d resends, expected one", env.model.resends);
+
+    // reuse every home ID while the late answer is on its way
+    for (int round = 0; round < 3; ++round) {
+        std::vector<std::pair<int, int>> handles;
+        for (int agent = 8; agent < 30; ++agent)
+            handles.push_back({agent, start(env, agent, REQ_READ_SHARED, lines.fresh())});
+        for (auto [agent, h] : handles) wait_done(env, agent, h);
+    }
+    env.quiesce();
+    check(env, env.model.late_answers_dropped == 1, "%d late answers dropped, expected one",
+          env.model.late_answers_dropped);
+    settle_and_check(env, "after the late answer");
+    complete(env, 33, REQ_READ_NOSNP, line);
+}
+
+// The owner serves attempt 0 of a forward but its answer is late, and the resent forward
+// finds it in S or I. The requester must receive the line once.
+void test_dr09_resent_forward(Env& env) {
+    const uint32_t timeout = 150;
+    ras_setup(env, timeout);
+    Lines lines(900);
+    for (int round = 0; round < 4; ++round) {
+        const uint64_t line = lines.fresh();
+        const int owner = 1 + round, requester = 10 + round;
+        own(env, owner, line, round % 2 == 0);
+        env.agent(owner).faults.delay_snoop(line, 0, timeout + 80);
+        const int op = round < 2 ? REQ_READ_SHARED : REQ_READ_UNIQUE;
+        const int handle = complete(env, requester, op, line);
+        check(env, !poisoned(request_of(env, requester, handle).received), "poison after a "
+              "resent forward");
+        // the requester has its line before the timeout, the next request of the line
+        // waits for the resent job to end
+        complete(env, 33, REQ_READ_NOSNP, line);
+        check(env, env.model.resends == round + 1, "%d resends after round %d",
+              env.model.resends, round);
+    }
+
+    // attempt 0 is held in the mesh, attempt 1 is served first, and the NoCopy to attempt
+    // 0 that follows is a duplicate
+    for (int round = 0; round < 2; ++round) {
+        const uint64_t line = lines.fresh();
+        const int owner = 5 + round, requester = 15 + round;
+        own(env, owner, line, round == 0);
+        env.agent(owner).faults.hold[{line, 0}] = timeout + 60;
+        const int duplicates = static_cast<int>(env.regs.counter(CNT_DUPLICATE_ANSWER));
+        complete(env, requester, REQ_READ_SHARED, line);
+        env.run(2 * timeout);
+        check(env, static_cast<int>(env.regs.counter(CNT_DUPLICATE_ANSWER)) == duplicates + 1,
+              "the NoCopy to attempt 0 after the served attempt 1 is not a duplicate");
+        complete(env, 33, REQ_READ_NOSNP, line);
+    }
+    settle_and_check(env, "after the resent forwards");
+}
+
+// directed: counterexamples of the message model that need a resend
+
+void test_model_forward_resend_nocopy_first(Env& env) {
+    const uint32_t timeout = 150;
+    ras_setup(env, timeout);
+    Lines lines(1000);
+    for (int round = 0; round < 2; ++round) {
+        const uint64_t line = lines.fresh();
+        const int owner = 1 + round, requester = 10 + round;
+        own(env, owner, line, round == 1);
+        env.agent(owner).faults.hold[{line, 0}] = timeout + 40;
+        env.agent(owner).faults.delay_snoop(line, 1, 100);
+        const int before = env.model.forwards_no_copy;
+        complete(env, requester, REQ_READ_SHARED, line);
+        env.run(3 * timeout);
+        check(env, env.model.resends == round + 1, "no resend in round %d", round);
+        check(env, env.model.forwards_no_copy == before, "the NoCopy to attempt 0 settled the "
+              "forward");
+        check(env, env.model.dir_state(line) == DIR_S &&
+                   env.model.dir_presence(line) == (agent_bit(owner) | agent_bit(requester)),
+              "directory after the resent forward is not S with owner and requester");
+        complete(env, 33, REQ_READ_NOSNP, line);
+    }
+    settle_and_check(env, "at the end");
+}
+
+void test_model_recall_resend_nocopy(Env& env) {
+    const uint32_t timeout = 150;
+    ras_setup(env, timeout);
+    Lines lines(1100);
+    for (int round = 0; round < 2; ++round) {
+        const uint64_t line = lines.fresh();
+        const int owner = 1 + round;
+        own(env, owner, line, true);
+        env.agent(owner).faults.delay_snoop(line, 0, timeout + 60);
+        const LineData expected = env.golden.get(line);
+        const int handle = complete(env, 32 + round, REQ_READ_NOSNP, line);
+        check(env, env.model.resends == round + 1, "no resend in round %d", round);
+        check(env, request_of(env, 32 + round, handle).received.bytes == expected.bytes,
+              "ReadNoSnp after a resent recall did not return the owner's data");
+        complete(env, 34, REQ_READ_NOSNP, line);
+    }
+    settle_and_check(env, "at the end");
+}
+
+void test_model_forward_repeat_shared(Env& env) {
+    const uint32_t timeout = 150;
+    ras_setup(env, timeout);
+    Lines lines(1200);
+    for (int round = 0; round < 2; ++round) {
+        const uint64_t line = lines.fresh();
+        const int owner = 1 + round, requester = 10 + round;
+        own(env, owner, line, false);
+        env.agent(owner).faults.delay_snoop(line, 0, timeout + 100);
+        complete(env, requester, REQ_READ_SHARED, line);
+        env.run(3 * timeout);
+        check(env, env.model.resends == round + 1, "no resend in round %d", round);
+        check(env, env.agent(owner).state(line) == Agent::S, "owner left S after the repeated "
+              "forward");
+        complete(env, 33, REQ_READ_NOSNP, line);
+    }
+    settle_and_check(env, "at the end");
+}
+
+void test_model_late_answer_owner_reuse(Env& env) {
+    const uint32_t timeout = 300;
+    ras_setup(env, timeout);
+    Lines lines(1300);
+    for (int round = 0; round < 2; ++round) {
+        const uint64_t line = lines.fresh();
+        const int owner = 1 + round, requester = 10 + round;
+        own(env, owner, line, false);
+        env.agent(owner).faults.delay_snoop(line, 0, timeout + 40);
+        env.agent(owner).faults.delay_snoop(line, 1, 150);
+        complete(env, requester, REQ_READ_SHARED, line);
+        const int upgrade = complete(env, requester, REQ_CLEAN_UNIQUE, line);
+        check(env, env.model.resends == round + 1, "no resend in round %d", round);
+        check(env, env.agent(owner).state(line) == Agent::I, "the old owner keeps a copy after "
+              "the CleanUnique");
+        check(env, request_of(env, requester, upgrade).status == STATUS_OK, "CleanUnique status "
+              "%d", request_of(env, requester, upgrade).status);
+        complete(env, 33, REQ_READ_NOSNP, line);
+    }
+    settle_and_check(env, "at the end");
+}
+
+// directed: credits
+
+// Start a job that quarantines `silent` after four timeouts, and fill the table with slow
+// reads so that `silent` is retried meanwhile.
+std::vector<std::pair<int, int>> fill_while_quarantining(Env& env, Lines& lines, int silent,
+                                                         int& upgrade) {
+    const uint64_t trigger = lines.fresh();
+    share(env, {silent, 21}, trigger);
+    env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
+    upgrade = start(env, 20, REQ_READ_UNIQUE, trigger);
+    std::vector<std::pair<int, int>> handles;
+    for (int agent = 8; agent < 32; ++agent)
+        if (agent != 20)
+            for (int k = 0; k < 3; ++k)
+                handles.push_back({agent, start(env, agent, REQ_READ_SHARED, lines.fresh())});
+    env.run(100);
+    return handles;
+}
+
+// An agent owed a credit is quarantined before a tracker frees. It is never granted, and
+// every other retried request still completes.
+void test_credit_to_quarantined(Env& env) {
+    const uint32_t timeout = 100;
+    ras_setup(env, timeout);
+    Lines lines(1400);
+    const int silent = 4;
+    env.ddr.config.latency = 1500;
+    int upgrade = -1;
+    auto handles = fill_while_quarantining(env, lines, silent, upgrade);
+    const int retried = start(env, silent, REQ_READ_SHARED, lines.fresh());
+    env.run_until([&] { return request_of(env, silent, retried).retries > 0; }, 2000,
+                  "a Retry for the agent to be quarantined");
+    env.run_until([&] { return env.agent(silent).quarantined; }, 8 * timeout + 2000,
+                  "the quarantine");
+    wait_done(env, 20, upgrade, 10000);
+    for (auto [agent, handle] : handles) wait_done(env, agent, handle, 20000);
+    env.ddr.config.latency = 40;
+    env.quiesce();
+    check(env, env.model.retries[CLASS_READ] > 0, "no read was retried");
+    settle_and_check(env, "after the quarantine");
+}
+
+// 56 reads at once fit only when no tracker is held for a credit.
+void expect_full_table(Env& env, Lines& lines, const char* when) {
+    const int retries = env.model.retries[CLASS_READ];
+    std::vector<std::pair<int, int>> handles;
+    for (int k = 0; k < TRACKERS - WB_RESERVE; ++k)
+        handles.push_back({8 + k % 24, start(env, 8 + k % 24, REQ_READ_SHARED, lines.fresh())});
+    for (auto [agent, handle] : handles) wait_done(env, agent, handle, 20000);
+    check(env, env.model.retries[CLASS_READ] == retries, "%s: %d of %d reads retried", when,
+          env.model.retries[CLASS_READ] - retries, TRACKERS - WB_RESERVE);
+}
+
+// A granted credit that the agent keeps holds a tracker until the agent is quarantined.
+void test_quarantine_frees_held_credit(Env& env) {
+    const uint32_t timeout = 1000;
+    ras_setup(env, timeout);
+    Lines lines(1500);
+    const int silent = 4;
+    env.agent(silent).faults.ignore_grants = true;
+    env.ddr.config.latency = 600;
+    int upgrade = -1;
+    auto handles = fill_while_quarantining(env, lines, silent, upgrade);
+    start(env, silent, REQ_READ_SHARED, lines.fresh());
+    for (auto [agent, handle] : handles) wait_done(env, agent, handle, 20000);
+    env.run_until([&] { return env.agent(silent).faults.grants_ignored > 0; }, 5000,
+                  "a grant to the agent that keeps it");
+    env.run_until([&] { return env.agent(silent).quarantined; }, 8 * timeout, "the quarantine");
+    wait_done(env, 20, upgrade, 10000);
+    env.run(200);
+    expect_full_table(env, lines, "after the quarantine");
+    env.ddr.config.latency = 40;
+    env.quiesce();
+    settle_and_check(env, "after the reclaim");
+}
+
+// A granted credit that a live agent keeps is reclaimed by the watchdog, and spending it
+// afterwards is credit misuse.
+void test_watchdog_reclaims_held_credit(Env& env) {
+    ras_setup(env, 0);
+    const uint32_t period = 1500;
+    reg_write(env, REG_WATCHDOG, period);
+    Lines lines(1550);
+    const int keeper = 4;
+    env.agent(keeper).faults.ignore_grants = true;
+    env.ddr.config.latency = 600;
+    std::vector<std::pair<int, int>> handles;
+    for (int agent = 8; agent < 32; ++agent)
+        for (int k = 0; k < 3; ++k)
+            handles.push_back({agent, start(env, agent, REQ_READ_SHARED, lines.fresh())});
+    env.run(50);
+    start(env, keeper, REQ_READ_SHARED, lines.fresh());
+    env.run_until([&] { return env.agent(keeper).faults.grants_ignored > 0; }, 5000,
+                  "a grant to the agent that keeps it");
+    const uint64_t granted = env.now;
+    for (auto [agent, handle] : handles) wait_done(env, agent, handle, 20000);
+
+    // poll the status bit, which is not enabled at reset
+    while (!(reg_read(env, REG_IRQ_STATUS) & (1u << IRQ_CREDIT_RECLAIM))) {
+        if (env.now - granted > 2 * period + 200) {
+            env.report.error("no credit reclaim %llu cycles after the grant",
+                             static_cast<unsigned long long>(env.now - granted));
+            throw TestAbort("reclaim");
+        }
+        env.run(20);
+    }
+    // the wait starts when the grant is queued, a few cycles before the agent sees it
+    check(env, env.now - granted + 16 >= period, "credit reclaimed %llu cycles after the grant, "
+          "before the watchdog period of %u", static_cast<unsigned long long>(env.now - granted),
+          period);
+    env.model.reclaim_credit(keeper, CLASS_READ);
+    expect_full_table(env, lines, "after the reclaim");
+
+    env.agent(keeper).faults.ignore_grants = false;
+    env.agent(keeper).spend_ignored_grant(CLASS_READ);
+    env.ddr.config.latency = 40;
+    env.quiesce();
+    check(env, env.model.credit_misuse == 1, "a credit spent after its reclaim was not misuse");
+    settle_and_check(env, "after the reclaim");
+}
+
+// Requests of a quarantined agent complete with an error and change nothing. After its
+// release through the register it is served again.
+void test_quarantined_requests(Env& env) {
+    const uint32_t timeout = 100;
+    ras_setup(env, timeout);
+    Lines lines(1600);
+    const int silent = 6;
+    const uint64_t trigger = lines.fresh();
+    share(env, {silent, 10}, trigger);
+    env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
+    complete(env, 9, REQ_READ_UNIQUE, trigger);
+    check(env, env.agent(silent).quarantined, "the agent was not quarantined");
+    env.run(200);
+
+    const uint64_t line = lines.fresh();
+    for (int op : {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_EVICT, REQ_WRITE_NOSNP}) {
+        const int handle = complete(env, silent, op, line);
+        const auto& request = request_of(env, silent, handle);
+        check(env, request.status == STATUS_ERROR && request.last_rsp == RSP_COMP,
+              "%s of a quarantined agent ended with %d status %d", req_op_name(op),
+              request.last_rsp, request.status);
+    }
+    check(env, env.model.dir_state(line) == DIR_I, "a quarantined agent's request changed the "
+          "directory");
+    // one at a time, so the log takes the first
+    env.agent(silent).send_bogus_srsp(SRSP_INV_ACK, 3, 0, line, false);
+    env.run(20);
+    env.agent(silent).send_bogus_srsp(SRSP_COMP_ACK, 3, 0, line, false);
+    env.run(20);
+    env.agent(silent).send_bogus_din(DIN_SNOOP, 3, 0, line, false);
+    env.run(100);
+    settle_and_check(env, "requests and answers of a quarantined agent");
+
+    release_agent(env, silent);
+    settle_and_check(env, "after the release");
+    const int handle = complete(env, silent, REQ_READ_SHARED, line);
+    check(env, request_of(env, silent, handle).status == STATUS_OK &&
+                   request_of(env, silent, handle).got_data,
+          "a released agent is not served");
+}
+
+// directed: watchdog and scrubber
+
+void test_watchdog_withheld_beat(Env& env) {
+    ras_setup(env, 0);
+    const uint32_t period = 2000;
+    reg_write(env, REG_WATCHDOG, period);
+    Lines lines(1700);
+
+    // a writeback whose second beat is held back, then released too late
+    const uint64_t line = lines.fresh();
+    own(env, 3, line, true);
+    env.agent(3).faults.write[line].beats = 1;
+    const int handle = complete(env, 3, REQ_WRITEBACK_FULL, line);
+    env.model.write_data_withheld(line);
+    const auto& writeback = request_of(env, 3, handle);
+    env.run(period / 2);
+    check(env, !env.irq, "irq before the watchdog period");
+    env.run_until([&] { return env.irq; }, 2 * period + 200, "the watchdog interrupt");
+    check(env, env.now - writeback.accept_cycle >= period, "watchdog acted %llu cycles after "
+          "the request, before its period of %u",
+          static_cast<unsigned long long>(env.now - writeback.accept_cycle), period);
+    check(env, env.now - writeback.done_cycle <= 2 * period + 16 + 40, "watchdog acted %llu "
+          "cycles after the CompDBID", static_cast<unsigned long long>(env.now -
+                                                                        writeback.done_cycle));
+    for (auto& out : env.agent(3).din_out) {
+        out.beats_to_send = BEATS;
+        out.expected = false;
+    }
+    env.run(100);
+    settle_and_check(env, "after the watchdog on a writeback");
+    const int read = complete(env, 8, REQ_READ_SHARED, line);
+    check(env, poisoned(env.agent(8).request(read).received), "a writeback cut by the watchdog "
+          "read back without poison");
+
+    // a WriteNoSnp whose data never comes gets Comp with an error
+    reg_write(env, REG_IRQ_STATUS, IRQ_BITS);
+    const uint64_t other = lines.fresh();
+    env.agent(33).faults.write[other].lose = true;
+    const int write = start(env, 33, REQ_WRITE_NOSNP, other);
+    env.run_until([&] { return request_of(env, 33, write).stage == Agent::WAIT_COMP; }, 2000,
+                  "the DBID");
+    env.model.write_data_withheld(other);
+    wait_done(env, 33, write, 3 * period);
+    check(env, request_of(env, 33, write).status == STATUS_ERROR, "WriteNoSnp cut by the "
+          "watchdog completed with status %d", request_of(env, 33, write).status);
+    settle_and_check(env, "after the watchdog on a WriteNoSnp");
+    const int check_read = complete(env, 34, REQ_READ_NOSNP, other);
+    check(env, poisoned(request_of(env, 34, check_read).received), "a WriteNoSnp cut by the "
+          "watchdog read back without poison");
+    reg_write(env, REG_IRQ_STATUS, 1u << IRQ_WATCHDOG);
+    expect_irq(env, "watchdog cleared");
+}
+
+// A set lives in bank set[1:0], row set / 4.
+constexpr int SCRUB_SET = 100;
+constexpr uint32_t SCRUB_INTERVAL = 16;
+
+void scrub_flip(Env& env, int bits) {
+    env.check_irq = false;
+    Lines lines(1800);
+    for (int k = 0; k < 8; ++k) own(env, k, lines.fresh(), k % 2);
+    env.quiesce();
+
+    // the flips land on the next reads of one row, which only the scrubber reads here
+    const int bank = SCRUB_SET % DIR_BANKS, row = SCRUB_SET / DIR_BANKS;
+    for (int bit = 0; bit < bits; ++bit)
+        ram_flips.targets.push_back({RAM_DIR_BANK0 + bank, RAM_DIR_BANK0 + bank, row, 3 + 5 * bit});
+    reg_write(env, REG_SCRUB_INTERVAL, SCRUB_INTERVAL);
+    reg_write(env, REG_CTRL, 1);
+    env.run_until([&] { return !ram_flips.applied.empty(); },
+                  SCRUB_INTERVAL * (SCRUB_SET + 8) + 1000, "the scrubber's read of the row");
+    env.run(SCRUB_INTERVAL * 8);
+    reg_write(env, REG_CTRL, 0);
+    check(env, ram_flips.applied.size() == static_cast<size_t>(bits), "%zu of %d flips applied "
+          "to the row", ram_flips.applied.size(), bits);
+    ram_flips.targets.clear();
+
+    if (bits == 1) {
+        env.regs.count(CNT_DIR_CE);
+        env.regs.raise(IRQ_DIR_CE);
+        env.regs.log(REG_DIR_ERR_LOG, static_cast<uint32_t>(SCRUB_SET) << 16);
+    } else {
+        env.regs.count(CNT_DIR_UE);
+        env.regs.raise(IRQ_DIR_UE);
+        env.regs.log(REG_DIR_ERR_LOG, 2u | (static_cast<uint32_t>(SCRUB_SET) << 16));
+    }
+    env.regs.set_dont_care(REG_DIR_ERR_LOG, 0x0000fff0u);
+    env.regs.set_dont_care(REG_SCRUB_STATUS, 0x800007ffu);
+    settle_and_check(env, "after the scrub");
+    check(env, ((reg_read(env, REG_DIR_ERR_LOG) >> 8) & 0xff) != 0, "syndrome zero in the log");
+    const uint32_t status = reg_read(env, REG_SCRUB_STATUS) & 0x7ffu;
+    check(env, status > SCRUB_SET && status < SCRUB_SET + 64, "scrubber stopped at set %u",
+          status);
+
+    // a corrected row stays corrected, and the lines keep their owners
+    reg_write(env, REG_CTRL, 1);
+    env.run(SCRUB_INTERVAL * 200);
+    reg_write(env, REG_CTRL, 0);
+    settle_and_check(env, "after more scrubbing");
+    for (int k = 0; k < 8; ++k)
+        complete(env, 20 + k, REQ_READ_SHARED, line_at((1800 + 41 * k) % SETS, 3));
+}
+
+void test_scrub_single_flip(Env& env) { scrub_flip(env, 1); }
+
+void test_scrub_double_flip(Env& env) { scrub_flip(env, 2); }
+
+// model self-check: the resend and quarantine rules on hand-made port sequences
+
+class Bench {
+public:
+    Bench(uint32_t timeout, bool verbose) {
+        // the errors of illegal sequences are expected, so they are printed only on request
+        report.printed_limit = verbose ? 40 : 0;
+        report.verbose = verbose;
+        model.regs = &regs;
+        regs.write(REG_SNOOP_TIMEOUT, timeout);
+    }
+
+    Report report;
+    uint64_t now = 1;
+    Golden golden{report};
+    HomeModel model{report, golden, now};
+    RasRegs regs;
+
+    void at(uint64_t cycle) {
+        while (now < cycle) {
+            ++now;
+            model.tick();
+        }
+    }
+    void req(int op, int src, int txn, uint64_t line) {
+        Req req;
+        req.op = op;
+        req.src = src;
+        req.txn = txn;
+        req.addr = addr_of(line);
+        model.on_req(req, {});
+    }
+    void snp(int op, int dest, int owner, int attempt, uint64_t line, int fwd_agent = 0,
+             int fwd_txn = 0) {
+        model.on_snp({op, dest, owner, attempt, line, fwd_agent, fwd_txn});
+    }
+    void srsp(int op, int src, int owner, int attempt, uint64_t line) {
+        model.on_srsp({op, src, owner, attempt}, line, true);
+    }
+    void data(int dest, int txn, int home_id, int grant, uint64_t line, bool from_home,
+              bool poison = false) {
+        DeliveryLine delivery{dest, txn, home_id, grant, golden.get(line)};
+        delivery.data.poison = {poison, poison};
+        if (from_home)
+            model.on_dout(delivery);
+        else
+            model.on_forward_data(delivery, line);
+    }
+    void poison_write(uint64_t line) {
+        MemWrite write;
+        write.line = line;
+        write.strb = full_mask();
+        write.data.poison = {true, true};
+        model.on_mem_write(write);
+    }
+
+    // agent 1 takes the line in E
+    void owned_by_one(uint64_t line) {
+        req(REQ_READ_UNIQUE, 1, 2, line);
+        at(now + 2);
+        data(1, 2, 3, GRANT_E, line, true);
+        at(now + 2);
+        srsp(SRSP_COMP_ACK, 1, 3, 0, line);
+        at(now + 2);
+    }
+
+    // agent 0 reads the owned line, the forward is resent at 112 after attempt 0 at 12
+    void resent_forward(uint64_t line) {
+        owned_by_one(line);
+        at(10);
+        req(REQ_READ_SHARED, 0, 1, line);
+        at(12);
+        snp(SNP_FWD_SHARED, 1, 7, 0, line, 0, 1);
+        at(14);
+        data(0, 1, 7, GRANT_S, line, false);
+        at(16);
+        srsp(SRSP_COMP_ACK, 0, 7, 0, line);
+        at(112);
+        snp(SNP_FWD_SHARED, 1, 7, 1, line, 0, 1);
+    }
+
+    // agent 32's ReadNoSnp recalls the owner four times
+    void recall_to_silence(uint64_t line) {
+        owned_by_one(line);
+        at(10);
+        req(REQ_READ_NOSNP, 32, 4, line);
+        for (int attempt = 0; attempt <= LAST_ATTEMPT; ++attempt) {
+            at(12 + 100 * static_cast<uint64_t>(attempt));
+            snp(SNP_RECALL, 1, 9, attempt, line);
+        }
+        at(313);
+        model.quarantine(1);
+    }
+};
+
+void test_model_selfcheck(Env& env) {
+    const uint64_t line = line_at(5, 3);
+    struct Case {
+        const char* name;
+        bool legal;
+        std::function<void(Bench&)> steps;
+        std::function<bool(Bench&)> counts;
+    };
+    const std::vector<Case> cases = {
+        {"held NoCopy, then FwdDone", true,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(120);
+             b.srsp(SRSP_NO_COPY, 1, 7, 0, line);
+             b.at(130);
+             b.srsp(SRSP_FWD_DONE, 1, 7, 1, line);
+             b.at(140);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_RESEND) == 1 && b.regs.counter(CNT_SNOOP_TIMEOUT) == 1 &&
+                    b.regs.counter(CNT_DUPLICATE_ANSWER) == 0;
+         }},
+        {"held NoCopy keeps the job past two timeouts", true,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(120);
+             b.srsp(SRSP_NO_COPY, 1, 7, 0, line);
+             b.at(350);
+             b.srsp(SRSP_FWD_DONE, 1, 7, 1, line);
+             b.at(360);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_SNOOP_TIMEOUT) == 3 && b.regs.counter(CNT_RESEND) == 1;
+         }},
+        {"home data at a timeout while NoCopy is held", false,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(120);
+             b.srsp(SRSP_NO_COPY, 1, 7, 0, line);
+             b.at(250);
+             b.data(0, 1, 7, GRANT_S, line, true);
+         },
+         nullptr},
+        {"home data while NoCopy is held", false,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(120);
+             b.srsp(SRSP_NO_COPY, 1, 7, 0, line);
+             b.at(125);
+             b.data(0, 1, 7, GRANT_S, line, true);
+         },
+         nullptr},
+        {"resend before the timeout", false,
+         [&](Bench& b) {
+             b.owned_by_one(line);
+             b.at(10);
+             b.req(REQ_READ_SHARED, 0, 1, line);
+             b.at(12);
+             b.snp(SNP_FWD_SHARED, 1, 7, 0, line, 0, 1);
+             b.at(60);
+             b.snp(SNP_FWD_SHARED, 1, 7, 1, line, 0, 1);
+         },
+         nullptr},
+        {"late answer after the hold, duplicate inside it", true,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(118);
+             b.srsp(SRSP_FWD_DONE, 1, 7, 0, line);
+             b.at(420);
+             b.req(REQ_READ_SHARED, 2, 5, line);
+             b.at(426);
+             b.data(2, 5, 9, GRANT_S, line, true);
+             b.at(430);
+             b.srsp(SRSP_COMP_ACK, 2, 9, 0, line);
+             b.at(500);
+             b.srsp(SRSP_NO_COPY, 1, 7, 1, line);
+             b.at(510);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_UNEXPECTED_ANSWER) == 1 &&
+                    b.regs.counter(CNT_SNOOP_TIMEOUT) == 2 && b.model.late_answers_dropped == 1;
+         }},
+        {"next request served during the hold", false,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(118);
+             b.srsp(SRSP_FWD_DONE, 1, 7, 0, line);
+             b.at(150);
+             b.req(REQ_READ_SHARED, 2, 5, line);
+             b.at(160);
+             b.data(2, 5, 9, GRANT_S, line, true);
+         },
+         nullptr},
+        {"duplicate answer inside the hold", true,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(118);
+             b.srsp(SRSP_FWD_DONE, 1, 7, 0, line);
+             b.at(150);
+             b.srsp(SRSP_NO_COPY, 1, 7, 1, line);
+             b.at(160);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_DUPLICATE_ANSWER) == 1 &&
+                    b.regs.counter(CNT_UNEXPECTED_ANSWER) == 0;
+         }},
+        {"quarantine, poisoned data after the last timeout", true,
+         [&](Bench& b) {
+             b.recall_to_silence(line);
+             b.at(420);
+             b.data(32, 4, 9, GRANT_I, line, true, true);
+             b.at(430);
+             b.poison_write(line);
+             b.at(440);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_QUARANTINE) == 1 && b.regs.quarantined(1) &&
+                    b.regs.counter(CNT_SNOOP_TIMEOUT) == 4 && b.regs.counter(CNT_RESEND) == 3;
+         }},
+        {"quarantine, data before the last timeout", false,
+         [&](Bench& b) {
+             b.recall_to_silence(line);
+             b.at(380);
+             b.data(32, 4, 9, GRANT_I, line, true, true);
+             b.at(390);
+             b.poison_write(line);
+         },
+         nullptr},
+        {"quarantine, data without poison", false,
+         [&](Bench& b) {
+             b.recall_to_silence(line);
+             b.at(420);
+             b.data(32, 4, 9, GRANT_I, line, true, false);
+             b.at(430);
+             b.poison_write(line);
+         },
+         nullptr},
+        {"snoop to a quarantined agent", false,
+         [&](Bench& b) {
+             b.recall_to_silence(line);
+             b.at(420);
+             b.data(32, 4, 9, GRANT_I, line, true, true);
+             b.poison_write(line);
+             b.at(430);
+             b.req(REQ_READ_NOSNP, 33, 6, line);
+             b.at(500);
+             b.snp(SNP_RECALL, 1, 10, 0, line);
+         },
+         nullptr},
+    };
+    for (const Case& test : cases) {
+        Bench bench(100, env.report.verbose);
+        test.steps(bench);
+        if (test.legal) {
+            bench.model.final_check();
+            check(env, bench.report.errors == 0, "model self-check '%s': %d errors on a legal "
+                  "sequence", test.name, bench.report.errors);
+            check(env, bench.model.idle(), "model self-check '%s': the model is not idle",
+                  test.name);
+            if (test.counts)
+                check(env, test.counts(bench), "model self-check '%s': counters differ",
+                      test.name);
+        } else {
+            check(env, bench.report.errors > 0, "model self-check '%s': an illegal sequence "
+                  "passed", test.name);
+        }
+    }
+}
+
+}  // namespace
+
+// The random error tests end with the registers, against the events the harness caused.
+void check_error_registers(Env& env) {
+    // which memory error is logged first depends on response timing the harness does not
+    // follow, so only valid and overflow are compared
+    env.regs.set_dont_care(REG_AXI_ERR_LOG, 0xeu);
+    env.regs.set_dont_care(REG_AXI_ERR_LINE_LO, 0xffffffffu);
+    env.regs.set_dont_care(REG_AXI_ERR_LINE_HI, 0x3ffu);
+    settle_and_check(env, "after random errors");
+}
+
+std::vector<TestCase> ras_tests() {
+    return {
+        {"ras_model_selfcheck", 1, 2000, test_model_selfcheck},
+        {"ras_registers_reset", 1, 40000, test_registers_reset},
+        {"ras_registers_access", 1, 40000, test_registers_access},
+        {"ras_counters_same_cycle", 1, 20000, test_counters_same_cycle},
+        {"ras_irq_enable_clear", 1, 20000, test_irq_enable_clear},
+        {"ras_snoop_lost_once", 1, 60000, [](Env& env) { lost_snoops(env, 1); }},
+        {"ras_snoop_lost_twice", 1, 60000, [](Env& env) { lost_snoops(env, 2); }},
+        {"ras_snoop_lost_three_times", 1, 80000, [](Env& env) { lost_snoops(env, 3); }},
+        {"ras_quarantine_waiters", 1, 80000, test_quarantine_waiters},
+        {"ras_quarantined_requests", 1, 40000, test_quarantined_requests},
+        {"ras_credit_to_quarantined", 1, 80000, test_credit_to_quarantined},
+        {"ras_quarantine_frees_held_credit", 1, 80000, test_quarantine_frees_held_credit},
+        {"ras_watchdog_reclaims_held_credit", 1, 80000, test_watchdog_reclaims_held_credit},
+        {"review_late_answer_after_resend", 1, 60000, test_late_answer_after_resend},
+        {"dr08_quarantine_lost_line", 1, 60000, test_dr08_lost_line},
+        {"dr09_resent_forward_no_double_data", 1, 60000, test_dr09_resent_forward},
+        {"test_model_forward_resend_nocopy_first", 1, 40000,
+         test_model_forward_resend_nocopy_first},
+        {"test_model_recall_resend_nocopy", 1, 40000, test_model_recall_resend_nocopy},
+        {"test_model_forward_repeat_shared", 1, 40000, test_model_forward_repeat_shared},
+        {"test_model_late_answer_owner_reuse", 1, 40000, test_model_late_answer_owner_reuse},
+        {"ras_watchdog_withheld_beat", 1, 40000, test_watchdog_withheld_beat},
+        {"ras_scrub_single_flip", 1, 60000, test_scrub_single_flip},
+        {"ras_scrub_double_flip", 1, 60000, test_scrub_double_flip},
+    };
+}
+
+}  // namespace lhn
