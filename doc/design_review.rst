@@ -89,13 +89,14 @@ test or run that covers it, or says plainly that none is written yet.
      - Four banks, a same-set read skip with the bypassed row, and a D0 arbiter that
        offers only free banks.
      - ``dir_same_set_burst`` (1.000 lookups per cycle), ``dr10_same_set_burst``,
-       ``random_throughput`` (0.605 line requests per cycle)
+       ``random_throughput`` (0.600 line requests per cycle)
    * - DR-11
      - The compare stage held the bypass mux, tag compares, state update and the
        entry encode in series.
      - high
      - The encode moves to D4 and the bypass select comes from flops.
-     - ``make synth`` (worst setup slack +4.5 ps)
+     - ``make synth`` (worst setup slack -85.6 ps at the last run, see the README's
+       known issues)
    * - DR-12
      - Hot-line atomics serialized on the wait chain.
      - high

@@ -72,7 +72,7 @@ Each figure was measured by the make target named beside it, on lhn36.
 | random traffic, 32 requesters, 40-cycle memory | at least 0.45 line requests per cycle | 0.600 line requests per cycle | `make test` (`random_throughput`) |
 | single-bit RAM flips, one per 1,000 reads | no mismatch, under 5% throughput loss | no mismatch, 0.604 with flips against 0.593 without (no loss) | `make test` (`random_flips`) |
 | same-set burst of directory hits | one lookup per cycle | 1.000 lookups per cycle | `make test` (`dir_same_set_burst` in `test-dir`) |
-| clock | 360 MHz at the slow corner | worst setup slack +4.5 ps before layout (236,867 cells, 50 RAM macros) | `make synth` |
+| clock | 360 MHz at the slow corner | worst setup slack -85.6 ps before layout (238,182 cells, 50 RAM macros), with the earlier FIFO head select (see Known issues) | `make synth` |
 | protocol models | each run under five minutes | message model 200 s, pipeline model 44 s, all runs pass | `make model` |
 | mutants of the units with their own tests | every mutant killed | 12 of 12 killed on the directory, ingress and hazard units, and the memory port's row killed in a run of rows 13 to 30 | `make mutants` |
 
@@ -92,7 +92,7 @@ exists but is not part of CI yet), and layout (`make pnr` is not written).
 | Secondary error events can be dropped | A unit with two events in one cycle keeps the more severe one. |
 | A credited request with a header parity error leaks its held tracker | The header cannot be trusted, so the held tracker is not released. |
 | Two-line message model checks ReadShared, WriteBack and Evict only | The full model at three agents and two lines runs past five minutes, so recall, the other requests and resends are checked on one line. |
-| Timing is met by a small margin | The worst path (ingress credit arbiter, +4.5 ps) varies by about 100 ps between synthesis runs, and layout has not been run. |
+| Timing is not met at the last synthesis | The last `make synth` missed by 85.6 ps on the snoop job queue head (read pointer to `work_last_q`), with a FIFO head that selected over every entry, and by 18.4 ps on the directory initialization path into the RAM write data. The FIFO head is now a bounded index, which was timed on its own and in the snoop unit only, and the full-size run has not been repeated. The worst path varies by about 100 ps between synthesis runs, and layout has not been run. |
 | Mutants of the tracker, snoop unit, line buffers and egress are not in CI | Rows 13 to 30 of `dv/mutants/mutants.tsv` were run once, with a full top-level build per mutant. Every tracker and egress row was killed, and every snoop and line buffer row but two. Row 18 (the snoop send load as an OR) survives because no test in its list holds the snoop channel back while a fan-out is under way, and row 24 (correctable words reported without an error) survives because line buffer error events go only to the RAS unit, which is not built. `dv/mutants/units.txt` lists the directory, ingress, hazard and memory port units. Rows 27 and 28 left the table when the memory port's read check was rewritten, so the port has one row. |
 | Some model counterexamples have no top-level test | The tests that need a resend or a victim entry wait for the RAS unit and the victim engine. |
 | Coverage is not in CI, formal proofs and layout not run | `make coverage-top` measured 92.9% of lines and 98.0% of branches, but it is not part of CI yet and has no exclusion list. SymbiYosys proofs and `make pnr` are not written. |
