@@ -552,14 +552,12 @@ module lhn_alc
   end
 
   // The scratch row is taken from its install until its writeback has been taken
-  // A new scratch line can take the row in the cycle the last one drops it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scratch_taken_q <= 1'b0;
-    end else if (install_state_q == INSTALL_PLACE && place_scratch && !place_free) begin
-      scratch_taken_q <= 1'b1;
-    end else if (engine_state_q == ENGINE_DROP && job_kind_q == JOB_SCRATCH) begin
-      scratch_taken_q <= 1'b0;
+    end else if ((install_state_q == INSTALL_PLACE && place_scratch && !place_free) ||
+                 (engine_state_q == ENGINE_DROP && job_kind_q == JOB_SCRATCH)) begin
+      scratch_taken_q <= install_state_q == INSTALL_PLACE && place_scratch && !place_free;
     end
   end
 
