@@ -12,27 +12,27 @@ module lhn_alc_data
     input logic clk,
 
     // one word for an operation
-    input logic                      op_rd_valid,
-    input logic [$clog2(ROWS)-1:0]   op_rd_row,
-    input logic [ LINE_WORD_W-1:0]   op_rd_word,
-    input logic                      op_wr_valid,
-    input logic [$clog2(ROWS)-1:0]   op_wr_row,
-    input logic [ LINE_WORD_W-1:0]   op_wr_word,
-    input word_t                     op_wr_data,
+    input logic                     op_rd_valid,
+    input logic  [$clog2(ROWS)-1:0] op_rd_row,
+    input logic  [ LINE_WORD_W-1:0] op_rd_word,
+    input logic                     op_wr_valid,
+    input logic  [$clog2(ROWS)-1:0] op_wr_row,
+    input logic  [ LINE_WORD_W-1:0] op_wr_word,
+    input word_t                    op_wr_data,
 
     // whole line for a flush or an install
-    input  logic                          line_rd_valid,
-    input  logic [    $clog2(ROWS)-1:0]   line_rd_row,
-    input  logic [      LINE_WORDS-1:0]   line_wr_mask,
-    input  logic [    $clog2(ROWS)-1:0]   line_wr_row,
-    input  word_t [     LINE_WORDS-1:0]   line_wr_data,
-    output logic [      LINE_WORDS-1:0]   line_wr_done,
+    input  logic                     line_rd_valid,
+    input  logic  [$clog2(ROWS)-1:0] line_rd_row,
+    input  logic  [  LINE_WORDS-1:0] line_wr_mask,
+    input  logic  [$clog2(ROWS)-1:0] line_wr_row,
+    input  word_t [  LINE_WORDS-1:0] line_wr_data,
+    output logic  [  LINE_WORDS-1:0] line_wr_done,
 
     // read results, one cycle after the read
     output word_t [LINE_WORDS-1:0] rd_data,
     output logic  [LINE_WORDS-1:0] rd_correctable,
     output logic  [LINE_WORDS-1:0] rd_uncorrectable,
-    output logic  [     7:0]       rd_syndrome     [LINE_WORDS]
+    output logic  [           7:0] rd_syndrome     [LINE_WORDS]
 );
 
   localparam int ROW_W = $clog2(ROWS);
@@ -40,16 +40,16 @@ module lhn_alc_data
   localparam int CODE_W = 64 + CHECK_W;
 
   for (genvar word = 0; word < LINE_WORDS; word++) begin : gen_word
-    logic              op_rd_hit;
-    logic              op_wr_hit;
-    logic              rd_en;
-    logic [ROW_W-1:0]  rd_addr;
-    logic [CODE_W-1:0] rd_code;
-    logic              wr_en;
-    logic [ROW_W-1:0]  wr_addr;
-    word_t             wr_word;
-    logic [CHECK_W-1:0] wr_check;
-    logic [CHECK_W-1:0] syndrome;
+    logic                op_rd_hit;
+    logic                op_wr_hit;
+    logic                rd_en;
+    logic  [  ROW_W-1:0] rd_addr;
+    logic  [ CODE_W-1:0] rd_code;
+    logic                wr_en;
+    logic  [  ROW_W-1:0] wr_addr;
+    word_t               wr_word;
+    logic  [CHECK_W-1:0] wr_check;
+    logic  [CHECK_W-1:0] syndrome;
 
     assign op_rd_hit = op_rd_valid && op_rd_word == LINE_WORD_W'(word);
     assign op_wr_hit = op_wr_valid && op_wr_word == LINE_WORD_W'(word);

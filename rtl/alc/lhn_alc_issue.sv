@@ -26,18 +26,18 @@ module lhn_alc_issue
     input logic                    stall,
 
     // data store
-    output logic                                   op_rd_valid,
-    output logic  [          $clog2(ROWS)-1:0]     op_rd_row,
-    output logic  [           LINE_WORD_W-1:0]     op_rd_word,
-    input  word_t [            LINE_WORDS-1:0]     rd_data,
-    input  logic  [            LINE_WORDS-1:0]     rd_correctable,
-    input  logic  [            LINE_WORDS-1:0]     rd_uncorrectable,
-    input  logic  [                   7:0]         rd_syndrome      [LINE_WORDS],
-    input  logic  [                  ROWS-1:0][BEATS-1:0] row_poison,
-    output logic                                   op_wr_valid,
-    output logic  [          $clog2(ROWS)-1:0]     op_wr_row,
-    output logic  [           LINE_WORD_W-1:0]     op_wr_word,
-    output word_t                                  op_wr_data,
+    output logic                                op_rd_valid,
+    output logic  [$clog2(ROWS)-1:0]            op_rd_row,
+    output logic  [ LINE_WORD_W-1:0]            op_rd_word,
+    input  word_t [  LINE_WORDS-1:0]            rd_data,
+    input  logic  [  LINE_WORDS-1:0]            rd_correctable,
+    input  logic  [  LINE_WORDS-1:0]            rd_uncorrectable,
+    input  logic  [             7:0]            rd_syndrome     [LINE_WORDS],
+    input  logic  [        ROWS-1:0][BEATS-1:0] row_poison,
+    output logic                                op_wr_valid,
+    output logic  [$clog2(ROWS)-1:0]            op_wr_row,
+    output logic  [ LINE_WORD_W-1:0]            op_wr_word,
+    output word_t                               op_wr_data,
 
     // ALU
     output logic        alc_alu_valid,
@@ -105,15 +105,15 @@ module lhn_alc_issue
   end
 
   // Queue, one entry per tracker at most
-  queue_entry_t queue_push;
-  queue_entry_t queue_head;
-  logic         queue_valid;
-  logic         queue_push_ready;
-  logic [$clog2(TRACKERS+1)-1:0] queue_count;
+  queue_entry_t                          queue_push;
+  queue_entry_t                          queue_head;
+  logic                                  queue_valid;
+  logic                                  queue_push_ready;
+  logic         [$clog2(TRACKERS+1)-1:0] queue_count;
 
   // Operand table
-  logic [AMO_OPERAND_W-1:0] operand_i1;
-  logic                     issue_i0;
+  logic         [     AMO_OPERAND_W-1:0] operand_i1;
+  logic                                  issue_i0;
 
   lhn_ram_1r1w #(
       .WIDTH (AMO_OPERAND_W),
@@ -166,23 +166,23 @@ module lhn_alc_issue
   );
 
   // I0: issue rules
-  logic                   valid_i1_q;
-  queue_entry_t           entry_i1_q;
-  logic                   fadd_i2_q;
-  logic [ROW_W-1:0]       fadd_row_i2_q;
-  logic [LINE_WORD_W-1:0] fadd_word_i2_q;
-  logic [PENDING_W-1:0]   pending_q;
-  logic [RSP_COUNT_W-1:0] rsp_count;
-  logic                   result_seen_q;
-  logic                   scratch_busy_q;
-  logic [1:0]             scratch_gap_q;
-  logic                   head_scratch;
-  logic                   same_row_i1;
-  logic                   same_word_i1;
-  logic                   same_word_i2;
-  logic                   fadd_block;
-  logic                   scratch_block;
-  logic                   rsp_block;
+  logic                           valid_i1_q;
+  queue_entry_t                   entry_i1_q;
+  logic                           fadd_i2_q;
+  logic         [      ROW_W-1:0] fadd_row_i2_q;
+  logic         [LINE_WORD_W-1:0] fadd_word_i2_q;
+  logic         [  PENDING_W-1:0] pending_q;
+  logic         [RSP_COUNT_W-1:0] rsp_count;
+  logic                           result_seen_q;
+  logic                           scratch_busy_q;
+  logic         [            1:0] scratch_gap_q;
+  logic                           head_scratch;
+  logic                           same_row_i1;
+  logic                           same_word_i1;
+  logic                           same_word_i2;
+  logic                           fadd_block;
+  logic                           scratch_block;
+  logic                           rsp_block;
 
   assign head_scratch = queue_head.row == SCRATCH_ROW;
   assign same_row_i1 = entry_i1_q.row == queue_head.row;
@@ -276,12 +276,12 @@ module lhn_alc_issue
   end
 
   // Write back, one cycle after the result
-  logic [ROW_W-1:0] result_row;
-  logic             finish_q;
-  logic             write_q;
-  logic [ROW_W-1:0] row_q;
-  logic [LINE_WORD_W-1:0] word_q;
-  word_t            data_q;
+  logic  [      ROW_W-1:0] result_row;
+  logic                    finish_q;
+  logic                    write_q;
+  logic  [      ROW_W-1:0] row_q;
+  logic  [LINE_WORD_W-1:0] word_q;
+  word_t                   data_q;
 
   assign result_row = scratch_busy_q ? SCRATCH_ROW : ROW_W'(alu_alc_result.tag[ALU_TAG_W-1-:ALC_SLOT_W]);
 

@@ -20,17 +20,17 @@ module lhn_hazard
     output trk_vec_t haz_trk_head,
 
     // atomic line cache
-    input  alc_tag_t     [ALC_TAGS-1:0] alc_haz_tags,
-    input  alc_tag_vec_t                alc_haz_drop,
-    input  logic                        alc_haz_ready,
-    output logic                        haz_alc_enqueue_valid,
-    output logic                        haz_alc_flush_valid,
-    output trk_t                        haz_alc_trk,
-    output alc_slot_t                   haz_alc_slot,
-    input  logic                        alc_haz_queued_valid,
-    input  trk_t                        alc_haz_queued_trk,
-    output trk_vec_t                    haz_trk_queued,
-    output logic     [ALC_LINES-1:0]    haz_alc_slot_busy
+    input  alc_tag_t     [ ALC_TAGS-1:0] alc_haz_tags,
+    input  alc_tag_vec_t                 alc_haz_drop,
+    input  logic                         alc_haz_ready,
+    output logic                         haz_alc_enqueue_valid,
+    output logic                         haz_alc_flush_valid,
+    output trk_t                         haz_alc_trk,
+    output alc_slot_t                    haz_alc_slot,
+    input  logic                         alc_haz_queued_valid,
+    input  trk_t                         alc_haz_queued_trk,
+    output trk_vec_t                     haz_trk_queued,
+    output logic         [ALC_LINES-1:0] haz_alc_slot_busy
 );
 
   // Chain state per tracker
@@ -41,9 +41,9 @@ module lhn_hazard
   trk_vec_t       bypass_q;
   trk_vec_t       check_q;
   trk_vec_t       alc_wait_q;
-  alc_tag_index_t wait_tag_q   [TRACKERS];
-  line_t          line_q       [TRACKERS];
-  trk_t           prev_q       [TRACKERS];
+  alc_tag_index_t wait_tag_q     [TRACKERS];
+  line_t          line_q         [TRACKERS];
+  trk_t           prev_q         [TRACKERS];
   trk_vec_t       head_q;
   trk_vec_t       queued_q;
 
@@ -62,7 +62,7 @@ module lhn_hazard
   trk_vec_t       candidate;
   trk_vec_t       cache_hit;
   trk_vec_t       cache_flushing;
-  alc_tag_index_t cache_tag    [TRACKERS];
+  alc_tag_index_t cache_tag      [TRACKERS];
   trk_vec_t       cache_want;
   logic           pick_found;
   trk_vec_t       pick_onehot;
@@ -115,7 +115,7 @@ module lhn_hazard
     logic         entry_bypass;
     alc_tag_vec_t tag_hit;
 
-    assign entry_line   = alloc_onehot[entry] ? alloc_line : line_q[entry];
+    assign entry_line = alloc_onehot[entry] ? alloc_line : line_q[entry];
     assign entry_bypass = alloc_onehot[entry] ? alloc_bypass : bypass_q[entry];
     assign atomic_entry[entry] = alloc_onehot[entry] ? alloc_atomic : atomic_q[entry];
 
@@ -172,8 +172,7 @@ module lhn_hazard
   assign haz_alc_slot = alc_slot_t'(cache_tag[pick_index]);
 
   // Chain flags
-  assign chain_update = ing_alloc_valid || (leave != '0) || (candidate != '0) ||
-      (alc_wait_q != '0);
+  assign chain_update = ing_alloc_valid || (leave != '0) || (candidate != '0) || (alc_wait_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -60,10 +60,10 @@ module lhn_tracker_atomic_fsm
       state_q <= ATOMIC_IDLE;
     end else if (start || gather_done || install_grant || retire) begin
       case (1'b1)
-        retire:        state_q <= ATOMIC_IDLE;
-        start:         state_q <= ATOMIC_GATHER;
-        gather_done:   state_q <= ATOMIC_INSTALL;
-        default:       state_q <= ATOMIC_EXEC;
+        retire:      state_q <= ATOMIC_IDLE;
+        start:       state_q <= ATOMIC_GATHER;
+        gather_done: state_q <= ATOMIC_INSTALL;
+        default:     state_q <= ATOMIC_EXEC;
       endcase
     end
   end
@@ -108,7 +108,6 @@ module lhn_tracker_atomic_fsm
   assign rd_req = rd_req_q;
   assign install_req = state_q == ATOMIC_INSTALL;
   assign install_poison = poison_q;
-  assign finished = state_q == ATOMIC_EXEC && installed_q && done_q &&
-      (!writeback_q || flushed_q);
+  assign finished = state_q == ATOMIC_EXEC && installed_q && done_q && (!writeback_q || flushed_q);
 
 endmodule
