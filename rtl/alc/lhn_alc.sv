@@ -557,7 +557,7 @@ module lhn_alc
       scratch_taken_q <= 1'b0;
     end else if ((install_state_q == INSTALL_PLACE && place_scratch && !place_free) ||
                  (engine_state_q == ENGINE_DROP && job_kind_q == JOB_SCRATCH)) begin
-      scratch_taken_q <= engine_state_q != ENGINE_DROP;
+      scratch_taken_q <= install_state_q == INSTALL_PLACE && place_scratch && !place_free;
     end
   end
 
