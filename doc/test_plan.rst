@@ -120,7 +120,7 @@ Those that fail against the current RTL are listed with their reason in
        before the last timeout, unpoisoned data for a waiter and a snoop to a
        quarantined agent. Runs without the RAS unit.
    * - ``ras_registers_reset``
-     - Every register at its reset value from the first cycle after reset, PSLVERR and
+     - Every register at its reset value from the cycle the reset pin rises, PSLVERR and
        0 on every unmapped word, unmapped writes dropped with PSLVERR, writes to
        read-only registers dropped without it.
    * - ``ras_registers_access``

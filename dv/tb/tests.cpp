@@ -198,9 +198,9 @@ void test_reset_init(Env& env) {
         env.run(8);
         check(env, env.apb.done - apb_before == 3, "APB: %d of 3 reads completed in the first "
               "8 cycles after reset", env.apb.done - apb_before);
-        // the first read's access phase falls in the reset synchronizer's cycles, the
-        // others come after the block has left reset
-        for (size_t i = apb_first + 1; i < env.apb.log.size(); ++i)
+        // the first read's setup phase falls in the reset synchronizer's cycles, which
+        // still return the reset values
+        for (size_t i = apb_first; i < env.apb.log.size(); ++i)
             check(env, env.apb.log[i].data == env.regs.read(env.apb.log[i].addr),
                   "APB read of 0x%03x after reset returned 0x%08x, expected 0x%08x",
                   env.apb.log[i].addr, env.apb.log[i].data, env.regs.read(env.apb.log[i].addr));

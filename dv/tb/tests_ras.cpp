@@ -148,10 +148,9 @@ void test_registers_reset(Env& env) {
     env.check_irq = false;
     const auto& table = register_table();
 
-    // every register from the first cycle after reset, while the init walk runs; the
-    // block leaves reset two cycles after the pin rises
+    // every register from the cycle the pin rises, through the reset synchronizer and
+    // the init walk
     env.reset_dut(6, false);
-    env.run(2);
     const size_t first = env.apb.log.size();
     for (const RegSpec& spec : table) env.apb_read(spec.offset);
     env.run_until([&] { return env.apb.log.size() >= first + table.size(); }, 400,
