@@ -403,6 +403,22 @@ module lhn_alc
     end
   end
 
+  // The row index type reaches past the scratch row, so the job's row reads are
+  // bounded to keep their value out of the tools' hands.
+  localparam logic [ROW_W:0] LAST_ROW_WIDE = (ROW_W + 1)'(ROWS - 1);
+
+  logic             job_row_drained;
+  logic [BEATS-1:0] job_row_poison;
+
+  always_comb begin
+    job_row_drained = 1'b1;
+    job_row_poison  = '0;
+    if ({1'b0, job_row_q} <= LAST_ROW_WIDE) begin
+      job_row_drained = row_count_q[job_row_q] == '0;
+      job_row_poison  = row_poison_q[job_row_q];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_state_q <= ENGINE_IDLE;
@@ -413,7 +429,7 @@ module lhn_alc
             engine_state_q <= job_start_kind == JOB_EVICT ? ENGINE_READ : ENGINE_DRAIN;
           end
         end
-        ENGINE_DRAIN: if (row_count_q[job_row_q] == '0) engine_state_q <= ENGINE_READ;
+        ENGINE_DRAIN: if (job_row_drained) engine_state_q <= ENGINE_READ;
         ENGINE_READ: engine_state_q <= ENGINE_CAPTURE;
         ENGINE_CAPTURE: engine_state_q <= ENGINE_CLEAR;
         ENGINE_CLEAR: engine_state_q <= ENGINE_BEAT0;
@@ -448,7 +464,7 @@ module lhn_alc
     if (engine_state_q == ENGINE_CAPTURE) begin
       job_data_q <= rd_data;
       for (int beat = 0; beat < BEATS; beat++) begin
-        job_poison_q[beat] <= row_poison_q[job_row_q][beat] ||
+        job_poison_q[beat] <= job_row_poison[beat] ||
             (|rd_uncorrectable[beat*BEAT_WORDS+:BEAT_WORDS]);
       end
     end

@@ -228,10 +228,19 @@ module lhn_alc_issue
     end
   end
 
-  logic old_poison_i1;
+  logic             old_poison_i1;
+  logic [BEATS-1:0] row_poison_i1;
+
+  // The row index type reaches past the scratch row, so the read is bounded
+  always_comb begin
+    row_poison_i1 = '0;
+    if ({1'b0, entry_i1_q.row} <= ($clog2(ROWS) + 1)'(ROWS - 1)) begin
+      row_poison_i1 = row_poison[entry_i1_q.row];
+    end
+  end
 
   assign old_poison_i1 = rd_uncorrectable[entry_i1_q.word] ||
-      row_poison[entry_i1_q.row][entry_i1_q.word[LINE_WORD_W-1]];
+      row_poison_i1[entry_i1_q.word[LINE_WORD_W-1]];
 
   assign alc_alu_valid = valid_i1_q;
   assign alc_alu_op = '{

@@ -158,12 +158,18 @@ module lhn_hazard
     end
   end
 
+  // The tag index type reaches past the scratch row, so the drop vector is widened
+  // to every index value.
+  logic [2**ALC_TAG_W-1:0] drop_wide;
+
+  assign drop_wide = (2 ** ALC_TAG_W)'(alc_haz_drop);
+
   // Trackers that reach the front of their line this cycle
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_wake
     assign wake[entry] = active_q[entry] && waiting_q[entry] && (behind_victim_q[entry] ?
         vic_haz_retire[victim_t'(prev_q[entry])] : leave[prev_q[entry]]);
     assign drop_wake[entry] = active_q[entry] && alc_wait_q[entry] &&
-        alc_haz_drop[wait_tag_q[entry]];
+        drop_wide[wait_tag_q[entry]];
   end
 
   assign candidate = wake | check_q | (link ? '0 : alloc_onehot);

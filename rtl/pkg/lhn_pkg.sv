@@ -411,9 +411,6 @@ package lhn_pkg;
     line_t line;
   } evt_t;
 
-  // Lint waives these until the RAS unit and the atomic line cache are in the top,
-  // because the top is the only lint root.
-  // verilator lint_off UNUSEDPARAM
 
   // broadcast-set table, directory to RAS
   localparam int BCAST_SETS = 8;
@@ -433,7 +430,6 @@ package lhn_pkg;
   localparam int LINE_WORD_W = 3;
   localparam int ALU_TAG_W = ALC_SLOT_W + LINE_WORD_W;
   localparam int ALU_FWD_DEPTH = 3;
-  // verilator lint_on UNUSEDPARAM
 
   typedef logic [ALU_TAG_W-1:0] alu_tag_t;
   typedef logic [63:0] word_t;
