@@ -7,7 +7,7 @@ namespace lhn {
 
 namespace {
 
-constexpr AgentSet ALL_AGENTS = (1ull << AGENTS) - 1;
+constexpr AgentSet ALL_AGENTS = AGENTS >= 128 ? ~AgentSet(0) : (AgentSet(1) << AGENTS) - 1;
 
 bool requester_in_broadcast(int op) {
     return op == REQ_WRITEBACK_FULL || op == REQ_WRITEBACK_PARTIAL || op == REQ_READ_NOSNP ||
