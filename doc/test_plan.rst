@@ -522,11 +522,11 @@ Unit testbenches
        from each history depth and just past it, one operation per cycle, poison in
        and forwarded, opcodes 13 to 15, reset with results in flight
 
-Review and model cases not yet testable
----------------------------------------
+Review cases without a directed test
+------------------------------------
 
-These cases need parts that are not built yet. Their rules are in the specification,
-and each will get its directed test with the part.
+Every unit is built, but these cases have no directed test of their own yet. Their
+rules are in the specification.
 
 .. list-table::
    :header-rows: 1
@@ -536,5 +536,5 @@ and each will get its directed test with the part.
      - Test to write
    * - R-4, the atomic half
      - ``r4_broadcast_includes_requester`` covers the writeback and non-coherent
-       requests. An atomic by A on its own dirty line in a broadcast set needs the
-       atomic units.
+       requests. An atomic by A on its own dirty line in a broadcast set is not
+       written yet.
