@@ -436,8 +436,8 @@ Directed tests from the models
 
 Every counterexample above becomes a directed top-level test. Agent names are
 L2 models of the testbench, and X and Y are lines of one slice (Y in the same
-directory set as X where the test says so). Tests that need a snoop resent
-wait for the RAS unit, which owns timeouts.
+directory set as X where the test says so). The tests that need a snoop
+resent set a short snoop timeout.
 
 .. list-table::
    :header-rows: 1

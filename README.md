@@ -3,50 +3,54 @@
 latacunga-hn is the home node of one of 16 address-interleaved slices of a 32-core
 server die. It orders every coherent request for its lines, keeps a 32,768-entry
 inclusive snoop-filter directory (2,048 sets of 16 ways, SECDED), runs 64 trackers for
-36 requester agents (128 in the lhn128 build), and reaches memory over AXI4. The
-interface is specified in [doc/interface.rst](doc/interface.rst).
+36 requester agents (128 in the lhn128 build), executes far atomics at home in an
+atomic line cache, and reaches memory over AXI4. The interface is specified in
+[doc/interface.rst](doc/interface.rst).
 
 ```
              request      snoop resp    data in                 APB4
                 |             |            |                      |
            +----v----+        |            |                 +----v----+
-           | ingress |        |            |                 |   RAS   |  (not built)
-           | credits |        |            |                 +---------+
-           +----+----+        |            |
+           | ingress |        |            |                 |   RAS   |--> irq
+           | credits |        |            |                 |  logs   |
+           +----+----+        |            |                 +---------+
                 |             |            |
-           +----v----+   +----v-----+      |
-           | hazard  |   |  snoop   |<-----+
-           | chains  |   | fan-out  |      |
-           +----+----+   +-^----+---+      |
-                |          |    |          |
-           +----v----------+-+  |     +----v-----+      +-----------+
-           |  tracker table  |--+---->|   line   |<---->| AXI4 port |<--> memory
-           |  64 entries     |  |     | buffers  |      +-----^-----+
-           +--+----------^---+  |     +----+-----+            |
-              |          |      |          |                  |
-           +--v----------+--+   |          |                  |
-           |   directory    |   |          |                  |
-           |  D0..D4, SECDED|---+          |                  |
-           +----------------+              |                  |
-                                           |                  |
-           +-------------------------------v------------------+
-           |  egress: response, snoop, data out (credits)     |
-           +--------------------------------------------------+
+           +----v----+   +----v-----+      |      +---------+   +---------+
+           | hazard  |   |  snoop   |<-----+      | atomic  |<->|   ALU   |
+           | chains  |<->| fan-out, |      |      |  line   |   +---------+
+           +----+----+   | timeouts |      |      |  cache  |
+                |        +-^----+---+      |      +----^----+
+           +----v----------+-+  |     +----v-----+     |    +-----------+
+           |  tracker table  |--+---->|   line   |<----+--->| AXI4 port |<--> memory
+           |  64 entries     |  |     | buffers  |          +-----^-----+
+           +--+----------^---+  |     +----+-----+                |
+              |          |      |          |                      |
+           +--v----------+--+   |   +------+-----+                |
+           |   directory    |---+-->|   victim   |----------------+
+           |  D0..D4, SECDED|       |   engine   |
+           +----------------+       +------------+
+                                           |
+           +-------------------------------v----------------------+
+           |  egress: response, snoop, data out (credits)         |
+           +------------------------------------------------------+
 ```
 
 ## Features
 
-The request path and the data and lookup path are built: ingress with parity checks,
-retry and round-robin credit grants with the writeback reserve, per-line wait chains,
-the 64-entry tracker table with every non-atomic flow of the protocol table, the
-four-bank directory pipeline with bypass, SECDED and pLRU, the snoop fan-out and
-collector, the line buffers with byte-rank merge and SECDED per 64 bits, the AXI4 port
-with per-line ordering, and credit-based egress.
-
-Not built yet:
-
-- directory victim engine (victim buffer, back-invalidation, broadcast-set table)
-- RAS unit (registers read 0, no snoop timeouts, resend or quarantine, no interrupt)
+- Ingress with parity checks, retry and round-robin credit grants with the writeback
+  reserve, per-line wait chains with steering of atomics to the atomic line cache.
+- The 64-entry tracker table with every flow of the request table, atomics included.
+- The four-bank directory pipeline with bypass, SECDED and pLRU, victim choice, the
+  eight-entry victim buffer and engine, and the broadcast-set table with its clear path.
+- The snoop fan-out and collector with programmable timeouts, up to three resends and
+  quarantine.
+- Line buffers with byte-rank merge and SECDED per 64 bits, the AXI4 port with
+  per-line ordering, and credit-based egress.
+- The atomic ALU (integer, FP min and max in one stage, FP32 and FP64 add in three)
+  and the 16-line atomic line cache.
+- The RAS unit: APB4 registers, saturating counters per cause, first-error logs,
+  interrupt, tracker watchdog and patrol scrubber. The register header is
+  [sw/lhn_regs.h](sw/lhn_regs.h).
 
 ## Building and testing
 
@@ -54,7 +58,8 @@ Not built yet:
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on lhn36, lhn128 and the layout build |
 | `make elab` | elaboration check for latches, loops, undriven and multiply driven nets |
-| `make test` | unit and top-level tests of lhn36, lhn128 and the layout build; ends with `N passed, N failed` |
+| `make test` | unit tests, top-level tests of lhn36, lhn128 and the layout build, and the FP check; ends with `N passed, N failed` |
+| `make mutants` | the planted faults of the units listed in `dv/mutants/units.txt` |
 | `make model` | Murphi models of the message protocol and the directory pipeline |
 | `make synth` | synthesis of lhn36 at full size at 360 MHz, slow corner |
 
@@ -68,35 +73,32 @@ Each figure was measured by the make target named beside it, on lhn36.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| random traffic, 32 requesters, 40-cycle memory | at least 0.45 line requests per cycle | 0.600 line requests per cycle | `make test` (`random_throughput`) |
-| single-bit RAM flips, one per 1,000 reads | no mismatch, under 5% throughput loss | no mismatch, 0.604 with flips against 0.593 without (no loss) | `make test` (`random_flips`) |
+| random traffic, 32 requesters, 40-cycle memory, requests that get their line from the home | at least 0.45 line requests per cycle | 0.429 line requests per cycle, 0.429 data-out lines per cycle, 4,963 victims (missed) | `make test` (`random_throughput`) |
+| single-bit RAM flips, one per 1,000 reads | no mismatch, under 5% throughput loss | no mismatch, 0.421 with flips against 0.423 without | `make test` (`random_flips`) |
 | same-set burst of directory hits | one lookup per cycle | 1.000 lookups per cycle | `make test` (`dir_same_set_burst` in `test-dir`) |
-| clock | 360 MHz at the slow corner | worst setup slack +4.5 ps before layout (236,867 cells, 50 RAM macros) | `make synth` |
-| clock, atomic ALU alone | 360 MHz at the slow corner | worst setup slack -88.3 ps before layout, +9.4 ps by the layout estimate (6,242 cells) | `make synth SYN_NAME=amo_alu SYN_TOP=lhn_amo_alu SYN_FILE_LIST=rtl/lhn36.f SYN_SDC=syn/lhn36.sdc` |
-| protocol models | each run under five minutes | message model 200 s, pipeline model 44 s, all runs pass | `make model` |
 | 32 requesters on one fetch-add line, integer | an atomic every two cycles | 1.000 atomics per cycle | `make test` (`atomic_hot_int`) |
 | 32 requesters on one fetch-add line, FP64 add | an FP64 add every four cycles | 0.463 atomics per cycle | `make test` (`atomic_hot_fp64`) |
 | atomic on a line owned dirty elsewhere | at most 14 cycles of home time | 28 to 32 cycles (missed) | `make test` (`atomic_home_time`, `dr13_home_time`) |
-| mutants of the units with their own tests | every mutant killed | 15 of 15 killed | `make mutants` |
+| clock | 360 MHz at the slow corner | worst setup slack -522.4 ps before layout, -1.3 ps by the layout estimate (505,475 cells, 52 RAM macros) (missed) | `make synth` |
+| clock, atomic ALU alone | 360 MHz at the slow corner | worst setup slack -88.3 ps before layout, +9.4 ps by the layout estimate (6,242 cells) | `make synth SYN_NAME=amo_alu SYN_TOP=lhn_amo_alu SYN_FILE_LIST=rtl/lhn36.f SYN_SDC=syn/lhn36.sdc` |
+| protocol models | each run under five minutes | message model 200 s, pipeline model 44 s, all runs pass (not rerun since the victim engine, atomics and RAS unit were built) | `make model` |
+| mutants of the units in CI | every mutant killed | MUTANT_FIGURE | `make mutants` |
 
-Not measured yet: line and branch coverage against the 90% target (`make coverage-top`
-exists but is not part of CI yet), and layout (`make pnr` is not written).
+Not measured: line and branch coverage against the 90% target (`make coverage-top`
+exists but is not part of CI), and layout (`make pnr` is not written).
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| Victim engine not built | A miss in a set with no invalid way replays until an Evict, writeback or non-coherent request frees a way. Tests keep at most 16 lines per set. DR-03, DR-06 and R-4 have no top-level test. |
-| Atomic home time missed | An atomic on a line owned dirty elsewhere takes 28 to 32 cycles of home time against 14. The memory read leaves after the recall instead of with it, and the result about 16 cycles after the last beat. |
-| Line hang after a failed atomic with sharers | A failed atomic that invalidated sharers of a poisoned line answers but never writes the line, and every later request on the line hangs (`random_errors_atomic.1`). |
-| RAS unit not built | Registers read 0 and ignore writes, and the interrupt stays low. Error events are raised inside the block but not logged or counted. There are no snoop timeouts, resends or quarantine, so a lost answer or lost write data hangs its tracker. DR-08, DR-09 and R-5 have no test. |
-| lhn128 and the layout build run shorter top-level suites | lhn128 runs its row, presence-format (R-3 included) and random tests, and the layout build 15 tests, on Verilator only. `coarse_forwards` fails in lhn128 on a read issued while the recall write of its own tracker is in flight, like `dr05_read_behind_two_writes`. The lhn128 atomic, victim and quarantine tests fail until those units are merged. |
-| A lost line's memory write is not poisoned | The memory write request carries no poison flag. It only matters once quarantine exists. |
-| Secondary error events can be dropped | A unit with two events in one cycle keeps the more severe one. |
-| A credited request with a header parity error leaks its held tracker | The header cannot be trusted, so the held tracker is not released. |
+| Timing is not met for the complete design | `make synth` gives -522.4 ps. The worst paths run from the request register in ingress through the hazard unit's line cache compare and pick into the line cache's per-row operation counts, and from the APB address into the RAS counters. Neither has been pipelined yet. Layout has not been run. |
+| Random throughput below target | `random_throughput` measures 0.429 line requests with data from the home per cycle against 0.45, on a footprint that overfills its directory sets. Read-class trackers and victim writes competing with sends for the line-buffer read port are the likely limits. |
+| Atomic home time missed | An atomic on a line owned dirty elsewhere takes 28 to 32 cycles of home time against 14. The memory read leaves after the recall instead of with it, and the head atomic executes from the line cache after its install instead of from an operand register loaded from the beat registers, about 16 cycles after the last beat. |
+| A line cache RAM error does not drop the line | An uncorrectable error in the line cache RAM poisons the beat and fails the operation, but the line is not written back and dropped as the specification requires. |
+| A victim of a quarantined owner is not written with poison | The victim entry raises the lost-line event but makes no poisoned memory write. |
+| Mutants of most units are not in CI | `dv/mutants/units.txt` lists the directory, ingress, hazard, atomic ALU and memory port units. The rows of the tracker, snoop unit, line buffers, egress, victim engine, line cache and RAS unit need a full top-level build per mutant. Their last runs, on the unit branches before the merge: tracker and egress all killed, snoop row 18 and line-buffer row 24 survived, victim rows 35 and 36 and line cache rows 37 and 39 survived, RAS row 42 was not run. Rows 2, 7, 10, 11, 12, 20, 27 and 28 left the table because their lines are gone, so the hazard unit has no row left. |
+| TOP_FAILURES | TOP_FAILURES_REASON |
+| lhn128 and the layout build run shorter suites | lhn128 runs its row, presence-format (R-3 included), random, atomic, victim and quarantine tests, and the layout build 15 tests, on Verilator only. `lhn128_victim_coarse` and `lhn128_quarantine_in_group` were written before the victim and RAS models were in the harness and fail on their own expectations. |
+| CI takes longer than ten minutes | `make test` builds three top-level testbenches and the CI mutant run builds one more. |
 | Two-line message model checks ReadShared, WriteBack and Evict only | The full model at three agents and two lines runs past five minutes, so recall, the other requests and resends are checked on one line. |
-| The atomic ALU meets 360 MHz only by the layout estimate | Synthesis trades spare time for area, so the significand adder of the FP64 add is a ripple chain and the margin is 9.4 ps. The figure before layout (-88.3 ps) is the alignment stage, timed from the operation port under the block's 30% input budget and with its shift amount unbuffered, although the line cache will drive that port from a register. |
-| Timing is met by a small margin | The worst path (ingress credit arbiter, +4.5 ps) varies by about 100 ps between synthesis runs, and layout has not been run. |
-| Mutants of the tracker, snoop unit, line buffers, memory port and egress are not in CI | Their rows (13 to 30 of `dv/mutants/mutants.tsv`) are drawn, but a run needs a full top-level build per mutant and had not finished, so `dv/mutants/units.txt` lists only the directory, ingress, hazard and atomic ALU units. |
-| Some model counterexamples have no top-level test | The tests that need a resend or a victim entry wait for the RAS unit and the victim engine. |
-| Coverage is not in CI, formal proofs and layout not run | `make coverage-top` measured 92.9% of lines and 98.0% of branches, but it is not part of CI yet and has no exclusion list. SymbiYosys proofs and `make pnr` are not written. |
+| Coverage is not in CI, formal proofs and layout not run | `make coverage-top` was not run on this tree and has no exclusion list. SymbiYosys proofs and `make pnr` are not written. The simulator's verilate build of the top-level suites (`make test-top-sim`) was not run on this tree. |
