@@ -261,7 +261,7 @@ void HomeModel::open_broadcast(const LineRec& line, Txn& txn) {
 // the question when only one of the two outcomes sends it. Returns true when the snoop
 // has been recorded.
 bool HomeModel::broadcast_snoop(LineRec& line, Txn& txn, const Snp& snp, uint64_t cycle) {
-    if (txn.snooped.count(snp.dest)) return false;
+    if (snp.attempt != 0 || txn.snooped.count(snp.dest)) return false;
     const bool fits_broadcast = (txn.bcast_targets & agent_bit(snp.dest)) && snp.op == SNP_RECALL;
     if (txn.bcast_open) {
         auto normal = txn.snoops.find(snp.dest);
@@ -271,10 +271,10 @@ bool HomeModel::broadcast_snoop(LineRec& line, Txn& txn, const Snp& snp, uint64_
         if (!txn.broadcast) return false;
     }
     if (!fits_broadcast) return false;
+
+    // record it as any first attempt, so resends and answers match it
     txn.snoops[snp.dest] = snp.op;
-    txn.snooped.insert(snp.dest);
-    txn.answers[snp.dest] = A_NONE;
-    bind_home_id(txn, snp.owner, "snoop", cycle);
+    apply_snp(txn, snp, cycle);
     return true;
 }
 
