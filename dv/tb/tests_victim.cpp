@@ -313,6 +313,13 @@ void test_victim_keeps_poison(Env& env) {
 // DR-06: misses that need a victim while the buffer is full replay and take the entries
 // as they free, the oldest replay first.
 void test_dr06_victim_buffer_full(Env& env) {
+    // The recalls are held for several thousand cycles to keep every victim entry busy.
+    // Timeouts are disabled so that the holding agents are not resent to or quarantined.
+    const size_t writes = env.apb.log.size();
+    env.apb_write(REG_SNOOP_TIMEOUT, 0);
+    env.run_until([&] { return env.apb.log.size() > writes; }, 64, "the SNOOP_TIMEOUT write");
+    env.regs.write(REG_SNOOP_TIMEOUT, 0);
+
     const auto first = set_lines(600, 0, WAYS);
     const auto second = set_lines(601, 0, WAYS);
     for (size_t k = 0; k < WAYS; ++k) {
@@ -491,6 +498,12 @@ void test_victim_evicts_waiting_atomic(Env& env) {
               "not AtomicResult", round, rsp_op_name(request.last_rsp));
         release_all(env, lines);
         env.quiesce();
+
+        // read the line back so that it leaves the line cache before memory is compared
+        complete(env, 33, REQ_READ_NOSNP, victim);
+        env.quiesce();
+        check(env, !env.model.line_cached(victim), "round %d: line 0x%llx still in the line "
+              "cache after a read", round, static_cast<unsigned long long>(victim));
     }
 }
 
