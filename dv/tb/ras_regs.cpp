@@ -117,6 +117,29 @@ void RasRegs::count(int counter, uint64_t events) {
     value = sum > 0xffffffffull ? 0xffffffffu : static_cast<uint32_t>(sum);
 }
 
+// The way joins the set's entry, or the set takes the lowest free entry. A ninth set
+// turns on broadcast mode instead.
+void RasRegs::enter_broadcast_set(int set, int way) {
+    constexpr uint32_t valid = 1u << 31;
+    for (int i = 0; i < 8; ++i) {
+        uint32_t& entry = value_[index(REG_BCAST_SET0 + 4 * i)];
+        if ((entry & valid) && static_cast<int>((entry >> 16) & 0x7ffu) == set) {
+            entry |= 1u << way;
+            return;
+        }
+    }
+    for (int i = 0; i < 8; ++i) {
+        uint32_t& entry = value_[index(REG_BCAST_SET0 + 4 * i)];
+        if (!(entry & valid)) {
+            entry = valid | (static_cast<uint32_t>(set) << 16) | (1u << way);
+            return;
+        }
+    }
+    value_[index(REG_BCAST_MODE)] |= 1u;
+    count(CNT_BCAST_OVERFLOW);
+    raise(IRQ_BCAST_OVERFLOW);
+}
+
 void RasRegs::log(int offset, uint32_t entry) {
     uint32_t& value = value_[index(offset)];
     if (value & LOG_VALID)

@@ -143,6 +143,7 @@ public:
     void log(int offset, uint32_t value);
     void quarantine(int agent);
     void memory_error(bool write, int resp, uint64_t line);
+    void enter_broadcast_set(int set, int way);
     bool irq() const;
 
     uint32_t snoop_timeout() const { return read(REG_SNOOP_TIMEOUT) & 0xffffu; }

@@ -915,11 +915,25 @@ void scrub_flip(Env& env, int bits) {
         env.regs.count(CNT_DIR_UE);
         env.regs.raise(IRQ_DIR_UE);
         env.regs.log(REG_DIR_ERR_LOG, 2u | (static_cast<uint32_t>(SCRUB_SET) << 16));
+
+        // The scrubbed way is disabled and its set becomes a broadcast set, as after a
+        // lookup. Which way holds bits 3 and 8 of the row is not specified, so the way
+        // mask is compared with the way in the error log below.
+        env.regs.enter_broadcast_set(SCRUB_SET, 0);
+        env.regs.set_dont_care(REG_BCAST_SET0, 0x0000ffffu);
+        env.model.mark_broadcast_set(SCRUB_SET);
     }
     env.regs.set_dont_care(REG_DIR_ERR_LOG, 0x0000fff0u);
     env.regs.set_dont_care(REG_SCRUB_STATUS, 0x800007ffu);
     settle_and_check(env, "after the scrub");
-    check(env, ((reg_read(env, REG_DIR_ERR_LOG) >> 8) & 0xff) != 0, "syndrome zero in the log");
+    const uint32_t error_log = reg_read(env, REG_DIR_ERR_LOG);
+    check(env, ((error_log >> 8) & 0xff) != 0, "syndrome zero in the log");
+    if (bits == 2) {
+        const uint32_t disabled = reg_read(env, REG_BCAST_SET0) & 0xffffu;
+        const uint32_t way = (error_log >> 4) & 0xfu;
+        check(env, disabled == 1u << way, "after the scrub BCAST_SET0 disables ways 0x%04x, "
+              "expected only way %u named in DIR_ERR_LOG", disabled, way);
+    }
     const uint32_t status = reg_read(env, REG_SCRUB_STATUS) & 0x7ffu;
     check(env, status > SCRUB_SET && status < SCRUB_SET + 64, "scrubber stopped at set %u",
           status);
