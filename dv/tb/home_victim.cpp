@@ -7,7 +7,8 @@ namespace lhn {
 
 namespace {
 
-constexpr AgentSet ALL_AGENTS = (1ull << AGENTS) - 1;
+// AGENTS can be the full width of AgentSet, so the mask is built without a shift by it
+constexpr AgentSet ALL_AGENTS = ~AgentSet(0) >> (8 * sizeof(AgentSet) - AGENTS);
 
 bool requester_in_broadcast(int op) {
     return op == REQ_WRITEBACK_FULL || op == REQ_WRITEBACK_PARTIAL || op == REQ_READ_NOSNP ||
