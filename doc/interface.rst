@@ -1108,7 +1108,13 @@ attempt 0.
        ``WSTRB`` giving the dirty bytes and ``WUSER`` the poison of each beat
        (a beat is written even if it has no dirty byte). No memory read is made.
 
-Quarantined agents get no victim snoop. The victim entry finishes when every snoop has
+Quarantined agents get no victim snoop. An O victim whose owner is already quarantined
+when the entry is made is a lost line: the entry sends no recall, writes the whole line
+to memory poisoned (all 64 strobes, ``WUSER`` on both beats), and the lost line is
+logged and counted. An O victim whose recall ends with its owner quarantined (the job is
+reported done with its snoop marked lost) writes the whole line poisoned the same way,
+and is counted as a quarantine of its job only. An S victim drops quarantined sharers
+and writes nothing. The victim entry finishes when every snoop has
 been answered and its memory write, if any, has been taken by the memory port. Its home
 ID is then free for the next victim. The victim's line is not written back to the
 directory.
@@ -1360,7 +1366,10 @@ beat poison, whether or not its atomic succeeded.
 
 An uncorrectable error in the cache RAM poisons its beat. The operation on it
 completes with status error and writes nothing, and the line is written to memory with
-the beat poisoned and dropped from the cache. A correctable error is corrected and
+the beat poisoned and dropped from the cache. Operations already queued on the line are
+finished first, as for a flush, and those on a poisoned word complete with status error
+and write nothing. A later request for the line is served from memory and sees the
+poison. A correctable error is corrected and
 counted.
 
 Memory is therefore current for a line only while the line is not in the cache. A
@@ -1718,7 +1727,7 @@ transfer, memory response or RAM read that caused them.
    * - 25
      - 0x164
      - ``LOST_LINE_COUNT``
-     - lookup that found its line owned by a quarantined agent
+     - lookup or new victim entry that found its line owned by a quarantined agent
    * - 26
      - 0x168
      - ``BCAST_OVERFLOW_COUNT``
