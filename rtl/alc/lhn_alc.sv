@@ -578,16 +578,25 @@ module lhn_alc
   end
 
   // Row poison and operation counts
+  // A push comes from the install or from the hazard unit's pick, which is late, so
+  // each row compares the pick's slot on its own and both count steps are ready early.
   for (genvar row = 0; row < ROWS; row++) begin : gen_row
-    logic install_here;
-    logic push_here;
-    logic finish_here;
-    logic ecc_here;
+    logic               install_here;
+    logic               enqueue_here;
+    logic               push_here;
+    logic               finish_here;
+    logic               ecc_here;
+    logic [COUNT_W-1:0] count_up;
+    logic [COUNT_W-1:0] count_down;
 
     assign install_here = install_push && install_row_q == ROW_W'(row);
-    assign push_here = push_valid && push_row == ROW_W'(row);
+    assign enqueue_here = haz_alc_enqueue_valid && !install_push &&
+        ROW_W'(haz_alc_slot) == ROW_W'(row);
+    assign push_here = install_here || enqueue_here;
     assign finish_here = finish_valid && finish_row == ROW_W'(row);
     assign ecc_here = ecc_valid && ecc_uncorrectable && ecc_row == ROW_W'(row);
+    assign count_up = row_count_q[row] + COUNT_W'(1);
+    assign count_down = row_count_q[row] - COUNT_W'(1);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -600,8 +609,7 @@ module lhn_alc
           row_poison_q[row][ecc_word[LINE_WORD_W-1]] <= 1'b1;
         end
         if (push_here != finish_here) begin
-          row_count_q[row] <= push_here ? row_count_q[row] + COUNT_W'(1) :
-              row_count_q[row] - COUNT_W'(1);
+          row_count_q[row] <= push_here ? count_up : count_down;
         end
       end
     end

@@ -6,6 +6,8 @@
 // A tracker that reaches the front of its line is checked against the line cache tags
 // before it gets its head pulse: an atomic on a cached line goes to the op queue, any
 // other request on a cached line asks for a flush and waits for the line to be dropped.
+// A new request that heads its line and finds its line cached takes that check in the
+// next cycle from its registered line, so the line cache actions start from flops.
 // A victim entry is the head of its line from the cycle after the directory moves it,
 // and a request that finds no tracker tail on its line but an active victim entry
 // waits behind that entry until it retires.
@@ -50,9 +52,10 @@ module lhn_hazard
   trk_vec_t       bypass_q;
   trk_vec_t       check_q;
   trk_vec_t       alc_wait_q;
-  alc_tag_index_t wait_tag_q     [TRACKERS];
-  line_t          line_q         [TRACKERS];
-  trk_t           prev_q         [TRACKERS];
+  alc_tag_index_t wait_tag_q          [TRACKERS];
+  line_t          line_q              [TRACKERS];
+  trk_t           prev_q              [TRACKERS];
+  trk_vec_t       prev_onehot_q       [TRACKERS];
   trk_vec_t       head_q;
   trk_vec_t       queued_q;
 
@@ -60,6 +63,10 @@ module lhn_hazard
   logic           alloc_atomic;
   logic           alloc_bypass;
   trk_vec_t       alloc_onehot;
+  alc_tag_vec_t   alloc_tag_hit;
+  logic           alloc_cache_hit;
+  trk_vec_t       alloc_head;
+  trk_vec_t       alloc_check;
   trk_vec_t       tail_match;
   logic           tail_found;
   trk_vec_t       tail_onehot;
@@ -71,7 +78,9 @@ module lhn_hazard
   trk_vec_t       candidate;
   trk_vec_t       cache_hit;
   trk_vec_t       cache_flushing;
-  alc_tag_index_t cache_tag      [TRACKERS];
+  trk_vec_t       cache_dropping;
+  trk_vec_t       cache_closed;
+  alc_tag_index_t cache_tag           [TRACKERS];
   trk_vec_t       cache_want;
   logic           pick_found;
   trk_vec_t       pick_onehot;
@@ -87,7 +96,7 @@ module lhn_hazard
   // Victim entries
   victim_vec_t    victim_active_q;
   victim_vec_t    victim_tail_q;
-  line_t          victim_line_q          [VICTIMS];
+  line_t          victim_line_q       [ VICTIMS];
   trk_vec_t       behind_victim_q;
   victim_vec_t    victim_alloc_onehot;
   victim_vec_t    victim_match;
@@ -165,50 +174,65 @@ module lhn_hazard
   assign drop_wide = (2 ** ALC_TAG_W)'(alc_haz_drop);
 
   // Trackers that reach the front of their line this cycle
+  // The tracker predecessor is also kept one-hot, so a wake is an AND-OR of the leave
+  // vector instead of a wide mux behind the index, which starts the line cache pick.
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_wake
     assign wake[entry] = active_q[entry] && waiting_q[entry] && (behind_victim_q[entry] ?
-        vic_haz_retire[victim_t'(prev_q[entry])] : leave[prev_q[entry]]);
-    assign drop_wake[entry] = active_q[entry] && alc_wait_q[entry] &&
-        drop_wide[wait_tag_q[entry]];
+        vic_haz_retire[victim_t'(prev_q[entry])] : |(prev_onehot_q[entry] & leave));
+    assign drop_wake[entry] = active_q[entry] && alc_wait_q[entry] && drop_wide[wait_tag_q[entry]];
   end
 
-  assign candidate = wake | check_q | (link ? '0 : alloc_onehot);
+  assign candidate = wake | check_q;
 
-  // Line cache CAM
-  // A new tracker compares the line it brings, the others the line they hold.
+  // New request on its line
+  // A new chain head whose line misses every tag gets its head pulse at once. One that
+  // hits a tag is checked again in the next cycle, against the tags of that cycle, so a
+  // drop, an eviction or a flush in between is seen before it acts.
+  for (genvar tag = 0; tag < ALC_TAGS; tag++) begin : gen_alloc_tag
+    assign alloc_tag_hit[tag] = alc_haz_tags[tag].valid && alc_haz_tags[tag].line == alloc_line;
+  end
+
+  assign alloc_cache_hit = |alloc_tag_hit && !alloc_bypass;
+  assign alloc_head = (link || alloc_cache_hit) ? '0 : alloc_onehot;
+  assign alloc_check = (link || !alloc_cache_hit) ? '0 : alloc_onehot;
+
+  // Line cache CAM on the registered lines of the candidates
+  // A line sits in at most one tag, because a line is installed only by the head of an
+  // uncached line, so the tag index and state are ORed from the hits without priority.
+  alc_tag_vec_t tag_flushing;
+
+  for (genvar tag = 0; tag < ALC_TAGS; tag++) begin : gen_tag_flushing
+    assign tag_flushing[tag] = alc_haz_tags[tag].flushing;
+  end
+
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_cache
-    line_t        entry_line;
-    logic         entry_bypass;
     alc_tag_vec_t tag_hit;
 
-    assign entry_line = alloc_onehot[entry] ? alloc_line : line_q[entry];
-    assign entry_bypass = alloc_onehot[entry] ? alloc_bypass : bypass_q[entry];
-    assign atomic_entry[entry] = alloc_onehot[entry] ? alloc_atomic : atomic_q[entry];
-
     for (genvar tag = 0; tag < ALC_TAGS; tag++) begin : gen_tag
-      assign tag_hit[tag] = alc_haz_tags[tag].valid && alc_haz_tags[tag].line == entry_line;
+      assign tag_hit[tag] = alc_haz_tags[tag].valid && alc_haz_tags[tag].line == line_q[entry];
     end
 
     always_comb begin
-      cache_tag[entry]      = '0;
-      cache_flushing[entry] = 1'b0;
+      cache_tag[entry] = '0;
       for (int tag = 0; tag < ALC_TAGS; tag++) begin
-        if (tag_hit[tag]) begin
-          cache_tag[entry]      = ALC_TAG_W'(tag);
-          cache_flushing[entry] = alc_haz_tags[tag].flushing;
-        end
+        cache_tag[entry] |= tag_hit[tag] ? ALC_TAG_W'(tag) : '0;
       end
     end
 
-    assign cache_hit[entry] = |tag_hit && !entry_bypass;
+    assign cache_flushing[entry] = |(tag_hit & tag_flushing);
+
+    assign cache_hit[entry] = |tag_hit && !bypass_q[entry];
+    assign cache_dropping[entry] = drop_wide[cache_tag[entry]];
   end
 
-  // Slots with requests still on their way, which the line cache must not evict
+  // Slots with requests still on their way, which the line cache must not evict.
+  // A request in its allocation cycle is left out to keep the ingress decode off the
+  // eviction choice. Should its slot be evicted in that cycle, its check in the next
+  // cycle finds the line being evicted and waits for the drop.
   always_comb begin
     haz_alc_slot_busy = '0;
     for (int entry = 0; entry < TRACKERS; entry++) begin
-      if ((active_q[entry] || alloc_onehot[entry]) && cache_hit[entry] &&
-          cache_tag[entry] < ALC_TAG_W'(ALC_LINES)) begin
+      if (active_q[entry] && cache_hit[entry] && cache_tag[entry] < ALC_TAG_W'(ALC_LINES)) begin
         haz_alc_slot_busy[cache_tag[entry][ALC_SLOT_W-1:0]] = 1'b1;
       end
     end
@@ -217,25 +241,83 @@ module lhn_hazard
   // One line cache action per cycle, the others try again next cycle
   assign cache_want = candidate & cache_hit & ~cache_flushing;
 
+  // Lowest wanting tracker, found in groups of eight to keep the pick shallow
+  localparam int PICK_GROUP = 8;
+  localparam int PICK_GROUP_W = $clog2(PICK_GROUP);
+  localparam int PICK_GROUPS = TRACKERS / PICK_GROUP;
+  localparam int PICK_GROUPS_W = TRK_W - PICK_GROUP_W;
+
+  logic [  PICK_GROUPS-1:0]                   group_want;
+  logic [  PICK_GROUPS-1:0]                   group_onehot;
+  logic [PICK_GROUPS_W-1:0]                   group_index;
+  logic [  PICK_GROUPS-1:0][  PICK_GROUP-1:0] member_onehot;
+  logic [  PICK_GROUPS-1:0][PICK_GROUP_W-1:0] member_index;
+  logic [ PICK_GROUP_W-1:0]                   pick_member;
+
+  if (PICK_GROUPS * PICK_GROUP != TRACKERS || 2 ** PICK_GROUPS_W != PICK_GROUPS) begin : gen_pick_size
+    $error("lhn_hazard: the pick needs a power of two of at least %0d trackers", 2 * PICK_GROUP);
+  end
+
+  for (genvar group = 0; group < PICK_GROUPS; group++) begin : gen_pick_group
+    lhn_ffs #(
+        .N(PICK_GROUP)
+    ) u_member_ffs (
+        .in    (cache_want[group*PICK_GROUP+:PICK_GROUP]),
+        .found (group_want[group]),
+        .onehot(member_onehot[group]),
+        .index (member_index[group])
+    );
+
+    assign pick_onehot[group*PICK_GROUP+:PICK_GROUP] =
+        group_onehot[group] ? member_onehot[group] : '0;
+  end
+
   lhn_ffs #(
-      .N(TRACKERS)
-  ) u_pick_ffs (
-      .in    (cache_want),
+      .N(PICK_GROUPS)
+  ) u_group_ffs (
+      .in    (group_want),
       .found (pick_found),
-      .onehot(pick_onehot),
-      .index (pick_index)
+      .onehot(group_onehot),
+      .index (group_index)
   );
 
+  always_comb begin
+    pick_member = '0;
+    for (int group = 0; group < PICK_GROUPS; group++) begin
+      pick_member |= group_onehot[group] ? member_index[group] : '0;
+    end
+  end
+
+  assign pick_index = {group_index, pick_member};
+
+  // A candidate that finds its line flushing waits for the drop. If the drop comes in
+  // this very cycle, the waiter would miss it, so it checks again in the next cycle.
+  assign cache_closed = candidate & cache_hit & cache_flushing;
   assign picked = alc_haz_ready ? pick_onehot : '0;
-  assign head_next = candidate & ~cache_hit;
-  assign check_next = (cache_want & ~picked) | drop_wake;
-  assign alc_wait_set = (candidate & cache_hit & cache_flushing) | (picked & ~atomic_entry);
+  assign head_next = (candidate & ~cache_hit) | alloc_head;
+  assign check_next = (cache_want & ~picked) | (cache_closed & cache_dropping) | drop_wake |
+      alloc_check;
+  assign atomic_entry = atomic_q;
+  assign alc_wait_set = (cache_closed & ~cache_dropping) | (picked & ~atomic_entry);
   assign enqueue_onehot = picked & atomic_entry;
 
-  assign haz_alc_enqueue_valid = pick_found && alc_haz_ready && atomic_entry[pick_index];
-  assign haz_alc_flush_valid = pick_found && alc_haz_ready && !atomic_entry[pick_index];
+  // Pick outputs from the one-hot pick, in parallel with its index
+  logic      pick_atomic;
+  alc_slot_t pick_slot;
+
+  always_comb begin
+    pick_slot = '0;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      pick_slot |= pick_onehot[entry] ? alc_slot_t'(cache_tag[entry]) : '0;
+    end
+  end
+
+  assign pick_atomic = |(pick_onehot & atomic_entry);
+
+  assign haz_alc_enqueue_valid = pick_found && alc_haz_ready && pick_atomic;
+  assign haz_alc_flush_valid = pick_found && alc_haz_ready && !pick_atomic;
   assign haz_alc_trk = pick_index;
-  assign haz_alc_slot = alc_slot_t'(cache_tag[pick_index]);
+  assign haz_alc_slot = pick_slot;
 
   // Chain flags
   assign chain_update = ing_alloc_valid || (leave != '0) || (candidate != '0) || (alc_wait_q != '0);
@@ -260,8 +342,9 @@ module lhn_hazard
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_entry
     always_ff @(posedge clk) begin
       if (alloc_onehot[entry]) begin
-        line_q[entry]   <= alloc_line;
-        prev_q[entry]   <= tail_found ? tail_index : trk_t'(victim_index);
+        line_q[entry] <= alloc_line;
+        prev_q[entry] <= tail_found ? tail_index : trk_t'(victim_index);
+        prev_onehot_q[entry] <= tail_onehot;
         behind_victim_q[entry] <= !tail_found;
         atomic_q[entry] <= alloc_atomic;
         bypass_q[entry] <= alloc_bypass;
