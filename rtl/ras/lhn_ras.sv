@@ -1,8 +1,8 @@
 // RAS unit: APB4 register file, error counters and logs, interrupt, quarantine mask,
 // watchdog period, patrol scrub requests and the broadcast-set table view.
 // The APB read word is picked in the setup phase and registered, so the access phase
-// drives it from a flop and PREADY is always high. Writes act at the end of the
-// access phase.
+// drives it from a flop and PREADY is always high. A write's word address is also
+// registered in the setup phase, and the write acts at the end of the access phase.
 module lhn_ras
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -62,15 +62,36 @@ module lhn_ras
   // verilator lint_on UNUSEDSIGNAL
 
   // APB phases
+  // PADDR holds from the setup phase through the access phase, so the write decodes
+  // run from the word registered in the setup phase, which keeps the port's input
+  // delay off the counters and logs. The armed flag is reset, so a write whose setup
+  // phase falls in reset is dropped.
   logic               apb_setup;
   logic               apb_write;
   word_index_t        access_word;
+  word_index_t        write_word_q;
+  logic               write_armed_q;
   logic        [31:0] write_data;
 
   assign apb_setup   = apb_psel && !apb_penable;
-  assign apb_write   = apb_psel && apb_penable && apb_pwrite;
   assign access_word = apb_paddr[APB_ADDR_W-1:2];
   assign write_data  = apb_pwdata;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_armed_q <= 1'b0;
+    end else if (apb_setup || write_armed_q) begin
+      write_armed_q <= apb_setup && apb_pwrite;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (apb_setup) begin
+      write_word_q <= access_word;
+    end
+  end
+
+  assign apb_write = apb_psel && apb_penable && apb_pwrite && write_armed_q;
 
   // Control registers
   logic                          scrub_enable_q;
@@ -88,12 +109,12 @@ module lhn_ras
   logic                          write_irq_status;
   logic                          write_irq_enable;
 
-  assign write_ctrl           = apb_write && access_word == word_of(REG_CTRL);
-  assign write_snoop_timeout  = apb_write && access_word == word_of(REG_SNOOP_TIMEOUT);
-  assign write_scrub_interval = apb_write && access_word == word_of(REG_SCRUB_INTERVAL);
-  assign write_watchdog       = apb_write && access_word == word_of(REG_WATCHDOG);
-  assign write_irq_status     = apb_write && access_word == word_of(REG_IRQ_STATUS);
-  assign write_irq_enable     = apb_write && access_word == word_of(REG_IRQ_ENABLE);
+  assign write_ctrl           = apb_write && write_word_q == word_of(REG_CTRL);
+  assign write_snoop_timeout  = apb_write && write_word_q == word_of(REG_SNOOP_TIMEOUT);
+  assign write_scrub_interval = apb_write && write_word_q == word_of(REG_SCRUB_INTERVAL);
+  assign write_watchdog       = apb_write && write_word_q == word_of(REG_WATCHDOG);
+  assign write_irq_status     = apb_write && write_word_q == word_of(REG_IRQ_STATUS);
+  assign write_irq_enable     = apb_write && write_word_q == word_of(REG_IRQ_ENABLE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,7 +153,7 @@ module lhn_ras
   line_t                axi_line_q;
 
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : gen_counter_clear
-    assign counter_clear[counter] = apb_write && access_word == word_of(
+    assign counter_clear[counter] = apb_write && write_word_q == word_of(
         REG_COUNTER_BASE
     ) + word_index_t'(counter);
   end
@@ -141,9 +162,9 @@ module lhn_ras
     logic write_log;
 
     if (log == int'(LOG_RECOVERY)) begin : gen_recovery
-      assign write_log = apb_write && access_word == word_of(REG_RECOVERY_LOG);
+      assign write_log = apb_write && write_word_q == word_of(REG_RECOVERY_LOG);
     end else begin : gen_other
-      assign write_log = apb_write && access_word == word_of(REG_LOG_BASE) + word_index_t'(log);
+      assign write_log = apb_write && write_word_q == word_of(REG_LOG_BASE) + word_index_t'(log);
     end
 
     assign log_clear[log]          = write_log && write_data[0];
@@ -170,7 +191,7 @@ module lhn_ras
   logic [QUARANTINE_BITS-1:0] quarantine_new;
 
   for (genvar index = 0; index < QUARANTINE_REGS; index++) begin : gen_release
-    assign quarantine_release[index*32+:32] = (apb_write && access_word == word_of(
+    assign quarantine_release[index*32+:32] = (apb_write && write_word_q == word_of(
         REG_QUARANTINE_BASE
     ) + word_index_t'(index)) ? write_data : '0;
   end
@@ -255,7 +276,7 @@ module lhn_ras
   logic [BCAST_INDEX_W-1:0] bcast_index;
 
   for (genvar entry = 0; entry < BCAST_SETS; entry++) begin : gen_bcast_write
-    assign bcast_write[entry] = apb_write && !write_data[31] && access_word == word_of(
+    assign bcast_write[entry] = apb_write && !write_data[31] && write_word_q == word_of(
         REG_BCAST_BASE
     ) + word_index_t'(entry);
   end
@@ -275,7 +296,7 @@ module lhn_ras
       ras_dir_global_clear      <= 1'b0;
     end else begin
       ras_dir_bcast_clear_valid <= bcast_found;
-      ras_dir_global_clear <= apb_write && write_data[0] && access_word == word_of(REG_BCAST_MODE);
+      ras_dir_global_clear <= apb_write && write_data[0] && write_word_q == word_of(REG_BCAST_MODE);
     end
   end
 
@@ -286,74 +307,114 @@ module lhn_ras
   end
 
   // Read mux, picked in the setup phase
+  // Every offset selects one source, so the words are ORed under their selects rather
+  // than picked by a priority chain, which keeps the port's input delay short of it.
   logic [31:0] read_word;
   logic        read_mapped;
   logic [31:0] read_data_q;
   logic        read_error_q;
 
   always_comb begin
-    read_word   = '0;
-    read_mapped = 1'b1;
-    case (access_word)
-      word_of(
-          REG_ID
-      ): begin
-        read_word[15:0]  = 16'(AGENTS);
-        read_word[23:16] = 8'(TRACKERS);
-        read_word[31:24] = 8'(BLOCK_REVISION);
-      end
-      word_of(
-          REG_GEOMETRY
-      ): begin
-        read_word[15:0]  = 16'(SETS);
-        read_word[23:16] = 8'(WAYS);
-      end
-      word_of(REG_CTRL):           read_word[0] = scrub_enable_q;
-      word_of(REG_SNOOP_TIMEOUT):  read_word[15:0] = snoop_timeout_q;
-      word_of(REG_SCRUB_INTERVAL): read_word[23:0] = scrub_interval_q;
-      word_of(REG_WATCHDOG):       read_word[23:0] = watchdog_q;
-      word_of(REG_IRQ_STATUS):     read_word[IRQ_BITS-1:0] = irq_status_q;
-      word_of(REG_IRQ_ENABLE):     read_word[IRQ_BITS-1:0] = irq_enable_q;
-      word_of(REG_AXI_LINE_LO):    read_word = axi_line_q[31:0];
-      word_of(REG_AXI_LINE_HI):    read_word[LINE_W-33:0] = axi_line_q[LINE_W-1:32];
-      word_of(REG_RECOVERY_LOG):   read_word = log_word[LOG_RECOVERY];
-      word_of(
-          REG_SCRUB_STATUS
-      ): begin
-        read_word[10:0] = 11'(scrub_set_q);
-        read_word[31]   = scrub_pass_q;
-      end
-      word_of(REG_BCAST_MODE):     read_word[0] = dir_ras_global_bcast;
-      default: begin
-        read_mapped = 1'b0;
-        for (int log = 0; log < int'(LOG_AXI) + 1; log++) begin
-          if (access_word == word_of(REG_LOG_BASE) + word_index_t'(log)) begin
-            read_word   = log_word[log];
-            read_mapped = 1'b1;
-          end
-        end
-        for (int index = 0; index < QUARANTINE_REGS; index++) begin
-          if (access_word == word_of(REG_QUARANTINE_BASE) + word_index_t'(index)) begin
-            read_word   = quarantine_q[index*32+:32];
-            read_mapped = 1'b1;
-          end
-        end
-        for (int entry = 0; entry < BCAST_SETS; entry++) begin
-          if (access_word == word_of(REG_BCAST_BASE) + word_index_t'(entry)) begin
-            read_word[15:0]  = dir_ras_bcast[entry].disabled;
-            read_word[26:16] = 11'(dir_ras_bcast[entry].set);
-            read_word[31]    = dir_ras_bcast[entry].valid;
-            read_mapped      = 1'b1;
-          end
-        end
-        for (int counter = 0; counter < COUNTERS; counter++) begin
-          if (access_word == word_of(REG_COUNTER_BASE) + word_index_t'(counter)) begin
-            read_word   = counter_q[counter];
-            read_mapped = 1'b1;
-          end
-        end
-      end
-    endcase
+    logic [31:0] word;
+    logic        hit;
+
+    read_word = '0;
+    read_mapped = 1'b0;
+
+    // Identity and control
+    word = '0;
+    word[15:0] = 16'(AGENTS);
+    word[23:16] = 8'(TRACKERS);
+    word[31:24] = 8'(BLOCK_REVISION);
+    hit = access_word == word_of(REG_ID);
+    read_word |= hit ? word : '0;
+    read_mapped |= hit;
+
+    word = '0;
+    word[15:0] = 16'(SETS);
+    word[23:16] = 8'(WAYS);
+    hit = access_word == word_of(REG_GEOMETRY);
+    read_word |= hit ? word : '0;
+    read_mapped |= hit;
+
+    hit = access_word == word_of(REG_CTRL);
+    read_word |= hit ? 32'(scrub_enable_q) : '0;
+    read_mapped |= hit;
+
+    hit = access_word == word_of(REG_SNOOP_TIMEOUT);
+    read_word |= hit ? 32'(snoop_timeout_q) : '0;
+    read_mapped |= hit;
+
+    hit = access_word == word_of(REG_SCRUB_INTERVAL);
+    read_word |= hit ? 32'(scrub_interval_q) : '0;
+    read_mapped |= hit;
+
+    hit = access_word == word_of(REG_WATCHDOG);
+    read_word |= hit ? 32'(watchdog_q) : '0;
+    read_mapped |= hit;
+
+    hit = access_word == word_of(REG_IRQ_STATUS);
+    read_word |= hit ? 32'(irq_status_q) : '0;
+    read_mapped |= hit;
+
+    hit = access_word == word_of(REG_IRQ_ENABLE);
+    read_word |= hit ? 32'(irq_enable_q) : '0;
+    read_mapped |= hit;
+
+    // Logs and the memory error line
+    for (int log = 0; log < int'(LOG_AXI) + 1; log++) begin
+      hit = access_word == word_of(REG_LOG_BASE) + word_index_t'(log);
+      read_word |= hit ? log_word[log] : '0;
+      read_mapped |= hit;
+    end
+
+    hit = access_word == word_of(REG_RECOVERY_LOG);
+    read_word |= hit ? log_word[LOG_RECOVERY] : '0;
+    read_mapped |= hit;
+
+    hit = access_word == word_of(REG_AXI_LINE_LO);
+    read_word |= hit ? axi_line_q[31:0] : '0;
+    read_mapped |= hit;
+
+    hit = access_word == word_of(REG_AXI_LINE_HI);
+    read_word |= hit ? 32'(axi_line_q[LINE_W-1:32]) : '0;
+    read_mapped |= hit;
+
+    // Quarantine mask
+    for (int index = 0; index < QUARANTINE_REGS; index++) begin
+      hit = access_word == word_of(REG_QUARANTINE_BASE) + word_index_t'(index);
+      read_word |= hit ? quarantine_q[index*32+:32] : '0;
+      read_mapped |= hit;
+    end
+
+    // Broadcast-set table, scrubber and broadcast mode
+    for (int entry = 0; entry < BCAST_SETS; entry++) begin
+      word = '0;
+      word[15:0] = dir_ras_bcast[entry].disabled;
+      word[26:16] = 11'(dir_ras_bcast[entry].set);
+      word[31] = dir_ras_bcast[entry].valid;
+      hit = access_word == word_of(REG_BCAST_BASE) + word_index_t'(entry);
+      read_word |= hit ? word : '0;
+      read_mapped |= hit;
+    end
+
+    word = '0;
+    word[10:0] = 11'(scrub_set_q);
+    word[31] = scrub_pass_q;
+    hit = access_word == word_of(REG_SCRUB_STATUS);
+    read_word |= hit ? word : '0;
+    read_mapped |= hit;
+
+    hit = access_word == word_of(REG_BCAST_MODE);
+    read_word |= hit ? 32'(dir_ras_global_bcast) : '0;
+    read_mapped |= hit;
+
+    // Event counters
+    for (int counter = 0; counter < COUNTERS; counter++) begin
+      hit = access_word == word_of(REG_COUNTER_BASE) + word_index_t'(counter);
+      read_word |= hit ? counter_q[counter] : '0;
+      read_mapped |= hit;
+    end
   end
 
   // The read register has no reset, so a read whose setup phase falls in the two

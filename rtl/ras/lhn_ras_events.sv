@@ -75,15 +75,19 @@ module lhn_ras_events
       end
     end
 
-    // A clear in the same cycle restarts from the events of that cycle.
-    assign sum = (counter_clear[counter] ? '0 : {1'b0, counter_q[counter]}) +
-        (COUNT_W + 1)'(increment);
+    // A clear in the same cycle restarts from the events of that cycle. The clear picks
+    // after the adder, because it comes from the register port late in the cycle.
+    assign sum = {1'b0, counter_q[counter]} + (COUNT_W + 1)'(increment);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         counter_q[counter] <= '0;
       end else if (counter_clear[counter] || increment != '0) begin
-        counter_q[counter] <= sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+        if (counter_clear[counter]) begin
+          counter_q[counter] <= COUNT_W'(increment);
+        end else begin
+          counter_q[counter] <= sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+        end
       end
     end
   end
