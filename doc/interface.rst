@@ -1790,6 +1790,15 @@ other event.
 Fields of a message that failed its parity check are logged as received. A snoop
 timeout or a resend is counted only. A Retry is counted only.
 
+The syndrome fields come from the extended Hamming code that protects each RAM word,
+with the check bits stored above the data. Data bit i takes the i-th codeword position
+from 3 on that is not a power of two, and Hamming check bit j sits at position 2^j and
+covers every data position with bit j set. The syndrome is the XOR of the positions of
+the flipped bits, with the overall parity mismatch above it, and is zero-extended to
+the field. For the 64-bit words of the line buffers and the line cache, bits 6:0 give
+the position and bit 7 the parity mismatch. For example, a flip of data bit 37 logs
+0xAC, and flips of data bits 11 and 40 log 0x3E.
+
 The C header ``sw/lhn_regs.h`` gives these offsets and fields.
 
 Targets
