@@ -200,6 +200,25 @@ module lhn_hazard_chk
   else $error("hazard: line cache action on slot %0d, which does not hold the line",
               haz_alc_slot);
 
+  // The tag compare ORs its hits without priority, so a line may sit in one tag only
+  logic line_in_two_tags;
+
+  always_comb begin
+    line_in_two_tags = 1'b0;
+    for (int first = 0; first < ALC_TAGS; first++) begin
+      for (int second = first + 1; second < ALC_TAGS; second++) begin
+        if (alc_haz_tags[first].valid && alc_haz_tags[second].valid &&
+            alc_haz_tags[first].line == alc_haz_tags[second].line) begin
+          line_in_two_tags = 1'b1;
+        end
+      end
+    end
+  end
+
+  one_tag_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !line_in_two_tags)
+  else $error("hazard: one line in two line cache tags");
+
   queued_left_chain :
   assert property (@(posedge clk) disable iff (!rst_n) (queued_q & ~active_q) == '0)
   else $error("hazard: queue move of a tracker outside any chain");
