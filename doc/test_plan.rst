@@ -473,14 +473,17 @@ by Evicts, so it stays S until such a request.
        Written from the atomic specification, and fails until the atomic units are
        merged.
    * - ``lhn128_victim_coarse``
-     - Sixteen coarse lines fill a set, and a seventeenth line needs a victim whose
-       entry invalidates exactly the agents of the victim's set groups under a victim
-       home ID. Fails until the victim engine is merged.
+     - Sixteen coarse lines fill a set, and a seventeenth line needs a victim. Every
+       snoop of the set's lines after the miss must be an invalidation from a victim
+       entry, exactly one line is evicted, and its entry invalidates exactly the
+       agents of its set groups.
    * - ``lhn128_quarantine_in_group``
-     - An agent inside a coarse group that never answers is quarantined after the
-       resends. The ReadUnique that waited on it gets poisoned data, the quarantine
-       register shows the agent, and a later snoop of its group leaves it out. Fails
-       until the RAS unit is merged.
+     - An agent inside a coarse group, which holds no copy, loses every attempt of
+       the invalidation and is quarantined with a 200-cycle ``SNOOP_TIMEOUT``. The
+       ReadUnique that waited on it gets poisoned data after four timeouts, the
+       quarantine register and the quarantine, resend and timeout counters match the
+       register model, a later snoop of its group leaves it out, and the release
+       clears its bit.
 
 Layout build
 ^^^^^^^^^^^^

@@ -76,6 +76,33 @@ inline void share(Env& env, const std::vector<int>& sharers, uint64_t line) {
     for (int agent : sharers) complete(env, agent, REQ_READ_SHARED, line);
 }
 
+// registers, with the register model moved by every write
+inline uint32_t reg_read(Env& env, int offset) {
+    const size_t before = env.apb.log.size();
+    env.apb_read(offset);
+    env.run_until([&] { return env.apb.log.size() > before; }, 64, "an APB read");
+    const Apb::Op& done = env.apb.log.back();
+    check(env, !done.slverr || !env.regs.mapped(offset), "PSLVERR on a read of register 0x%03x",
+          offset);
+    return done.data;
+}
+
+inline void reg_write(Env& env, int offset, uint32_t data) {
+    const size_t before = env.apb.log.size();
+    env.apb_write(offset, data);
+    env.run_until([&] { return env.apb.log.size() > before; }, 64, "an APB write");
+    env.regs.write(offset, data);
+}
+
+inline void expect_reg(Env& env, int offset, const char* when) {
+    const uint32_t seen = reg_read(env, offset);
+    const uint32_t expected = env.regs.read(offset);
+    const uint32_t loose = env.regs.dont_care(offset);
+    const RegSpec* spec = find_register(offset);
+    check(env, (seen & ~loose) == (expected & ~loose), "%s %s reads 0x%08x, expected 0x%08x",
+          when, spec ? spec->name.c_str() : "register", seen, expected);
+}
+
 inline void expect_rows(Env& env, const std::vector<std::string>& rows) {
     for (const auto& row : rows)
         check(env, env.model.rows.count(row) != 0, "table row %s not exercised", row.c_str());

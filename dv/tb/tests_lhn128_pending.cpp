@@ -11,8 +11,7 @@ namespace {
 using namespace steps;
 
 constexpr int NONCOHERENT = COHERENT_AGENTS;
-constexpr int REG_SNOOP_TIMEOUT = 0x014;
-constexpr int REG_QUARANTINE0 = 0x080;
+constexpr int LAST_ATTEMPT = 3;
 
 uint64_t word_at(const LineData& data, int offset) {
     uint64_t value = 0;
@@ -74,6 +73,8 @@ void test_victim_coarse(Env& env) {
         lines.push_back(line);
         groups.push_back(expand_groups(set_groups));
     }
+
+    // the forwards that built the entries went out under tracker home IDs before this
     SnoopMarks marks(env);
     const uint64_t extra = line_in_set(set, WAYS);
     const int h = complete(env, 119, REQ_READ_SHARED, extra, {}, 3000);
@@ -83,17 +84,25 @@ void test_victim_coarse(Env& env) {
 
     int victims = 0;
     for (int way = 0; way < WAYS; ++way) {
-        const AgentSet seen = marks.targets(env, lines[way], SNP_INVALIDATE);
-        if (!seen) continue;
+        AgentSet snooped = 0;
+        for (int agent = 0; agent < AGENTS; ++agent) {
+            const auto& snoops = env.agent(agent).snoops_seen;
+            for (size_t i = marks.seen[agent]; i < snoops.size(); ++i) {
+                const Snp& snp = snoops[i];
+                if (snp.line != lines[way]) continue;
+                snooped |= agent_bit(agent);
+                check(env, snp.op == SNP_INVALIDATE && snp.owner >= TRACKERS &&
+                               snp.owner < OWNERS,
+                      "line 0x%llx: %s to agent %d with home ID %d, expected an invalidation "
+                      "from a victim entry", static_cast<unsigned long long>(lines[way]),
+                      snp_op_name(snp.op), agent, snp.owner);
+            }
+        }
+        if (!snooped) continue;
         ++victims;
-        check(env, seen == groups[way], "victim line 0x%llx: invalidations to %s, expected %s",
-              static_cast<unsigned long long>(lines[way]), agent_list(seen).c_str(),
+        check(env, snooped == groups[way], "victim line 0x%llx: snoops to %s, expected %s",
+              static_cast<unsigned long long>(lines[way]), agent_list(snooped).c_str(),
               agent_list(groups[way]).c_str());
-        for (int agent = 0; agent < AGENTS; ++agent)
-            for (const Snp& snp : env.agent(agent).snoops_seen)
-                if (snp.line == lines[way] && (snp.owner < TRACKERS || snp.owner >= OWNERS))
-                    check(env, false, "victim snoop to agent %d carries home ID %d", agent,
-                          snp.owner);
     }
     check(env, victims == 1, "%d lines of the set were snooped as victims, expected one",
           victims);
@@ -105,28 +114,30 @@ void test_victim_coarse(Env& env) {
 void test_quarantine_in_group(Env& env) {
     Lines lines;
     const int silent = 10;
+    const uint32_t timeout = 200;
     env.check_irq = false;
-    env.apb_write(REG_SNOOP_TIMEOUT, 200);
+    reg_write(env, REG_SNOOP_TIMEOUT, timeout);
     const uint64_t a = lines.fresh();
     make_coarse(env, a, {1, 9, 17, 25, 33});
-    env.golden.taint(a);
-    env.on_cycle = [&env, a] {
-        auto& out = env.agent(silent).srsp_out;
-        out.erase(std::remove_if(out.begin(), out.end(),
-                                 [a](const OutSrsp& answer) { return answer.line == a; }),
-                  out.end());
-    };
-    const int h = complete(env, 50, REQ_READ_UNIQUE, a, {}, 4000);
-    env.on_cycle = nullptr;
-    const LineData& data = env.agent(50).request(h).received;
-    check(env, data.poison[0] && data.poison[1],
-          "ReadUnique that waited on a quarantined agent got data without poison");
 
-    env.apb_read(REG_QUARANTINE0);
-    const size_t reads = env.apb.read_data.size();
-    env.run_until([&] { return env.apb.read_data.size() > reads; }, 100, "the QUARANTINE0 read");
-    check(env, (env.apb.read_data.back() >> silent) & 1u, "QUARANTINE0 reads 0x%08x, agent %d "
-          "is not quarantined", env.apb.read_data.back(), silent);
+    // the agent holds no copy, but its group is set, so it is snooped and loses every
+    // attempt
+    env.agent(silent).faults.lose_snoops(a, 0, LAST_ATTEMPT);
+    const int h = complete(env, 50, REQ_READ_UNIQUE, a, {}, 8 * timeout + 4000);
+    const auto& request = env.agent(50).request(h);
+    check(env, env.agent(silent).quarantined, "agent %d never lost its last attempt", silent);
+    check(env, request.received.poison[0] && request.received.poison[1],
+          "ReadUnique that waited on a quarantined agent got data without poison");
+    check(env, request.done_cycle - request.accept_cycle >= 4 * timeout,
+          "ReadUnique completed %llu cycles after acceptance, before four timeouts",
+          static_cast<unsigned long long>(request.done_cycle - request.accept_cycle));
+
+    env.run(40);
+    check(env, (reg_read(env, REG_QUARANTINE0) >> silent) & 1u, "agent %d is not set in "
+          "QUARANTINE0", silent);
+    for (int offset : {REG_QUARANTINE0, counter_offset(CNT_QUARANTINE),
+                       counter_offset(CNT_RESEND), counter_offset(CNT_SNOOP_TIMEOUT)})
+        expect_reg(env, offset, "after the quarantine");
 
     const uint64_t b = lines.fresh();
     make_coarse(env, b, {2, 12, 18, 26, 34});
@@ -135,8 +146,12 @@ void test_quarantine_in_group(Env& env) {
     expect_targets(env, marks, b, SNP_INVALIDATE,
                    groups_of({2, 12, 18, 26, 34}) & ~agent_bit(silent),
                    "ReadUnique on a coarse entry with a quarantined groupmate");
-    env.apb_write(REG_QUARANTINE0, 1u << silent);
+
+    reg_write(env, REG_QUARANTINE0, 1u << silent);
+    env.model.release(silent);
+    env.agent(silent).release_quarantine();
     env.run(20);
+    expect_reg(env, REG_QUARANTINE0, "after the release");
 }
 
 }  // namespace
