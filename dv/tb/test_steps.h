@@ -1,4 +1,4 @@
-// Test steps shared by the suites of the lhn128 and layout builds
+// Test steps shared by every suite of the top-level testbench
 #pragma once
 
 #include <cstdarg>
@@ -66,14 +66,16 @@ inline void expect_state(Env& env, int agent, uint64_t line, Agent::State state)
           static_cast<unsigned long long>(line), state_name(seen), state_name(state));
 }
 
-inline void own(Env& env, int agent, uint64_t line, bool dirty) {
-    complete(env, agent, REQ_READ_UNIQUE, line);
+inline void own(Env& env, int agent, uint64_t line, bool dirty, uint64_t limit = 6000) {
+    complete(env, agent, REQ_READ_UNIQUE, line, {}, limit);
     expect_state(env, agent, line, Agent::E);
     if (dirty) env.agent(agent).store_random(line);
 }
 
-inline void share(Env& env, const std::vector<int>& sharers, uint64_t line) {
-    for (int agent : sharers) complete(env, agent, REQ_READ_SHARED, line);
+inline void share(Env& env, const std::vector<int>& sharers, uint64_t line,
+                  uint64_t limit = 6000) {
+    for (int agent : sharers) complete(env, agent, REQ_READ_SHARED, line, {}, limit);
+    for (int agent : sharers) expect_state(env, agent, line, Agent::S);
 }
 
 // registers, with the register model moved by every write

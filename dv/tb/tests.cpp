@@ -1,105 +1,33 @@
 #include "tests.h"
 
 #include <algorithm>
-#include <cstdarg>
 #include <cstdio>
 #include <memory>
 
 #include "env.h"
 #include "flip_plan.h"
 #include "ram_flip.h"
+#include "test_steps.h"
 
 namespace lhn {
 
 namespace {
 
 using State = Agent::State;
+using steps::after;
+using steps::check;
+using steps::complete;
+using steps::expect_rows;
+using steps::expect_state;
+using steps::line_in_set;
+using steps::Lines;
+using steps::own;
+using steps::partial_write;
+using steps::share;
+using steps::start;
+using steps::wait_done;
 
 constexpr double THROUGHPUT_TARGET = 0.45;
-
-uint64_t line_in_set(int set, int index) {
-    return (static_cast<uint64_t>(index + 1) << 15) | (static_cast<uint64_t>(set) << 4);
-}
-
-// fresh lines, one per set until every set has one
-struct Lines {
-    int next = 0;
-    int base_set = 0;
-    uint64_t fresh() {
-        const int n = next++;
-        return line_in_set((base_set + n * 37 + 5) % SETS, 8 + n / SETS);
-    }
-};
-
-void check(Env& env, bool condition, const char* format, ...)
-    __attribute__((format(printf, 3, 4)));
-
-void check(Env& env, bool condition, const char* format, ...) {
-    if (condition) return;
-    char text[400];
-    va_list args;
-    va_start(args, format);
-    std::vsnprintf(text, sizeof text, format, args);
-    va_end(args);
-    env.report.error("check failed: %s", text);
-}
-
-int start(Env& env, int agent, int op, uint64_t line, const IssueOptions& options = {}) {
-    const int handle = env.agent(agent).issue(op, line, options);
-    if (handle < 0) throw TestAbort("issue refused");
-    return handle;
-}
-
-void wait_done(Env& env, int agent, int handle, uint64_t limit = 6000) {
-    char what[120];
-    const auto& request = env.agent(agent).request(handle);
-    std::snprintf(what, sizeof what, "%s of agent %d line 0x%llx", req_op_name(request.op), agent,
-                  static_cast<unsigned long long>(request.line));
-    env.run_until([&] { return env.agent(agent).done(handle); }, limit, what);
-}
-
-int complete(Env& env, int agent, int op, uint64_t line, const IssueOptions& options = {},
-             uint64_t limit = 6000) {
-    const int handle = start(env, agent, op, line, options);
-    wait_done(env, agent, handle, limit);
-    return handle;
-}
-
-void expect_state(Env& env, int agent, uint64_t line, State state) {
-    const State seen = env.agent(agent).state(line);
-    check(env, seen == state, "agent %d holds line 0x%llx in %s, expected %s", agent,
-          static_cast<unsigned long long>(line), state_name(seen), state_name(state));
-}
-
-void own(Env& env, int agent, uint64_t line, bool dirty) {
-    complete(env, agent, REQ_READ_UNIQUE, line);
-    expect_state(env, agent, line, Agent::E);
-    if (dirty) env.agent(agent).store_random(line);
-}
-
-void share(Env& env, const std::vector<int>& sharers, uint64_t line) {
-    for (int agent : sharers) complete(env, agent, REQ_READ_SHARED, line);
-    for (int agent : sharers) expect_state(env, agent, line, Agent::S);
-}
-
-void expect_rows(Env& env, const std::vector<std::string>& rows) {
-    for (const auto& row : rows)
-        check(env, env.model.rows.count(row) != 0, "table row %s not exercised", row.c_str());
-}
-
-IssueOptions after(Env& env, uint64_t cycles) {
-    IssueOptions options;
-    options.not_before = env.now + cycles;
-    return options;
-}
-
-IssueOptions partial_write(Env& env, uint32_t mask0, uint32_t mask1) {
-    IssueOptions options;
-    options.given_data = true;
-    for (auto& byte : options.data.bytes) byte = static_cast<uint8_t>(env.rng.next());
-    options.mask = {mask0, mask1};
-    return options;
-}
 
 // random traffic
 

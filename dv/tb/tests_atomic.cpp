@@ -7,30 +7,25 @@
 
 #include "amo_ref.h"
 #include "env.h"
+#include "test_steps.h"
 #include "tests.h"
 
 namespace lhn {
 
 namespace {
 
+using steps::check;
+using steps::complete;
+using steps::own;
+using steps::start;
+using steps::wait_done;
+
+constexpr uint64_t WAIT = 8000;  // cycles a request may take in these tests
 constexpr double HOT_INT_TARGET = 0.5;   // completions per cycle
 constexpr double HOT_FP64_TARGET = 0.25;
 constexpr int64_t HOME_TIME_TARGET = 14;  // cycles
 constexpr int HOT_COMPLETIONS = 2000;
 constexpr uint64_t OWN_BIT = 1ull << 63;
-
-void check(Env& env, bool condition, const char* format, ...)
-    __attribute__((format(printf, 3, 4)));
-
-void check(Env& env, bool condition, const char* format, ...) {
-    if (condition) return;
-    char text[400];
-    va_list args;
-    va_start(args, format);
-    std::vsnprintf(text, sizeof text, format, args);
-    va_end(args);
-    env.report.error("check failed: %s", text);
-}
 
 unsigned long long hex(uint64_t value) { return static_cast<unsigned long long>(value); }
 
@@ -48,27 +43,6 @@ struct Lines {
     }
 };
 
-int start(Env& env, int agent, int op, uint64_t line, const IssueOptions& options = {}) {
-    const int handle = env.agent(agent).issue(op, line, options);
-    if (handle < 0) throw TestAbort("issue refused");
-    return handle;
-}
-
-void wait_done(Env& env, int agent, int handle, uint64_t limit = 8000) {
-    char what[120];
-    const auto& request = env.agent(agent).request(handle);
-    std::snprintf(what, sizeof what, "%s of agent %d line 0x%llx", req_op_name(request.op), agent,
-                  hex(request.line));
-    env.run_until([&] { return env.agent(agent).done(handle); }, limit, what);
-}
-
-const Agent::Request& complete(Env& env, int agent, int op, uint64_t line,
-                               const IssueOptions& options = {}) {
-    const int handle = start(env, agent, op, line, options);
-    wait_done(env, agent, handle);
-    return env.agent(agent).request(handle);
-}
-
 IssueOptions amo(int op, bool size64, bool posted, int offset, uint64_t operand,
                  uint64_t compare = 0) {
     IssueOptions options;
@@ -83,7 +57,7 @@ IssueOptions amo(int op, bool size64, bool posted, int offset, uint64_t operand,
 
 // value-returning atomic, completed
 const Agent::Request& atomic(Env& env, int agent, uint64_t line, const IssueOptions& options) {
-    return complete(env, agent, REQ_ATOMIC, line, options);
+    return env.agent(agent).request(complete(env, agent, REQ_ATOMIC, line, options, WAIT));
 }
 
 void expect_ok(Env& env, const Agent::Request& request, const char* what) {
@@ -104,12 +78,6 @@ uint64_t peek(Env& env, int agent, uint64_t line, int offset, bool size64) {
     const auto& request = atomic(env, agent, line, amo(AMO_CODE_OR, size64, false, offset, 0));
     expect_ok(env, request, "fetch-or of zero");
     return request.result;
-}
-
-void own(Env& env, int agent, uint64_t line) {
-    complete(env, agent, REQ_READ_UNIQUE, line);
-    check(env, env.agent(agent).state(line) == Agent::E, "agent %d did not get line 0x%llx "
-          "exclusive", agent, hex(line));
 }
 
 void store_word(Env& env, int agent, uint64_t line, int offset, uint64_t value, int size) {
@@ -282,7 +250,7 @@ void run_cases(Env& env, const std::vector<Case>& cases, bool size64, int first_
 
             if (index % 4 == 0 && agent < COHERENT_AGENTS) {
                 // the word comes from a dirty owner's recalled data
-                own(env, agent, line);
+                own(env, agent, line, false, WAIT);
                 store_word(env, agent, line, offset, c.old, size);
             } else {
                 atomic(env, (agent + 7) % AGENTS, line, amo(AMO_CODE_SWAP, size64, false, offset,
@@ -339,7 +307,7 @@ void test_atomic_bad_requests(Env& env) {
     Lines lines;
     lines.base_set = 1710;
     const uint64_t owned = lines.fresh();
-    own(env, 3, owned);
+    own(env, 3, owned, false, WAIT);
     store_word(env, 3, owned, 8, 0x0102030405060708ull, 8);
     const uint64_t cached = lines.fresh();
     const uint64_t cached_word = atomic(env, 4, cached, amo(AMO_CODE_ADD, true, false, 0, 1)).result;
@@ -387,7 +355,7 @@ void test_atomic_meets_writeback(Env& env) {
         const uint64_t line = lines.fresh();
         const int owner = round, requester = 10 + round % 4 + (round % 3 == 0 ? 22 : 0);
         const bool partial = round % 2;
-        own(env, owner, line);
+        own(env, owner, line, false, WAIT);
         store_word(env, owner, line, 16, 0x1000 + round, 8);
         env.agent(owner).snoop_delay_for_line[line] = round % 4 < 2 ? 0 : 60;
         if (round < 4) {
@@ -398,8 +366,8 @@ void test_atomic_meets_writeback(Env& env) {
                           "atomic accepted");
             const int writeback = start(env, owner,
                                         partial ? REQ_WRITEBACK_PARTIAL : REQ_WRITEBACK_FULL, line);
-            wait_done(env, requester, handle);
-            wait_done(env, owner, writeback);
+            wait_done(env, requester, handle, WAIT);
+            wait_done(env, owner, writeback, WAIT);
             check(env, env.agent(owner).request(writeback).last_rsp == RSP_COMP,
                   "the writeback behind the atomic was not stale");
             if (!env.agent(requester).request(handle).options.posted)
@@ -413,8 +381,8 @@ void test_atomic_meets_writeback(Env& env) {
             IssueOptions options = amo(AMO_CODE_ADD, true, false, 16, 5);
             options.not_before = env.now + 2;
             const int handle = start(env, requester, REQ_ATOMIC, line, options);
-            wait_done(env, owner, writeback);
-            wait_done(env, requester, handle);
+            wait_done(env, owner, writeback, WAIT);
+            wait_done(env, requester, handle, WAIT);
             check(env, env.agent(requester).request(handle).result ==
                            static_cast<uint64_t>(0x1000 + round),
                   "the atomic missed the written-back data");
@@ -432,7 +400,7 @@ void test_atomic_cas_poisoned(Env& env) {
         const bool posted = round % 2;
         // poison in the owner's dirty copy
         const uint64_t line = lines.fresh();
-        own(env, round, line);
+        own(env, round, line, false, WAIT);
         store_word(env, round, line, 8, 0x77, 8);
         env.agent(round).poison_copy(line, 0);
         const auto& request =
@@ -441,10 +409,10 @@ void test_atomic_cas_poisoned(Env& env) {
 
         // poison already in memory, compare hit and miss
         const uint64_t written = lines.fresh();
-        own(env, 8 + round, written);
+        own(env, 8 + round, written, false, WAIT);
         store_word(env, 8 + round, written, 40, 0x1234, 8);
         env.agent(8 + round).poison_copy(written, 1);
-        complete(env, 8 + round, REQ_WRITEBACK_FULL, written);
+        complete(env, 8 + round, REQ_WRITEBACK_FULL, written, {}, WAIT);
         for (uint64_t compare : {0x1234ull, 0x1235ull}) {
             const auto& cas = atomic(env, 32 + round, written,
                                      amo(AMO_CODE_CAS, round >= 2, posted, 40, 0x42, compare));
@@ -455,7 +423,8 @@ void test_atomic_cas_poisoned(Env& env) {
                                                          0x42, env.golden.get(written).bytes[0]));
         expect_ok(env, clean, "compare-and-swap on the clean beat");
         check(env, !env.model.line_cached(written), "a line with a poisoned beat was installed");
-        const auto& read = complete(env, 34, REQ_READ_NOSNP, written);
+        const auto& read =
+            env.agent(34).request(complete(env, 34, REQ_READ_NOSNP, written, {}, WAIT));
         check(env, read.received.poison[1] && !read.received.poison[0],
               "read after the atomics: poison %d/%d, expected beat 1 only",
               read.received.poison[0], read.received.poison[1]);
@@ -471,7 +440,7 @@ void test_atomic_partial_recall(Env& env) {
         const int owner = round % 8, requester = round % 3 == 0 ? owner : 16 + round;
         const bool size64 = round % 2;
         const int offset = round % 4 < 2 ? 0 : size64 ? 40 : 36;
-        own(env, owner, line);
+        own(env, owner, line, false, WAIT);
         // dirty bytes cover part of the operand word and a byte of the other beat
         env.agent(owner).store(line, offset + 2, {0xa1, 0xb2});
         env.agent(owner).store(line, (offset + 40) % LINE_BYTES, {0xc3});
@@ -482,7 +451,7 @@ void test_atomic_partial_recall(Env& env) {
             atomic(env, requester, line, amo(op, size64, round % 5 == 0, offset, 0x0f0f0f0f0f0f0f0full));
         expect_ok(env, request, "atomic on partial dirty bytes");
         check(env, env.agent(owner).state(line) == Agent::I, "the owner kept its copy");
-        complete(env, 35, REQ_READ_NOSNP, line);
+        complete(env, 35, REQ_READ_NOSNP, line, {}, WAIT);
     }
     flush_atomic_lines(env);
 }
@@ -497,13 +466,14 @@ void test_atomic_cache_flush_read(Env& env) {
         check(env, env.model.line_cached(line), "the line was not installed");
 
         // another agent's read writes the line back, then reads again
-        const auto& shared = complete(env, 10 + round, REQ_READ_SHARED, line);
+        const auto& shared = env.agent(10 + round).request(
+            complete(env, 10 + round, REQ_READ_SHARED, line, {}, WAIT));
         check(env, shared.grant == GRANT_E, "ReadShared after the flush granted %s",
               grant_name(shared.grant));
         check(env, env.model.atomic_cache_writes == writes + 1, "no flush before the read");
-        complete(env, 33, REQ_READ_NOSNP, line);
-        complete(env, 20 + round, REQ_READ_SHARED, line);
-        complete(env, 20 + round, REQ_EVICT, line);
+        complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
+        complete(env, 20 + round, REQ_READ_SHARED, line, {}, WAIT);
+        complete(env, 20 + round, REQ_EVICT, line, {}, WAIT);
 
         // every other request type flushes too
         const std::vector<int> others = {REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_READ_NOSNP,
@@ -518,13 +488,14 @@ void test_atomic_cache_flush_read(Env& env) {
                 options.mask = {0x0000ff0fu, 0x1u};
             }
             const int agent = op == REQ_WRITE_NOSNP || op == REQ_READ_NOSNP ? 34 : 24 + round;
-            complete(env, agent, op, line, options);
+            complete(env, agent, op, line, options, WAIT);
             env.run(100);
             check(env, env.model.atomic_cache_writes == before + 1, "%s did not flush the line",
                   req_op_name(op));
-            if (env.agent(agent).state(line) != Agent::I) complete(env, agent, REQ_EVICT, line);
+            if (env.agent(agent).state(line) != Agent::I)
+                complete(env, agent, REQ_EVICT, line, {}, WAIT);
         }
-        complete(env, 35, REQ_READ_NOSNP, line);
+        complete(env, 35, REQ_READ_NOSNP, line, {}, WAIT);
     }
     flush_atomic_lines(env);
 }
@@ -567,7 +538,7 @@ void test_atomic_shared_line(Env& env) {
     for (int round = 0; round < 6; ++round) {
         const uint64_t line = lines.fresh();
         const std::vector<int> sharers = {round, round + 4, round + 8, round + 12, round + 16};
-        for (int agent : sharers) complete(env, agent, REQ_READ_SHARED, line);
+        for (int agent : sharers) complete(env, agent, REQ_READ_SHARED, line, {}, WAIT);
         for (int agent : sharers) env.agent(agent).snoop_delay_for_line[line] = 5 * agent;
         const int requester = round % 3 == 0 ? sharers[2] : round % 3 == 1 ? 30 : 32 + round % 4;
         const auto& request = atomic(env, requester, line,
@@ -579,7 +550,7 @@ void test_atomic_shared_line(Env& env) {
         check(env, request.done_cycle >= request.accept_cycle + 5u * sharers.back(),
               "the atomic completed %llu cycles after acceptance, before the slowest ack",
               hex(request.done_cycle - request.accept_cycle));
-        complete(env, sharers[0], REQ_READ_SHARED, line);
+        complete(env, sharers[0], REQ_READ_SHARED, line, {}, WAIT);
     }
     flush_atomic_lines(env);
 }
@@ -592,12 +563,13 @@ void test_dr01_posted_after_acks(Env& env) {
     for (int round = 0; round < 6; ++round) {
         const uint64_t flag = lines.fresh();
         for (int agent = 1; agent <= 6; ++agent) {
-            complete(env, agent + round, REQ_READ_SHARED, flag);
+            complete(env, agent + round, REQ_READ_SHARED, flag, {}, WAIT);
             env.agent(agent + round).snoop_delay_for_line[flag] = agent == 3 ? 150 : 10;
         }
         const int producer = round % 2 ? 0 : 33;
-        const auto& request = complete(env, producer, REQ_ATOMIC, flag,
-                                       amo(AMO_CODE_SWAP, round % 3 != 2, true, 0, round + 1));
+        const auto& request = env.agent(producer).request(
+            complete(env, producer, REQ_ATOMIC, flag,
+                     amo(AMO_CODE_SWAP, round % 3 != 2, true, 0, round + 1), WAIT));
         expect_ok(env, request, "posted swap of a shared flag");
         check(env, request.done_cycle >= request.accept_cycle + 150,
               "the posted swap completed %llu cycles after acceptance, before the delayed ack",
@@ -609,7 +581,7 @@ void test_dr01_posted_after_acks(Env& env) {
     // a posted atomic on poisoned data reports the error
     for (int round = 0; round < 4; ++round) {
         const uint64_t line = lines.fresh();
-        own(env, 20 + round, line);
+        own(env, 20 + round, line, false, WAIT);
         store_word(env, 20 + round, line, 32, 9, 8);
         env.agent(20 + round).poison_copy(line, 1);
         const auto& request =
@@ -632,7 +604,7 @@ void test_dr02_read_behind_install(Env& env) {
         for (int op : readers) {
             const uint64_t line = lines.fresh();
             if (setup == 1) {
-                own(env, 5, line);
+                own(env, 5, line, false, WAIT);
                 store_word(env, 5, line, 0, 40, 8);
             } else if (setup == 2) {
                 atomic(env, 6, line, amo(AMO_CODE_ADD, true, false, 0, 40));
@@ -647,8 +619,8 @@ void test_dr02_read_behind_install(Env& env) {
                 options.mask = {0xf0u, 0u};
             }
             const int read = start(env, reader, op, line, options);
-            wait_done(env, 1 + round % 4, handle);
-            wait_done(env, reader, read);
+            wait_done(env, 1 + round % 4, handle, WAIT);
+            wait_done(env, reader, read, WAIT);
             const auto& request = env.agent(reader).request(read);
             check(env, request.accept_cycle > env.agent(1 + round % 4).request(handle).accept_cycle,
                   "the %s was accepted ahead of the atomic", req_op_name(op));
@@ -656,8 +628,9 @@ void test_dr02_read_behind_install(Env& env) {
                 check(env, request.grant == GRANT_E, "ReadShared behind the atomic granted %s",
                       grant_name(request.grant));
             check(env, !env.model.line_cached(line), "the line stayed in the line cache");
-            if (env.agent(reader).state(line) != Agent::I) complete(env, reader, REQ_EVICT, line);
-            complete(env, 34, REQ_READ_NOSNP, line);
+            if (env.agent(reader).state(line) != Agent::I)
+                complete(env, reader, REQ_EVICT, line, {}, WAIT);
+            complete(env, 34, REQ_READ_NOSNP, line, {}, WAIT);
             ++round;
         }
     }
@@ -676,7 +649,7 @@ void hot_burst(Env& env, uint64_t line, int op, bool size64, int round,
     first_done = ~0ull;
     last_done = 0;
     for (int agent = 0; agent < COHERENT_AGENTS; ++agent) {
-        wait_done(env, agent, handles[agent]);
+        wait_done(env, agent, handles[agent], WAIT);
         const auto& request = env.agent(agent).request(handles[agent]);
         expect_ok(env, request, "hot-line atomic");
         first_done = std::min(first_done, request.done_cycle);
@@ -713,7 +686,7 @@ int64_t measure_home_time(Env& env, Lines& lines, int op, bool size64, int round
     for (int round = 0; round < rounds; ++round) {
         const uint64_t line = lines.fresh();
         const int owner = round % 16, requester = 16 + round % 16;
-        own(env, owner, line);
+        own(env, owner, line, false, WAIT);
         const int offset = size64 ? 8 * (round % 8) : 4 * (round % 16);
         store_word(env, owner, line, offset, size64 ? 0x4000000000000000ull : 0x40000000ull,
                    size64 ? 8 : 4);
@@ -791,7 +764,7 @@ void test_r6_poisoned_line_not_installed(Env& env) {
     for (int round = 0; round < 4; ++round) {
         const uint64_t line = lines.fresh();
         const int owner = round, requester = 10 + round, reader = 20 + round;
-        own(env, owner, line);
+        own(env, owner, line, false, WAIT);
         store_word(env, owner, line, 0, 0x1111, 8);
         store_word(env, owner, line, 48, 0xabcdef, 8);
         env.agent(owner).poison_copy(line, 0);
@@ -808,7 +781,8 @@ void test_r6_poisoned_line_not_installed(Env& env) {
             expect_ok(env, request, "atomic on the clean beat of a poisoned line");
         check(env, !env.model.line_cached(line), "the poisoned line was installed");
 
-        const auto& read = complete(env, reader, REQ_READ_SHARED, line);
+        const auto& read =
+            env.agent(reader).request(complete(env, reader, REQ_READ_SHARED, line, {}, WAIT));
         check(env, read.received.poison[0], "beat 0 came back without its poison");
         check(env, !read.received.poison[1], "beat 1 came back poisoned");
         for (int i = 48; i < 56; ++i)

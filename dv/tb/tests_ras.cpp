@@ -1,33 +1,31 @@
 // Tests of the registers, timeouts, resends, quarantine, watchdog and scrubber
 #include <algorithm>
-#include <cstdarg>
 #include <cstdio>
 #include <functional>
 
 #include "env.h"
 #include "ram_flip.h"
+#include "test_steps.h"
 #include "tests.h"
 
 namespace lhn {
 
 namespace {
 
+using steps::check;
+using steps::complete;
+using steps::expect_reg;
+using steps::own;
+using steps::reg_read;
+using steps::reg_write;
+using steps::share;
+using steps::start;
+using steps::wait_done;
+
+constexpr uint64_t WAIT = 20000;  // cycles a request may take in these tests
 constexpr int LAST_ATTEMPT = 3;
 constexpr int RAM_DIR_BANK0 = 0;
 constexpr int DIR_BANKS = 4;
-
-void check(Env& env, bool condition, const char* format, ...)
-    __attribute__((format(printf, 3, 4)));
-
-void check(Env& env, bool condition, const char* format, ...) {
-    if (condition) return;
-    char text[400];
-    va_list args;
-    va_start(args, format);
-    std::vsnprintf(text, sizeof text, format, args);
-    va_end(args);
-    env.report.error("check failed: %s", text);
-}
 
 uint64_t line_at(int set, int index) {
     return (static_cast<uint64_t>(index + 1) << 15) | (static_cast<uint64_t>(set) << 4);
@@ -40,37 +38,6 @@ struct Lines {
     uint64_t fresh() { return line_at((set + 41 * next++) % SETS, 3); }
 };
 
-// requests
-
-int start(Env& env, int agent, int op, uint64_t line, const IssueOptions& options = {}) {
-    const int handle = env.agent(agent).issue(op, line, options);
-    if (handle < 0) throw TestAbort("issue refused");
-    return handle;
-}
-
-void wait_done(Env& env, int agent, int handle, uint64_t limit = 20000) {
-    char what[120];
-    const auto& request = env.agent(agent).request(handle);
-    std::snprintf(what, sizeof what, "%s of agent %d line 0x%llx", req_op_name(request.op), agent,
-                  static_cast<unsigned long long>(request.line));
-    env.run_until([&] { return env.agent(agent).done(handle); }, limit, what);
-}
-
-int complete(Env& env, int agent, int op, uint64_t line, const IssueOptions& options = {}) {
-    const int handle = start(env, agent, op, line, options);
-    wait_done(env, agent, handle);
-    return handle;
-}
-
-void own(Env& env, int agent, uint64_t line, bool dirty) {
-    complete(env, agent, REQ_READ_UNIQUE, line);
-    if (dirty) env.agent(agent).store_random(line);
-}
-
-void share(Env& env, const std::vector<int>& agents, uint64_t line) {
-    for (int agent : agents) complete(env, agent, REQ_READ_SHARED, line);
-}
-
 const Agent::Request& request_of(Env& env, int agent, int handle) {
     return env.agent(agent).request(handle);
 }
@@ -78,32 +45,6 @@ const Agent::Request& request_of(Env& env, int agent, int handle) {
 bool poisoned(const LineData& data) { return data.poison[0] && data.poison[1]; }
 
 // registers
-
-uint32_t reg_read(Env& env, int offset) {
-    const size_t before = env.apb.log.size();
-    env.apb_read(offset);
-    env.run_until([&] { return env.apb.log.size() > before; }, 64, "an APB read");
-    const Apb::Op& done = env.apb.log.back();
-    check(env, !done.slverr || !env.regs.mapped(offset), "PSLVERR on a read of register 0x%03x",
-          offset);
-    return done.data;
-}
-
-void reg_write(Env& env, int offset, uint32_t data) {
-    const size_t before = env.apb.log.size();
-    env.apb_write(offset, data);
-    env.run_until([&] { return env.apb.log.size() > before; }, 64, "an APB write");
-    env.regs.write(offset, data);
-}
-
-void expect_reg(Env& env, int offset, const char* when) {
-    const uint32_t seen = reg_read(env, offset);
-    const uint32_t expected = env.regs.read(offset);
-    const uint32_t loose = env.regs.dont_care(offset);
-    const RegSpec* spec = find_register(offset);
-    check(env, (seen & ~loose) == (expected & ~loose), "%s %s reads 0x%08x, expected 0x%08x",
-          when, spec ? spec->name.c_str() : "register", seen, expected);
-}
 
 void expect_all_regs(Env& env, const char* when) {
     for (const RegSpec& spec : register_table()) expect_reg(env, spec.offset, when);
@@ -325,7 +266,7 @@ void test_irq_enable_clear(Env& env) {
     // credit misuse raises a status bit that is not enabled at reset
     IssueOptions claim;
     claim.claim_credit = true;
-    complete(env, 3, REQ_READ_SHARED, lines.fresh(), claim);
+    complete(env, 3, REQ_READ_SHARED, lines.fresh(), claim, WAIT);
     settle_and_check(env, "after credit misuse");
 
     reg_write(env, REG_IRQ_ENABLE, env.regs.read(REG_IRQ_ENABLE) | (1u << IRQ_CREDIT_MISUSE));
@@ -337,9 +278,9 @@ void test_irq_enable_clear(Env& env) {
 
     // a memory write error is enabled at reset
     const uint64_t line = lines.fresh();
-    own(env, 4, line, true);
+    own(env, 4, line, true, WAIT);
     env.ddr.force_write_error(line, 2);
-    complete(env, 4, REQ_WRITEBACK_FULL, line);
+    complete(env, 4, REQ_WRITEBACK_FULL, line, {}, WAIT);
     env.quiesce();
     settle_and_check(env, "after a write error");
     reg_write(env, REG_IRQ_ENABLE, 0);
@@ -350,10 +291,10 @@ void test_irq_enable_clear(Env& env) {
     // a read error and payload parity on write data, both not enabled at reset
     const uint64_t other = lines.fresh();
     env.ddr.force_read_error(other, 3, 2);
-    complete(env, 5, REQ_READ_SHARED, other);
+    complete(env, 5, REQ_READ_SHARED, other, {}, WAIT);
     IssueOptions bad;
     bad.bad_payload = true;
-    complete(env, 7, REQ_READ_SHARED, lines.fresh(), bad);
+    complete(env, 7, REQ_READ_SHARED, lines.fresh(), bad, WAIT);
     settle_and_check(env, "after a read error and payload parity");
     reg_write(env, REG_IRQ_STATUS, IRQ_BITS);
     settle_and_check(env, "every bit cleared");
@@ -381,19 +322,19 @@ void lost_snoops(Env& env, int lost) {
             const int target = 1 + kind * 2 + round, requester = 10 + kind * 2 + round;
             int handle = -1, agent = requester;
             if (kind == KIND_INVALIDATE) {
-                share(env, {target, 20}, line);
+                share(env, {target, 20}, line, WAIT);
                 handle = start(env, requester, REQ_READ_UNIQUE, line);
             } else if (kind == KIND_FORWARD) {
-                own(env, target, line, round == 1);
+                own(env, target, line, round == 1, WAIT);
                 handle = start(env, requester, REQ_READ_SHARED, line);
             } else {
-                own(env, target, line, true);
+                own(env, target, line, true, WAIT);
                 agent = 32 + round;
                 handle = start(env, agent, REQ_READ_NOSNP, line);
             }
             env.agent(target).faults.lose_snoops(line, 0, lost - 1);
             const int resends = env.model.resends;
-            wait_done(env, agent, handle);
+            wait_done(env, agent, handle, WAIT);
             const auto& request = request_of(env, agent, handle);
             check(env, env.model.resends - resends == lost, "%s: %d resends, expected %d",
                   kind_name(kind), env.model.resends - resends, lost);
@@ -408,7 +349,7 @@ void lost_snoops(Env& env, int lost) {
                   "%llu cycles", kind_name(kind), lost, static_cast<unsigned long long>(took));
             check(env, !poisoned(request.received), "%s recovered by a resend returned poison",
                   kind_name(kind));
-            complete(env, 35, REQ_READ_NOSNP, line);
+            complete(env, 35, REQ_READ_NOSNP, line, {}, WAIT);
         }
     }
     settle_and_check(env, "after the resends");
@@ -428,28 +369,28 @@ void test_quarantine_waiters(Env& env) {
         uint64_t written = 0;
         switch (kind) {
             case 0:  // read behind an invalidation
-                share(env, {silent, 20}, line);
+                share(env, {silent, 20}, line, WAIT);
                 handle = start(env, requester, REQ_READ_UNIQUE, line);
                 break;
             case 1:  // forward to the owner
-                own(env, silent, line, true);
+                own(env, silent, line, true, WAIT);
                 handle = start(env, requester, REQ_READ_SHARED, line);
                 break;
             case 2:  // recall of the owner
-                own(env, silent, line, true);
+                own(env, silent, line, true, WAIT);
                 agent = 33;
                 handle = start(env, agent, REQ_READ_NOSNP, line);
                 break;
             case 3:  // CleanUnique behind an invalidation
-                share(env, {silent, requester}, line);
+                share(env, {silent, requester}, line, WAIT);
                 handle = start(env, requester, REQ_CLEAN_UNIQUE, line);
                 break;
             default: {  // the silent agent's own writeback waits for its data
                 written = lines.fresh();
-                own(env, silent, written, true);
+                own(env, silent, written, true, WAIT);
                 env.agent(silent).faults.write[written].lose = true;
-                complete(env, silent, REQ_WRITEBACK_FULL, written);
-                share(env, {silent, 21}, line);
+                complete(env, silent, REQ_WRITEBACK_FULL, written, {}, WAIT);
+                share(env, {silent, 21}, line, WAIT);
                 handle = start(env, requester, REQ_READ_UNIQUE, line);
                 break;
             }
@@ -471,9 +412,9 @@ void test_quarantine_waiters(Env& env) {
         settle_and_check(env, "after the quarantine");
 
         // the next requests of the lines see what the model expects
-        complete(env, 34, REQ_READ_NOSNP, line);
+        complete(env, 34, REQ_READ_NOSNP, line, {}, WAIT);
         if (written) {
-            const int read = complete(env, 34, REQ_READ_NOSNP, written);
+            const int read = complete(env, 34, REQ_READ_NOSNP, written, {}, WAIT);
             check(env, poisoned(request_of(env, 34, read).received),
                   "writeback data that never came read back without poison");
         }
@@ -491,22 +432,22 @@ void test_dr08_lost_line(Env& env) {
     const int silent = 5;
     const uint64_t dirty = lines.fresh(), clean = lines.fresh(), writeback = lines.fresh();
     const uint64_t trigger = lines.fresh();
-    own(env, silent, dirty, true);
-    own(env, silent, clean, false);
-    own(env, silent, writeback, true);
+    own(env, silent, dirty, true, WAIT);
+    own(env, silent, clean, false, WAIT);
+    own(env, silent, writeback, true, WAIT);
     env.agent(silent).faults.write[writeback].beats = 1;
-    complete(env, silent, REQ_WRITEBACK_PARTIAL, writeback);
-    share(env, {silent, 6}, trigger);
+    complete(env, silent, REQ_WRITEBACK_PARTIAL, writeback, {}, WAIT);
+    share(env, {silent, 6}, trigger, WAIT);
     env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
-    complete(env, 7, REQ_READ_UNIQUE, trigger, {});
+    complete(env, 7, REQ_READ_UNIQUE, trigger, {}, WAIT);
     env.run(200);
     env.agent(silent).drop_withheld_data();
 
     for (uint64_t line : {dirty, clean, writeback}) {
-        const int read = complete(env, 8, REQ_READ_SHARED, line);
+        const int read = complete(env, 8, REQ_READ_SHARED, line, {}, WAIT);
         check(env, poisoned(request_of(env, 8, read).received), "line 0x%llx of the quarantined "
               "agent read back without poison", static_cast<unsigned long long>(line));
-        const int again = complete(env, 33, REQ_READ_NOSNP, line);
+        const int again = complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
         check(env, poisoned(request_of(env, 33, again).received), "line 0x%llx lost its poison "
               "after the first touch", static_cast<unsigned long long>(line));
     }
@@ -522,11 +463,11 @@ void test_late_answer_after_resend(Env& env) {
     ras_setup(env, timeout);
     Lines lines(800);
     const uint64_t line = lines.fresh();
-    share(env, {1, 2}, line);
+    share(env, {1, 2}, line, WAIT);
     env.agent(1).faults.delay_snoop(line, 0, timeout + 60);
     // long after the job ends at the timeout of attempt 1
     env.agent(1).faults.delay_snoop(line, 1, 4 * timeout + 100);
-    complete(env, 3, REQ_READ_UNIQUE, line);
+    complete(env, 3, REQ_READ_UNIQUE, line, {}, WAIT);
     check(env, env.model.resends == 1, "%d resends, expected one", env.model.resends);
 
     // reuse every home ID while the late answer is on its way
@@ -534,13 +475,13 @@ void test_late_answer_after_resend(Env& env) {
         std::vector<std::pair<int, int>> handles;
         for (int agent = 8; agent < 30; ++agent)
             handles.push_back({agent, start(env, agent, REQ_READ_SHARED, lines.fresh())});
-        for (auto [agent, h] : handles) wait_done(env, agent, h);
+        for (auto [agent, h] : handles) wait_done(env, agent, h, WAIT);
     }
     env.quiesce();
     check(env, env.model.late_answers_dropped == 1, "%d late answers dropped, expected one",
           env.model.late_answers_dropped);
     settle_and_check(env, "after the late answer");
-    complete(env, 33, REQ_READ_NOSNP, line);
+    complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
 }
 
 // The owner serves attempt 0 of a forward but its answer is late, and the resent forward
@@ -552,15 +493,15 @@ void test_dr09_resent_forward(Env& env) {
     for (int round = 0; round < 4; ++round) {
         const uint64_t line = lines.fresh();
         const int owner = 1 + round, requester = 10 + round;
-        own(env, owner, line, round % 2 == 0);
+        own(env, owner, line, round % 2 == 0, WAIT);
         env.agent(owner).faults.delay_snoop(line, 0, timeout + 80);
         const int op = round < 2 ? REQ_READ_SHARED : REQ_READ_UNIQUE;
-        const int handle = complete(env, requester, op, line);
+        const int handle = complete(env, requester, op, line, {}, WAIT);
         check(env, !poisoned(request_of(env, requester, handle).received), "poison after a "
               "resent forward");
         // the requester has its line before the timeout, the next request of the line
         // waits for the resent job to end
-        complete(env, 33, REQ_READ_NOSNP, line);
+        complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
         check(env, env.model.resends == round + 1, "%d resends after round %d",
               env.model.resends, round);
     }
@@ -570,14 +511,14 @@ void test_dr09_resent_forward(Env& env) {
     for (int round = 0; round < 2; ++round) {
         const uint64_t line = lines.fresh();
         const int owner = 5 + round, requester = 15 + round;
-        own(env, owner, line, round == 0);
+        own(env, owner, line, round == 0, WAIT);
         env.agent(owner).faults.hold[{line, 0}] = timeout + 60;
         const int duplicates = static_cast<int>(env.regs.counter(CNT_DUPLICATE_ANSWER));
-        complete(env, requester, REQ_READ_SHARED, line);
+        complete(env, requester, REQ_READ_SHARED, line, {}, WAIT);
         env.run(2 * timeout);
         check(env, static_cast<int>(env.regs.counter(CNT_DUPLICATE_ANSWER)) == duplicates + 1,
               "the NoCopy to attempt 0 after the served attempt 1 is not a duplicate");
-        complete(env, 33, REQ_READ_NOSNP, line);
+        complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
     }
     settle_and_check(env, "after the resent forwards");
 }
@@ -591,11 +532,11 @@ void test_model_forward_resend_nocopy_first(Env& env) {
     for (int round = 0; round < 2; ++round) {
         const uint64_t line = lines.fresh();
         const int owner = 1 + round, requester = 10 + round;
-        own(env, owner, line, round == 1);
+        own(env, owner, line, round == 1, WAIT);
         env.agent(owner).faults.hold[{line, 0}] = timeout + 40;
         env.agent(owner).faults.delay_snoop(line, 1, 100);
         const int before = env.model.forwards_no_copy;
-        complete(env, requester, REQ_READ_SHARED, line);
+        complete(env, requester, REQ_READ_SHARED, line, {}, WAIT);
         env.run(3 * timeout);
         check(env, env.model.resends == round + 1, "no resend in round %d", round);
         check(env, env.model.forwards_no_copy == before, "the NoCopy to attempt 0 settled the "
@@ -603,7 +544,7 @@ void test_model_forward_resend_nocopy_first(Env& env) {
         check(env, env.model.dir_state(line) == DIR_S &&
                    env.model.dir_presence(line) == (agent_bit(owner) | agent_bit(requester)),
               "directory after the resent forward is not S with owner and requester");
-        complete(env, 33, REQ_READ_NOSNP, line);
+        complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
     }
     settle_and_check(env, "at the end");
 }
@@ -615,14 +556,14 @@ void test_model_recall_resend_nocopy(Env& env) {
     for (int round = 0; round < 2; ++round) {
         const uint64_t line = lines.fresh();
         const int owner = 1 + round;
-        own(env, owner, line, true);
+        own(env, owner, line, true, WAIT);
         env.agent(owner).faults.delay_snoop(line, 0, timeout + 60);
         const LineData expected = env.golden.get(line);
-        const int handle = complete(env, 32 + round, REQ_READ_NOSNP, line);
+        const int handle = complete(env, 32 + round, REQ_READ_NOSNP, line, {}, WAIT);
         check(env, env.model.resends == round + 1, "no resend in round %d", round);
         check(env, request_of(env, 32 + round, handle).received.bytes == expected.bytes,
               "ReadNoSnp after a resent recall did not return the owner's data");
-        complete(env, 34, REQ_READ_NOSNP, line);
+        complete(env, 34, REQ_READ_NOSNP, line, {}, WAIT);
     }
     settle_and_check(env, "at the end");
 }
@@ -634,14 +575,14 @@ void test_model_forward_repeat_shared(Env& env) {
     for (int round = 0; round < 2; ++round) {
         const uint64_t line = lines.fresh();
         const int owner = 1 + round, requester = 10 + round;
-        own(env, owner, line, false);
+        own(env, owner, line, false, WAIT);
         env.agent(owner).faults.delay_snoop(line, 0, timeout + 100);
-        complete(env, requester, REQ_READ_SHARED, line);
+        complete(env, requester, REQ_READ_SHARED, line, {}, WAIT);
         env.run(3 * timeout);
         check(env, env.model.resends == round + 1, "no resend in round %d", round);
         check(env, env.agent(owner).state(line) == Agent::S, "owner left S after the repeated "
               "forward");
-        complete(env, 33, REQ_READ_NOSNP, line);
+        complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
     }
     settle_and_check(env, "at the end");
 }
@@ -653,17 +594,17 @@ void test_model_late_answer_owner_reuse(Env& env) {
     for (int round = 0; round < 2; ++round) {
         const uint64_t line = lines.fresh();
         const int owner = 1 + round, requester = 10 + round;
-        own(env, owner, line, false);
+        own(env, owner, line, false, WAIT);
         env.agent(owner).faults.delay_snoop(line, 0, timeout + 40);
         env.agent(owner).faults.delay_snoop(line, 1, 150);
-        complete(env, requester, REQ_READ_SHARED, line);
-        const int upgrade = complete(env, requester, REQ_CLEAN_UNIQUE, line);
+        complete(env, requester, REQ_READ_SHARED, line, {}, WAIT);
+        const int upgrade = complete(env, requester, REQ_CLEAN_UNIQUE, line, {}, WAIT);
         check(env, env.model.resends == round + 1, "no resend in round %d", round);
         check(env, env.agent(owner).state(line) == Agent::I, "the old owner keeps a copy after "
               "the CleanUnique");
         check(env, request_of(env, requester, upgrade).status == STATUS_OK, "CleanUnique status "
               "%d", request_of(env, requester, upgrade).status);
-        complete(env, 33, REQ_READ_NOSNP, line);
+        complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
     }
     settle_and_check(env, "at the end");
 }
@@ -675,7 +616,7 @@ void test_model_late_answer_owner_reuse(Env& env) {
 std::vector<std::pair<int, int>> fill_while_quarantining(Env& env, Lines& lines, int silent,
                                                          int& upgrade) {
     const uint64_t trigger = lines.fresh();
-    share(env, {silent, 21}, trigger);
+    share(env, {silent, 21}, trigger, WAIT);
     env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
     upgrade = start(env, 20, REQ_READ_UNIQUE, trigger);
     std::vector<std::pair<int, int>> handles;
@@ -797,15 +738,15 @@ void test_quarantined_requests(Env& env) {
     Lines lines(1600);
     const int silent = 6;
     const uint64_t trigger = lines.fresh();
-    share(env, {silent, 10}, trigger);
+    share(env, {silent, 10}, trigger, WAIT);
     env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
-    complete(env, 9, REQ_READ_UNIQUE, trigger);
+    complete(env, 9, REQ_READ_UNIQUE, trigger, {}, WAIT);
     check(env, env.agent(silent).quarantined, "the agent was not quarantined");
     env.run(200);
 
     const uint64_t line = lines.fresh();
     for (int op : {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_EVICT, REQ_WRITE_NOSNP}) {
-        const int handle = complete(env, silent, op, line);
+        const int handle = complete(env, silent, op, line, {}, WAIT);
         const auto& request = request_of(env, silent, handle);
         check(env, request.status == STATUS_ERROR && request.last_rsp == RSP_COMP,
               "%s of a quarantined agent ended with %d status %d", req_op_name(op),
@@ -824,7 +765,7 @@ void test_quarantined_requests(Env& env) {
 
     release_agent(env, silent);
     settle_and_check(env, "after the release");
-    const int handle = complete(env, silent, REQ_READ_SHARED, line);
+    const int handle = complete(env, silent, REQ_READ_SHARED, line, {}, WAIT);
     check(env, request_of(env, silent, handle).status == STATUS_OK &&
                    request_of(env, silent, handle).got_data,
           "a released agent is not served");
@@ -840,9 +781,9 @@ void test_watchdog_withheld_beat(Env& env) {
 
     // a writeback whose second beat is held back, then released too late
     const uint64_t line = lines.fresh();
-    own(env, 3, line, true);
+    own(env, 3, line, true, WAIT);
     env.agent(3).faults.write[line].beats = 1;
-    const int handle = complete(env, 3, REQ_WRITEBACK_FULL, line);
+    const int handle = complete(env, 3, REQ_WRITEBACK_FULL, line, {}, WAIT);
     env.model.write_data_withheld(line);
     const auto& writeback = request_of(env, 3, handle);
     env.run(period / 2);
@@ -860,7 +801,7 @@ void test_watchdog_withheld_beat(Env& env) {
     }
     env.run(100);
     settle_and_check(env, "after the watchdog on a writeback");
-    const int read = complete(env, 8, REQ_READ_SHARED, line);
+    const int read = complete(env, 8, REQ_READ_SHARED, line, {}, WAIT);
     check(env, poisoned(env.agent(8).request(read).received), "a writeback cut by the watchdog "
           "read back without poison");
 
@@ -876,7 +817,7 @@ void test_watchdog_withheld_beat(Env& env) {
     check(env, request_of(env, 33, write).status == STATUS_ERROR, "WriteNoSnp cut by the "
           "watchdog completed with status %d", request_of(env, 33, write).status);
     settle_and_check(env, "after the watchdog on a WriteNoSnp");
-    const int check_read = complete(env, 34, REQ_READ_NOSNP, other);
+    const int check_read = complete(env, 34, REQ_READ_NOSNP, other, {}, WAIT);
     check(env, poisoned(request_of(env, 34, check_read).received), "a WriteNoSnp cut by the "
           "watchdog read back without poison");
     reg_write(env, REG_IRQ_STATUS, 1u << IRQ_WATCHDOG);
@@ -890,7 +831,7 @@ constexpr uint32_t SCRUB_INTERVAL = 16;
 void scrub_flip(Env& env, int bits) {
     env.check_irq = false;
     Lines lines(1800);
-    for (int k = 0; k < 8; ++k) own(env, k, lines.fresh(), k % 2);
+    for (int k = 0; k < 8; ++k) own(env, k, lines.fresh(), k % 2, WAIT);
     env.quiesce();
 
     // the flips land on the next reads of one row, which only the scrubber reads here
@@ -944,7 +885,7 @@ void scrub_flip(Env& env, int bits) {
     reg_write(env, REG_CTRL, 0);
     settle_and_check(env, "after more scrubbing");
     for (int k = 0; k < 8; ++k)
-        complete(env, 20 + k, REQ_READ_SHARED, line_at((1800 + 41 * k) % SETS, 3));
+        complete(env, 20 + k, REQ_READ_SHARED, line_at((1800 + 41 * k) % SETS, 3), {}, WAIT);
 }
 
 void test_scrub_single_flip(Env& env) { scrub_flip(env, 1); }

@@ -1,69 +1,31 @@
 // Victim engine and broadcast-set tests
 #include <algorithm>
-#include <cstdarg>
 #include <cstdio>
 
 #include "env.h"
 #include "flip_plan.h"
+#include "test_steps.h"
 #include "tests.h"
 
 namespace lhn {
 
 namespace {
 
+using steps::after;
+using steps::check;
+using steps::complete;
+using steps::line_in_set;
+using steps::own;
+using steps::start;
+using steps::wait_done;
+
+constexpr uint64_t WAIT = 8000;  // cycles a request may take in these tests
+
 constexpr int HOLD = 1000000;  // answer delay that only a release ends
 constexpr int BCAST_SET0 = 0x0a0;
 constexpr int BCAST_MODE = 0x0c4;
 constexpr uint32_t BCAST_MODE_ON = 1u << 0;
 constexpr uint32_t BCAST_VALID = 1u << 31;
-
-uint64_t line_in_set(int set, int index) {
-    return (static_cast<uint64_t>(index + 1) << 15) | (static_cast<uint64_t>(set) << 4);
-}
-
-void check(Env& env, bool condition, const char* format, ...)
-    __attribute__((format(printf, 3, 4)));
-
-void check(Env& env, bool condition, const char* format, ...) {
-    if (condition) return;
-    char text[400];
-    va_list args;
-    va_start(args, format);
-    std::vsnprintf(text, sizeof text, format, args);
-    va_end(args);
-    env.report.error("check failed: %s", text);
-}
-
-int start(Env& env, int agent, int op, uint64_t line, const IssueOptions& options = {}) {
-    const int handle = env.agent(agent).issue(op, line, options);
-    if (handle < 0) throw TestAbort("issue refused");
-    return handle;
-}
-
-void wait_done(Env& env, int agent, int handle, uint64_t limit = 8000) {
-    char what[120];
-    const auto& request = env.agent(agent).request(handle);
-    std::snprintf(what, sizeof what, "%s of agent %d line 0x%llx", req_op_name(request.op), agent,
-                  static_cast<unsigned long long>(request.line));
-    env.run_until([&] { return env.agent(agent).done(handle); }, limit, what);
-}
-
-int complete(Env& env, int agent, int op, uint64_t line, const IssueOptions& options = {}) {
-    const int handle = start(env, agent, op, line, options);
-    wait_done(env, agent, handle);
-    return handle;
-}
-
-void own(Env& env, int agent, uint64_t line, bool dirty) {
-    complete(env, agent, REQ_READ_UNIQUE, line);
-    if (dirty) env.agent(agent).store_random(line);
-}
-
-IssueOptions after(Env& env, uint64_t cycles) {
-    IssueOptions options;
-    options.not_before = env.now + cycles;
-    return options;
-}
 
 // Answers to snoops of a line wait until released, so the snooping tracker or victim
 // entry stays busy.
@@ -96,7 +58,8 @@ std::vector<uint64_t> set_lines(int set, int first, int count) {
 
 // Line k of the set is owned by agent k, dirty when asked.
 void fill_owned(Env& env, const std::vector<uint64_t>& lines, bool dirty) {
-    for (size_t k = 0; k < lines.size(); ++k) own(env, static_cast<int>(k % 16), lines[k], dirty);
+    for (size_t k = 0; k < lines.size(); ++k)
+        own(env, static_cast<int>(k % 16), lines[k], dirty, WAIT);
 }
 
 // A forward to a held owner keeps the line's tracker, and so its way, busy. Owners are
@@ -136,7 +99,7 @@ std::vector<uint64_t> fill_victim_buffer(Env& env, int first_set) {
     for (int s = 0; s < VICTIMS; ++s)
         misses.push_back({20 + s, start(env, 20 + s, REQ_READ_SHARED,
                                         line_in_set(first_set + 7 * s, WAYS + 1))});
-    for (auto [agent, handle] : misses) wait_done(env, agent, handle);
+    for (auto [agent, handle] : misses) wait_done(env, agent, handle, WAIT);
     env.run_until([&] { return env.model.victims - before >= VICTIMS; }, 4000,
                   "eight victim entries to start");
     return held;
@@ -159,7 +122,7 @@ void plan_flips(Env& env, int set, const std::vector<int>& entries) {
 // that has no entry, which also makes none.
 void trigger_flips(Env& env, int set, int agent, int index) {
     const size_t done_before = flip_plans.finished.size();
-    complete(env, agent, REQ_READ_NOSNP, line_in_set(set, index));
+    complete(env, agent, REQ_READ_NOSNP, line_in_set(set, index), {}, WAIT);
     auto started = [&] {
         return flip_plans.finished.size() > done_before ||
                (!flip_plans.plans.empty() && flip_plans.plans.front().next > 0);
@@ -203,8 +166,8 @@ void victim_behind(Env& env, int first_set, bool shared_victim, const std::vecto
         const uint64_t victim = lines[v];
         const int owner = static_cast<int>(v % 16);
         if (shared_victim) {
-            complete(env, 30, REQ_READ_SHARED, victim);
-            complete(env, 31, REQ_READ_SHARED, victim);
+            complete(env, 30, REQ_READ_SHARED, victim, {}, WAIT);
+            complete(env, 31, REQ_READ_SHARED, victim, {}, WAIT);
         }
         std::vector<size_t> others;
         for (size_t k = 0; k < lines.size(); ++k)
@@ -223,8 +186,8 @@ void victim_behind(Env& env, int first_set, bool shared_victim, const std::vecto
         }
         const int miss = start(env, 31, REQ_READ_UNIQUE, line_in_set(set, WAYS + round));
         const int request = start(env, requester, op, victim, behind);
-        wait_done(env, 31, miss);
-        wait_done(env, requester, request);
+        wait_done(env, 31, miss, WAIT);
+        wait_done(env, requester, request, WAIT);
         const uint64_t gap = env.agent(requester).request(request).accept_cycle -
                              env.agent(31).request(miss).accept_cycle;
         env.report.info("round %d: %s of V accepted %llu cycles after the miss", round,
@@ -241,7 +204,7 @@ void victim_behind(Env& env, int first_set, bool shared_victim, const std::vecto
               victim_snoops(env.agent(owner), victim));
         release_all(env, lines);
         env.quiesce();
-        complete(env, 33, REQ_READ_NOSNP, victim);
+        complete(env, 33, REQ_READ_NOSNP, victim, {}, WAIT);
     }
 }
 
@@ -270,9 +233,9 @@ void test_model_victim_bypass_chain(Env& env) {
         const int second = start(env, 30, REQ_READ_SHARED, lines[1], after(env, 1));
         const int third = start(env, 31, round % 2 ? REQ_READ_UNIQUE : REQ_READ_SHARED,
                                 lines[0], after(env, 2));
-        wait_done(env, 2, miss);
-        wait_done(env, 30, second);
-        wait_done(env, 31, third);
+        wait_done(env, 2, miss, WAIT);
+        wait_done(env, 30, second, WAIT);
+        wait_done(env, 31, third, WAIT);
         const int evicted = victim_snoops(env.agent(0), lines[0]) +
                             victim_snoops(env.agent(1), lines[1]);
         // when B goes first, its second lookup misses and may evict V as well
@@ -297,12 +260,12 @@ void test_victim_keeps_poison(Env& env) {
             if (k != 5) others.push_back(k);
         make_busy(env, lines, others);
 
-        complete(env, 31, REQ_READ_UNIQUE, line_in_set(set, WAYS + round));
+        complete(env, 31, REQ_READ_UNIQUE, line_in_set(set, WAYS + round), {}, WAIT);
         env.run_until([&] { return victim_snoops(env.agent(5), victim) > 0; }, 2000,
                       "the victim's recall");
         release_all(env, lines);
         env.quiesce();
-        const int read = complete(env, 33, REQ_READ_NOSNP, victim);
+        const int read = complete(env, 33, REQ_READ_NOSNP, victim, {}, WAIT);
         const LineData& data = env.agent(33).request(read).received;
         check(env, data.poison[beat] && !data.poison[1 - beat], "round %d: read after the "
               "victim has poison %d/%d, expected beat %d only", round, data.poison[0],
@@ -323,8 +286,8 @@ void test_dr06_victim_buffer_full(Env& env) {
     const auto first = set_lines(600, 0, WAYS);
     const auto second = set_lines(601, 0, WAYS);
     for (size_t k = 0; k < WAYS; ++k) {
-        own(env, static_cast<int>(16 + k), first[k], k % 3 == 0);
-        own(env, static_cast<int>(16 + k), second[k], k % 3 == 1);
+        own(env, static_cast<int>(16 + k), first[k], k % 3 == 0, WAIT);
+        own(env, static_cast<int>(16 + k), second[k], k % 3 == 1, WAIT);
     }
     // the older miss's own victim must stay busy too, or its entry frees at once
     for (uint64_t line : first) hold(env, line);
@@ -339,12 +302,12 @@ void test_dr06_victim_buffer_full(Env& env) {
 
     // one entry frees: it is held for the older replay
     release_all(env, set_lines(700, 0, WAYS));
-    wait_done(env, 1, older);
+    wait_done(env, 1, older, WAIT);
     env.run(300);
     check(env, !env.agent(2).done(younger), "the younger replay completed with one victim "
           "entry freed, which was held for the older one");
     release_all(env, set_lines(707, 0, WAYS));
-    wait_done(env, 2, younger);
+    wait_done(env, 2, younger, WAIT);
     release_all(env, first);
     release_all(env, held);
     env.quiesce();
@@ -352,14 +315,15 @@ void test_dr06_victim_buffer_full(Env& env) {
 
 void test_model_full_victim_replay(Env& env) {
     const auto lines = set_lines(620, 0, WAYS);
-    for (size_t k = 0; k < WAYS; ++k) own(env, static_cast<int>(16 + k), lines[k], k % 2 == 0);
+    for (size_t k = 0; k < WAYS; ++k)
+        own(env, static_cast<int>(16 + k), lines[k], k % 2 == 0, WAIT);
     const auto held = fill_victim_buffer(env, 720);
     const int miss = start(env, 3, REQ_READ_SHARED, line_in_set(620, WAYS + 1));
     env.run(300);
     check(env, !env.agent(3).done(miss), "the miss completed while every victim entry was busy");
     const uint64_t freed = env.now;
     release_all(env, set_lines(720, 0, WAYS));
-    wait_done(env, 3, miss);
+    wait_done(env, 3, miss, WAIT);
     env.report.info("the replayed miss completed %llu cycles after one victim entry was "
                     "released", static_cast<unsigned long long>(env.now - freed));
     release_all(env, held);
@@ -379,7 +343,7 @@ void test_model_replay_free_in_flight(Env& env) {
         env.run_until([&] { return env.agent(0).accepted(miss); }, 2000, "the miss accepted");
         env.run(static_cast<uint64_t>(round));
         release_all(env, lines);
-        wait_done(env, 0, miss);
+        wait_done(env, 0, miss, WAIT);
         env.quiesce();
     }
 }
@@ -390,19 +354,19 @@ void test_model_reservation_released(Env& env) {
     const auto first = set_lines(640, 0, WAYS);
     const auto second = set_lines(641, 0, WAYS);
     for (size_t k = 0; k < WAYS; ++k) {
-        own(env, static_cast<int>(16 + k), first[k], false);
-        own(env, static_cast<int>(16 + k), second[k], true);
+        own(env, static_cast<int>(16 + k), first[k], false, WAIT);
+        own(env, static_cast<int>(16 + k), second[k], true, WAIT);
     }
     const auto held = fill_victim_buffer(env, 740);
     const int older = start(env, 1, REQ_READ_SHARED, line_in_set(640, WAYS + 3));
     env.run(60);
     const int younger = start(env, 2, REQ_READ_SHARED, line_in_set(641, WAYS + 3));
     env.run(200);
-    complete(env, 16, REQ_EVICT, first[0]);
+    complete(env, 16, REQ_EVICT, first[0], {}, WAIT);
     env.run(100);
     release_all(env, set_lines(740, 0, WAYS));
-    wait_done(env, 1, older);
-    wait_done(env, 2, younger);
+    wait_done(env, 1, older, WAIT);
+    wait_done(env, 2, younger, WAIT);
     release_all(env, held);
     env.quiesce();
 }
@@ -436,13 +400,13 @@ void test_victim_dirty_owner_writeback_in_flight(Env& env) {
         }
         env.run(300);
         release_all(env, lines);
-        wait_done(env, 0, writeback);
-        wait_done(env, 31, miss);
+        wait_done(env, 0, writeback, WAIT);
+        wait_done(env, 31, miss, WAIT);
         if (victim_snoops(env.agent(0), victim) > 0 &&
             env.agent(0).request(writeback).last_rsp == RSP_COMP)
             ++met;
         env.quiesce();
-        complete(env, 33, REQ_READ_NOSNP, victim);
+        complete(env, 33, REQ_READ_NOSNP, victim, {}, WAIT);
     }
     env.report.info("%d of 16 writebacks met the victim's recall", met);
     check(env, met > 0, "no writeback met the victim's recall, so the case was not reached");
@@ -453,7 +417,7 @@ void test_victim_buffer_full_same_set_stream(Env& env) {
     const int set = 660;
     const auto lines = set_lines(set, 0, WAYS);
     for (size_t k = 0; k < WAYS; ++k)
-        own(env, static_cast<int>(16 + k), lines[k], k % 2 == 1);
+        own(env, static_cast<int>(16 + k), lines[k], k % 2 == 1, WAIT);
     const auto held = fill_victim_buffer(env, 760);
 
     std::vector<std::pair<int, int>> stream;
@@ -466,7 +430,8 @@ void test_victim_buffer_full_same_set_stream(Env& env) {
     env.run(400);
     release_all(env, held);
     for (auto [agent, handle] : stream) wait_done(env, agent, handle, 20000);
-    for (int k = 0; k < WAYS + 24; ++k) complete(env, 34, REQ_READ_NOSNP, line_in_set(set, k));
+    for (int k = 0; k < WAYS + 24; ++k)
+        complete(env, 34, REQ_READ_NOSNP, line_in_set(set, k), {}, WAIT);
     env.quiesce();
 }
 
@@ -489,8 +454,8 @@ void test_victim_evicts_waiting_atomic(Env& env) {
         atomic.offset = 8;
         const int miss = start(env, 31, REQ_READ_SHARED, line_in_set(set, WAYS + 1));
         const int handle = start(env, 32, REQ_ATOMIC, victim, atomic);
-        wait_done(env, 31, miss);
-        wait_done(env, 32, handle);
+        wait_done(env, 31, miss, WAIT);
+        wait_done(env, 32, handle, WAIT);
         const auto& request = env.agent(32).request(handle);
         check(env, request.status == STATUS_OK, "round %d: atomic on the evicted line "
               "completed with status %d", round, request.status);
@@ -500,7 +465,7 @@ void test_victim_evicts_waiting_atomic(Env& env) {
         env.quiesce();
 
         // read the line back so that it leaves the line cache before memory is compared
-        complete(env, 33, REQ_READ_NOSNP, victim);
+        complete(env, 33, REQ_READ_NOSNP, victim, {}, WAIT);
         env.quiesce();
         check(env, !env.model.line_cached(victim), "round %d: line 0x%llx still in the line "
               "cache after a read", round, static_cast<unsigned long long>(victim));
@@ -516,14 +481,14 @@ void test_r4_broadcast_includes_requester(Env& env) {
     const uint64_t written = line_in_set(set, 0);
     const uint64_t read_own = line_in_set(set, 1);
     const uint64_t merged = line_in_set(set, 2);
-    own(env, 0, written, true);
-    own(env, 1, read_own, true);
-    own(env, 2, merged, true);
+    own(env, 0, written, true, WAIT);
+    own(env, 1, read_own, true, WAIT);
+    own(env, 2, merged, true, WAIT);
 
     plan_flips(env, set, all_entries());
     trigger_flips(env, set, 34, 5);
 
-    const int writeback = complete(env, 0, REQ_WRITEBACK_FULL, written);
+    const int writeback = complete(env, 0, REQ_WRITEBACK_FULL, written, {}, WAIT);
     int own_snoops = 0;
     for (const Snp& snp : env.agent(0).snoops_seen)
         if (snp.line == written && snp.owner < TRACKERS) ++own_snoops;
@@ -533,7 +498,7 @@ void test_r4_broadcast_includes_requester(Env& env) {
           "the writeback got %s after its requester gave its data to the broadcast",
           rsp_op_name(env.agent(0).request(writeback).last_rsp));
 
-    complete(env, 1, REQ_READ_NOSNP, read_own);
+    complete(env, 1, REQ_READ_NOSNP, read_own, {}, WAIT);
     check(env, env.agent(1).state(read_own) == Agent::I, "ReadNoSnp left its requester's own "
           "dirty copy in place");
 
@@ -541,11 +506,11 @@ void test_r4_broadcast_includes_requester(Env& env) {
     write.given_data = true;
     for (auto& byte : write.data.bytes) byte = static_cast<uint8_t>(env.rng.next());
     write.mask = {0x0000ffffu, 0x00000000u};
-    complete(env, 32, REQ_WRITE_NOSNP, merged, write);
+    complete(env, 32, REQ_WRITE_NOSNP, merged, write, WAIT);
 
-    complete(env, 33, REQ_READ_NOSNP, written);
-    complete(env, 33, REQ_READ_NOSNP, read_own);
-    complete(env, 33, REQ_READ_NOSNP, merged);
+    complete(env, 33, REQ_READ_NOSNP, written, {}, WAIT);
+    complete(env, 33, REQ_READ_NOSNP, read_own, {}, WAIT);
+    complete(env, 33, REQ_READ_NOSNP, merged, {}, WAIT);
     env.report.info("%d broadcasts, %d with the requester", env.model.broadcasts,
                     env.model.broadcasts_with_requester);
     check(env, env.model.broadcasts_with_requester >= 3, "%d broadcasts included their "
@@ -559,10 +524,10 @@ void test_dir_two_bit_flip_with_traffic(Env& env) {
     footprint = set_lines(set, 0, WAYS + 8);
     for (int k = 0; k < WAYS; ++k) {
         if (k % 3 == 0) {
-            complete(env, k, REQ_READ_SHARED, footprint[k]);
-            complete(env, k + 16, REQ_READ_SHARED, footprint[k]);
+            complete(env, k, REQ_READ_SHARED, footprint[k], {}, WAIT);
+            complete(env, k + 16, REQ_READ_SHARED, footprint[k], {}, WAIT);
         } else {
-            own(env, k, footprint[k], k % 3 == 1);
+            own(env, k, footprint[k], k % 3 == 1, WAIT);
         }
     }
     for (int index = 0; index < AGENTS; ++index) {
@@ -593,10 +558,10 @@ void test_dir_uncorrectable_in_flight(Env& env) {
     const auto lines = set_lines(set, 0, WAYS);
     for (int k = 0; k < WAYS; ++k) {
         if (k >= 8 && k < 12) {
-            complete(env, k, REQ_READ_SHARED, lines[k]);
-            complete(env, k + 4, REQ_READ_SHARED, lines[k]);
+            complete(env, k, REQ_READ_SHARED, lines[k], {}, WAIT);
+            complete(env, k + 4, REQ_READ_SHARED, lines[k], {}, WAIT);
         } else {
-            own(env, k, lines[k], k < 14);
+            own(env, k, lines[k], k < 14, WAIT);
         }
     }
     for (uint64_t line : lines) hold(env, line);
@@ -622,11 +587,11 @@ void test_dir_uncorrectable_in_flight(Env& env) {
     for (auto [agent, handle] : flight) wait_done(env, agent, handle, 20000);
     env.quiesce();
 
-    for (int k = 0; k < WAYS; ++k) complete(env, 33, REQ_READ_NOSNP, lines[k]);
+    for (int k = 0; k < WAYS; ++k) complete(env, 33, REQ_READ_NOSNP, lines[k], {}, WAIT);
     for (int k = 0; k < WAYS; ++k) {
-        complete(env, 30, REQ_READ_UNIQUE, lines[k]);
+        complete(env, 30, REQ_READ_UNIQUE, lines[k], {}, WAIT);
         env.agent(30).store_random(lines[k]);
-        complete(env, 30, REQ_WRITEBACK_FULL, lines[k]);
+        complete(env, 30, REQ_WRITEBACK_FULL, lines[k], {}, WAIT);
     }
     env.report.info("%d broadcasts in the set", env.model.broadcasts_per_set[set]);
 }
@@ -639,7 +604,7 @@ void test_global_broadcast_mode(Env& env) {
     std::vector<int> sets;
     for (int k = 0; k < 9; ++k) sets.push_back(first + 3 * k);
     for (int k = 0; k < 9; ++k) {
-        own(env, k, line_in_set(sets[k], 0), true);
+        own(env, k, line_in_set(sets[k], 0), true, WAIT);
         plan_flips(env, sets[k], {k % WAYS});
         trigger_flips(env, sets[k], 32 + k % 4, 4);
     }
@@ -667,13 +632,14 @@ void test_global_broadcast_mode(Env& env) {
 
     // a miss in a set with no error broadcasts
     const int plain = 1900;
-    complete(env, 20, REQ_READ_UNIQUE, line_in_set(plain, 0));
+    complete(env, 20, REQ_READ_UNIQUE, line_in_set(plain, 0), {}, WAIT);
     check(env, env.model.broadcasts_per_set[plain] == 1, "a miss in set %d made %d broadcasts "
           "in broadcast mode, expected 1", plain, env.model.broadcasts_per_set[plain]);
 
     // flush, clear the table, wait for the rewrites, then leave the mode
-    for (int k = 0; k < 9; ++k) complete(env, k, REQ_WRITEBACK_FULL, line_in_set(sets[k], 0));
-    complete(env, 20, REQ_EVICT, line_in_set(plain, 0));
+    for (int k = 0; k < 9; ++k)
+        complete(env, k, REQ_WRITEBACK_FULL, line_in_set(sets[k], 0), {}, WAIT);
+    complete(env, 20, REQ_EVICT, line_in_set(plain, 0), {}, WAIT);
     env.quiesce();
     for (int k = 0; k < 8; ++k) env.apb_write(BCAST_SET0 + 4 * k, 0);
     env.run(40);
@@ -695,11 +661,11 @@ void test_global_broadcast_mode(Env& env) {
 
     const int quiet = 1950;
     const int before = env.model.broadcasts;
-    complete(env, 21, REQ_READ_UNIQUE, line_in_set(quiet, 0));
-    complete(env, 22, REQ_READ_SHARED, line_in_set(sets[0], 1));
+    complete(env, 21, REQ_READ_UNIQUE, line_in_set(quiet, 0), {}, WAIT);
+    complete(env, 22, REQ_READ_SHARED, line_in_set(sets[0], 1), {}, WAIT);
     check(env, env.model.broadcasts == before, "a lookup broadcast after broadcast mode and the "
           "table were cleared");
-    complete(env, 23, REQ_READ_SHARED, line_in_set(sets[8], 2));
+    complete(env, 23, REQ_READ_SHARED, line_in_set(sets[8], 2), {}, WAIT);
     check(env, env.model.broadcasts_per_set[sets[8]] >= 1, "the ninth set, whose way never "
           "entered the table, did not broadcast");
 }
