@@ -277,6 +277,16 @@ hook.
      - The evicted line is held dirty with one beat poisoned. The victim's memory
        write carries ``WUSER`` on that beat, and a later read gets poison on that beat
        only.
+   * - ``victim_quarantined_owner``
+     - Three victims meet a quarantined agent. An O line whose owner was quarantined
+       before the miss is lost: no recall, one memory write of the whole line with
+       ``WUSER`` on both beats, ``LOST_LINE_COUNT`` up by one and a lost-line entry in
+       ``RECOVERY_LOG`` under a victim home ID. An O line whose owner loses all four
+       attempts of the victim's recall is written the same way, no earlier than the
+       last timeout, and counts one quarantine and no lost line. An S line invalidates
+       only its sharers that are not quarantined and writes nothing. The other ways
+       are held by reads that keep their CompAck back, so no snoop but the victim's
+       can time out. Both O lines read back poisoned, the S line clean.
    * - ``victim_evicts_waiting_atomic``
      - An atomic on a dirty line follows the miss that evicts the line by one to four
        cycles. It must complete with AtomicResult and status OK. Its old value is

@@ -317,7 +317,9 @@ void HomeModel::on_din(const DinLine& din, uint64_t line, bool expected_by_sende
 }
 
 void HomeModel::on_mem_write(const MemWrite& write) {
-    rec(write.line).seen_writes.push_back(write);
+    LineRec& line = rec(write.line);
+    lost_victim(line);
+    line.seen_writes.push_back(write);
     match_writes(write.line);
 }
 
@@ -1155,7 +1157,6 @@ void HomeModel::check_lost_timing(const Txn& txn, uint64_t cycle, const char* wh
 void HomeModel::quarantine(int agent) {
     owed_[agent][0] = owed_[agent][1] = 0;
     granted_[agent][0] = granted_[agent][1] = 0;
-    const uint64_t timeout = ras().snoop_timeout();
     ras().quarantine(agent);
     ras().raise(IRQ_QUARANTINE);
 
@@ -1175,32 +1176,39 @@ void HomeModel::quarantine(int agent) {
     for (uint64_t addr : undecided) drain(addr);
     quarantined_.insert(agent);
     quarantine_cycle_[agent] = now_;
-    for (auto& [key, owned] : by_key_) {
-        Txn& txn = *owned;
-        auto snooped = txn.snoops.find(agent);
-        if (snooped != txn.snoops.end() && txn.snooped.count(agent) &&
-            txn.answers[agent] == A_NONE) {
-            txn.answers[agent] = A_LOST;
-            txn.waiter_lost = true;
-            if (txn.tries[agent].sent == 4) {
-                // the job whose last timeout found the agent silent
-                txn.expired = true;
-                txn.lost_after = std::max(txn.lost_after, txn.round_end[3] + timeout);
-                ras().count(CNT_QUARANTINE);
-                ras().log(REG_REQ_ERR_LOG,
-                          RasRegs::req_log(REQ_ERR_AGENT_QUARANTINED, agent, txn.home_id));
-            }
-            if (is_forward(snooped->second) || snooped->second == SNP_RECALL)
-                txn.lost_line = true;
-            if (!is_forward(snooped->second) && snooped->second != SNP_RECALL)
-                golden_.taint(txn.line);
-        }
-        if (txn.req.src == agent && (txn.kind == K_WB_DBID || txn.kind == K_WRITE_NOSNP) &&
-            txn.looked_up && !txn.write_seen)
-            txn.write_lost = true;
-        if (txn.waiter_lost || txn.write_lost) watch_.insert(txn.line);
-    }
+    for (auto& [key, owned] : by_key_) mark_lost(*owned, agent);
+    for (auto& [addr, line] : lines_)
+        for (Txn* txn : line.order)
+            if (txn->victim) mark_lost(*txn, agent);
     tick();
+}
+
+// The job of a request or victim entry waits on an agent that has just been quarantined.
+void HomeModel::mark_lost(Txn& txn, int agent) {
+    const uint64_t timeout = ras().snoop_timeout();
+    auto snooped = txn.snoops.find(agent);
+    if (snooped != txn.snoops.end() && txn.snooped.count(agent) &&
+        txn.answers[agent] == A_NONE) {
+        txn.answers[agent] = A_LOST;
+        txn.waiter_lost = true;
+        if (txn.tries[agent].sent == 4) {
+            // the job whose last timeout found the agent silent
+            txn.expired = true;
+            txn.lost_after = std::max(txn.lost_after, txn.round_end[3] + timeout);
+            ras().count(CNT_QUARANTINE);
+            ras().log(REG_REQ_ERR_LOG,
+                      RasRegs::req_log(REQ_ERR_AGENT_QUARANTINED, agent, txn.home_id));
+        }
+        if (is_forward(snooped->second) || snooped->second == SNP_RECALL)
+            txn.lost_line = true;
+        if (!is_forward(snooped->second) && snooped->second != SNP_RECALL)
+            golden_.taint(txn.line);
+    }
+    if (!txn.victim && txn.req.src == agent &&
+        (txn.kind == K_WB_DBID || txn.kind == K_WRITE_NOSNP) && txn.looked_up &&
+        !txn.write_seen)
+        txn.write_lost = true;
+    if (txn.waiter_lost || txn.write_lost) watch_.insert(txn.line);
 }
 
 void HomeModel::tick() {
@@ -1297,21 +1305,7 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         line.expected_writes.push_back(write);
         match_writes(txn->line);
     }
-    for (auto& [agent, tries] : txn->tries)
-        for (int attempt = 0; attempt < tries.sent; ++attempt)
-            if (!tries.answered.count(attempt) && !quarantined(agent)) {
-                if (txn->home_id >= 0) orphans_.insert({txn->home_id, agent, attempt});
-                txn->expired = true;
-            }
-    if (txn->rounds > 1 || txn->expired) {
-        // every timeout up to attempt 3 when the job ran out, otherwise those that expired
-        // before its last answer
-        const uint64_t end = txn->expired ? hold_until(*txn) : txn->answered_cycle;
-        const int timeouts = txn->rounds - 1 + expiries_before(*txn, end);
-        ras().count(CNT_RESEND, static_cast<uint64_t>(txn->rounds - 1));
-        ras().count(CNT_SNOOP_TIMEOUT, static_cast<uint64_t>(timeouts));
-        if (timeouts) ras().raise(IRQ_SNOOP_TIMEOUT);
-    }
+    count_resends(*txn);
 
     // the write takes effect at its place in the line's order
     if (txn->kind == K_WRITE_NOSNP) {
@@ -1331,6 +1325,26 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
     if (atomic) settle_exits(line);
 }
 
+// Attempts left unanswered become orphans, and the job's resends and timeouts are
+// counted when it ends.
+void HomeModel::count_resends(Txn& txn) {
+    for (auto& [agent, tries] : txn.tries)
+        for (int attempt = 0; attempt < tries.sent; ++attempt)
+            if (!tries.answered.count(attempt) && !quarantined(agent)) {
+                if (txn.home_id >= 0) orphans_.insert({txn.home_id, agent, attempt});
+                txn.expired = true;
+            }
+    if (txn.rounds > 1 || txn.expired) {
+        // every timeout up to attempt 3 when the job ran out, otherwise those that expired
+        // before its last answer
+        const uint64_t end = txn.expired ? hold_until(txn) : txn.answered_cycle;
+        const int timeouts = txn.rounds - 1 + expiries_before(txn, end);
+        ras().count(CNT_RESEND, static_cast<uint64_t>(txn.rounds - 1));
+        ras().count(CNT_SNOOP_TIMEOUT, static_cast<uint64_t>(timeouts));
+        if (timeouts) ras().raise(IRQ_SNOOP_TIMEOUT);
+    }
+}
+
 void HomeModel::match_writes(uint64_t line_addr) {
     LineRec& line = rec(line_addr);
     while (true) {
@@ -1340,6 +1354,11 @@ void HomeModel::match_writes(uint64_t line_addr) {
         const MemWrite seen = line.seen_writes.front();
         line.expected_writes.pop_front();
         line.seen_writes.pop_front();
+        if (seen.cycle < expected.not_before)
+            report_.error("memory write (%s) line 0x%llx %llu cycles before the last timeout "
+                          "of its quarantined agent expired", expected.cause.c_str(),
+                          static_cast<unsigned long long>(line_addr),
+                          static_cast<unsigned long long>(expected.not_before - seen.cycle));
         if (expected.superset) {
             check_superset_write(line_addr, expected, seen);
             continue;

@@ -261,6 +261,7 @@ private:
         bool any_bytes = false;  // a poisoned line whose bytes are not defined
         // strobes may be any superset of strb, every strobed byte must match data
         bool superset = false;
+        uint64_t not_before = 0;  // a write of a lost line waits for the last timeout
     };
 
     // the line's value after each atomic executed on it in the line cache
@@ -336,6 +337,7 @@ private:
     bool broadcast_snoop(LineRec& line, Txn& txn, const Snp& snp, uint64_t cycle);
     void settle_broadcast(LineRec& line, Txn& txn, bool broadcast);
     void retire_victim(LineRec& line, Txn* txn);
+    bool lost_victim(LineRec& line);
     void enqueue(uint64_t line, const Event& event);
     std::string name(const Txn& txn) const;
 
@@ -379,6 +381,8 @@ private:
     int expiries_before(const Txn& txn, uint64_t cycle) const;
     void settle(Txn& txn, int agent, Answer answer, uint64_t cycle);
     void check_lost_timing(const Txn& txn, uint64_t cycle, const char* what);
+    void mark_lost(Txn& txn, int agent);
+    void count_resends(Txn& txn);
 
     std::set<uint64_t> atomic_lines_;
 

@@ -123,11 +123,18 @@ void HomeModel::start_victim(LineRec& line, const Snp& snp, Txn* behind) {
         case DIR_S:
             victim->row = "victim/S";
             for (int agent = 0; agent < AGENTS; ++agent)
-                if (line.presence & agent_bit(agent)) victim->snoops[agent] = SNP_INVALIDATE;
+                if ((line.presence & agent_bit(agent)) && !quarantined(agent))
+                    victim->snoops[agent] = SNP_INVALIDATE;
             break;
         case DIR_O:
             victim->row = "victim/O";
             victim->snoops[line.owner] = SNP_RECALL;
+            if (quarantined(line.owner)) {
+                // the line is lost: no recall, only a poisoned write
+                report_.error("%s recalls agent %d, which is quarantined", describe(snp).c_str(),
+                              line.owner);
+                victim->lost_line = true;
+            }
             break;
         default:
             victim->row = "victim/I";
@@ -217,7 +224,21 @@ bool HomeModel::crossing_completion(LineRec& line) {
 }
 
 void HomeModel::retire_victim(LineRec& line, Txn* victim) {
-    if (victim->have_dirty) {
+    count_resends(*victim);
+    if (victim->lost_line) {
+        // the recall ended with its owner quarantined
+        ExpectedWrite write;
+        write.strb = full_mask();
+        write.data.poison = {true, true};
+        write.any_bytes = true;
+        write.not_before = victim->lost_after;
+        write.cause = "lost line of a victim";
+        line.expected_writes.push_back(write);
+        LineData lost = golden_.get(line.address);
+        lost.poison = {true, true};
+        golden_.set(line.address, lost);
+        match_writes(line.address);
+    } else if (victim->have_dirty) {
         ExpectedWrite write;
         write.data = victim->dirty.data;
         write.strb = victim->dirty.mask;
@@ -234,6 +255,39 @@ void HomeModel::retire_victim(LineRec& line, Txn* victim) {
     }
     line.order.pop_front();
     report_.debug("model: %s finished", name(*victim).c_str());
+}
+
+// An O victim whose owner is already quarantined sends no snoop, so the model learns of
+// it from its poisoned write. The line must be idle in the model, or the write belongs
+// to a request.
+bool HomeModel::lost_victim(LineRec& line) {
+    if (line.state != DIR_O || !quarantined(line.owner) || line.cached) return false;
+    if (!line.expected_writes.empty() || !line.seen_writes.empty()) return false;
+    if (!line.order.empty() && line.order.front()->looked_up) return false;
+
+    ++victims;
+    ++rows["victim/O/lost"];
+    ++lost_lines;
+    ras().count(CNT_LOST_LINE);
+    ras().raise(IRQ_LOST_LINE);
+    // the victim entry's home ID is not seen at any port, tests leave it out
+    ras().log(REG_RECOVERY_LOG, RasRegs::recovery_log(RECOVERY_LOST_LINE, line.owner, 0));
+    ExpectedWrite write;
+    write.strb = full_mask();
+    write.data.poison = {true, true};
+    write.any_bytes = true;
+    write.cause = "lost line of a victim";
+    line.expected_writes.push_back(write);
+    LineData lost = golden_.get(line.address);
+    lost.poison = {true, true};
+    golden_.set(line.address, lost);
+    report_.debug("model: victim of lost line 0x%llx, owned by quarantined agent %d",
+                  static_cast<unsigned long long>(line.address), line.owner);
+    line.state = DIR_I;
+    line.presence = 0;
+    line.owner = -1;
+    line.coarse = false;
+    return true;
 }
 
 // A victim snoop to the sharer of a crossing Evict shows that the Evict came after the

@@ -1,6 +1,9 @@
 // Victim engine and broadcast-set tests
 #include <algorithm>
 #include <cstdio>
+#include <functional>
+#include <map>
+#include <memory>
 
 #include "env.h"
 #include "flip_plan.h"
@@ -14,8 +17,11 @@ namespace {
 using steps::after;
 using steps::check;
 using steps::complete;
+using steps::expect_reg;
 using steps::line_in_set;
 using steps::own;
+using steps::reg_read;
+using steps::reg_write;
 using steps::start;
 using steps::wait_done;
 
@@ -472,6 +478,248 @@ void test_victim_evicts_waiting_atomic(Env& env) {
     }
 }
 
+// quarantined owners and sharers
+
+constexpr int LAST_ATTEMPT = 3;
+constexpr int ACK_HOLD = 100000;  // CompAck delay that only a release ends
+
+// The requesters read every way but the victim's and keep their CompAcks back. Their
+// trackers then hold the ways without a snoop that could time out, which a held snoop
+// answer would do once the timeout is short.
+void hold_other_ways(Env& env, const std::vector<uint64_t>& lines, size_t victim,
+                     const std::vector<int>& requesters) {
+    size_t next = 0;
+    for (size_t k = 0; k < lines.size(); ++k) {
+        if (k == victim) continue;
+        const int requester = requesters.at(next++);
+        Agent& agent = env.agent(requester);
+        const int low = agent.ack_delay_min, high = agent.ack_delay_max;
+        agent.ack_delay_min = agent.ack_delay_max = ACK_HOLD;
+        const int handle = start(env, requester, REQ_READ_SHARED, lines[k]);
+        env.run_until([&] { return agent.request(handle).got_data; }, 4000,
+                      "a read that holds its way");
+        agent.ack_delay_min = low;
+        agent.ack_delay_max = high;
+    }
+}
+
+std::vector<int> agents_from(int first, int count, int skip = -1) {
+    std::vector<int> agents;
+    for (int agent = first; static_cast<int>(agents.size()) < count; ++agent)
+        if (agent != skip) agents.push_back(agent);
+    return agents;
+}
+
+// The silent agent shares a line with another and loses every attempt of the
+// invalidation that the requester's ReadUnique sends it.
+void quarantine_by_invalidation(Env& env, int silent, uint64_t line, int other, int requester,
+                                uint32_t timeout) {
+    complete(env, silent, REQ_READ_SHARED, line, {}, WAIT);
+    complete(env, other, REQ_READ_SHARED, line, {}, WAIT);
+    env.agent(silent).faults.lose_snoops(line, 0, LAST_ATTEMPT);
+    const int handle = start(env, requester, REQ_READ_UNIQUE, line);
+    wait_done(env, requester, handle, 8 * timeout + 4000);
+    check(env, env.agent(silent).quarantined, "agent %d never lost its last attempt", silent);
+    // the home quarantines one timeout after the harness does
+    env.run(2 * timeout);
+}
+
+void release_quarantined(Env& env, int agent) {
+    reg_write(env, REG_QUARANTINE0 + 4 * (agent / 32), 1u << (agent % 32));
+    env.model.release(agent);
+    env.agent(agent).release_quarantine();
+}
+
+bool wait_for(Env& env, const std::function<bool()>& done, uint64_t limit) {
+    for (uint64_t cycles = 0; cycles < limit && !done(); ++cycles) env.run(1);
+    return done();
+}
+
+struct RasCounts {
+    uint32_t lost_lines = 0;
+    uint32_t quarantines = 0;
+};
+
+RasCounts read_counts(Env& env) {
+    RasCounts counts;
+    counts.lost_lines = reg_read(env, counter_offset(CNT_LOST_LINE));
+    counts.quarantines = reg_read(env, counter_offset(CNT_QUARANTINE));
+    return counts;
+}
+
+void expect_counts(Env& env, const RasCounts& before, uint32_t lost_lines, uint32_t quarantines,
+                   const char* when) {
+    const RasCounts after = read_counts(env);
+    check(env, after.lost_lines - before.lost_lines == lost_lines,
+          "%s: LOST_LINE_COUNT rose by %u, expected %u", when,
+          after.lost_lines - before.lost_lines, lost_lines);
+    check(env, after.quarantines - before.quarantines == quarantines,
+          "%s: QUARANTINE_COUNT rose by %u, expected %u", when,
+          after.quarantines - before.quarantines, quarantines);
+    env.run(40);
+    for (int offset : {counter_offset(CNT_LOST_LINE), counter_offset(CNT_QUARANTINE),
+                       counter_offset(CNT_RESEND), counter_offset(CNT_SNOOP_TIMEOUT),
+                       REG_QUARANTINE0, REG_REQ_ERR_LOG, REG_RECOVERY_LOG})
+        expect_reg(env, offset, when);
+}
+
+void expect_poisoned_write(Env& env, const std::vector<MemWrite>& writes, const char* when) {
+    check(env, writes.size() == 1, "%s: %zu memory writes of the victim line, expected one",
+          when, writes.size());
+    if (writes.empty()) return;
+    const MemWrite& write = writes.front();
+    check(env, write.strb == full_mask() && write.data.poison[0] && write.data.poison[1],
+          "%s: memory write with strobes %08x %08x and WUSER %d %d, expected all 64 strobes and "
+          "WUSER on both beats", when, write.strb[0], write.strb[1], write.data.poison[0],
+          write.data.poison[1]);
+}
+
+void expect_read_back(Env& env, uint64_t line, bool poison, const char* when) {
+    const int read = complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
+    const LineData& data = env.agent(33).request(read).received;
+    check(env, data.poison[0] == poison && data.poison[1] == poison,
+          "%s: a read of line 0x%llx has poison %d/%d, expected %d on both beats", when,
+          static_cast<unsigned long long>(line), data.poison[0], data.poison[1], poison);
+}
+
+// An S victim invalidates only the sharers that are not quarantined. An O victim whose
+// owner was quarantined before the entry is made is a lost line, and one whose recall
+// quarantines its owner is lost with its job. Both write the whole line poisoned.
+void test_victim_quarantined_owner(Env& env) {
+    const uint32_t timeout = 100;
+    env.check_irq = false;
+    reg_write(env, REG_SNOOP_TIMEOUT, timeout);
+    auto writes = std::make_shared<std::map<uint64_t, std::vector<MemWrite>>>();
+    const auto to_model = env.ddr.on_write;
+    env.ddr.on_write = [writes, to_model](const MemWrite& write) {
+        (*writes)[write.line].push_back(write);
+        to_model(write);
+    };
+
+    // an S victim with a quarantined sharer
+    {
+        const char* when = "S victim with a quarantined sharer";
+        const auto lines = set_lines(320, 0, WAYS);
+        fill_owned(env, lines, true);
+        const size_t way = 3;
+        const uint64_t victim = lines[way];
+        // the sharer is not one of the owners, whose lines would be lost with it
+        const int silent = 30;
+        complete(env, silent, REQ_READ_SHARED, victim, {}, WAIT);
+        complete(env, 25, REQ_READ_SHARED, victim, {}, WAIT);
+        quarantine_by_invalidation(env, silent, line_in_set(321, 0), 22, 23, timeout);
+        const RasCounts before = read_counts(env);
+        const size_t written = (*writes)[victim].size();
+        hold_other_ways(env, lines, way, agents_from(16, WAYS - 1, silent));
+
+        std::vector<size_t> marks;
+        for (auto& agent : env.agents) marks.push_back(agent->snoops_seen.size());
+        auto invalidated = [&] {
+            AgentSet set = 0;
+            for (int agent = 0; agent < AGENTS; ++agent) {
+                const auto& snoops = env.agent(agent).snoops_seen;
+                for (size_t i = marks[agent]; i < snoops.size(); ++i)
+                    if (snoops[i].line == victim && snoops[i].owner >= TRACKERS)
+                        set |= agent_bit(agent);
+            }
+            return set;
+        };
+        const AgentSet expected = agent_bit(static_cast<int>(way)) | agent_bit(25);
+        complete(env, 0, REQ_READ_UNIQUE, line_in_set(320, WAYS), {}, WAIT);
+        wait_for(env, [&] { return (invalidated() & expected) == expected; }, 2000);
+        release_all(env, lines);
+        env.quiesce();
+
+        check(env, invalidated() == expected, "%s: victim snoops went to %s, expected %s", when,
+              agent_list(invalidated()).c_str(), agent_list(expected).c_str());
+        check(env, (*writes)[victim].size() == written, "%s: %zu memory writes of the victim "
+              "line, expected none", when, (*writes)[victim].size() - written);
+        expect_counts(env, before, 0, 0, when);
+        expect_read_back(env, victim, false, when);
+        release_quarantined(env, silent);
+        reg_write(env, REG_REQ_ERR_LOG, LOG_VALID);
+    }
+
+    // owner quarantined before the entry is made
+    {
+        const char* when = "owner quarantined before the victim";
+        const auto lines = set_lines(300, 0, WAYS);
+        fill_owned(env, lines, true);
+        const int owner = 6;
+        const uint64_t victim = lines[owner];
+        quarantine_by_invalidation(env, owner, line_in_set(301, 0), 20, 21, timeout);
+        const RasCounts before = read_counts(env);
+        hold_other_ways(env, lines, owner, agents_from(16, WAYS - 1));
+        complete(env, 31, REQ_READ_UNIQUE, line_in_set(300, WAYS), {}, WAIT);
+        check(env, wait_for(env, [&] { return !(*writes)[victim].empty(); }, 2000),
+              "%s: no memory write of the lost line", when);
+        release_all(env, lines);
+        env.quiesce();
+
+        expect_poisoned_write(env, (*writes)[victim], when);
+        int recalls = 0;
+        for (int agent = 0; agent < COHERENT_AGENTS; ++agent)
+            recalls += victim_snoops(env.agent(agent), victim);
+        check(env, recalls == 0, "%s: %d victim snoops of the lost line, expected none", when,
+              recalls);
+        const uint32_t log = reg_read(env, REG_RECOVERY_LOG);
+        const int home_id = static_cast<int>((log >> 16) & 0x7f);
+        check(env, (log & LOG_VALID) && ((log >> 1) & 3u) == RECOVERY_LOST_LINE &&
+                       static_cast<int>((log >> 8) & 0x7f) == owner && home_id >= TRACKERS &&
+                       home_id < OWNERS,
+              "%s: RECOVERY_LOG reads 0x%08x, expected a lost line of agent %d under a victim "
+              "home ID", when, log, owner);
+        env.regs.set_dont_care(REG_RECOVERY_LOG, 0x007f0000u);
+        expect_counts(env, before, 1, 0, when);
+        expect_read_back(env, victim, true, when);
+
+        release_quarantined(env, owner);
+        reg_write(env, REG_RECOVERY_LOG, LOG_VALID);
+        reg_write(env, REG_REQ_ERR_LOG, LOG_VALID);
+        env.regs.set_dont_care(REG_RECOVERY_LOG, 0);
+    }
+
+    // the victim's own recall quarantines the owner
+    {
+        const char* when = "recall that quarantined its owner";
+        const auto lines = set_lines(310, 0, WAYS);
+        fill_owned(env, lines, true);
+        const int owner = 9;
+        const uint64_t victim = lines[owner];
+        const RasCounts before = read_counts(env);
+        hold_other_ways(env, lines, owner, agents_from(16, WAYS - 1));
+        env.agent(owner).faults.lose_snoops(victim, 0, LAST_ATTEMPT);
+        complete(env, 31, REQ_READ_UNIQUE, line_in_set(310, WAYS), {}, WAIT);
+        check(env, wait_for(env, [&] { return env.agent(owner).quarantined; },
+                            8 * timeout + 2000),
+              "%s: the owner never lost the last attempt of the recall", when);
+        check(env, wait_for(env, [&] { return !(*writes)[victim].empty(); },
+                            4 * timeout + 2000),
+              "%s: no memory write of the lost line", when);
+        release_all(env, lines);
+        env.quiesce();
+
+        expect_poisoned_write(env, (*writes)[victim], when);
+        check(env, env.agent(owner).faults.snoops_lost == 4, "%s: the owner lost %d snoops, "
+              "expected the four attempts of the recall", when,
+              env.agent(owner).faults.snoops_lost);
+        const uint32_t log = reg_read(env, REG_REQ_ERR_LOG);
+        const int home_id = static_cast<int>((log >> 16) & 0xff);
+        check(env, (log & LOG_VALID) && ((log >> 1) & 7u) == REQ_ERR_AGENT_QUARANTINED &&
+                       static_cast<int>((log >> 8) & 0x7f) == owner && home_id >= TRACKERS &&
+                       home_id < OWNERS,
+              "%s: REQ_ERR_LOG reads 0x%08x, expected agent %d quarantined by a victim home ID",
+              when, log, owner);
+        expect_counts(env, before, 0, 1, when);
+        expect_read_back(env, victim, true, when);
+
+        release_quarantined(env, owner);
+        reg_write(env, REG_REQ_ERR_LOG, LOG_VALID);
+    }
+
+    env.ddr.on_write = to_model;
+}
+
 // broadcast sets
 
 // in a set whose entries are all uncorrectable, writebacks and non-coherent requests
@@ -735,6 +983,7 @@ std::vector<TestCase> victim_tests() {
          test_victim_dirty_owner_writeback_in_flight},
         {"victim_buffer_full_same_set_stream", 1, 120000, test_victim_buffer_full_same_set_stream},
         {"victim_keeps_poison", 1, 60000, test_victim_keeps_poison},
+        {"victim_quarantined_owner", 1, 150000, test_victim_quarantined_owner},
         {"dir_two_bit_flip_with_traffic", 1, 150000, test_dir_two_bit_flip_with_traffic},
         {"dir_uncorrectable_in_flight", 1, 100000, test_dir_uncorrectable_in_flight},
         {"global_broadcast_mode", 1, 100000, test_global_broadcast_mode},
