@@ -95,10 +95,10 @@ exists but is not part of CI), and layout (`make pnr` is not written).
 | Random throughput below target | `random_throughput` measures 0.429 line requests with data from the home per cycle against 0.45, on a footprint that overfills its directory sets. Read-class trackers and victim writes competing with sends for the line-buffer read port are the likely limits. |
 | Atomic home time missed | An atomic on a line owned dirty elsewhere takes 28 to 32 cycles of home time against 14. The memory read leaves after the recall instead of with it, and the head atomic executes from the line cache after its install instead of from an operand register loaded from the beat registers, about 16 cycles after the last beat. |
 | A line cache RAM error does not drop the line | An uncorrectable error in the line cache RAM poisons the beat and fails the operation, but the line is not written back and dropped as the specification requires. |
-| A victim of a quarantined owner is not written with poison | The victim entry raises the lost-line event but makes no poisoned memory write. |
+| A victim of a quarantined owner is not written with poison | When the owner was quarantined before the victim, the entry raises the lost-line event but makes no poisoned memory write, and the lost-line log names agent 0 instead of the owner. When the victim's own recall quarantines the owner, no write follows either. A later read returns the stale memory value as good. `victim_quarantined_owner` fails on this, and its S victim with a quarantined sharer passes. |
 | Mutants of most units are not in CI | `dv/mutants/units.txt` lists the directory, ingress, hazard, atomic ALU and memory port units. The rows of the tracker, snoop unit, line buffers, egress, victim engine, line cache and RAS unit need a full top-level build per mutant. Their last runs, on the unit branches before the merge: tracker and egress all killed, snoop row 18 and line-buffer row 24 survived, victim rows 35 and 36 and line cache rows 37 and 39 survived, RAS row 42 was not run. Rows 2, 7, 10, 11, 12, 20, 27 and 28 left the table because their lines are gone, so the hazard unit has no row left. |
 | Test `global_broadcast_mode` fails | After a ninth broadcast set, software clears the eight table entries and writes 1 to `BCAST_MODE` bit 0, but the bit still reads 1. The register write reaches the directory's broadcast-set table through the clear path, and why the mode stays set has not been traced. |
-| lhn128 and the layout build run shorter suites | lhn128 runs its row, presence-format (R-3 included), random, atomic, victim and quarantine tests, and the layout build 15 tests, on Verilator only. `lhn128_victim_coarse` and `lhn128_quarantine_in_group` were written before the victim and RAS models were in the harness and fail on their own expectations. |
+| lhn128 and the layout build run shorter suites | lhn128 runs its row, presence-format (R-3 included), random, atomic, victim and quarantine tests, and the layout build 15 tests, on Verilator only. |
 | CI takes longer than ten minutes | `.ci/run` took 1,122 s on a clean clone (310 passed, 6 failed, all listed), because `make test` builds three top-level testbenches and the mutant run builds one more. |
 | Two-line message model checks ReadShared, WriteBack and Evict only | The full model at three agents and two lines runs past five minutes, so recall, the other requests and resends are checked on one line. |
-| Coverage is not in CI, formal proofs and layout not run | `make coverage-top` was not run on this tree and has no exclusion list. SymbiYosys proofs and `make pnr` are not written. The simulator's verilate build of the top-level suites (`make test-top-sim`) was not run on this tree. |
+| Coverage is not in CI, formal proofs and layout not run | `make coverage-top` was not run on this tree and has no exclusion list. SymbiYosys proofs and `make pnr` are not written. The simulator's verilate build (`make test-top-sim`) ran the lhn36 suite without `victim_quarantined_owner` once: 94 passed and 22 failed. Four are the listed failures, with the same figures as on Verilator. The other 18 are random tests that the runner stopped at its 600 s wall-clock limit on a loaded machine, none with a failed check. Four of them (`random_mix.1`, `random_hot.1`, `random_backpressure.1`, `random_errors.3`), rerun with a 2,700 s limit, passed in about 15 minutes. The simulator builds of lhn128 and the layout build were not run. |
