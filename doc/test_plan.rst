@@ -277,6 +277,16 @@ hook.
      - The evicted line is held dirty with one beat poisoned. The victim's memory
        write carries ``WUSER`` on that beat, and a later read gets poison on that beat
        only.
+   * - ``victim_quarantined_owner``
+     - Three victims meet a quarantined agent. An O line whose owner was quarantined
+       before the miss is lost: no recall, one memory write of the whole line with
+       ``WUSER`` on both beats, ``LOST_LINE_COUNT`` up by one and a lost-line entry in
+       ``RECOVERY_LOG`` under a victim home ID. An O line whose owner loses all four
+       attempts of the victim's recall is written the same way, no earlier than the
+       last timeout, and counts one quarantine and no lost line. An S line invalidates
+       only its sharers that are not quarantined and writes nothing. The other ways
+       are held by reads that keep their CompAck back, so no snoop but the victim's
+       can time out. Both O lines read back poisoned, the S line clean.
    * - ``victim_evicts_waiting_atomic``
      - An atomic on a dirty line follows the miss that evicts the line by one to four
        cycles. It must complete with AtomicResult and status OK. Its old value is
@@ -473,14 +483,17 @@ by Evicts, so it stays S until such a request.
        Written from the atomic specification, and fails until the atomic units are
        merged.
    * - ``lhn128_victim_coarse``
-     - Sixteen coarse lines fill a set, and a seventeenth line needs a victim whose
-       entry invalidates exactly the agents of the victim's set groups under a victim
-       home ID. Fails until the victim engine is merged.
+     - Sixteen coarse lines fill a set, and a seventeenth line needs a victim. Every
+       snoop of the set's lines after the miss must be an invalidation from a victim
+       entry, exactly one line is evicted, and its entry invalidates exactly the
+       agents of its set groups.
    * - ``lhn128_quarantine_in_group``
-     - An agent inside a coarse group that never answers is quarantined after the
-       resends. The ReadUnique that waited on it gets poisoned data, the quarantine
-       register shows the agent, and a later snoop of its group leaves it out. Fails
-       until the RAS unit is merged.
+     - An agent inside a coarse group, which holds no copy, loses every attempt of
+       the invalidation and is quarantined with a 200-cycle ``SNOOP_TIMEOUT``. The
+       ReadUnique that waited on it gets poisoned data after four timeouts, the
+       quarantine register and the quarantine, resend and timeout counters match the
+       register model, a later snoop of its group leaves it out, and the release
+       clears its bit.
 
 Layout build
 ^^^^^^^^^^^^
