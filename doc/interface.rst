@@ -1258,6 +1258,18 @@ and the operation executes as soon as its word is complete. The line is then ins
 in the atomic line cache, which holds 16 lines owned by the home, and later atomics on
 the line execute there without a directory lookup.
 
+The memory read of a head atomic leaves when the atomic becomes the head of its line,
+alongside its directory lookup, so it is on its way before the recall. Its data is
+only used once the lookup has settled. A lookup that finds the line in the victim
+buffer waits for the victim entry and looks up again, and the atomic then reads the
+line a second time, after its first read has completed. Memory therefore sees two
+reads of the line for such an atomic, and only the second one counts.
+
+The operation executes once the last answer and the last memory beat are in, and its
+answer leaves before the line is installed. The new word goes into the line buffer,
+so the line that is installed, or written to memory when it is not installed, holds
+the result.
+
 Operations
 ^^^^^^^^^^
 

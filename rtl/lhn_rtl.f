@@ -34,6 +34,7 @@ rtl/linebuf/lhn_linebuf_pkg.sv
 rtl/linebuf/lhn_linebuf_bank.sv
 rtl/linebuf/lhn_linebuf.sv
 rtl/alc/lhn_alc_data.sv
+rtl/alc/lhn_alc_head.sv
 rtl/alc/lhn_alc_issue.sv
 rtl/alc/lhn_alc.sv
 rtl/axi/lhn_axi_read.sv

@@ -150,6 +150,22 @@ module lhn_top
   line_t alc_trk_flush_line;
   logic alc_trk_done_valid;
   trk_t alc_trk_done_trk;
+  logic alc_trk_exec_valid;
+  trk_t alc_trk_exec_trk;
+  logic alc_trk_hold_valid;
+  trk_t alc_trk_hold_trk;
+  trk_vec_t trk_alc_gather;
+  trk_vec_t trk_alc_snoop_wait;
+  trk_vec_t trk_alc_read_wait;
+  trk_vec_t trk_alc_read_last;
+  trk_vec_t trk_alc_exec_req;
+  trk_vec_t trk_alc_line_poison;
+  logic lb_alc_din_valid;
+  din_t lb_alc_din;
+  logic lb_alc_rbeat_valid;
+  lb_rbeat_t lb_alc_rbeat;
+  logic [BEATS-1:0][TRACKERS-1:0] lb_alc_poison;
+  logic srsp_answer_fire;
   logic alc_lb_read_valid;
   owner_t alc_lb_read_line;
   logic alc_lb_clear_valid;
@@ -307,6 +323,9 @@ module lhn_top
   assign srsp_fire  = srsp_valid & srsp_ready;
   assign din_fire   = din_valid & din_ready;
 
+  // Snoop answers without data, seen by the line cache for head atomics
+  assign srsp_answer_fire = srsp_fire && srsp_msg.srsp.op != SRSP_COMP_ACK;
+
   lhn_ingress u_ingress (
       .clk               (clk),
       .rst_n             (rst_n_sync),
@@ -416,6 +435,16 @@ module lhn_top
       .trk_alc_flushed_trk        (trk_alc_flushed_trk),
       .alc_trk_done_valid         (alc_trk_done_valid),
       .alc_trk_done_trk           (alc_trk_done_trk),
+      .alc_trk_exec_valid         (alc_trk_exec_valid),
+      .alc_trk_exec_trk           (alc_trk_exec_trk),
+      .alc_trk_hold_valid         (alc_trk_hold_valid),
+      .alc_trk_hold_trk           (alc_trk_hold_trk),
+      .trk_alc_gather             (trk_alc_gather),
+      .trk_alc_snoop_wait         (trk_alc_snoop_wait),
+      .trk_alc_read_wait          (trk_alc_read_wait),
+      .trk_alc_read_last          (trk_alc_read_last),
+      .trk_alc_exec_req           (trk_alc_exec_req),
+      .trk_alc_line_poison        (trk_alc_line_poison),
       .ras_trk_quarantine    (ras_quarantine),
       .ras_watchdog_tick     (ras_watchdog_tick),
       .trk_ras_evt_valid     (trk_ras_evt_valid),
@@ -527,6 +556,11 @@ module lhn_top
       .alc_lb_copy_valid     (alc_lb_copy_valid),
       .lb_alc_copy_ready     (lb_alc_copy_ready),
       .alc_lb_copy           (alc_lb_copy),
+      .lb_alc_din_valid      (lb_alc_din_valid),
+      .lb_alc_din            (lb_alc_din),
+      .lb_alc_rbeat_valid    (lb_alc_rbeat_valid),
+      .lb_alc_rbeat          (lb_alc_rbeat),
+      .lb_alc_poison         (lb_alc_poison),
       .lb_ras_evt_valid      (lb_ras_evt_valid),
       .lb_ras_evt            (lb_ras_evt),
       .lb_ras_evt_count      (lb_ras_evt_count)
@@ -606,6 +640,23 @@ module lhn_top
       .haz_alc_slot_busy          (haz_alc_slot_busy),
       .alc_haz_queued_valid       (alc_haz_queued_valid),
       .alc_haz_queued_trk         (alc_haz_queued_trk),
+      .trk_alc_gather             (trk_alc_gather),
+      .trk_alc_snoop_wait         (trk_alc_snoop_wait),
+      .trk_alc_read_wait          (trk_alc_read_wait),
+      .trk_alc_read_last          (trk_alc_read_last),
+      .trk_alc_exec_req           (trk_alc_exec_req),
+      .trk_alc_line_poison        (trk_alc_line_poison),
+      .snp_trk_done_valid         (snp_trk_done_valid),
+      .snp_trk_done_owner         (snp_trk_done.owner),
+      .axi_trk_rd_done_valid      (axi_trk_rd_done_valid),
+      .axi_trk_rd_done_owner      (axi_trk_rd_done_owner),
+      .axi_trk_rd_done_error      (axi_trk_rd_done_error),
+      .srsp_fire                  (srsp_answer_fire),
+      .srsp_owner                 (srsp_msg.srsp.owner),
+      .alc_trk_exec_valid         (alc_trk_exec_valid),
+      .alc_trk_exec_trk           (alc_trk_exec_trk),
+      .alc_trk_hold_valid         (alc_trk_hold_valid),
+      .alc_trk_hold_trk           (alc_trk_hold_trk),
       .trk_alc_install_valid      (trk_alc_install_valid),
       .alc_trk_install_ready      (alc_trk_install_ready),
       .trk_alc_install            (trk_alc_install),
@@ -630,6 +681,11 @@ module lhn_top
       .alc_lb_copy_valid          (alc_lb_copy_valid),
       .lb_alc_copy_ready          (lb_alc_copy_ready),
       .alc_lb_copy                (alc_lb_copy),
+      .lb_alc_din_valid           (lb_alc_din_valid),
+      .lb_alc_din                 (lb_alc_din),
+      .lb_alc_rbeat_valid         (lb_alc_rbeat_valid),
+      .lb_alc_rbeat               (lb_alc_rbeat),
+      .lb_alc_poison              (lb_alc_poison),
       .alc_alu_valid              (alc_alu_valid),
       .alc_alu_op                 (alc_alu_op),
       .alu_alc_result_valid       (alu_alc_result_valid),

@@ -1,11 +1,13 @@
 // Atomic line cache: 16 lines owned by the home, on which atomics run without a
-// directory lookup. A head atomic's merged line is read from its line buffer and
-// installed in a free slot, or in the pseudo-LRU slot among those with no queued
-// operation after that line has been written back. The writeback engine copies a line
-// into the line buffer of the tracker that writes it to memory: the installing tracker
-// for an eviction, the waiting request for a flush. A line with a poisoned beat, or one
-// that finds every slot busy, goes to a scratch row instead, runs its one operation
-// there and is written back at once.
+// directory lookup. A head atomic executes from an operand taken from the beats as they
+// arrive. Its merged line is then read from the line buffer, with the new word put in
+// its place, and installed in a free slot, or in the pseudo-LRU slot among those with
+// no queued operation after that line has been written back. The writeback engine
+// copies a line into the line buffer of the tracker that writes it to memory: the
+// installing tracker for an eviction, the waiting request for a flush, the operation
+// that found an uncorrectable RAM error for a drop. A line with a poisoned beat, or one
+// that finds every slot busy, goes to a scratch row instead and is written back at
+// once.
 
 module lhn_alc
   import lhn_pkg::*;
@@ -30,6 +32,25 @@ module lhn_alc
     input  logic         [ALC_LINES-1:0] haz_alc_slot_busy,
     output logic                        alc_haz_queued_valid,
     output trk_t                        alc_haz_queued_trk,
+
+    // head atomics
+    input  trk_vec_t trk_alc_gather,
+    input  trk_vec_t trk_alc_snoop_wait,
+    input  trk_vec_t trk_alc_read_wait,
+    input  trk_vec_t trk_alc_read_last,
+    input  trk_vec_t trk_alc_exec_req,
+    input  trk_vec_t trk_alc_line_poison,
+    input  logic     snp_trk_done_valid,
+    input  owner_t   snp_trk_done_owner,
+    input  logic     axi_trk_rd_done_valid,
+    input  owner_t   axi_trk_rd_done_owner,
+    input  logic     axi_trk_rd_done_error,
+    input  logic     srsp_fire,
+    input  owner_t   srsp_owner,
+    output logic     alc_trk_exec_valid,
+    output trk_t     alc_trk_exec_trk,
+    output logic     alc_trk_hold_valid,
+    output trk_t     alc_trk_hold_trk,
 
     // trackers
     input  logic         trk_alc_install_valid,
@@ -58,6 +79,11 @@ module lhn_alc
     output logic                   alc_lb_copy_valid,
     input  logic                   lb_alc_copy_ready,
     output lb_copy_t               alc_lb_copy,
+    input  logic                   lb_alc_din_valid,
+    input  din_t                   lb_alc_din,
+    input  logic                   lb_alc_rbeat_valid,
+    input  lb_rbeat_t              lb_alc_rbeat,
+    input  logic [BEATS-1:0][TRACKERS-1:0] lb_alc_poison,
 
     // ALU
     output logic        alc_alu_valid,
@@ -83,13 +109,14 @@ module lhn_alc
   localparam int BEAT_WORDS = LINE_WORDS / BEATS;
 
   typedef enum logic [2:0] {
-    INSTALL_IDLE  = 3'd0,
-    INSTALL_READ  = 3'd1,
-    INSTALL_WAIT  = 3'd2,
-    INSTALL_PLACE = 3'd3,
-    INSTALL_EVICT = 3'd4,
-    INSTALL_WRITE = 3'd5,
-    INSTALL_DONE  = 3'd6
+    INSTALL_IDLE   = 3'd0,
+    INSTALL_READ   = 3'd1,
+    INSTALL_WAIT   = 3'd2,
+    INSTALL_PLACE  = 3'd3,
+    INSTALL_EVICT  = 3'd4,
+    INSTALL_WRITE  = 3'd5,
+    INSTALL_DONE   = 3'd6,
+    INSTALL_RESULT = 3'd7
   } install_state_e;
 
   typedef enum logic [3:0] {
@@ -97,12 +124,11 @@ module lhn_alc
     ENGINE_DRAIN   = 4'd1,
     ENGINE_READ    = 4'd2,
     ENGINE_CAPTURE = 4'd3,
-    ENGINE_CLEAR   = 4'd4,
-    ENGINE_BEAT0   = 4'd5,
-    ENGINE_BEAT1   = 4'd6,
-    ENGINE_NOTIFY  = 4'd7,
-    ENGINE_WAIT    = 4'd8,
-    ENGINE_DROP    = 4'd9
+    ENGINE_BEAT0   = 4'd4,
+    ENGINE_BEAT1   = 4'd5,
+    ENGINE_NOTIFY  = 4'd6,
+    ENGINE_WAIT    = 4'd7,
+    ENGINE_DROP    = 4'd8
   } engine_state_e;
 
   typedef enum logic [1:0] {
@@ -152,6 +178,16 @@ module lhn_alc
   line_t                                    job_start_line;
   logic                                     engine_read_done;
 
+  // Head atomic results
+  logic                                     head_result_valid;
+  trk_t                                     head_result_trk;
+  logic                                     head_result_write;
+  word_t                                    head_result_word;
+  logic                                     install_result_ready;
+  logic                                     install_result_write;
+  logic      [LINE_WORD_W-1:0]              install_result_index;
+  word_t                                    install_result_word;
+
   // Data store
   logic                                     line_rd_valid;
   logic      [LINE_WORDS-1:0]               line_wr_done;
@@ -192,15 +228,17 @@ module lhn_alc
     alc_haz_tags[ALC_EVICT_TAG] = '{valid: evict_valid_q, flushing: 1'b1, line: evict_line_q};
   end
 
-  // The install's own queue push takes the cycle. While an install picks its slot the
-  // slot states must hold still, so no new operation or flush can reach a victim.
+  // The install takes the cycle in which its slot becomes valid. While an install picks
+  // its slot the slot states must hold still, so no new operation or flush can reach a
+  // victim.
   assign alc_haz_ready = !install_push && install_state_q != INSTALL_PLACE;
 
-  // Queue pushes
+  // Queue pushes. The installing atomic has already executed, so only the hazard
+  // unit pushes.
   assign install_push = install_state_q == INSTALL_DONE;
-  assign push_valid   = install_push || haz_alc_enqueue_valid;
-  assign push_trk     = install_push ? install_q.trk : haz_alc_trk;
-  assign push_row     = install_push ? install_row_q : ROW_W'(haz_alc_slot);
+  assign push_valid   = haz_alc_enqueue_valid;
+  assign push_trk     = haz_alc_trk;
+  assign push_row     = ROW_W'(haz_alc_slot);
 
   // Install requests
   assign alc_trk_install_ready = install_state_q == INSTALL_IDLE;
@@ -274,7 +312,12 @@ module lhn_alc
       case (install_state_q)
         INSTALL_IDLE: if (trk_alc_install_valid) install_state_q <= INSTALL_READ;
         INSTALL_READ: if (lb_alc_read_ready) install_state_q <= INSTALL_WAIT;
-        INSTALL_WAIT: if (lb_alc_read_valid) install_state_q <= INSTALL_PLACE;
+        INSTALL_WAIT: begin
+          if (lb_alc_read_valid) begin
+            install_state_q <= install_result_ready ? INSTALL_PLACE : INSTALL_RESULT;
+          end
+        end
+        INSTALL_RESULT: if (install_result_ready) install_state_q <= INSTALL_PLACE;
         INSTALL_PLACE: begin
           if (place_free || place_scratch) begin
             install_state_q <= INSTALL_WRITE;
@@ -301,6 +344,12 @@ module lhn_alc
         end
         install_poison_q[beat] <= lb_alc_read_poison[beat] || install_q.poison;
       end
+    end
+    // The atomic's new word takes its place in the line, with the read or once the
+    // result is in.
+    if (((install_state_q == INSTALL_WAIT && lb_alc_read_valid) ||
+         install_state_q == INSTALL_RESULT) && install_result_ready && install_result_write) begin
+      install_data_q[install_result_index] <= install_result_word;
     end
     if (install_state_q == INSTALL_PLACE) begin
       install_row_q <= place_free ? ROW_W'(free_index) : place_evict ? ROW_W'(victim_index) :
@@ -431,8 +480,7 @@ module lhn_alc
         end
         ENGINE_DRAIN: if (job_row_drained) engine_state_q <= ENGINE_READ;
         ENGINE_READ: engine_state_q <= ENGINE_CAPTURE;
-        ENGINE_CAPTURE: engine_state_q <= ENGINE_CLEAR;
-        ENGINE_CLEAR: engine_state_q <= ENGINE_BEAT0;
+        ENGINE_CAPTURE: engine_state_q <= ENGINE_BEAT0;
         ENGINE_BEAT0: if (lb_alc_copy_ready) engine_state_q <= ENGINE_BEAT1;
         ENGINE_BEAT1: if (lb_alc_copy_ready) engine_state_q <= ENGINE_NOTIFY;
         ENGINE_NOTIFY: engine_state_q <= ENGINE_WAIT;
@@ -470,11 +518,11 @@ module lhn_alc
     end
   end
 
-  // Copy into the writing tracker's line buffer, cleared first
+  // Copy into the writing tracker's line buffer, cleared while the row is read
   logic copy_beat;
 
   assign copy_beat = engine_state_q == ENGINE_BEAT1;
-  assign alc_lb_clear_valid = engine_state_q == ENGINE_CLEAR ||
+  assign alc_lb_clear_valid = engine_state_q == ENGINE_READ ||
       (engine_state_q == ENGINE_DROP && job_kind_q == JOB_FLUSH);
   assign alc_lb_clear_line = OWNER_W'(job_trk_q);
   assign alc_lb_copy_valid = engine_state_q == ENGINE_BEAT0 || engine_state_q == ENGINE_BEAT1;
@@ -505,11 +553,22 @@ module lhn_alc
   end
 
   // Slot state
-  logic evict_start;
-  logic drop_flush;
+  // An uncorrectable error found by an operation drops its line like a flush, with
+  // that operation's tracker writing it, unless the line is already leaving.
+  logic      evict_start;
+  logic      drop_flush;
+  logic      error_flush;
+  alc_slot_t error_slot;
 
   assign evict_start = job_start && job_start_kind == JOB_EVICT;
   assign drop_flush  = engine_state_q == ENGINE_DROP && job_kind_q == JOB_FLUSH;
+  assign error_slot  = alc_slot_t'(ecc_row);
+  assign error_flush = ecc_valid && ecc_uncorrectable && ecc_row < ROW_W'(ALC_LINES) &&
+      slot_valid_q[error_slot] && !slot_flushing_q[error_slot] &&
+      !(haz_alc_flush_valid && haz_alc_slot == error_slot);
+
+  assign alc_trk_hold_valid = error_flush;
+  assign alc_trk_hold_trk   = ecc_trk;
 
   for (genvar slot = 0; slot < ALC_LINES; slot++) begin : gen_slot
     logic install_here;
@@ -519,7 +578,8 @@ module lhn_alc
     logic flush_taken;
 
     assign install_here = install_push && install_row_q == ROW_W'(slot);
-    assign flush_request = haz_alc_flush_valid && haz_alc_slot == ALC_SLOT_W'(slot);
+    assign flush_request = (haz_alc_flush_valid && haz_alc_slot == ALC_SLOT_W'(slot)) ||
+        (error_flush && error_slot == ALC_SLOT_W'(slot));
     assign evict_here = evict_start && job_start_row == ROW_W'(slot);
     assign drop_here = drop_flush && job_row_q == ROW_W'(slot);
     assign flush_taken = job_start && job_start_kind == JOB_FLUSH &&
@@ -548,7 +608,7 @@ module lhn_alc
         slot_line_q[slot] <= install_q.line;
       end
       if (flush_request) begin
-        flush_trk_q[slot] <= haz_alc_trk;
+        flush_trk_q[slot] <= error_flush ? ecc_trk : haz_alc_trk;
       end
     end
   end
@@ -631,6 +691,66 @@ module lhn_alc
       .rd_syndrome     (rd_syndrome)
   );
 
+  // Head atomics
+  logic  cand_load;
+  trk_t  cand_load_trk;
+  logic  cand_valid;
+  trk_t  cand_trk;
+  word_t cand_word;
+  logic  cand_ready;
+  logic  cand_poison;
+  logic  fallback_waiting;
+  logic  cand_load_allowed;
+  logic  head_fire;
+
+  lhn_alc_head u_head (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ing_alloc_valid    (ing_alloc_valid),
+      .ing_alloc_id       (ing_alloc_id),
+      .ing_alloc_word     (ing_alloc_req.addr[LINE_OFFSET_W-1:3]),
+      .lb_alc_din_valid   (lb_alc_din_valid),
+      .lb_alc_din         (lb_alc_din),
+      .lb_alc_rbeat_valid (lb_alc_rbeat_valid),
+      .lb_alc_rbeat       (lb_alc_rbeat),
+      .lb_alc_poison      (lb_alc_poison),
+      .srsp_fire          (srsp_fire),
+      .srsp_owner         (srsp_owner),
+      .trk_alc_gather     (trk_alc_gather),
+      .trk_alc_snoop_wait (trk_alc_snoop_wait),
+      .trk_alc_read_wait  (trk_alc_read_wait),
+      .trk_alc_read_last  (trk_alc_read_last),
+      .trk_alc_exec_req   (trk_alc_exec_req),
+      .trk_alc_line_poison(trk_alc_line_poison),
+      .snp_done_valid     (snp_trk_done_valid),
+      .snp_done_owner     (snp_trk_done_owner),
+      .rd_done_valid      (axi_trk_rd_done_valid),
+      .rd_done_owner      (axi_trk_rd_done_owner),
+      .rd_done_error      (axi_trk_rd_done_error),
+      .load_allowed       (cand_load_allowed),
+      .fire               (head_fire),
+      .load               (cand_load),
+      .load_trk           (cand_load_trk),
+      .cand_valid         (cand_valid),
+      .cand_trk           (cand_trk),
+      .cand_word          (cand_word),
+      .cand_ready         (cand_ready),
+      .cand_poison        (cand_poison),
+      .fallback_waiting   (fallback_waiting),
+      .result_valid       (head_result_valid),
+      .result_trk         (head_result_trk),
+      .result_write       (head_result_write),
+      .result_word        (head_result_word),
+      .install_trk        (install_q.trk),
+      .install_result_ready(install_result_ready),
+      .install_result_write(install_result_write),
+      .install_result_index(install_result_index),
+      .install_result_word(install_result_word)
+  );
+
+  assign alc_trk_exec_valid = head_fire;
+  assign alc_trk_exec_trk   = cand_trk;
+
   lhn_alc_issue #(
       .ROWS(ROWS)
   ) u_issue (
@@ -643,6 +763,20 @@ module lhn_alc
       .push_trk         (push_trk),
       .push_row         (push_row),
       .stall            (line_rd_valid),
+      .cand_valid       (cand_valid),
+      .cand_trk         (cand_trk),
+      .cand_word        (cand_word),
+      .cand_ready       (cand_ready),
+      .cand_poison      (cand_poison),
+      .cand_load        (cand_load),
+      .cand_load_trk    (cand_load_trk),
+      .fallback_waiting (fallback_waiting),
+      .cand_load_allowed(cand_load_allowed),
+      .head_fire        (head_fire),
+      .head_result_valid(head_result_valid),
+      .head_result_trk  (head_result_trk),
+      .head_result_write(head_result_write),
+      .head_result_word (head_result_word),
       .op_rd_valid      (op_rd_valid),
       .op_rd_row        (op_rd_row),
       .op_rd_word       (op_rd_word),
@@ -700,13 +834,14 @@ module lhn_alc
   always_comb begin
     evt_next          = '0;
     evt_next.kind     = evt_uncorrectable ? EVT_ALC_UNCORRECTABLE : EVT_ALC_CORRECTABLE;
+    // The log's line index is the slot
     if (ecc_valid) begin
-      evt_next.owner    = OWNER_W'(ecc_trk);
+      evt_next.owner    = OWNER_W'(ecc_row);
       evt_next.way      = WAY_W'(ecc_row);
       evt_next.syndrome = ecc_syndrome;
       evt_next.detail   = 2'(ecc_row >> ALC_SLOT_W);
     end else begin
-      evt_next.owner = OWNER_W'(job_trk_q);
+      evt_next.owner = OWNER_W'(job_row_q);
       evt_next.way   = WAY_W'(job_row_q);
       evt_next.line  = job_line_q;
       for (int word = LINE_WORDS - 1; word >= 0; word--) begin

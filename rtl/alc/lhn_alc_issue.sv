@@ -3,7 +3,12 @@
 // every line. The head issues when the ALU rules allow it (I0): the word is read from
 // the data store and the operand table, and the operation enters the ALU in the next
 // cycle (I1). The result is written back one cycle after it leaves the ALU, and the
-// answer to the requester goes out from a small queue of its own.
+// answer to the requester goes out from a small queue of its own, or straight to
+// egress when that queue is empty.
+// A head atomic's operation comes from the candidate register and enters the ALU
+// directly, in a cycle with no queue operation. It takes the ALU to itself, so no
+// result is forwarded between it and the queue, and its new word is kept for the
+// install instead of going to the data store.
 
 module lhn_alc_issue
   import lhn_pkg::*;
@@ -24,6 +29,24 @@ module lhn_alc_issue
     input trk_t                    push_trk,
     input logic [$clog2(ROWS)-1:0] push_row,
     input logic                    stall,
+
+    // head atomic candidate
+    input  logic  cand_valid,
+    input  trk_t  cand_trk,
+    input  word_t cand_word,
+    input  logic  cand_ready,
+    input  logic  cand_poison,
+    input  logic  cand_load,
+    input  trk_t  cand_load_trk,
+    input  logic  fallback_waiting,
+    output logic  cand_load_allowed,
+    output logic  head_fire,
+
+    // head atomic results
+    output logic  head_result_valid,
+    output trk_t  head_result_trk,
+    output logic  head_result_write,
+    output word_t head_result_word,
 
     // data store
     output logic                                op_rd_valid,
@@ -66,13 +89,12 @@ module lhn_alc_issue
 );
 
   localparam int ROW_W = $clog2(ROWS);
-  localparam logic [ROW_W-1:0] SCRATCH_ROW = ROW_W'(ALC_LINES);
   localparam int RSP_DEPTH = 8;
   localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
   localparam int PENDING_W = 3;
-  // A scratch operation keeps the ALU to itself, and the operations after it wait
+  // A head operation keeps the ALU to itself, and the operations after it wait
   // until its result has left the forwarding window.
-  localparam int SCRATCH_GAP = 2;
+  localparam int HEAD_GAP = 2;
 
   typedef struct packed {
     agent_t  src;
@@ -115,14 +137,15 @@ module lhn_alc_issue
   logic         [     AMO_OPERAND_W-1:0] operand_i1;
   logic                                  issue_i0;
 
+  // A candidate load reads the table in a cycle the queue does not issue
   lhn_ram_1r1w #(
       .WIDTH (AMO_OPERAND_W),
       .DEPTH (TRACKERS),
       .RAM_ID(RAM_ID_ALC_OPERAND)
   ) u_operand_ram (
       .clk    (clk),
-      .rd_en  (issue_i0),
-      .rd_addr(queue_head.trk),
+      .rd_en  (issue_i0 || cand_load),
+      .rd_addr(issue_i0 ? queue_head.trk : cand_load_trk),
       .rd_data(operand_i1),
       .wr_en  (ing_alloc_valid),
       .wr_addr(ing_alloc_id),
@@ -174,17 +197,18 @@ module lhn_alc_issue
   logic         [  PENDING_W-1:0] pending_q;
   logic         [RSP_COUNT_W-1:0] rsp_count;
   logic                           result_seen_q;
-  logic                           scratch_busy_q;
-  logic         [            1:0] scratch_gap_q;
-  logic                           head_scratch;
+  logic                           result_seen2_q;
+  logic                           head_busy_q;
+  logic         [            1:0] head_gap_q;
+  logic                           head_wanted_q;
+  logic                           alu_clean;
   logic                           same_row_i1;
   logic                           same_word_i1;
   logic                           same_word_i2;
   logic                           fadd_block;
-  logic                           scratch_block;
+  logic                           head_block;
   logic                           rsp_block;
 
-  assign head_scratch = queue_head.row == SCRATCH_ROW;
   assign same_row_i1 = entry_i1_q.row == queue_head.row;
   assign same_word_i1 = same_row_i1 && entry_i1_q.word == queue_head.word;
   assign same_word_i2 = fadd_row_i2_q == queue_head.row && fadd_word_i2_q == queue_head.word;
@@ -197,12 +221,47 @@ module lhn_alc_issue
                        (same_word_i1 || (same_row_i1 && queue_head.op != AMO_FADD))) ||
       (fadd_i2_q && (same_word_i2 || queue_head.op != AMO_FADD));
 
-  assign scratch_block = scratch_busy_q || (scratch_gap_q != '0) ||
-      (head_scratch && (pending_q != '0 || alu_alc_result_valid || result_seen_q));
+  // The queue stops for a head operation that fires now, waits for a clean ALU or
+  // waits to load its operand.
+  assign head_block = head_busy_q || (head_gap_q != '0) || head_fire || head_wanted_q;
 
   assign rsp_block = int'(rsp_count) + int'(pending_q) >= RSP_DEPTH;
 
-  assign issue_i0 = queue_valid && !stall && !fadd_block && !scratch_block && !rsp_block;
+  assign issue_i0 = queue_valid && !stall && !fadd_block && !head_block && !rsp_block;
+
+  // Head operations
+  // A clean ALU has nothing in flight and no result in its forwarding window, so the
+  // head operation's tag matches nothing.
+  logic                         operand_fresh_q;
+  logic     [AMO_OPERAND_W-1:0] head_operand_q;
+  logic     [AMO_OPERAND_W-1:0] head_operand;
+  amo_ctl_t                     cand_ctl;
+
+  assign alu_clean = pending_q == '0 && !result_seen_q && !result_seen2_q && !head_busy_q &&
+      head_gap_q == '0 && int'(rsp_count) < RSP_DEPTH;
+  assign head_fire = cand_valid && cand_ready && alu_clean;
+  assign cand_load_allowed = !issue_i0;
+
+  // The operand table answers a load in the next cycle, and the operand is kept
+  // from then on.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operand_fresh_q <= 1'b0;
+      head_wanted_q   <= 1'b0;
+    end else begin
+      operand_fresh_q <= cand_load;
+      head_wanted_q   <= (cand_valid && cand_ready && !head_fire) || fallback_waiting;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (operand_fresh_q) begin
+      head_operand_q <= operand_i1;
+    end
+  end
+
+  assign head_operand = operand_fresh_q ? operand_i1 : head_operand_q;
+  assign cand_ctl = ctl_q[cand_trk];
   assign op_rd_valid = issue_i0;
   assign op_rd_row = queue_head.row;
   assign op_rd_word = queue_head.word;
@@ -242,8 +301,13 @@ module lhn_alc_issue
   assign old_poison_i1 = rd_uncorrectable[entry_i1_q.word] ||
       row_poison_i1[entry_i1_q.word[LINE_WORD_W-1]];
 
-  assign alc_alu_valid = valid_i1_q;
-  assign alc_alu_op = '{
+  // The ALU input is picked with the I1 valid, a flop, so the late fire decision only
+  // reaches the valid.
+  assign alc_alu_valid = valid_i1_q || head_fire;
+
+  always_comb begin
+    if (valid_i1_q) begin
+      alc_alu_op = '{
           owner: OWNER_W'(entry_i1_q.trk),
           tag: {entry_i1_q.row[ALC_SLOT_W-1:0], entry_i1_q.word},
           op: entry_i1_q.op,
@@ -254,6 +318,20 @@ module lhn_alc_issue
           old: rd_data[entry_i1_q.word],
           old_poison: old_poison_i1
       };
+    end else begin
+      alc_alu_op = '{
+          owner: OWNER_W'(cand_trk),
+          tag: '0,
+          op: cand_ctl.op,
+          size64: cand_ctl.size64,
+          upper: cand_ctl.upper,
+          operand: head_operand[63:0],
+          compare: head_operand[127:64],
+          old: cand_word,
+          old_poison: cand_poison
+      };
+    end
+  end
 
   assign ecc_valid = valid_i1_q &&
       (rd_correctable[entry_i1_q.word] || rd_uncorrectable[entry_i1_q.word]);
@@ -263,54 +341,63 @@ module lhn_alc_issue
   assign ecc_syndrome = rd_syndrome[entry_i1_q.word];
   assign ecc_trk = entry_i1_q.trk;
 
-  // Operations in the ALU, and the scratch row's turn
+  // Operations in the ALU, and the head operation's turn
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending_q      <= '0;
       result_seen_q  <= 1'b0;
-      scratch_busy_q <= 1'b0;
-      scratch_gap_q  <= '0;
+      result_seen2_q <= 1'b0;
+      head_busy_q    <= 1'b0;
+      head_gap_q     <= '0;
     end else begin
-      pending_q <= pending_q + PENDING_W'(issue_i0) - PENDING_W'(alu_alc_result_valid);
+      pending_q <= pending_q + PENDING_W'(issue_i0) + PENDING_W'(head_fire) -
+          PENDING_W'(alu_alc_result_valid);
       result_seen_q <= alu_alc_result_valid;
-      if ((issue_i0 && head_scratch) || (scratch_busy_q && alu_alc_result_valid)) begin
-        scratch_busy_q <= issue_i0 && head_scratch;
+      result_seen2_q <= result_seen_q;
+      if (head_fire || (head_busy_q && alu_alc_result_valid)) begin
+        head_busy_q <= head_fire;
       end
-      if (scratch_busy_q && alu_alc_result_valid) begin
-        scratch_gap_q <= 2'(SCRATCH_GAP);
-      end else if (scratch_gap_q != '0) begin
-        scratch_gap_q <= scratch_gap_q - 2'd1;
+      if (head_busy_q && alu_alc_result_valid) begin
+        head_gap_q <= 2'(HEAD_GAP);
+      end else if (head_gap_q != '0) begin
+        head_gap_q <= head_gap_q - 2'd1;
       end
     end
   end
 
   // Write back, one cycle after the result
-  logic  [      ROW_W-1:0] result_row;
+  logic                    head_result;
   logic                    finish_q;
   logic                    write_q;
   logic  [      ROW_W-1:0] row_q;
   logic  [LINE_WORD_W-1:0] word_q;
   word_t                   data_q;
 
-  assign result_row = scratch_busy_q ? SCRATCH_ROW : ROW_W'(alu_alc_result.tag[ALU_TAG_W-1-:ALC_SLOT_W]);
+  assign head_result = head_busy_q && alu_alc_result_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       finish_q <= 1'b0;
       write_q  <= 1'b0;
     end else begin
-      finish_q <= alu_alc_result_valid;
-      write_q  <= alu_alc_result_valid && alu_alc_result.write;
+      finish_q <= alu_alc_result_valid && !head_result;
+      write_q  <= alu_alc_result_valid && !head_result && alu_alc_result.write;
     end
   end
 
   always_ff @(posedge clk) begin
     if (alu_alc_result_valid) begin
-      row_q  <= result_row;
+      row_q  <= ROW_W'(alu_alc_result.tag[ALU_TAG_W-1-:ALC_SLOT_W]);
       word_q <= alu_alc_result.tag[LINE_WORD_W-1:0];
       data_q <= alu_alc_result.word;
     end
   end
+
+  // Head results go to the candidate logic, which keeps them for the install
+  assign head_result_valid = head_result;
+  assign head_result_trk   = trk_t'(alu_alc_result.owner);
+  assign head_result_write = alu_alc_result.write;
+  assign head_result_word  = alu_alc_result.word;
 
   assign op_wr_valid  = write_q;
   assign op_wr_row    = row_q;
@@ -338,23 +425,34 @@ module lhn_alc_issue
           result: result_ctl.posted ? '0 : alu_alc_result.result
       };
 
+  // A result goes straight to egress when no answer waits, and into the queue when
+  // egress does not take it.
+  logic rsp_queued;
+  rsp_t rsp_head;
+  logic rsp_direct;
+
+  assign rsp_direct = alu_alc_result_valid && !rsp_queued;
+
   lhn_fifo #(
       .WIDTH($bits(rsp_t)),
       .DEPTH(RSP_DEPTH)
   ) u_rsp_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(alu_alc_result_valid),
+      .push_valid(alu_alc_result_valid && !(rsp_direct && egr_alc_rsp_ready)),
       .push_ready(rsp_push_ready),
       .push_data (rsp_push),
-      .pop_valid (alc_egr_rsp_valid),
+      .pop_valid (rsp_queued),
       .pop_ready (egr_alc_rsp_ready),
-      .pop_data  (alc_egr_rsp),
+      .pop_data  (rsp_head),
       .count     (rsp_count)
   );
 
+  assign alc_egr_rsp_valid = rsp_queued || alu_alc_result_valid;
+  assign alc_egr_rsp = rsp_queued ? rsp_head : rsp_push;
+
   assign done_valid = alc_egr_rsp_valid && egr_alc_rsp_ready;
-  assign done_trk   = trk_t'(alc_egr_rsp.home_id);
+  assign done_trk = trk_t'(alc_egr_rsp.home_id);
 
   // Space is reserved at issue, so the bound checker watches these readies
   // verilator lint_off UNUSEDSIGNAL
@@ -362,6 +460,7 @@ module lhn_alc_issue
   assign unused_ready = ^{queue_push_ready, rsp_push_ready, queue_count,
                           result_ctl.op, result_ctl.size64, result_ctl.word, result_ctl.upper,
                           push_ctl.src, push_ctl.txn, push_ctl.posted,
+                          cand_ctl.src, cand_ctl.txn, cand_ctl.posted, cand_ctl.word,
                           ing_alloc_req.op, ing_alloc_req.credit_used,
                           ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W],
                           ing_alloc_req.addr[1:0]};

@@ -6,6 +6,7 @@
 // beat to the memory port exactly three cycles after the handshake.
 
 module lhn_linebuf
+  import lhn_cfg_pkg::*;
   import lhn_pkg::*;
   import lhn_linebuf_pkg::*;
 (
@@ -63,6 +64,14 @@ module lhn_linebuf
     input  logic                   alc_lb_copy_valid,
     output logic                   lb_alc_copy_ready,
     input  lb_copy_t               alc_lb_copy,
+
+    // beats as they are applied, and the beat poison of the tracker lines, for the
+    // operand of a head atomic
+    output logic                         lb_alc_din_valid,
+    output din_t                         lb_alc_din,
+    output logic                         lb_alc_rbeat_valid,
+    output lb_rbeat_t                    lb_alc_rbeat,
+    output logic [BEATS-1:0][TRACKERS-1:0] lb_alc_poison,
 
     // error events
     output logic       lb_ras_evt_valid,
@@ -181,6 +190,7 @@ module lhn_linebuf
   owner_t     ecc_line_m1         [BEATS];
   word_idx_t  ecc_word_m1         [BEATS];
   syndrome_t  ecc_syndrome_m1     [BEATS];
+  logic       [OWNERS-1:0] line_poison[BEATS];
 
   for (genvar b = 0; b < BEATS; b++) begin : gen_bank
     logic din_here;
@@ -227,9 +237,18 @@ module lhn_linebuf
         .ecc_uncorrectable_m1(ecc_uncorrectable_m1[b]),
         .ecc_line_m1         (ecc_line_m1[b]),
         .ecc_word_m1         (ecc_word_m1[b]),
-        .ecc_syndrome_m1     (ecc_syndrome_m1[b])
+        .ecc_syndrome_m1     (ecc_syndrome_m1[b]),
+        .line_poison         (line_poison[b])
     );
+
+    assign lb_alc_poison[b] = line_poison[b][TRACKERS-1:0];
   end
+
+  // Snoop and memory beats as they are applied
+  assign lb_alc_din_valid   = din_applied_a && din_a.kind != DIN_WRITE;
+  assign lb_alc_din         = din_a;
+  assign lb_alc_rbeat_valid = rbeat_fire;
+  assign lb_alc_rbeat       = axi_lb_rbeat;
 
   // Read tags
   send_head_t send_r1_q;

@@ -50,7 +50,10 @@ module lhn_linebuf_bank
     output logic      ecc_uncorrectable_m1,
     output owner_t    ecc_line_m1,
     output word_idx_t ecc_word_m1,
-    output syndrome_t ecc_syndrome_m1
+    output syndrome_t ecc_syndrome_m1,
+
+    // beat poison of every line
+    output logic [OWNERS-1:0] line_poison
 );
 
   localparam int RAM_ADDR_W = $clog2(OWNERS);
@@ -481,6 +484,7 @@ module lhn_linebuf_bank
   assign ecc_uncorrectable_m1 = |uncorrectable_words;
   assign ecc_line_m1          = merge_read_m1 ? op_m1_q.line : line_r1_q;
   assign ecc_syndrome_m1      = ram_syndrome[ecc_word_m1];
+  assign line_poison          = poison_q;
 
   // The one-hot form of the pick is not needed
   /* verilator lint_off UNUSEDSIGNAL */

@@ -90,6 +90,16 @@ module lhn_tracker
     output trk_t         trk_alc_flushed_trk,
     input  logic         alc_trk_done_valid,
     input  trk_t         alc_trk_done_trk,
+    input  logic         alc_trk_exec_valid,
+    input  trk_t         alc_trk_exec_trk,
+    input  logic         alc_trk_hold_valid,
+    input  trk_t         alc_trk_hold_trk,
+    output trk_vec_t     trk_alc_gather,
+    output trk_vec_t     trk_alc_snoop_wait,
+    output trk_vec_t     trk_alc_read_wait,
+    output trk_vec_t     trk_alc_read_last,
+    output trk_vec_t     trk_alc_exec_req,
+    output trk_vec_t     trk_alc_line_poison,
 
     // RAS
     input  agent_vec_t ras_trk_quarantine,
@@ -164,6 +174,8 @@ module lhn_tracker
   trk_vec_t                                        installed_hit;
   trk_vec_t                                        alc_flush_hit;
   trk_vec_t                                        alc_done_hit;
+  trk_vec_t                                        exec_hit;
+  trk_vec_t                                        hold_hit;
   logic          [    TRACKERS-1:0][INSTALL_W-1:0] install_payload;
   logic          [   INSTALL_W-1:0]                install_out;
   logic                                            flushed_found;
@@ -296,6 +308,8 @@ module lhn_tracker
   ) : '0;
   assign alc_flush_hit = alc_trk_flush_valid ? owner_decode(OWNER_W'(alc_trk_flush_trk)) : '0;
   assign alc_done_hit = alc_trk_done_valid ? owner_decode(OWNER_W'(alc_trk_done_trk)) : '0;
+  assign exec_hit = alc_trk_exec_valid ? owner_decode(OWNER_W'(alc_trk_exec_trk)) : '0;
+  assign hold_hit = alc_trk_hold_valid ? owner_decode(OWNER_W'(alc_trk_hold_trk)) : '0;
 
   // Write data header, checked one cycle after the beat
   always_ff @(posedge clk or negedge rst_n) begin
@@ -374,6 +388,8 @@ module lhn_tracker
         .rsp_taken     (rsp_taken[index]),
         .retire_grant  (retire_grant[index]),
         .queued        (haz_trk_queued[index]),
+        .exec_fired    (exec_hit[index]),
+        .alc_hold      (hold_hit[index]),
         .install_grant (install_grant[index]),
         .installed     (installed_hit[index]),
         .installed_writeback(alc_trk_installed_writeback),
@@ -382,6 +398,11 @@ module lhn_tracker
         .alc_done      (alc_done_hit[index]),
         .install_req   (entry_install_req[index]),
         .install_poison(entry_install_poison[index]),
+        .atomic_gather    (trk_alc_gather[index]),
+        .atomic_snoop_wait(trk_alc_snoop_wait[index]),
+        .atomic_read_wait (trk_alc_read_wait[index]),
+        .atomic_read_last (trk_alc_read_last[index]),
+        .atomic_exec_req  (trk_alc_exec_req[index]),
         .flushed       (entry_flushed[index]),
         .write_line    (entry_write_line[index]),
         .request       (entry_request[index]),
@@ -442,6 +463,7 @@ module lhn_tracker
   end
 
   assign trk_lb_poison = OWNERS'(entry_spoil);
+  assign trk_alc_line_poison = entry_install_poison;
 
   // Watchdog
   // Each entry that waits for write data or only for its CompAck ages by one at

@@ -1,8 +1,12 @@
 // Atomic flow of one tracker entry, for a head atomic whose line is not cached.
-// GATHER waits for the recall or invalidation answers and the memory read, whose beats
-// merge in the line buffer. The entry then asks the line cache to install the line
-// and run the operation, and EXEC waits until the answer has left the line cache and
-// any line the cache handed back to us has been written to memory.
+// The memory read leaves when the entry becomes the head of its line, in parallel
+// with the directory lookup and the recall it sends. GATHER waits for the answers and
+// the read while the line cache takes the operand from the beats, and ends when the
+// line cache fires the operation. INSTALL then asks the line cache to take the line,
+// which it does once the result is in, and EXEC waits until the answer has left and
+// any line the cache handed back has been written to memory.
+// A lookup that replays may have let a victim write of our line pass the early read,
+// so after a replay the line is read again once the first read is done.
 module lhn_tracker_atomic_fsm
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -11,8 +15,10 @@ module lhn_tracker_atomic_fsm
     input logic clk,
     input logic rst_n,
 
+    input logic         head_start,
+    input logic         replay,
     input logic         start,
-    // Only the snoop, memory read and lost-line fields matter here.
+    // Only the snoop and lost-line fields matter here.
     // verilator lint_off UNUSEDSIGNAL
     input trk_outcome_t result,
     // verilator lint_on UNUSEDSIGNAL
@@ -22,6 +28,7 @@ module lhn_tracker_atomic_fsm
     input logic rd_grant,
     input logic rd_done,
     input logic rd_error,
+    input logic exec_fired,
     input logic install_grant,
     input logic installed,
     input logic installed_writeback,
@@ -30,7 +37,12 @@ module lhn_tracker_atomic_fsm
 
     output logic rd_req,
     output logic install_req,
-    output logic install_poison,
+    output logic line_poison,
+    output logic gather,
+    output logic snoop_wait,
+    output logic read_wait,
+    output logic read_last,
+    output logic exec_req,
     output logic finished
 );
 
@@ -42,51 +54,84 @@ module lhn_tracker_atomic_fsm
   } atomic_state_e;
 
   atomic_state_e state_q;
+  atomic_state_e state_next;
   logic          snoop_wait_q;
   logic          rd_req_q;
   logic          rd_wait_q;
-  logic          poison_q;
+  logic          rd_stale_q;
+  logic          read_error_q;
+  logic          lost_q;
+  logic          reread;
+  logic          read_open;
   logic          installed_q;
   logic          writeback_q;
   logic          done_q;
   logic          flushed_q;
-  logic          gather_done;
-
-  assign gather_done = state_q == ATOMIC_GATHER && !snoop_wait_q && !rd_req_q && !rd_wait_q;
 
   // State
+  always_comb begin
+    state_next = state_q;
+    case (state_q)
+      ATOMIC_GATHER:  if (exec_fired) state_next = ATOMIC_INSTALL;
+      ATOMIC_INSTALL: if (install_grant) state_next = ATOMIC_EXEC;
+      default:        ;
+    endcase
+    if (start) begin
+      state_next = ATOMIC_GATHER;
+    end
+    if (retire) begin
+      state_next = ATOMIC_IDLE;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ATOMIC_IDLE;
-    end else if (start || gather_done || install_grant || retire) begin
-      case (1'b1)
-        retire:      state_q <= ATOMIC_IDLE;
-        start:       state_q <= ATOMIC_GATHER;
-        gather_done: state_q <= ATOMIC_INSTALL;
-        default:     state_q <= ATOMIC_EXEC;
-      endcase
+    end else if (state_next != state_q) begin
+      state_q <= state_next;
     end
   end
 
-  // Recall or invalidation answers and the memory read
+  // Memory read
+  // A read whose lookup replayed is stale. Its data is overwritten by the second
+  // read, which is issued only after the first is done so the two cannot land out
+  // of order.
+  assign read_open = head_start || reread;
+  assign reread = state_q == ATOMIC_GATHER && rd_stale_q && !rd_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_req_q     <= 1'b0;
+      rd_wait_q    <= 1'b0;
+      rd_stale_q   <= 1'b0;
+      read_error_q <= 1'b0;
+    end else begin
+      if (read_open || rd_grant) rd_req_q <= read_open && !rd_grant;
+      if (read_open || rd_done) rd_wait_q <= read_open;
+      if (read_open || replay) rd_stale_q <= replay;
+      if (read_open) begin
+        read_error_q <= 1'b0;
+      end else if (rd_done && rd_error && !rd_stale_q) begin
+        read_error_q <= 1'b1;
+      end
+    end
+  end
+
+  // Recall or invalidation answers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       snoop_wait_q <= 1'b0;
-      rd_req_q     <= 1'b0;
-      rd_wait_q    <= 1'b0;
-    end else begin
-      if (start || snoop_done) snoop_wait_q <= start && result.snoop;
-      if (start || rd_grant) rd_req_q <= start && result.mem_read;
-      if (start || rd_done) rd_wait_q <= start && result.mem_read;
+    end else if (start || snoop_done) begin
+      snoop_wait_q <= start && result.snoop;
     end
   end
 
-  // A memory error or a lost line poisons the whole line
-  always_ff @(posedge clk) begin
-    if (start) begin
-      poison_q <= result.lost_line;
-    end else if (rd_done && rd_error) begin
-      poison_q <= 1'b1;
+  // A lost line poisons the whole line, as does a memory error
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q <= 1'b0;
+    end else if (start) begin
+      lost_q <= result.lost_line;
     end
   end
 
@@ -105,9 +150,15 @@ module lhn_tracker_atomic_fsm
     end
   end
 
-  assign rd_req = rd_req_q;
+  // The head pulse asks for the read at once
+  assign rd_req = rd_req_q || head_start;
   assign install_req = state_q == ATOMIC_INSTALL;
-  assign install_poison = poison_q;
+  assign line_poison = lost_q || read_error_q;
+  assign gather = state_q == ATOMIC_GATHER;
+  assign snoop_wait = snoop_wait_q;
+  assign read_wait = rd_wait_q || rd_stale_q;
+  assign read_last = rd_wait_q && !rd_req_q && !rd_stale_q;
+  assign exec_req = state_q == ATOMIC_GATHER && !snoop_wait_q && !rd_wait_q && !rd_stale_q;
   assign finished = state_q == ATOMIC_EXEC && installed_q && done_q && (!writeback_q || flushed_q);
 
 endmodule

@@ -47,6 +47,8 @@ module lhn_tracker_entry
 
     // atomic line cache
     input  logic  queued,
+    input  logic  exec_fired,
+    input  logic  alc_hold,
     input  logic  install_grant,
     input  logic  installed,
     input  logic  installed_writeback,
@@ -55,6 +57,11 @@ module lhn_tracker_entry
     input  logic  alc_done,
     output logic  install_req,
     output logic  install_poison,
+    output logic  atomic_gather,
+    output logic  atomic_snoop_wait,
+    output logic  atomic_read_wait,
+    output logic  atomic_read_last,
+    output logic  atomic_exec_req,
     output logic  flushed,
     output line_t write_line,
 
@@ -117,6 +124,8 @@ module lhn_tracker_entry
   trk_response_t write_response;
   logic          write_wr_req;
   logic          write_finished;
+  logic          atomic_head;
+  logic          atomic_replay;
   logic          atomic_start;
   logic          atomic_rd_req;
   logic          atomic_finished;
@@ -124,6 +133,7 @@ module lhn_tracker_entry
   logic          flush_wr_wait_q;
   line_t         flush_line_q;
   logic          queued_done_q;
+  logic          hold_q;
   logic          read_spoil;
   logic          write_spoil;
 
@@ -270,7 +280,8 @@ module lhn_tracker_entry
   assign flushed = flush_wr_wait_q && wr_taken;
   assign write_line = (flush_wr_req_q || flush_wr_wait_q) ? flush_line_q : request_q.line;
 
-  // Queued atomics retire once the line cache has sent their answer
+  // Queued atomics retire once the line cache has sent their answer. One that found an
+  // uncorrectable error in the cache RAM also writes the line, which is dropped.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queued_done_q <= 1'b0;
@@ -279,10 +290,21 @@ module lhn_tracker_entry
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else if (alc_hold || flushed) begin
+      hold_q <= alc_hold;
+    end
+  end
+
   // Class flows
   assign read_start   = state_q == ENTRY_LOOKUP_WAIT && result_final && flow == FLOW_READ;
   assign write_start  = state_q == ENTRY_LOOKUP_WAIT && result_final && flow == FLOW_WRITE;
   assign atomic_start = state_q == ENTRY_LOOKUP_WAIT && result_final && flow == FLOW_ATOMIC;
+  assign atomic_head = state_q == ENTRY_WAIT_HEAD && head && flow == FLOW_ATOMIC;
+  assign atomic_replay = state_q == ENTRY_LOOKUP_WAIT && result_valid && result.replay &&
+      flow == FLOW_ATOMIC;
 
   lhn_tracker_read_fsm u_read (
       .clk           (clk),
@@ -344,6 +366,8 @@ module lhn_tracker_entry
   lhn_tracker_atomic_fsm u_atomic (
       .clk                (clk),
       .rst_n              (rst_n),
+      .head_start         (atomic_head),
+      .replay             (atomic_replay),
       .start              (atomic_start),
       .result             (result),
       .retire             (retire_grant),
@@ -351,6 +375,7 @@ module lhn_tracker_entry
       .rd_grant           (rd_grant),
       .rd_done            (rd_done),
       .rd_error           (rd_error),
+      .exec_fired         (exec_fired),
       .install_grant      (install_grant),
       .installed          (installed),
       .installed_writeback(installed_writeback),
@@ -358,13 +383,21 @@ module lhn_tracker_entry
       .flushed            (flushed),
       .rd_req             (atomic_rd_req),
       .install_req        (install_req),
-      .install_poison     (install_poison),
+      .line_poison        (install_poison),
+      .gather             (atomic_gather),
+      .snoop_wait         (atomic_snoop_wait),
+      .read_wait          (atomic_read_wait),
+      .read_last          (atomic_read_last),
+      .exec_req           (atomic_exec_req),
       .finished           (atomic_finished)
   );
 
   // Requests toward the arbiters
   assign request    = request_q;
-  assign lookup_req = state_q == ENTRY_LOOKUP;
+  // A head atomic asks for its lookup in the cycle of its head pulse, which keeps its
+  // recall within budget. Other classes go through the lookup state, so their order
+  // at the arbiter is unchanged.
+  assign lookup_req = state_q == ENTRY_LOOKUP || atomic_head;
   assign rd_req     = read_rd_req || atomic_rd_req;
   assign wr_req     = read_wr_req || write_wr_req || flush_wr_req_q;
   assign send_req   = read_send_req;
@@ -390,7 +423,9 @@ module lhn_tracker_entry
   // never asks twice.
   assign retire_now = !rsp_out_q && ((state_q == ENTRY_RUN &&
       (read_finished || write_finished || atomic_finished)) ||
-      (state_q == ENTRY_REJECT && reject_sent_q) || (state_q == ENTRY_QUEUED && queued_done_q));
+      (state_q == ENTRY_REJECT && reject_sent_q) ||
+      (state_q == ENTRY_QUEUED && queued_done_q && !hold_q && !flush_wr_req_q &&
+       !flush_wr_wait_q));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
