@@ -47,7 +47,9 @@ atomic line cache, and reaches memory over AXI4. The interface is specified in
 - Line buffers with byte-rank merge and SECDED per 64 bits, the AXI4 port with
   per-line ordering, and credit-based egress.
 - The atomic ALU (integer, FP min and max in one stage, FP32 and FP64 add in three)
-  and the 16-line atomic line cache.
+  and the 16-line atomic line cache. A head atomic reads memory as soon as it heads its
+  line and executes from an operand taken from the recall and memory beats as they
+  arrive, and its line is installed afterwards.
 - The RAS unit: APB4 registers, saturating counters per cause, first-error logs,
   interrupt, tracker watchdog and patrol scrubber. The register header is
   [sw/lhn_regs.h](sw/lhn_regs.h).
@@ -78,7 +80,7 @@ Each figure was measured by the make target named beside it, on lhn36.
 | same-set burst of directory hits | one lookup per cycle | 1.000 lookups per cycle | `make test` (`dir_same_set_burst` in `test-dir`) |
 | 32 requesters on one fetch-add line, integer | an atomic every two cycles | 1.000 atomics per cycle | `make test` (`atomic_hot_int`) |
 | 32 requesters on one fetch-add line, FP64 add | an FP64 add every four cycles | 0.463 atomics per cycle | `make test` (`atomic_hot_fp64`) |
-| atomic on a line owned dirty elsewhere | at most 14 cycles of home time | 28 to 32 cycles (missed) | `make test` (`atomic_home_time`, `dr13_home_time`) |
+| atomic on a line owned dirty elsewhere | at most 14 cycles of home time | 14 cycles for FP32 and FP64 add, 12 for every other operation (recall out 9 cycles after acceptance, memory read 7) | `make test` (`atomic_home_time`, `dr13_home_time`) |
 | clock | 360 MHz at the slow corner | worst setup slack -522.4 ps before layout, -1.3 ps by the layout estimate (505,475 cells, 52 RAM macros) (missed) | `make synth` |
 | clock, atomic ALU alone | 360 MHz at the slow corner | worst setup slack -88.3 ps before layout, +9.4 ps by the layout estimate (6,242 cells) | `make synth SYN_NAME=amo_alu SYN_TOP=lhn_amo_alu SYN_FILE_LIST=rtl/lhn36.f SYN_SDC=syn/lhn36.sdc` |
 | protocol models | each run under five minutes | message model 200 s, pipeline model 44 s, all runs pass (not rerun since the victim engine, atomics and RAS unit were built) | `make model` |
@@ -93,8 +95,9 @@ exists but is not part of CI), and layout (`make pnr` is not written).
 | --- | --- |
 | Timing is not met for the complete design | `make synth` gives -522.4 ps. The worst paths run from the request register in ingress through the hazard unit's line cache compare and pick into the line cache's per-row operation counts, and from the APB address into the RAS counters. Neither has been pipelined yet. Layout has not been run. |
 | Random throughput below target | `random_throughput` measures 0.429 line requests with data from the home per cycle against 0.45, on a footprint that overfills its directory sets. Read-class trackers and victim writes competing with sends for the line-buffer read port are the likely limits. |
-| Atomic home time missed | An atomic on a line owned dirty elsewhere takes 28 to 32 cycles of home time against 14. The memory read leaves after the recall instead of with it, and the head atomic executes from the line cache after its install instead of from an operand register loaded from the beat registers, about 16 cycles after the last beat. |
-| A line cache RAM error does not drop the line | An uncorrectable error in the line cache RAM poisons the beat and fails the operation, but the line is not written back and dropped as the specification requires. |
+| The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, and 5 and 7 after the last recall answer, against the architecture's 3 and 5. The operation starts from the candidate register one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read (7 cycles after acceptance instead of 9) makes up the difference. Feeding the ALU from the beat registers themselves would save the cycle but puts a word select in front of the ALU's adder. |
+| Line cache RAM error test not on this branch | An uncorrectable error found by a cache operation now lets the queued operations finish, writes the line with its poisoned beat and drops it. The top-level test written for it (`alc_ram_uncorrectable_drops_line`) is not on this branch yet. Run against an earlier build of this RTL, the line was written and dropped right after the error, but the test failed: it expects no further write of the line, while the atomics of its burst that arrive after the drop are served from memory and, finding a poisoned beat, each write the line whole as the specification requires. |
+| Timing of the head atomic paths is not measured | The candidate load, the head operation's fire decision and the answer bypass to egress were added without a synthesis run. |
 | A victim of a quarantined owner is not written with poison | The victim entry raises the lost-line event but makes no poisoned memory write. |
 | Mutants of most units are not in CI | `dv/mutants/units.txt` lists the directory, ingress, hazard, atomic ALU and memory port units. The rows of the tracker, snoop unit, line buffers, egress, victim engine, line cache and RAS unit need a full top-level build per mutant. Their last runs, on the unit branches before the merge: tracker and egress all killed, snoop row 18 and line-buffer row 24 survived, victim rows 35 and 36 and line cache rows 37 and 39 survived, RAS row 42 was not run. Rows 2, 7, 10, 11, 12, 20, 27 and 28 left the table because their lines are gone, so the hazard unit has no row left. |
 | Test `global_broadcast_mode` fails | After a ninth broadcast set, software clears the eight table entries and writes 1 to `BCAST_MODE` bit 0, but the bit still reads 1. The register write reaches the directory's broadcast-set table through the clear path, and why the mode stays set has not been traced. |
