@@ -112,6 +112,11 @@ Directed tests
        full data-out and write traffic, with data-in ready high throughout.
    * - ``fabric_backpressure``
      - Random traffic with credits withheld on every output channel.
+   * - ``snoop_fanout_backpressure``
+     - Six invalidations of lines shared by twelve agents start together, from a
+       non-sharer's ReadUnique or a sharer's CleanUnique, while the snoop credits are
+       withheld in bursts. Every sharer gets exactly one invalidate per job, with
+       attempt 0, each request completes after its acks, and nothing is resent.
    * - ``reset_mid_traffic``
      - Reset in mid-traffic, then traffic again.
 
@@ -195,6 +200,21 @@ touched before the end, so memory is current when it is compared.
        ownership with a far swap, then swaps the control word with the ownership bit.
        Consumers poll with a fetch-or of zero or a plain load and check the payload.
        Snoops are answered after up to 30 cycles.
+   * - ``alc_ram_correctable_logged``
+     - A one-bit flip in one word of a hot cached line is corrected for the add that
+       reads it, which returns the model's old value. ``ALC_CE_COUNT`` reads 1 and
+       ``LB_ERR_LOG`` holds valid, the line-cache bit, the slot and the syndrome of
+       the flipped bit.
+   * - ``alc_ram_uncorrectable_drops_line``
+     - A two-bit flip in one word of a cached line while ten atomics are queued on
+       it. The first atomic on that word and every later one on its beat complete
+       with status error, the others complete normally. The line is then written to
+       memory with all strobes and that beat poisoned and leaves the cache, and a
+       later read gets the poison. Every read of the broken word is counted and
+       logged as a line-cache uncorrectable error.
+   * - ``alc_ram_error_slot_logged``
+     - Six other lines are installed first, so the line with the flipped word sits in
+       a later slot, and ``LB_ERR_LOG`` must name that slot.
 
 The targets for atomics are checked by these tests, which print their figures under
 their own name:
@@ -309,6 +329,13 @@ Registers, timeouts and recovery
 
 The RAS tests set ``SNOOP_TIMEOUT`` to 100 to 300 cycles so that resends come
 quickly, and compare every register with the register model at the end of each step.
+
+The line-buffer and line-cache tests flip chosen bits through the RAM wrappers' hook
+and compute the syndrome they expect from the extended Hamming code. Data bit i takes
+the i-th codeword position from 3 that is not a power of two, and the syndrome holds
+the XOR of the flipped positions in bits 6:0 and the overall parity mismatch in bit 7.
+A flip of data bit 37, at position 44, gives 0xAC. The harness takes RAM bits 63:0 of
+a line-cache word, and of the first word of a line-buffer beat, as data bits 63:0.
 Those that fail against the current RTL are listed with their reason in
 ``dv/tb/known_failures.txt``.
 
@@ -368,6 +395,17 @@ Those that fail against the current RTL are listed with their reason in
    * - ``ras_scrub_single_flip``, ``ras_scrub_double_flip``
      - The patrol scrubber finds a one-bit flip in set 100 and corrects it, or a
        two-bit flip and logs it uncorrectable, with set, counters and status.
+   * - ``ras_counters_quiet``
+     - Reads, forwards, writebacks, Evicts, non-coherent requests, atomics and 12,000
+       cycles of random traffic without an injected error. Every counter except
+       ``RETRY_COUNT`` reads 0, every log is invalid, ``IRQ_STATUS`` is clear and
+       irq is low.
+   * - ``linebuf_correctable_exact``
+     - Six one-bit flips in line-buffer beats, each in the only read of its beat
+       (the data of a ReadShared from memory, or writeback data on its way to
+       memory), with other trackers held so the home IDs differ. ``LB_CE_COUNT``
+       reads 6, and ``LB_ERR_LOG`` holds the first flip's syndrome and home ID with
+       overflow set.
    * - ``review_late_answer_after_resend``
      - Review case R-5. An invalidation ack is late, so attempt 1 is sent, and its
        answer to attempt 1 arrives after the job ended and its home ID was reused. It

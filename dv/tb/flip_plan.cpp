@@ -36,7 +36,10 @@ int planned_flip(int ram_id, int addr, int width) {
 
     if (!state.plans.empty()) {
         FlipPlan& plan = state.plans.front();
-        if (plan.ram == ram_id && plan.addr == addr && (!again || plan.next > 0)) {
+        if (plan.ram == ram_id && (plan.addr == addr || (plan.addr < 0 && !again)) &&
+            (!again || plan.next > 0)) {
+            plan.addr = addr;
+            plan.width = width;
             if (plan.bits.empty()) place_bits(plan, width);
             plan.cycles.push_back(now);
             const int bit = plan.bits[plan.next++];

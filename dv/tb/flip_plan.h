@@ -13,7 +13,7 @@ namespace lhn {
 // every flip of a read, so all bits of a plan land in one read.
 struct FlipPlan {
     int ram = 0;
-    int addr = 0;
+    int addr = 0;                // -1: the next read at any address, then set to it
     std::vector<int> bits;       // empty: filled from entries once the width is known
     std::vector<int> entries;    // directory entries to break with two bits each
     size_t next = 0;

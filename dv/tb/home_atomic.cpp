@@ -136,6 +136,17 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t
     const int beat = offset / BEAT_BYTES;
     LineData value = golden_.get(txn.line);
 
+    // The first atomic that reads a word with an uncorrectable RAM error poisons its
+    // beat, and the line keeps that poison until the cache writes it to memory.
+    bool ram_error = false;
+    auto planted = cache_ram_errors_.find(txn.line);
+    if (txn.amo_cached && planted != cache_ram_errors_.end() && planted->second == offset / 8) {
+        cache_ram_errors_.erase(planted);
+        value.poison[beat] = true;
+        golden_.set(txn.line, value);
+        ram_error = true;
+    }
+
     // An AXI read error poisons the memory bytes of both beats in the line buffer. The
     // atomic's own read is the last one of its line issued before it completed.
     bool read_error = false;
@@ -171,6 +182,7 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t
     if (failed) {
         txn.amo_status = STATUS_ERROR;
         report_.debug("model: %s finds its word poisoned, nothing written", name(txn).c_str());
+        if (ram_error) line.versions.push_back({txn.serial, txn.accept_cycle, 0, value});
         if (!txn.amo_cached) write_back(value);
         return;
     }
@@ -288,8 +300,17 @@ void HomeModel::atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
 
 // memory writes of the line cache
 
+// A cached line has a poisoned beat only after a RAM error, and such a beat has no
+// defined bytes.
 bool HomeModel::same_as_cache(const MemWrite& write, const LineData& value) const {
-    return write.data.bytes == value.bytes && write.data.poison == value.poison;
+    if (write.data.poison != value.poison) return false;
+    for (int beat = 0; beat < BEATS; ++beat) {
+        if (value.poison[beat]) continue;
+        const auto first = value.bytes.begin() + beat * BEAT_BYTES;
+        if (!std::equal(first, first + BEAT_BYTES, write.data.bytes.begin() + beat * BEAT_BYTES))
+            return false;
+    }
+    return true;
 }
 
 // A full-line write while the line is in the cache is a flush, an eviction, or the
@@ -438,6 +459,9 @@ void HomeModel::defer_behind_atomic(uint64_t address, int agent, int txn) {
 }
 
 void HomeModel::atomic_final_check() {
+    for (auto [address, word] : cache_ram_errors_)
+        report_.error("line 0x%llx: no atomic read word %d, which holds a planted line cache "
+                      "RAM error", hex(address), word);
     for (auto& [address, line] : lines_) {
         settle_exits(line);
         if (line.cached)

@@ -53,6 +53,7 @@ void HomeModel::reset() {
     for (auto& row : granted_) row[0] = row[1] = 0;
     read_grants_over_writeback_ = 0;
     atomic_lines_.clear();
+    cache_ram_errors_.clear();
 }
 
 bool HomeModel::dir_coarse(uint64_t line) const {

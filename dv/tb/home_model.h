@@ -131,6 +131,9 @@ public:
     int atomic_cache_writes = 0;  // flushes and evictions of the line cache
     bool line_cached(uint64_t line) const;
     const std::set<uint64_t>& atomic_lines() const { return atomic_lines_; }
+    // An uncorrectable error planted in the line cache RAM under one word of a cached
+    // line. The next cached atomic on that word finds its beat poisoned.
+    void cache_ram_error(uint64_t line, int word) { cache_ram_errors_[line] = word; }
 
     // timeouts, resends and quarantine
     RasRegs* regs = nullptr;
@@ -381,6 +384,7 @@ private:
     void check_lost_timing(const Txn& txn, uint64_t cycle, const char* what);
 
     std::set<uint64_t> atomic_lines_;
+    std::map<uint64_t, int> cache_ram_errors_;  // line -> word, until an atomic reads it
 
     int owed_[AGENTS][2] = {};
     int granted_[AGENTS][2] = {};

@@ -8,6 +8,7 @@ RamFlips ram_flips;
 
 // Called by the RAM models on every read; the answer is the bit to flip, or -1.
 extern "C" int lhn_ram_flip(int ram_id, int addr, int width) {
+    if (lhn::ram_flips.on_call) lhn::ram_flips.on_call(ram_id, addr, width);
     const int planned = lhn::planned_flip(ram_id, addr, width);
     if (planned != lhn::NOT_PLANNED) return planned;
     (void)addr;

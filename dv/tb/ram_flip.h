@@ -3,6 +3,7 @@
 
 #include <cstdint>
 #include <deque>
+#include <functional>
 #include <vector>
 
 #include "common.h"
@@ -33,6 +34,9 @@ struct RamFlips {
         int width;
     };
     std::vector<Applied> applied;
+
+    // sees every call of the hook, also the repeat call that follows a flip in one read
+    std::function<void(int ram, int addr, int width)> on_call;
 };
 
 extern RamFlips ram_flips;

@@ -1,4 +1,4 @@
-// Test steps shared by the suites of the lhn128 and layout builds
+// Test steps shared by the top-level suites
 #pragma once
 
 #include <cstdarg>
@@ -158,6 +158,80 @@ inline void make_coarse(Env& env, uint64_t line, const std::vector<int>& sharers
     share(env, sharers, line);
     check(env, env.model.dir_coarse(line), "line 0x%llx is not coarse after %zu sharers",
           static_cast<unsigned long long>(line), sharers.size());
+}
+
+// atomics
+
+inline IssueOptions amo(int op, bool size64, bool posted, int offset, uint64_t operand,
+                        uint64_t compare = 0) {
+    IssueOptions options;
+    options.amo_op = op;
+    options.amo_size64 = size64;
+    options.posted = posted;
+    options.offset = offset;
+    options.operand = operand;
+    options.compare = compare;
+    return options;
+}
+
+// Reads every line that saw an atomic, so no line is left in the line cache when memory
+// is compared at the end.
+inline void flush_atomic_lines(Env& env) {
+    for (auto& agent : env.agents) agent->traffic.enabled = false;
+    env.on_cycle = nullptr;
+    env.quiesce(200000);
+    const std::vector<uint64_t> lines(env.model.atomic_lines().begin(),
+                                      env.model.atomic_lines().end());
+    for (size_t first = 0; first < lines.size(); first += 64) {
+        std::vector<std::pair<int, int>> handles;
+        for (size_t i = first; i < lines.size() && i < first + 64; ++i) {
+            const int agent = COHERENT_AGENTS + static_cast<int>(i % (AGENTS - COHERENT_AGENTS));
+            handles.push_back({agent, start(env, agent, REQ_READ_NOSNP, lines[i])});
+        }
+        for (auto [agent, handle] : handles) wait_done(env, agent, handle, 20000);
+    }
+    env.quiesce(100000);
+    for (uint64_t line : lines)
+        check(env, !env.model.line_cached(line), "line 0x%llx still in the line cache after a "
+              "read", static_cast<unsigned long long>(line));
+}
+
+// registers over APB, against the register model
+
+inline uint32_t reg_read(Env& env, int offset) {
+    const size_t before = env.apb.log.size();
+    env.apb_read(offset);
+    env.run_until([&] { return env.apb.log.size() > before; }, 64, "an APB read");
+    const Apb::Op& done = env.apb.log.back();
+    check(env, !done.slverr || !env.regs.mapped(offset), "PSLVERR on a read of register 0x%03x",
+          offset);
+    return done.data;
+}
+
+inline void reg_write(Env& env, int offset, uint32_t data) {
+    const size_t before = env.apb.log.size();
+    env.apb_write(offset, data);
+    env.run_until([&] { return env.apb.log.size() > before; }, 64, "an APB write");
+    env.regs.write(offset, data);
+}
+
+inline void expect_reg(Env& env, int offset, const char* when) {
+    const uint32_t seen = reg_read(env, offset);
+    const uint32_t expected = env.regs.read(offset);
+    const uint32_t loose = env.regs.dont_care(offset);
+    const RegSpec* spec = find_register(offset);
+    check(env, (seen & ~loose) == (expected & ~loose), "%s %s reads 0x%08x, expected 0x%08x",
+          when, spec ? spec->name.c_str() : "register", seen, expected);
+}
+
+// every register and the interrupt pin, once the events have had time to show
+inline void expect_registers(Env& env, const char* when) {
+    env.run(40);
+    for (const RegSpec& spec : register_table()) expect_reg(env, spec.offset, when);
+    env.run(4);
+    check(env, env.irq == env.regs.irq(), "%s: irq is %d, expected %d (status 0x%05x, enable "
+          "0x%05x)", when, env.irq, env.regs.irq(), env.regs.read(REG_IRQ_STATUS),
+          env.regs.read(REG_IRQ_ENABLE));
 }
 
 }  // namespace lhn::steps

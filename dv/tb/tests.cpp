@@ -1213,6 +1213,7 @@ std::vector<TestCase> build_registry() {
                         [](Env& env) { random_hot(env, 60000); }});
     add_atomic_tests(list);
     for (const TestCase& test : ras_tests()) list.push_back(test);
+    for (const TestCase& test : fault_tests()) list.push_back(test);
     return list;
 }
 

@@ -32,4 +32,7 @@ const std::vector<TestCase>& all_tests();
 std::vector<TestCase> ras_tests();
 void check_error_registers(Env& env);
 
+// snoop fan-out under backpressure, quiet counters, line-buffer and line-cache RAM errors
+std::vector<TestCase> fault_tests();
+
 }  // namespace lhn
