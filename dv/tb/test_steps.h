@@ -189,4 +189,50 @@ inline void make_coarse(Env& env, uint64_t line, const std::vector<int>& sharers
           static_cast<unsigned long long>(line), sharers.size());
 }
 
+// atomics
+
+inline IssueOptions amo(int op, bool size64, bool posted, int offset, uint64_t operand,
+                        uint64_t compare = 0) {
+    IssueOptions options;
+    options.amo_op = op;
+    options.amo_size64 = size64;
+    options.posted = posted;
+    options.offset = offset;
+    options.operand = operand;
+    options.compare = compare;
+    return options;
+}
+
+// Reads every line that saw an atomic, so no line is left in the line cache when memory
+// is compared at the end.
+inline void flush_atomic_lines(Env& env) {
+    for (auto& agent : env.agents) agent->traffic.enabled = false;
+    env.on_cycle = nullptr;
+    env.quiesce(200000);
+    const std::vector<uint64_t> lines(env.model.atomic_lines().begin(),
+                                      env.model.atomic_lines().end());
+    for (size_t first = 0; first < lines.size(); first += 64) {
+        std::vector<std::pair<int, int>> handles;
+        for (size_t i = first; i < lines.size() && i < first + 64; ++i) {
+            const int agent = COHERENT_AGENTS + static_cast<int>(i % (AGENTS - COHERENT_AGENTS));
+            handles.push_back({agent, start(env, agent, REQ_READ_NOSNP, lines[i])});
+        }
+        for (auto [agent, handle] : handles) wait_done(env, agent, handle, 20000);
+    }
+    env.quiesce(100000);
+    for (uint64_t line : lines)
+        check(env, !env.model.line_cached(line), "line 0x%llx still in the line cache after a "
+              "read", static_cast<unsigned long long>(line));
+}
+
+// every register and the interrupt pin, once the events have had time to show
+inline void expect_registers(Env& env, const char* when) {
+    env.run(40);
+    for (const RegSpec& spec : register_table()) expect_reg(env, spec.offset, when);
+    env.run(4);
+    check(env, env.irq == env.regs.irq(), "%s: irq is %d, expected %d (status 0x%05x, enable "
+          "0x%05x)", when, env.irq, env.regs.irq(), env.regs.read(REG_IRQ_STATUS),
+          env.regs.read(REG_IRQ_ENABLE));
+}
+
 }  // namespace lhn::steps

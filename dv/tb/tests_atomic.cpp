@@ -14,7 +14,9 @@ namespace lhn {
 
 namespace {
 
+using steps::amo;
 using steps::check;
+using steps::flush_atomic_lines;
 using steps::complete;
 using steps::own;
 using steps::start;
@@ -42,18 +44,6 @@ struct Lines {
         return set_line((base_set + n * 37) % SETS, 9 + n / SETS);
     }
 };
-
-IssueOptions amo(int op, bool size64, bool posted, int offset, uint64_t operand,
-                 uint64_t compare = 0) {
-    IssueOptions options;
-    options.amo_op = op;
-    options.amo_size64 = size64;
-    options.posted = posted;
-    options.offset = offset;
-    options.operand = operand;
-    options.compare = compare;
-    return options;
-}
 
 // value-returning atomic, completed
 const Agent::Request& atomic(Env& env, int agent, uint64_t line, const IssueOptions& options) {
@@ -92,28 +82,6 @@ void answer_delays(Env& env, int low, int high) {
         agent->snoop_delay_max = high;
         agent->forward_delay_max = high;
     }
-}
-
-// reads every line that saw an atomic, so no line is left in the line cache when
-// memory is compared at the end
-void flush_atomic_lines(Env& env) {
-    for (auto& agent : env.agents) agent->traffic.enabled = false;
-    env.on_cycle = nullptr;
-    env.quiesce(200000);
-    const std::vector<uint64_t> lines(env.model.atomic_lines().begin(),
-                                      env.model.atomic_lines().end());
-    for (size_t first = 0; first < lines.size(); first += 64) {
-        std::vector<std::pair<int, int>> handles;
-        for (size_t i = first; i < lines.size() && i < first + 64; ++i) {
-            const int agent = 32 + static_cast<int>(i % 4);
-            handles.push_back({agent, start(env, agent, REQ_READ_NOSNP, lines[i])});
-        }
-        for (auto [agent, handle] : handles) wait_done(env, agent, handle, 20000);
-    }
-    env.quiesce(100000);
-    for (uint64_t line : lines)
-        check(env, !env.model.line_cached(line), "line 0x%llx still in the line cache after a "
-              "read", hex(line));
 }
 
 void print_atomic_stats(Env& env) {

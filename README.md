@@ -99,7 +99,7 @@ exists but is not part of CI), and layout (`make pnr` is not written).
 | Line cache RAM error test not on this branch | An uncorrectable error found by a cache operation now lets the queued operations finish, writes the line with its poisoned beat and drops it. The top-level test written for it (`alc_ram_uncorrectable_drops_line`) is not on this branch yet. Run against an earlier build of this RTL, the line was written and dropped right after the error, but the test failed: it expects no further write of the line, while the atomics of its burst that arrive after the drop are served from memory and, finding a poisoned beat, each write the line whole as the specification requires. |
 | Timing of the head atomic paths is not measured | The candidate load, the head operation's fire decision and the answer bypass to egress were added without a synthesis run. |
 | A victim of a quarantined owner is not written with poison | When the owner was quarantined before the victim, the entry raises the lost-line event but makes no poisoned memory write, and the lost-line log names agent 0 instead of the owner. When the victim's own recall quarantines the owner, no write follows either. A later read returns the stale memory value as good. `victim_quarantined_owner` fails on this, and its S victim with a quarantined sharer passes. |
-| Mutants of most units are not in CI | `dv/mutants/units.txt` lists the directory, ingress, hazard, atomic ALU and memory port units. The rows of the tracker, snoop unit, line buffers, egress, victim engine, line cache and RAS unit need a full top-level build per mutant. Their last runs, on the unit branches before the merge: tracker and egress all killed, snoop row 18 and line-buffer row 24 survived, victim rows 35 and 36 and line cache rows 37 and 39 survived, RAS row 42 was not run. Rows 2, 7, 10, 11, 12, 20, 27 and 28 left the table because their lines are gone, so the hazard unit has no row left. |
+| Mutants of most units are not in CI | `dv/mutants/units.txt` lists the directory, ingress, hazard, atomic ALU and memory port units. The rows of the tracker, snoop unit, line buffers, egress, victim engine, line cache and RAS unit need a full top-level build per mutant. Their last runs, on the unit branches before the merge: tracker and egress all killed, victim rows 35 and 36 survived, RAS row 42 was not run. Snoop row 18, line-buffer row 24 and line cache rows 37 and 39 survived there and are killed by the fault tests of `tests_faults.cpp`, run by hand on a copy of this tree for each row. The test of row 39 also fails without the mutant until the line cache drops a line after a RAM error, so its kill is not yet a proof. Rows 2, 7, 10, 11, 12, 20, 27 and 28 left the table because their lines are gone, so the hazard unit has no row left. |
 | Test `global_broadcast_mode` fails | After a ninth broadcast set, software clears the eight table entries and writes 1 to `BCAST_MODE` bit 0, but the bit still reads 1. The register write reaches the directory's broadcast-set table through the clear path, and why the mode stays set has not been traced. |
 | lhn128 and the layout build run shorter suites | lhn128 runs its row, presence-format (R-3 included), random, atomic, victim and quarantine tests, and the layout build 15 tests, on Verilator only. |
 | CI takes longer than ten minutes | `.ci/run` took 1,122 s on a clean clone (310 passed, 6 failed, all listed), because `make test` builds three top-level testbenches and the mutant run builds one more. |
