@@ -272,12 +272,16 @@ module lhn_ras
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ras_dir_bcast_clear_valid <= 1'b0;
-      ras_dir_global_clear      <= 1'b0;
     end else begin
       ras_dir_bcast_clear_valid <= bcast_found;
-      ras_dir_global_clear <= apb_write && write_data[0] && access_word == word_of(REG_BCAST_MODE);
     end
   end
+
+  // The mode clear goes to the directory unregistered, so the mode flop changes at
+  // the end of the access phase and the next transfer reads the new value. A table
+  // entry may stay valid until its rewrite, so its clear can wait a cycle.
+  assign ras_dir_global_clear = apb_write && write_data[0] &&
+      access_word == word_of(REG_BCAST_MODE);
 
   always_ff @(posedge clk) begin
     if (bcast_found) begin
