@@ -181,6 +181,7 @@ module lhn_top
   evt_t dir_ras_evt;
   logic dir_vic_alloc_valid;
   vic_alloc_t dir_vic_alloc;
+  agent_t dir_vic_alloc_agent;
 
   // victim engine
   victim_vec_t vic_dir_valid;
@@ -193,6 +194,8 @@ module lhn_top
   snp_job_t vic_snp_job;
   logic vic_lb_clear_valid;
   owner_t vic_lb_clear_line;
+  victim_vec_t vic_lb_spoil;
+  logic [OWNERS-1:0] lb_spoil;
   logic vic_trk_wr_ready;
   logic vic_axi_wr_valid;
   axi_req_t vic_axi_wr;
@@ -441,6 +444,7 @@ module lhn_top
       .vic_dir_held_owner  (vic_dir_held_owner),
       .dir_vic_alloc_valid (dir_vic_alloc_valid),
       .dir_vic_alloc       (dir_vic_alloc),
+      .dir_vic_alloc_agent (dir_vic_alloc_agent),
       .dir_trk_result_valid(dir_trk_result_valid),
       .dir_trk_result      (dir_trk_result),
       .dir_snp_job_valid   (dir_snp_job_valid),
@@ -488,6 +492,9 @@ module lhn_top
       .snp_ras_evt_count       (snp_ras_evt_count)
   );
 
+  // Lines given up by trackers and spoiled victim lines
+  assign lb_spoil = trk_lb_poison | {vic_lb_spoil, TRACKERS'(0)};
+
   lhn_linebuf u_linebuf (
       .clk                   (clk),
       .rst_n                 (rst_n_sync),
@@ -495,7 +502,7 @@ module lhn_top
       .ing_alloc_id          (ing_alloc_id),
       .vic_lb_clear_valid    (vic_lb_clear_valid),
       .vic_lb_clear_line     (vic_lb_clear_line),
-      .trk_lb_poison         (trk_lb_poison),
+      .trk_lb_poison         (lb_spoil),
       .din_fire              (din_fire),
       .din_msg               (din_msg),
       .snp_lb_din_accept     (snp_lb_din_accept),
@@ -656,6 +663,7 @@ module lhn_top
       .rst_n                 (rst_n_sync),
       .dir_vic_alloc_valid   (dir_vic_alloc_valid),
       .dir_vic_alloc         (dir_vic_alloc),
+      .dir_vic_alloc_agent   (dir_vic_alloc_agent),
       .dir_trk_result_valid  (dir_trk_result_valid),
       .dir_trk_result        (dir_trk_result),
       .vic_dir_valid         (vic_dir_valid),
@@ -670,6 +678,7 @@ module lhn_top
       .snp_trk_done          (snp_trk_done),
       .vic_lb_clear_valid    (vic_lb_clear_valid),
       .vic_lb_clear_line     (vic_lb_clear_line),
+      .vic_lb_spoil          (vic_lb_spoil),
       .trk_axi_wr_valid      (trk_axi_wr_valid),
       .vic_trk_wr_ready      (vic_trk_wr_ready),
       .trk_axi_wr            (trk_axi_wr),

@@ -40,7 +40,9 @@ module lhn_victim_chk
     input trk_t        replay_head,
     input logic        trk_axi_wr_valid,
     input logic        write_valid_q,
-    input logic        pick_victim
+    input logic        pick_victim,
+    input victim_vec_t vic_lb_spoil,
+    input victim_vec_t owned_q
 );
 
   // verilator lint_off SYNCASYNCNET
@@ -92,6 +94,10 @@ module lhn_victim_chk
   assert property (dir_vic_alloc_valid |-> dir_vic_alloc.state inside {DIR_S, DIR_O})
   else $error("victim: moved an invalid entry");
 
+  alloc_lost_no_recall :
+  assert property (dir_vic_alloc_valid && dir_vic_alloc.lost |-> dir_vic_alloc.targets == '0)
+  else $error("victim: lost line moved with snoop targets");
+
   alloc_held_by_owner :
   assert property (dir_vic_alloc_valid && held_q[dir_vic_alloc.index] |->
                    dir_trk_result_valid && dir_trk_result.owner ==
@@ -123,8 +129,16 @@ module lhn_victim_chk
     write_only_after_data :
     assert property (write_req_q[index] && !$past(write_req_q[index]) |->
                      $past(snp_trk_done_valid && snp_trk_done.owner == owner_of(index) &&
-                           snp_trk_done.got_data))
-    else $error("victim: entry %0d writes memory without dirty data", index);
+                           snp_trk_done.got_data) || $past(vic_lb_spoil[index]))
+    else $error("victim: entry %0d writes memory without dirty data or a lost owner", index);
+
+    spoil_owned :
+    assert property (vic_lb_spoil[index] |-> valid_q[index] && owned_q[index])
+    else $error("victim: entry %0d spoiled while not an owned victim", index);
+
+    spoil_writes :
+    assert property (vic_lb_spoil[index] |=> write_req_q[index])
+    else $error("victim: spoiled entry %0d makes no memory write", index);
 
     taken_only_when_waiting :
     assert property (axi_trk_wr_taken_valid && axi_trk_wr_taken_owner == owner_of(index) |->

@@ -31,5 +31,7 @@ bind lhn_victim lhn_victim_chk u_lhn_victim_chk (
     .replay_head           (replay_head),
     .trk_axi_wr_valid      (trk_axi_wr_valid),
     .write_valid_q         (write_valid_q),
-    .pick_victim           (pick_victim)
+    .pick_victim           (pick_victim),
+    .vic_lb_spoil          (vic_lb_spoil),
+    .owned_q               (owned_q)
 );

@@ -36,6 +36,7 @@ module lhn_dir
     input  owner_t      [VICTIMS-1:0]  vic_dir_held_owner,
     output logic                       dir_vic_alloc_valid,
     output vic_alloc_t                 dir_vic_alloc,
+    output agent_t                     dir_vic_alloc_agent,
 
     // results at D4
     output logic        dir_trk_result_valid,
@@ -611,6 +612,7 @@ module lhn_dir
           lost: (evict_entry_d4.state == DIR_O) &&
               |(ras_dir_quarantine & (agent_vec_t'(1) << victim_first))
       };
+  assign dir_vic_alloc_agent = victim_first;
 
   // Broadcast-set table
   logic table_overflow;

@@ -2,9 +2,11 @@
 // The directory moves an evicted entry here at D4. The entry sends its snoop job
 // (invalidate every sharer, or recall the owner) a cycle later, writes dirty data
 // from its victim line to memory, and frees once the memory port has taken the
-// write. Until then it is the head of its line. Entries drain independently, one
-// retire per cycle. Lookups replayed for a full buffer queue here in order, and
-// every entry that frees while one waits is held for the oldest.
+// write. Until then it is the head of its line. An owned line whose owner is
+// quarantined, at the move or during the recall, is written whole and poisoned.
+// Entries drain independently, one retire per cycle. Lookups replayed for a full
+// buffer queue here in order, and every entry that frees while one waits is held
+// for the oldest.
 
 module lhn_victim
   import lhn_cfg_pkg::*;
@@ -16,6 +18,7 @@ module lhn_victim
     // directory
     input  logic                       dir_vic_alloc_valid,
     input  vic_alloc_t                 dir_vic_alloc,
+    input  agent_t                     dir_vic_alloc_agent,
     input  logic                       dir_trk_result_valid,
     input  dir_result_t                dir_trk_result,
     output victim_vec_t                vic_dir_valid,
@@ -32,8 +35,9 @@ module lhn_victim
     input  snp_done_t snp_trk_done,
 
     // line buffers
-    output logic   vic_lb_clear_valid,
-    output owner_t vic_lb_clear_line,
+    output logic        vic_lb_clear_valid,
+    output owner_t      vic_lb_clear_line,
+    output victim_vec_t vic_lb_spoil,
 
     // memory writes, shared with the tracker
     input  logic     trk_axi_wr_valid,
@@ -82,6 +86,7 @@ module lhn_victim
   victim_vec_t write_wait_q;
   victim_vec_t held_q;
   owner_t      held_owner_q  [VICTIMS];
+  victim_vec_t owned_q;
 
   victim_vec_t alloc_onehot;
   victim_vec_t done_onehot;
@@ -96,13 +101,25 @@ module lhn_victim
   logic        hold_now_found;
   victim_vec_t hold_pick;
   logic        job_valid_q;
+  logic        lost_start_q;
   victim_t     job_index_q;
+  victim_vec_t start_onehot;
+  victim_vec_t spoil_onehot;
   trk_t        replay_head;
   victim_vec_t write_grant_arb;
 
   assign alloc_onehot = dir_vic_alloc_valid ? victim_vec_t'(1) << dir_vic_alloc.index : '0;
   assign done_onehot  = snp_trk_done_valid ? owner_victim(snp_trk_done.owner) : '0;
   assign taken_onehot = axi_trk_wr_taken_valid ? owner_victim(axi_trk_wr_taken_owner) : '0;
+
+  // The entry made in the previous cycle, still sending its job or its spoil
+  assign start_onehot = (job_valid_q || lost_start_q) ? victim_vec_t'(1) << job_index_q : '0;
+
+  // Owned lines whose dirty copy may be gone: a lost line at the move, a recall
+  // whose owner was quarantined. The spoil comes a cycle after the move, because the
+  // victim line's clear would win over it.
+  assign spoil_onehot = (lost_start_q ? start_onehot : '0) |
+      (snp_trk_done.lost ? done_onehot & owned_q : '0);
 
   // A held entry is released by its owner's next result unless that lookup
   // took it.
@@ -126,7 +143,8 @@ module lhn_victim
         if (alloc_onehot[index] || done_onehot[index]) begin
           snoop_wait_q[index] <= alloc_onehot[index] && (dir_vic_alloc.targets != '0);
         end
-        if ((done_onehot[index] && snp_trk_done.got_data) || write_grant[index]) begin
+        if ((done_onehot[index] && snp_trk_done.got_data) || spoil_onehot[index] ||
+            write_grant[index]) begin
           write_req_q[index] <= !write_grant[index];
         end
         if (write_grant[index] || taken_onehot[index]) begin
@@ -137,7 +155,8 @@ module lhn_victim
 
     always_ff @(posedge clk) begin
       if (alloc_onehot[index]) begin
-        line_q[index] <= dir_vic_alloc.line;
+        line_q[index]  <= dir_vic_alloc.line;
+        owned_q[index] <= dir_vic_alloc.state == DIR_O;
       end
     end
 
@@ -156,7 +175,7 @@ module lhn_victim
     end
 
     assign retire_ready[index] = valid_q[index] && !snoop_wait_q[index] && !write_req_q[index] &&
-        !write_wait_q[index] && !(job_valid_q && (job_index_q == victim_t'(index)));
+        !write_wait_q[index] && !start_onehot[index];
   end
 
   // A release needs no action beyond clearing the hold, and only the owner,
@@ -169,9 +188,11 @@ module lhn_victim
   // Snoop job, one cycle after the move
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_valid_q <= 1'b0;
+      job_valid_q  <= 1'b0;
+      lost_start_q <= 1'b0;
     end else begin
-      job_valid_q <= dir_vic_alloc_valid && (dir_vic_alloc.targets != '0);
+      job_valid_q  <= dir_vic_alloc_valid && (dir_vic_alloc.targets != '0);
+      lost_start_q <= dir_vic_alloc_valid && dir_vic_alloc.lost;
     end
   end
 
@@ -192,6 +213,9 @@ module lhn_victim
   // Victim line cleared for the new entry, before any snoop data can arrive
   assign vic_lb_clear_valid = dir_vic_alloc_valid;
   assign vic_lb_clear_line  = victim_owner(dir_vic_alloc.index);
+
+  // Spoiled victim lines are written with every byte and both beats poisoned
+  assign vic_lb_spoil = spoil_onehot;
 
   // Memory writes
   // One victim write waits in a register and takes turns with the tracker's. A
@@ -369,19 +393,15 @@ module lhn_victim
   assign vic_haz_alloc_index = dir_vic_alloc.index;
   assign vic_haz_alloc_line  = dir_vic_alloc.line;
 
-  // Events: a victim owned by a quarantined agent is a lost line
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      vic_ras_evt_valid <= 1'b0;
-    end else begin
-      vic_ras_evt_valid <= dir_vic_alloc_valid && dir_vic_alloc.lost;
-    end
-  end
+  // Events: a victim owned by a quarantined agent is a lost line. A recall that
+  // ends in quarantine is counted by the snoop unit only.
+  assign vic_ras_evt_valid = lost_start_q;
 
   always_ff @(posedge clk) begin
     if (dir_vic_alloc_valid && dir_vic_alloc.lost) begin
       vic_ras_evt       <= '0;
       vic_ras_evt.kind  <= EVT_LOST_LINE;
+      vic_ras_evt.agent <= dir_vic_alloc_agent;
       vic_ras_evt.owner <= victim_owner(dir_vic_alloc.index);
       vic_ras_evt.set   <= line_set(dir_vic_alloc.line);
       vic_ras_evt.line  <= dir_vic_alloc.line;

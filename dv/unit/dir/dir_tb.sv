@@ -62,6 +62,7 @@ module dir_tb;
       .vic_dir_held_owner  (vic_dir_held_owner),
       .dir_vic_alloc_valid (dir_vic_alloc_valid),
       .dir_vic_alloc       (dir_vic_alloc),
+      .dir_vic_alloc_agent (),
       .dir_trk_result_valid(dir_trk_result_valid),
       .dir_trk_result      (dir_trk_result),
       .dir_snp_job_valid   (dir_snp_job_valid),

@@ -95,7 +95,7 @@ exists but is not part of CI), and layout (`make pnr` is not written).
 | Random throughput below target | `random_throughput` measures 0.429 line requests with data from the home per cycle against 0.45, on a footprint that overfills its directory sets. Read-class trackers and victim writes competing with sends for the line-buffer read port are the likely limits. |
 | Atomic home time missed | An atomic on a line owned dirty elsewhere takes 28 to 32 cycles of home time against 14. The memory read leaves after the recall instead of with it, and the head atomic executes from the line cache after its install instead of from an operand register loaded from the beat registers, about 16 cycles after the last beat. |
 | A line cache RAM error does not drop the line | An uncorrectable error in the line cache RAM poisons the beat and fails the operation, but the line is not written back and dropped as the specification requires. |
-| A victim of a quarantined owner is not written with poison | The victim entry raises the lost-line event but makes no poisoned memory write. |
+| The poisoned write of a quarantined owner's victim has no top-level test | The victim entry writes the whole line poisoned when its owner is quarantined at the move or during the recall, and logs the owner of a lost line, but no test of the top-level suite makes such a victim yet. |
 | Mutants of most units are not in CI | `dv/mutants/units.txt` lists the directory, ingress, hazard, atomic ALU and memory port units. The rows of the tracker, snoop unit, line buffers, egress, victim engine, line cache and RAS unit need a full top-level build per mutant. Their last runs, on the unit branches before the merge: tracker and egress all killed, snoop row 18 and line-buffer row 24 survived, victim rows 35 and 36 and line cache rows 37 and 39 survived, RAS row 42 was not run. Rows 2, 7, 10, 11, 12, 20, 27 and 28 left the table because their lines are gone, so the hazard unit has no row left. |
 | lhn128 and the layout build run shorter suites | lhn128 runs its row, presence-format (R-3 included), random, atomic, victim and quarantine tests, and the layout build 15 tests, on Verilator only. `lhn128_victim_coarse` and `lhn128_quarantine_in_group` were written before the victim and RAS models were in the harness and fail on their own expectations. |
 | CI takes longer than ten minutes | `.ci/run` took 1,122 s on a clean clone (310 passed, 6 failed, all listed), because `make test` builds three top-level testbenches and the mutant run builds one more. |
