@@ -92,7 +92,7 @@ exists but is not part of CI), and layout (`make pnr` is not written).
 | issue | reason |
 | --- | --- |
 | Timing is not met for the complete design | `make synth` gives -522.4 ps. The worst paths run from the request register in ingress through the hazard unit's line cache compare and pick into the line cache's per-row operation counts, and from the APB address into the RAS counters. Neither has been pipelined yet. Layout has not been run. |
-| Random throughput below target | `random_throughput` measures 0.429 line requests with data from the home per cycle against 0.45, on a footprint that overfills its directory sets. Cycle counters on a profiling build place the limit at the request port, which takes 0.90 requests per cycle and is refused in another 10% of cycles while the retry queue is full. Of those requests, 0.28 per cycle are reads answered with Retry, and on average 20 of the 64 trackers sit held for granted credits, about 70 cycles each, because a resend waits behind its requester's newer requests. The line-buffer read port (sends stalled in 4% of cycles), the victim buffer (full in 2% of cycles), replays (0.02 per cycle) and memory IDs (no read waited on a write) are not limits, and a 30-cycle memory model gives 0.423, so a shorter read path does not help either. |
+| Random throughput below target | `random_throughput` measures 0.429 line requests with data from the home per cycle against 0.45, on a footprint that overfills its directory sets. Cycle counters on a profiling build place the limit at the request port, which takes 0.90 requests per cycle and is refused in another 10% of cycles because the four-entry queue of retries toward the response channel is full. Of the requests taken, 0.28 per cycle are reads answered with Retry. The line-buffer read port (sends stalled in 4% of cycles), the victim buffer (full in 2% of cycles), replays (0.02 per cycle) and memory IDs (no read waited on a write) are not limits, and a 30-cycle memory model gives 0.423, so a shorter read path does not help while the port is refused. On the same build, a retry queue of eight entries keeps the port open (refused in 0.1% of cycles) and gives 0.444, and the read-class trackers are then all busy. |
 | Atomic home time missed | An atomic on a line owned dirty elsewhere takes 28 to 32 cycles of home time against 14. The memory read leaves after the recall instead of with it, and the head atomic executes from the line cache after its install instead of from an operand register loaded from the beat registers, about 16 cycles after the last beat. |
 | A line cache RAM error does not drop the line | An uncorrectable error in the line cache RAM poisons the beat and fails the operation, but the line is not written back and dropped as the specification requires. |
 | The poisoned write of a quarantined owner's victim has no top-level test | The victim entry writes the whole line poisoned when its owner is quarantined at the move or during the recall, and logs the owner of a lost line, but no test of the top-level suite makes such a victim yet. |
