@@ -94,13 +94,11 @@ exists but is not part of CI), and layout (`make pnr` is not written).
 | issue | reason |
 | --- | --- |
 | Timing is not met for the complete design | `make synth` gives -511.5 ps before layout and +9.7 ps by the layout estimate. The request register no longer reaches the line cache, because a new request that finds its line cached is checked again from its registered line in the next cycle, and the register writes no longer reach the RAS counters, because the port decodes the write address in the setup phase. The worst paths now run from the line cache's issue register into the first stage of the atomic ALU's FP adders (-511.5 ps) and through its FP64 adder (-376.3 ps), from the snoop unit's expiry arbiter into its event record (-338.7 ps) and from the tracker's taken-set register into its lookup register (-276.2 ps). The hazard unit's line cache pick into the line cache's operation queue still misses by 20.0 ps, its best figure after three changes: the 42-bit tag compare of 64 trackers against 17 tags, the 64-entry pick and the queue's per-tracker field mux and 64-entry write are in series. The figures move by about 100 ps from one run to the next. Layout has not been run. |
-| Random throughput below target | `random_throughput` measures 0.429 line requests with data from the home per cycle against 0.45, on a footprint that overfills its directory sets. Read-class trackers and victim writes competing with sends for the line-buffer read port are the likely limits. |
+| Random throughput below target | `random_throughput` measures 0.429 line requests with data from the home per cycle against 0.45, on a footprint that overfills its directory sets. Cycle counters on a profiling build place the limit at the request port, which takes 0.90 requests per cycle and is refused in another 10% of cycles because the four-entry queue of retries toward the response channel is full. Of the requests taken, 0.28 per cycle are reads answered with Retry. The line-buffer read port (sends stalled in 4% of cycles), the victim buffer (full in 2% of cycles), replays (0.02 per cycle) and memory IDs (no read waited on a write) are not limits, and a 30-cycle memory model gives 0.423, so a shorter read path does not help while the port is refused. On the same build, a retry queue of eight entries keeps the port open (refused in 0.1% of cycles) and gives 0.444, and the read-class trackers are then all busy. |
 | The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, and 5 and 7 after the last recall answer, against the architecture's 3 and 5. The operation starts from the candidate register one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read (7 cycles after acceptance instead of 9) makes up the difference. Feeding the ALU from the beat registers themselves would save the cycle but puts a word select in front of the ALU's adder. |
 | Line cache RAM error test not on this branch | An uncorrectable error found by a cache operation now lets the queued operations finish, writes the line with its poisoned beat and drops it. The top-level test written for it (`alc_ram_uncorrectable_drops_line`) is not on this branch yet. Run against an earlier build of this RTL, the line was written and dropped right after the error, but the test failed: it expects no further write of the line, while the atomics of its burst that arrive after the drop are served from memory and, finding a poisoned beat, each write the line whole as the specification requires. |
 | Timing of the head atomic paths is not measured | The candidate load, the head operation's fire decision and the answer bypass to egress were added without a synthesis run. |
-| A victim of a quarantined owner is not written with poison | When the owner was quarantined before the victim, the entry raises the lost-line event but makes no poisoned memory write, and the lost-line log names agent 0 instead of the owner. When the victim's own recall quarantines the owner, no write follows either. A later read returns the stale memory value as good. `victim_quarantined_owner` fails on this, and its S victim with a quarantined sharer passes. |
 | Mutants of most units are not in CI | `dv/mutants/units.txt` lists the directory, ingress, hazard, atomic ALU and memory port units. The rows of the tracker, snoop unit, line buffers, egress, victim engine, line cache and RAS unit need a full top-level build per mutant. Their last runs, on the unit branches before the merge: tracker and egress all killed, victim rows 35 and 36 survived, RAS row 42 was not run. Snoop row 18, line-buffer row 24 and line cache rows 37 and 39 survived there and are killed by the fault tests of `tests_faults.cpp`, run by hand on a copy of this tree for each row. The test of row 39 also fails without the mutant until the line cache drops a line after a RAM error, so its kill is not yet a proof. Rows 2, 7, 10, 11, 12, 20, 27 and 28 left the table because their lines are gone, so the hazard unit has no row left. |
-| Test `global_broadcast_mode` fails | After a ninth broadcast set, software clears the eight table entries and writes 1 to `BCAST_MODE` bit 0, but the bit still reads 1. The register write reaches the directory's broadcast-set table through the clear path, and why the mode stays set has not been traced. |
 | lhn128 and the layout build run shorter suites | lhn128 runs its row, presence-format (R-3 included), random, atomic, victim and quarantine tests, and the layout build 15 tests, on Verilator only. |
 | CI takes longer than ten minutes | `.ci/run` took 1,122 s on a clean clone (310 passed, 6 failed, all listed), because `make test` builds three top-level testbenches and the mutant run builds one more. |
 | Two-line message model checks ReadShared, WriteBack and Evict only | The full model at three agents and two lines runs past five minutes, so recall, the other requests and resends are checked on one line. |
