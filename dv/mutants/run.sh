@@ -1,51 +1,157 @@
 #!/usr/bin/env bash
-# Runs the mutants of mutants.tsv whose unit is listed in units.txt (the units whose
-# own tests pass). Each mutant is applied to a copy of the tree and run against its
-# test. A mutant is killed when its test fails; a failing build, a wall-clock
-# time-out or a line that no longer matches is not a kill.
-# Prints "PASS mutant_<id>" for a killed mutant and "FAIL mutant_<id>" otherwise.
+# Runs the mutants of the units listed in units.txt, see README.rst
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
+root=$(pwd)
 table=dv/mutants/mutants.tsv
 units=${MUTANT_UNITS:-dv/mutants/units.txt}
+waivers=dv/mutants/waivers.tsv
 work=build/mutants
-jobs=${MUTANT_JOBS:-$(nproc)}
+base=build/tb/obj
+cores=$(nproc)
+jobs=${MUTANT_JOBS:-$cores}
+build_jobs=${MUTANT_BUILD_JOBS:-1}
+test_jobs=${MUTANT_TEST_JOBS:-2}
 wall=${MUTANT_WALL_SECONDS:-1200}
 
-mkdir -p "$work"
+# The mutant is verilated on its own, with the harness sources and include path of the
+# unmutated tree, into a folder three levels below the tree like the baseline's.
+verilate_rule='mutant-verilate: ; $(VERILATOR) $(filter-out --build,$(TB_VFLAGS)) --verilate-jobs 1 --output-groups $(MUTANT_GROUPS) --Mdir $(MUTANT_GEN) $(abspath $(TB_SRCS))'
+flags_rule='mutant-flags: ; @echo $(filter-out -MAKEFLAGS,$(TB_OPT))'
+
+# the user folders of a generated makefile are relative to its own folder and the
+# working folder, so they are left out of the comparison
+strip_user_dirs() {
+  awk '/^VM_USER_DIR/ { skip = 1; next } skip && /^$/ { skip = 0 } !skip' "$1"
+}
+
+build_top() {
+  local copy=$1 gen=$1.gen obj=$1.obj file name
+  mkdir -p "$gen"
+  (cd "$copy" && timeout "$wall" make --no-print-directory TB_DIR="$root/dv/tb" \
+    MUTANT_GEN="$root/$gen" MUTANT_GROUPS="$groups" --eval "$verilate_rule" mutant-verilate) ||
+    return
+  if ! cmp -s <(strip_user_dirs "$gen/Vlhn_top.mk") <(strip_user_dirs "$base/Vlhn_top.mk"); then
+    echo "the generated makefile differs from the baseline's"
+    return 1
+  fi
+
+  # only the generated files that differ are newer than their objects
+  cp -a "$base" "$obj"
+  for file in "$gen"/*; do
+    name=${file##*/}
+    [ "$name" = Vlhn_top.mk ] || cmp -s "$file" "$obj/$name" || cp "$file" "$obj/$name"
+  done
+  rm -rf "$gen"
+  timeout "$wall" make -C "$obj" -f Vlhn_top.mk -j "$build_jobs" $make_flags
+}
+
+# kill, pass, time-out or crash of one finished test
+judge() {
+  local name=$1 status=$2 log=$3
+  if [ "$status" -eq 124 ]; then
+    echo time-out
+  elif grep -qxF "FAIL $name" "$log" || grep -qE '(^|\] )%Error' "$log"; then
+    echo kill
+  elif [ "$status" -eq 0 ] && grep -qxF "PASS $name" "$log"; then
+    echo pass
+  else
+    echo "crash $status"
+  fi
+}
+
+# Runs the tests test_jobs at a time and stops them at the first kill. The seeds are
+# those of run_tests.py, so each test runs as in the unmutated suite.
+run_top_tests() {
+  local binary=$1 logs=$2 name pid status seed
+  local -A running=()
+  shift 2
+  mkdir -p "$logs"
+  : >"$logs/verdicts"
+  for name in "$@" ""; do
+    while [ ${#running[@]} -ge "$test_jobs" ] || { [ -z "$name" ] && [ ${#running[@]} -gt 0 ]; }; do
+      wait -n -p pid
+      status=$?
+      echo "${running[$pid]} $(judge "${running[$pid]}" "$status" "$logs/${running[$pid]}.log")"
+      unset "running[$pid]"
+      if grep -q ' kill$' "$logs/verdicts"; then
+        [ ${#running[@]} -gt 0 ] && kill "${!running[@]}" && wait
+        return
+      fi
+    done >>"$logs/verdicts"
+    [ -z "$name" ] && break
+    seed=$(python3 -c 'import sys, zlib; print(zlib.crc32(sys.argv[1].encode()) % 1000000 + 1)' "$name")
+    timeout "$wall" "$binary" +test="$name" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+      >"$logs/$name.log" 2>&1 &
+    running[$!]=$name
+  done
+}
 
 run_one() {
-  local id=$1 unit=$2 file=$3 number=$4 old=$5 new=$6 test=$7
+  local id=$1 unit file number old new test
+  IFS=$'\t' read -r id unit file number _ old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$work/selected.tsv")
   local copy=$work/$id log=$work/$id.log
-  rm -rf "$copy"
+  rm -rf "$copy" "$copy".gen "$copy".obj "$copy".logs "$log"
   mkdir -p "$copy"
   tar cf - --exclude=./build --exclude=./.git . | tar xf - -C "$copy"
 
-  if [ "$(sed -n "${number}p" "$copy/$file")" != "$old" ]; then
-    echo "FAIL mutant_$id (line $file:$number no longer matches)"
+  # the line at the row's number, or else the line of the file that holds exactly the
+  # old text, the nearest one if several do
+  local found where=""
+  found=$(OLD_TEXT=$old awk -v n="$number" '$0 == ENVIRON["OLD_TEXT"] {
+      d = NR > n ? NR - n : n - NR
+      if (!best || d < distance) { best = NR; distance = d } }
+    END { print best + 0 }' "$copy/$file" 2>/dev/null)
+  if [ "${found:-0}" -eq 0 ]; then
+    echo "FAIL mutant_$id (line gone from $file)"
     return
   fi
-  NEW_TEXT=$new awk -v n="$number" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
+  [ "$found" -ne "$number" ] && where=", line $found"
+  NEW_TEXT=$new awk -v n="$found" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
     "$copy/$file" >"$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
 
-  local kind=${test%%:*} names=${test#*:} status
+  local kind=${test%%:*} names=${test#*:} status verdict=survived name
   case "$kind" in
     make)
-      (cd "$copy" && timeout "$wall" make --no-print-directory "$names") >"$log" 2>&1
+      (cd "$copy" && timeout "$wall" make --no-print-directory -j "$test_jobs" "$names") >"$log" 2>&1
       status=$?
-      built=$(grep -cE '^(PASS|FAIL) ' "$log")
+      if [ "$status" -eq 124 ]; then
+        verdict="time-out"
+      elif grep -qE '^FAIL ' "$log"; then
+        verdict=killed
+      elif ! grep -qE '^PASS ' "$log"; then
+        verdict="not built"
+      elif [ "$status" -ne 0 ]; then
+        verdict="$names ended with status $status and no failing test"
+      fi
       ;;
     top)
-      (cd "$copy" && timeout "$wall" make --no-print-directory build/tb/obj/Vlhn_top) >"$log" 2>&1
-      status=$?
-      if [ $status -ne 0 ]; then
-        built=0
+      for name in ${names//,/ }; do
+        if ! grep -qxF "$name" "$work/tests.txt"; then
+          echo "FAIL mutant_$id (no top-level test named $name)"
+          return
+        fi
+      done
+      if [ "$groups" = none ]; then
+        verdict="not built"
+      elif ! build_top "$copy" >"$log" 2>&1; then
+        verdict="not built"
       else
-        built=1
-        (cd "$copy" && timeout "$wall" python3 dv/tb/run_tests.py --bin build/tb/obj/Vlhn_top \
-          --logs build/tb/logs --known /dev/null --jobs 1 --only "$names") >>"$log" 2>&1
-        status=$?
+        run_top_tests "$copy.obj/Vlhn_top" "$copy.logs" ${names//,/ }
+        cat "$copy.logs/verdicts" >>"$log"
+        for name in $(awk '$2 != "pass" { print $1 }' "$copy.logs/verdicts"); do
+          tail -n 20 "$copy.logs/$name.log" >>"$log"
+        done
+        if grep -q ' kill$' "$copy.logs/verdicts"; then
+          verdict=killed
+          test="top:$(awk '$2 == "kill" { print $1; exit }' "$copy.logs/verdicts")"
+        elif grep -q ' time-out$' "$copy.logs/verdicts"; then
+          verdict=time-out
+        elif grep -q ' crash ' "$copy.logs/verdicts"; then
+          verdict=$(awk '$2 == "crash" { print $1 " crashed with status " $3; exit }' \
+            "$copy.logs/verdicts")
+        fi
       fi
       ;;
     *)
@@ -54,22 +160,41 @@ run_one() {
       ;;
   esac
 
-  if [ "$status" -eq 124 ]; then
-    echo "FAIL mutant_$id (wall-clock time-out, not a kill)"
-  elif [ "$built" -eq 0 ]; then
-    echo "FAIL mutant_$id (does not build)"
-  elif [ "$status" -ne 0 ]; then
-    echo "PASS mutant_$id (killed by $test)"
-    rm -rf "$copy"
-  else
-    echo "FAIL mutant_$id (survived $test)"
-  fi
+  local reason
+  reason=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $2 }' "$waivers")
+  case "$verdict" in
+    killed)
+      echo "PASS mutant_$id (killed by $test$where)"
+      rm -rf "$copy" "$copy".gen "$copy".obj "$copy".logs
+      ;;
+    survived)
+      if [ -n "$reason" ]; then
+        echo "WAIVED mutant_$id ($reason)"
+      else
+        echo "FAIL mutant_$id (survived $test$where)"
+      fi
+      ;;
+    "not built") echo "FAIL mutant_$id (not built$where, see $log)" ;;
+    time-out) echo "FAIL mutant_$id (wall-clock time-out$where, not a kill)" ;;
+    *) echo "FAIL mutant_$id ($verdict$where, not a kill)" ;;
+  esac
 }
-export -f run_one
-export work wall
+export -f run_one build_top strip_user_dirs judge run_top_tests
+export root work base waivers build_jobs test_jobs wall verilate_rule
+
+rm -rf "$work"
+mkdir -p "$work"
 
 if [ ! -s "$units" ]; then
   echo "FAIL mutants (no unit listed in $units)"
+  exit 1
+fi
+
+# at most two waivers, each with an id of the table and a reason
+if ! awk -F'\t' 'NR == FNR { if (FNR > 1) row[$1] = 1; next }
+    FNR > 1 && (NF != 2 || !($1 in row) || $2 == "" || ++count > 2) { exit 1 }' \
+    "$table" "$waivers"; then
+  echo "FAIL mutants ($waivers needs at most two lines of id and reason, for rows of the table)"
   exit 1
 fi
 
@@ -80,11 +205,25 @@ if [ ! -s "$work/selected.tsv" ]; then
   exit 1
 fi
 
-while IFS=$'\t' read -r id unit file number _ old new test; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$number" "$old" "$new" "$test"
-done <"$work/selected.tsv" |
-  xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ | sort -t_ -k2 -n | tee "$work/results.txt"
+# the unmutated build, through its own make rule
+groups=none
+make_flags=
+if grep -qP '\ttop:' "$work/selected.tsv"; then
+  if make --no-print-directory "$base/Vlhn_top" >"$work/baseline.log" 2>&1 &&
+    "$base/Vlhn_top" +list >"$work/tests.txt"; then
+    groups=$(find "$base" -name 'Vlhn_top_vm_classes_[0-9]*.cpp' | wc -l)
+    make_flags=$(make -s --no-print-directory --eval "$flags_rule" mutant-flags)
+  else
+    echo "note: the unmutated top-level testbench does not build, see $work/baseline.log"
+  fi
+fi
+export groups make_flags
 
+cut -f1 "$work/selected.tsv" | xargs -P "$jobs" -I{} bash -c 'run_one {}' |
+  sort -t_ -k2 -n >"$work/results.txt"
+
+grep -E '^(PASS|FAIL) ' "$work/results.txt"
+grep '^WAIVED ' "$work/results.txt"
 killed=$(grep -c '^PASS ' "$work/results.txt")
 alive=$(grep -c '^FAIL ' "$work/results.txt")
 echo "$killed passed, $alive failed"
