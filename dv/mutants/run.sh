@@ -16,9 +16,11 @@ test_jobs=${MUTANT_TEST_JOBS:-2}
 wall=${MUTANT_WALL_SECONDS:-1200}
 
 # The mutant is verilated on its own, with the harness sources and include path of the
-# unmutated tree, into a folder three levels below the tree like the baseline's.
-verilate_rule='mutant-verilate: ; $(VERILATOR) $(filter-out --build,$(TB_VFLAGS)) --verilate-jobs 1 --output-groups $(MUTANT_GROUPS) --Mdir $(MUTANT_GEN) $(abspath $(TB_SRCS))'
+# unmutated tree, into a folder three levels below the tree like the baseline's. It
+# takes the baseline's job count, because Verilator groups the generated files by it.
+verilate_rule='mutant-verilate: ; $(VERILATOR) $(filter-out --build,$(TB_VFLAGS)) --verilate-jobs 1 --Mdir $(MUTANT_GEN) $(abspath $(TB_SRCS))'
 flags_rule='mutant-flags: ; @echo $(filter-out -MAKEFLAGS,$(TB_OPT))'
+lint_rule='mutant-lint: ; $(SLANG) -q --top lhn_top -f $(TB_FILELIST)'
 
 # the user folders of a generated makefile are relative to its own folder and the
 # working folder, so they are left out of the comparison
@@ -30,7 +32,7 @@ build_top() {
   local copy=$1 gen=$1.gen obj=$1.obj file name
   mkdir -p "$gen"
   (cd "$copy" && timeout "$wall" make --no-print-directory TB_DIR="$root/dv/tb" \
-    MUTANT_GEN="$root/$gen" MUTANT_GROUPS="$groups" --eval "$verilate_rule" mutant-verilate) ||
+    TB_JOBS="$base_jobs" MUTANT_GEN="$root/$gen" --eval "$verilate_rule" mutant-verilate) ||
     return
   if ! cmp -s <(strip_user_dirs "$gen/Vlhn_top.mk") <(strip_user_dirs "$base/Vlhn_top.mk"); then
     echo "the generated makefile differs from the baseline's"
@@ -114,16 +116,24 @@ run_one() {
   local kind=${test%%:*} names=${test#*:} status verdict=survived name
   case "$kind" in
     make)
-      (cd "$copy" && timeout "$wall" make --no-print-directory -j "$test_jobs" "$names") >"$log" 2>&1
-      status=$?
-      if [ "$status" -eq 124 ]; then
-        verdict="time-out"
-      elif grep -qE '^FAIL ' "$log"; then
-        verdict=killed
-      elif ! grep -qE '^PASS ' "$log"; then
+      # The unit targets print FAIL for a test whose bench does not build, so the mutated
+      # RTL is elaborated first. Their own job counts are held to the mutant's share.
+      if ! (cd "$copy" && make --no-print-directory --eval "$lint_rule" mutant-lint) >"$log" 2>&1; then
         verdict="not built"
-      elif [ "$status" -ne 0 ]; then
-        verdict="$names ended with status $status and no failing test"
+      else
+        (cd "$copy" && timeout "$wall" make --no-print-directory -j "$test_jobs" \
+          INGRESS_TESTS_JOBS="$test_jobs" HAZARD_TESTS_JOBS="$test_jobs" \
+          AMO_ALU_TESTS_JOBS="$test_jobs" "$names") >>"$log" 2>&1
+        status=$?
+        if [ "$status" -eq 124 ]; then
+          verdict="time-out"
+        elif grep -qE '^FAIL ' "$log"; then
+          verdict=killed
+        elif ! grep -qE '^PASS ' "$log"; then
+          verdict="not built"
+        elif [ "$status" -ne 0 ]; then
+          verdict="$names ended with status $status and no failing test"
+        fi
       fi
       ;;
     top)
@@ -133,7 +143,7 @@ run_one() {
           return
         fi
       done
-      if [ "$groups" = none ]; then
+      if [ -z "$base_jobs" ]; then
         verdict="not built"
       elif ! build_top "$copy" >"$log" 2>&1; then
         verdict="not built"
@@ -180,7 +190,7 @@ run_one() {
   esac
 }
 export -f run_one build_top strip_user_dirs judge run_top_tests
-export root work base waivers build_jobs test_jobs wall verilate_rule
+export root work base waivers build_jobs test_jobs wall verilate_rule lint_rule
 
 rm -rf "$work"
 mkdir -p "$work"
@@ -206,18 +216,18 @@ if [ ! -s "$work/selected.tsv" ]; then
 fi
 
 # the unmutated build, through its own make rule
-groups=none
+base_jobs=
 make_flags=
 if grep -qP '\ttop:' "$work/selected.tsv"; then
   if make --no-print-directory "$base/Vlhn_top" >"$work/baseline.log" 2>&1 &&
     "$base/Vlhn_top" +list >"$work/tests.txt"; then
-    groups=$(find "$base" -name 'Vlhn_top_vm_classes_[0-9]*.cpp' | wc -l)
+    base_jobs=$(sed -n 's/^C ".* -j \([0-9]*\) .*/\1/p' "$base/Vlhn_top__verFiles.dat")
     make_flags=$(make -s --no-print-directory --eval "$flags_rule" mutant-flags)
   else
     echo "note: the unmutated top-level testbench does not build, see $work/baseline.log"
   fi
 fi
-export groups make_flags
+export base_jobs make_flags
 
 cut -f1 "$work/selected.tsv" | xargs -P "$jobs" -I{} bash -c 'run_one {}' |
   sort -t_ -k2 -n >"$work/results.txt"
