@@ -59,7 +59,7 @@ atomic line cache, and reaches memory over AXI4. The interface is specified in
 | `make lint` | Verilator `-Wall` and slang on lhn36, lhn128 and the layout build |
 | `make elab` | elaboration check for latches, loops, undriven and multiply driven nets |
 | `make test` | unit tests, top-level tests of lhn36, lhn128 and the layout build, and the FP check; ends with `N passed, N failed` |
-| `make mutants` | the planted faults of the units listed in `dv/mutants/units.txt` |
+| `make mutants` | the planted faults of the units listed in `dv/mutants/units.txt`, every unit today |
 | `make model` | Murphi models of the message protocol and the directory pipeline |
 | `make synth` | synthesis of lhn36 at full size at 360 MHz, slow corner |
 
@@ -82,7 +82,7 @@ Each figure was measured by the make target named beside it, on lhn36.
 | clock | 360 MHz at the slow corner | worst setup slack -522.4 ps before layout, -1.3 ps by the layout estimate (505,475 cells, 52 RAM macros) (missed) | `make synth` |
 | clock, atomic ALU alone | 360 MHz at the slow corner | worst setup slack -88.3 ps before layout, +9.4 ps by the layout estimate (6,242 cells) | `make synth SYN_NAME=amo_alu SYN_TOP=lhn_amo_alu SYN_FILE_LIST=rtl/lhn36.f SYN_SDC=syn/lhn36.sdc` |
 | protocol models | each run under five minutes | message model 200 s, pipeline model 44 s, all runs pass (not rerun since the victim engine, atomics and RAS unit were built) | `make model` |
-| mutants of the units in CI | every mutant killed | 11 of 11 killed | `make mutants` |
+| mutants of every unit | every mutant killed | 29 of 32 killed, rows 24, 37 and 39 survived, rows 35 and 36 waived | `make mutants` |
 
 Not measured: line and branch coverage against the 90% target (`make coverage-top`
 exists but is not part of CI), and layout (`make pnr` is not written).
@@ -96,9 +96,9 @@ exists but is not part of CI), and layout (`make pnr` is not written).
 | Atomic home time missed | An atomic on a line owned dirty elsewhere takes 28 to 32 cycles of home time against 14. The memory read leaves after the recall instead of with it, and the head atomic executes from the line cache after its install instead of from an operand register loaded from the beat registers, about 16 cycles after the last beat. |
 | A line cache RAM error does not drop the line | An uncorrectable error in the line cache RAM poisons the beat and fails the operation, but the line is not written back and dropped as the specification requires. |
 | A victim of a quarantined owner is not written with poison | The victim entry raises the lost-line event but makes no poisoned memory write. |
-| Mutants of most units are not in CI | `dv/mutants/units.txt` lists the directory, ingress, hazard, atomic ALU and memory port units. The rows of the tracker, snoop unit, line buffers, egress, victim engine, line cache and RAS unit need a full top-level build per mutant. Their last runs, on the unit branches before the merge: tracker and egress all killed, snoop row 18 and line-buffer row 24 survived, victim rows 35 and 36 and line cache rows 37 and 39 survived, RAS row 42 was not run. Rows 2, 7, 10, 11, 12, 20, 27 and 28 left the table because their lines are gone, so the hazard unit has no row left. |
+| Three mutants survive | `make mutants` runs the rows of every unit. Line-buffer row 24 and line cache rows 37 and 39 survive the tests of their rows. Victim rows 35 and 36 survive as well and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders the specification leaves free. Rows 2, 7, 10, 11, 12, 20, 27 and 28 left the table because their lines are gone, so the hazard unit has no row left. |
 | Test `global_broadcast_mode` fails | After a ninth broadcast set, software clears the eight table entries and writes 1 to `BCAST_MODE` bit 0, but the bit still reads 1. The register write reaches the directory's broadcast-set table through the clear path, and why the mode stays set has not been traced. |
 | lhn128 and the layout build run shorter suites | lhn128 runs its row, presence-format (R-3 included), random, atomic, victim and quarantine tests, and the layout build 15 tests, on Verilator only. `lhn128_victim_coarse` and `lhn128_quarantine_in_group` were written before the victim and RAS models were in the harness and fail on their own expectations. |
-| CI takes longer than ten minutes | `.ci/run` took 1,122 s on a clean clone (310 passed, 6 failed, all listed), because `make test` builds three top-level testbenches and the mutant run builds one more. |
+| CI takes longer than ten minutes | `.ci/run` took 1,122 s on a clean clone (310 passed, 6 failed, all listed) before every unit's mutants were run. `make mutants` with every unit took 2,697 s with the lhn36 testbench already built, on a machine shared with other builds (load average 14 to 73), and 5,183 s of processor time, so it needs at least 11 minutes on eight free cores. Verilating the 24 top-level mutants takes 1,151 s of that, and the rest goes mostly to recompiling their group files (the whole model for rows 30 and 36) and to the unit suites of the directory, ingress and atomic ALU rows. `make test` reuses the lhn36 testbench that `make mutants` builds. |
 | Two-line message model checks ReadShared, WriteBack and Evict only | The full model at three agents and two lines runs past five minutes, so recall, the other requests and resends are checked on one line. |
 | Coverage is not in CI, formal proofs and layout not run | `make coverage-top` was not run on this tree and has no exclusion list. SymbiYosys proofs and `make pnr` are not written. The simulator's verilate build of the top-level suites (`make test-top-sim`) was not run on this tree. |
