@@ -61,7 +61,7 @@ atomic line cache, and reaches memory over AXI4. The interface is specified in
 | `make lint` | Verilator `-Wall` and slang on lhn36, lhn128 and the layout build |
 | `make elab` | elaboration check for latches, loops, undriven and multiply driven nets |
 | `make test` | unit tests, top-level tests of lhn36, lhn128 and the layout build, and the FP check; ends with `N passed, N failed` |
-| `make mutants` | the planted faults of the units listed in `dv/mutants/units.txt` |
+| `make mutants` | the planted faults of the units listed in `dv/mutants/units.txt`, every unit today |
 | `make model` | Murphi models of the message protocol and the directory pipeline |
 | `make synth` | synthesis of lhn36 at full size at 360 MHz, slow corner |
 
@@ -84,7 +84,7 @@ Each figure was measured by the make target named beside it, on lhn36.
 | clock | 360 MHz at the slow corner | worst setup slack -511.5 ps before layout, +9.7 ps by the layout estimate (491,581 cells, 52 RAM macros) (missed) | `make synth` |
 | clock, atomic ALU alone | 360 MHz at the slow corner | worst setup slack -88.3 ps before layout, +9.4 ps by the layout estimate (6,242 cells) | `make synth SYN_NAME=amo_alu SYN_TOP=lhn_amo_alu SYN_FILE_LIST=rtl/lhn36.f SYN_SDC=syn/lhn36.sdc` |
 | protocol models | each run under five minutes | message model 200 s, pipeline model 44 s, all runs pass (not rerun since the victim engine, atomics and RAS unit were built) | `make model` |
-| mutants of the units in CI | every mutant killed | 11 of 11 killed | `make mutants` |
+| mutants of every unit | every mutant killed | 29 of 32 killed, rows 24, 37 and 39 survived, rows 35 and 36 waived | `make mutants` |
 
 Not measured: line and branch coverage against the 90% target (`make coverage-top`
 exists but is not part of CI), and layout (`make pnr` is not written).
@@ -98,8 +98,8 @@ exists but is not part of CI), and layout (`make pnr` is not written).
 | The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, and 5 and 7 after the last recall answer, against the architecture's 3 and 5. The operation starts from the candidate register one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read (7 cycles after acceptance instead of 9) makes up the difference. Feeding the ALU from the beat registers themselves would save the cycle but puts a word select in front of the ALU's adder. |
 | Line cache RAM error test not on this branch | An uncorrectable error found by a cache operation now lets the queued operations finish, writes the line with its poisoned beat and drops it. The top-level test written for it (`alc_ram_uncorrectable_drops_line`) is not on this branch yet. Run against an earlier build of this RTL, the line was written and dropped right after the error, but the test failed: it expects no further write of the line, while the atomics of its burst that arrive after the drop are served from memory and, finding a poisoned beat, each write the line whole as the specification requires. |
 | Timing of the head atomic paths is not measured | The candidate load, the head operation's fire decision and the answer bypass to egress were added without a synthesis run. |
-| Mutants of most units are not in CI | `dv/mutants/units.txt` lists the directory, ingress, hazard, atomic ALU and memory port units. The rows of the tracker, snoop unit, line buffers, egress, victim engine, line cache and RAS unit need a full top-level build per mutant. Their last runs, on the unit branches before the merge: tracker and egress all killed, victim rows 35 and 36 survived, RAS row 42 was not run. Snoop row 18, line-buffer row 24 and line cache rows 37 and 39 survived there and are killed by the fault tests of `tests_faults.cpp`, run by hand on a copy of this tree for each row. The test of row 39 also fails without the mutant until the line cache drops a line after a RAM error, so its kill is not yet a proof. Rows 2, 7, 10, 11, 12, 20, 27 and 28 left the table because their lines are gone, so the hazard unit has no row left. |
+| Three mutants survive | `make mutants` runs the rows of every unit. Line-buffer row 24 and line cache rows 37 and 39 survive the tests of their rows. Victim rows 35 and 36 survive as well and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders the specification leaves free. Rows 2, 7, 10, 11, 12, 20, 27 and 28 left the table because their lines are gone, so the hazard unit has no row left. |
 | lhn128 and the layout build run shorter suites | lhn128 runs its row, presence-format (R-3 included), random, atomic, victim and quarantine tests, and the layout build 15 tests, on Verilator only. |
-| CI takes longer than ten minutes | `.ci/run` took 1,122 s on a clean clone (310 passed, 6 failed, all listed), because `make test` builds three top-level testbenches and the mutant run builds one more. |
+| CI takes longer than ten minutes | `.ci/run` took 1,122 s on a clean clone (310 passed, 6 failed, all listed) before every unit's mutants were run. `make mutants` with every unit took 2,697 s with the lhn36 testbench already built, on a machine shared with other builds (load average 14 to 73), and 5,183 s of processor time, so it needs at least 11 minutes on eight free cores. Verilating the 24 top-level mutants takes 1,151 s of that, and the rest goes mostly to recompiling their group files (the whole model for rows 30 and 36) and to the unit suites of the directory, ingress and atomic ALU rows. `make test` reuses the lhn36 testbench that `make mutants` builds. |
 | Two-line message model checks ReadShared, WriteBack and Evict only | The full model at three agents and two lines runs past five minutes, so recall, the other requests and resends are checked on one line. |
 | Coverage is not in CI, formal proofs and layout not run | `make coverage-top` was not run on this tree and has no exclusion list. SymbiYosys proofs and `make pnr` are not written. The simulator's verilate build (`make test-top-sim`) ran the lhn36 suite without `victim_quarantined_owner` once: 94 passed and 22 failed. Four are the listed failures, with the same figures as on Verilator. The other 18 are random tests that the runner stopped at its 600 s wall-clock limit on a loaded machine, none with a failed check. Four of them (`random_mix.1`, `random_hot.1`, `random_backpressure.1`, `random_errors.3`), rerun with a 2,700 s limit, passed in about 15 minutes. The simulator builds of lhn128 and the layout build were not run. |
