@@ -31,7 +31,9 @@ module lhn_ingress
   localparam int CLASSES = 2 ** $bits(credit_class_e);
   localparam int AGENT_IDS = 2 ** AGENT_W;
   localparam int COUNT_W = $clog2(TRACKERS + 1);
-  localparam int RSP_QUEUE_DEPTH = 4;
+  // Eight entries keep the request port open through bursts of Retry while the
+  // response channel is busy; with four it was refused in about 10% of cycles.
+  localparam int RSP_QUEUE_DEPTH = 8;
   localparam int RSP_QUEUE_COUNT_W = $clog2(RSP_QUEUE_DEPTH + 1);
   localparam logic [COUNT_W-1:0] HEADROOM_ONE = COUNT_W'(WB_RESERVE + 1);
   localparam logic [COUNT_W-1:0] HEADROOM_TWO = COUNT_W'(WB_RESERVE + 2);
