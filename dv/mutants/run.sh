@@ -143,6 +143,22 @@ run_one() {
           return
         fi
       done
+
+      # A test that fails on the unmutated design proves nothing, so the listed known
+      # failures are left out of the row.
+      local kept=""
+      for name in ${names//,/ }; do
+        if grep -qxF "$name" "$work/known.txt"; then
+          echo "left out: $name is a known failure" >>"$log"
+        else
+          kept="$kept,$name"
+        fi
+      done
+      names=${kept#,}
+      if [ -z "$names" ]; then
+        echo "FAIL mutant_$id (every test of the row is a known failure)"
+        return
+      fi
       if [ -z "$base_jobs" ]; then
         verdict="not built"
       elif ! build_top "$copy" >"$log" 2>&1; then
@@ -228,6 +244,8 @@ if grep -qP '\ttop:' "$work/selected.tsv"; then
   fi
 fi
 export base_jobs make_flags
+
+grep -v '^#' dv/tb/known_failures.txt | awk 'NF { print $1 }' >"$work/known.txt"
 
 cut -f1 "$work/selected.tsv" | xargs -P "$jobs" -I{} bash -c 'run_one {}' |
   sort -t_ -k2 -n >"$work/results.txt"
