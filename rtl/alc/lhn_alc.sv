@@ -638,11 +638,10 @@ module lhn_alc
   end
 
   // Row poison and operation counts
-  // A push comes from the install or from the hazard unit's pick, which is late, so
-  // each row compares the pick's slot on its own and both count steps are ready early.
+  // Only the hazard unit's pick pushes, and it is late, so each row compares the pick's
+  // slot on its own and both count steps are ready early.
   for (genvar row = 0; row < ROWS; row++) begin : gen_row
     logic               install_here;
-    logic               enqueue_here;
     logic               push_here;
     logic               finish_here;
     logic               ecc_here;
@@ -650,9 +649,7 @@ module lhn_alc
     logic [COUNT_W-1:0] count_down;
 
     assign install_here = install_push && install_row_q == ROW_W'(row);
-    assign enqueue_here = haz_alc_enqueue_valid && !install_push &&
-        ROW_W'(haz_alc_slot) == ROW_W'(row);
-    assign push_here = install_here || enqueue_here;
+    assign push_here = haz_alc_enqueue_valid && ROW_W'(haz_alc_slot) == ROW_W'(row);
     assign finish_here = finish_valid && finish_row == ROW_W'(row);
     assign ecc_here = ecc_valid && ecc_uncorrectable && ecc_row == ROW_W'(row);
     assign count_up = row_count_q[row] + COUNT_W'(1);
