@@ -22,16 +22,14 @@ test or run that covers it, or says plainly that none is written yet.
        A posted atomic on a poisoned word also reported OK.
      - high
      - A posted atomic completes after its last ack and its execution, with status.
-     - ``dr01_posted_after_acks`` and ``atomic_descriptor_handoff`` (known failures
-       until the atomic units are in the RTL)
+     - ``dr01_posted_after_acks`` and ``atomic_descriptor_handoff``
    * - DR-02
      - A ReadShared woken behind an installing atomic was only checked against the
        atomic line cache on arrival, so it read stale memory and got E while the
        cache held the line.
      - high
      - The cache check is made on arrival and on every wake-up.
-     - ``dr02_read_behind_install`` (known failure until the atomic units are in the
-       RTL)
+     - ``dr02_read_behind_install``
    * - DR-03
      - A lookup one cycle behind a same-set miss that evicted its line missed both
        the victim buffer check and the bypassed row, and allocated the line again
@@ -76,16 +74,14 @@ test or run that covers it, or says plainly that none is written yet.
      - A line owned by a quarantined agent is a lost line, returned and written with
        poison. A tracker waiting for a quarantined agent's data writes poison and
        retires.
-     - ``dr08_quarantine_lost_line`` and ``ras_quarantine_waiters`` (known failures
-       until the RAS unit is in the top)
+     - ``dr08_quarantine_lost_line`` and ``ras_quarantine_waiters``
    * - DR-09
      - A forward resent as a recall let the owner's late forward and the home both
        send the line.
      - high
      - Attempt numbers on snoops and answers, a forward resent as a forward, and a
        late no-copy answer held until earlier attempts settle.
-     - message model; ``dr09_resent_forward_no_double_data`` (known failure until
-       the RAS unit is in the top)
+     - message model; ``dr09_resent_forward_no_double_data``
    * - DR-10
      - The write slot halved same-set bursts and capped random issue near 0.67 per
        cycle.
@@ -104,15 +100,13 @@ test or run that covers it, or says plainly that none is written yet.
      - Hot-line atomics serialized on the wait chain.
      - high
      - Queued operations count as retired from the chain.
-     - ``dr12_hot_line_chain``, ``atomic_hot_int`` and ``atomic_hot_fp64`` (known
-       failures until the atomic units are in the RTL)
+     - ``dr12_hot_line_chain``, ``atomic_hot_int`` and ``atomic_hot_fp64``
    * - DR-13
      - The atomic's result came 8 cycles after its last beat against a budget of 5.
      - high
      - The operand register loads from the beat registers, and the first snoop goes
        from D4 to the snoop unit.
-     - ``dr13_home_time`` and ``atomic_home_time`` (known failures until the atomic
-       units are in the RTL)
+     - ``dr13_home_time`` and ``atomic_home_time``
    * - DR-14
      - A partial recall beat after memory data needed a read-modify-write with no
        read port free.
@@ -159,13 +153,11 @@ test or run that covers it, or says plainly that none is written yet.
      - high
      - A home ID that resent a snoop is not reused until every attempt is answered
        or the last timeout expires.
-     - ``review_late_answer_after_resend`` (known failure until the RAS unit is in
-       the top)
+     - ``review_late_answer_after_resend``
    * - R-6
      - A failed atomic on a poisoned line dropped the recalled dirty data, so a later
        read returned old memory data as good.
      - high
      - A line with a poisoned beat is never installed, and its merged bytes are
        written to memory with their poison before the tracker retires.
-     - ``r6_poisoned_line_not_installed`` (known failure until the atomic units are in
-       the RTL)
+     - ``r6_poisoned_line_not_installed``
