@@ -44,6 +44,7 @@ rtl/ras/lhn_ras_events.sv
 rtl/ras/lhn_ras.sv
 rtl/egress/lhn_egress_channel.sv
 rtl/egress/lhn_egress.sv
+rtl/amo/lhn_amo_add.sv
 rtl/amo/lhn_amo_int.sv
 rtl/amo/lhn_amo_fminmax.sv
 rtl/amo/lhn_amo_fadd.sv

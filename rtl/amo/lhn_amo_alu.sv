@@ -2,7 +2,9 @@
 // Every operation reads its old word through a forwarding network over the results of
 // the last three cycles, so dependent operations on one word need no wait for the
 // cache RAM. Integer operations and FP min and max finish in the acceptance cycle and
-// FP add takes two more stages. Both paths share the one result register.
+// FP add takes two more stages. Both paths share the one result register. The FP
+// adders take the forwarded word straight, without the lane select of the one-stage
+// operations, because their first stage is the longest path from the cache.
 
 module lhn_amo_alu
   import lhn_pkg::*;
@@ -55,15 +57,29 @@ module lhn_amo_alu
     assign forward_poison[depth] = history_poison_q[depth-1];
   end
 
-  // the youngest match wins
+  // The youngest match wins. The selects come from flops only, so they settle before
+  // the word read from the cache, which then passes one AND-OR level.
+  logic [ALU_FWD_DEPTH-1:0] forward_hit_s0;
+  logic [ALU_FWD_DEPTH-1:0] forward_pick_s0;
+  logic                     forward_none_s0;
+
   always_comb begin
-    old_word_s0   = alc_alu_op.old;
-    old_poison_s0 = alc_alu_op.old_poison;
-    for (int depth = ALU_FWD_DEPTH - 1; depth >= 0; depth--) begin
-      if (forward_valid[depth] && (forward_tag[depth] == alc_alu_op.tag)) begin
-        old_word_s0   = forward_word[depth];
-        old_poison_s0 = forward_poison[depth];
+    for (int depth = 0; depth < ALU_FWD_DEPTH; depth++) begin
+      forward_hit_s0[depth]  = forward_valid[depth] && (forward_tag[depth] == alc_alu_op.tag);
+      forward_pick_s0[depth] = forward_hit_s0[depth];
+      for (int younger = 0; younger < depth; younger++) begin
+        forward_pick_s0[depth] = forward_pick_s0[depth] && !forward_hit_s0[younger];
       end
+    end
+    forward_none_s0 = forward_hit_s0 == '0;
+  end
+
+  always_comb begin
+    old_word_s0   = alc_alu_op.old & {64{forward_none_s0}};
+    old_poison_s0 = alc_alu_op.old_poison && forward_none_s0;
+    for (int depth = 0; depth < ALU_FWD_DEPTH; depth++) begin
+      old_word_s0   = old_word_s0 | (forward_word[depth] & {64{forward_pick_s0[depth]}});
+      old_poison_s0 = old_poison_s0 || (forward_poison[depth] && forward_pick_s0[depth]);
     end
   end
 
@@ -217,8 +233,8 @@ module lhn_amo_alu
       .clk         (clk),
       .load_s0     (alc_alu_valid && is_fadd_s0 && alc_alu_op.size64),
       .load_s1     (fadd_valid_s1 && fadd_size64_s1),
-      .old_value_s0(old_lane_s0),
-      .operand_s0  (operand_lane_s0),
+      .old_value_s0(old_word_s0),
+      .operand_s0  (alc_alu_op.operand),
       .sum_s2      (fp64_sum_s2)
   );
 
@@ -229,8 +245,8 @@ module lhn_amo_alu
       .clk         (clk),
       .load_s0     (alc_alu_valid && is_fadd_s0 && !alc_alu_op.size64),
       .load_s1     (fadd_valid_s1 && !fadd_size64_s1),
-      .old_value_s0(old_lane_s0[HALF_W-1:0]),
-      .operand_s0  (operand_lane_s0[HALF_W-1:0]),
+      .old_value_s0(old_half_s0),
+      .operand_s0  (alc_alu_op.operand[HALF_W-1:0]),
       .sum_s2      (fp32_sum_s2)
   );
 

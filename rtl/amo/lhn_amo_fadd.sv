@@ -1,8 +1,10 @@
 // IEEE 754 adder for one format, round to nearest even, subnormals kept.
-// Stage 0 orders the operands by exponent and aligns the smaller one with guard, round
-// and sticky bits. Stage 1 adds or subtracts the significands. Stage 2 normalizes and
-// rounds on two paths in parallel: a cancellation path that shifts left by the leading
-// zero count, whose result is exact, and a path of at most one bit of shift that rounds.
+// Stage 0 aligns each operand against the other's exponent at once, with two shifters
+// driven straight from the two exponent differences, and keeps the one that turns out
+// smaller. Stage 1 forms the sticky bit and adds or subtracts the significands. Stage 2
+// normalizes and rounds on parallel paths: a cancellation path that shifts left by the
+// leading zero count, whose result is exact, and one rounding path for each of the
+// three shifts of at most one bit.
 
 module lhn_amo_fadd #(
     parameter  int EXP_W  = 11,
@@ -23,6 +25,7 @@ module lhn_amo_fadd #(
   localparam int SUM_W = MANT_W + 4;
   localparam int SHIFT_W = $clog2(ALIGN_W);
   localparam int ZEROS_W = $clog2(ALIGN_W);
+  localparam int ALIGN_FULL_W = MANT_W + (1 << SHIFT_W);
   localparam logic [EXP_W-1:0] EXP_ONES = '1;
   localparam logic [EXP_W-1:0] EXP_ONE = EXP_W'(1);
   localparam logic [WIDTH-1:0] CANONICAL_NAN = {1'b0, EXP_ONES, 1'b1, {(FRAC_W - 1) {1'b0}}};
@@ -85,8 +88,6 @@ module lhn_amo_fadd #(
   logic              small_sign_s0;
   logic [ EXP_W-1:0] big_exp_s0;
   logic [MANT_W-1:0] big_mant_s0;
-  logic [MANT_W-1:0] small_mant_s0;
-  logic [ EXP_W-1:0] exp_difference_s0;
 
   assign old_minus_operand_s0 = {1'b0, old_exp_s0} - {1'b0, operand_exp_s0};
   assign operand_minus_old_s0 = {1'b0, operand_exp_s0} - {1'b0, old_exp_s0};
@@ -96,9 +97,6 @@ module lhn_amo_fadd #(
   assign small_sign_s0 = old_big_s0 ? operand_sign_s0 : old_sign_s0;
   assign big_exp_s0 = old_big_s0 ? old_exp_s0 : operand_exp_s0;
   assign big_mant_s0 = old_big_s0 ? old_mant_s0 : operand_mant_s0;
-  assign small_mant_s0 = old_big_s0 ? operand_mant_s0 : old_mant_s0;
-  assign exp_difference_s0 = old_big_s0 ? old_minus_operand_s0[EXP_W-1:0] :
-      operand_minus_old_s0[EXP_W-1:0];
 
   // With equal exponents the operand taken as small can have the larger significand,
   // and its difference then is negative. We find that case here, beside the exponent
@@ -108,46 +106,42 @@ module lhn_amo_fadd #(
   assign swap_s0 = (old_exp_s0 == operand_exp_s0) && (operand_mant_s0 > old_mant_s0);
 
   // Align
-  // The shifter takes the low bits of the difference and is wide enough that no bit
-  // falls off its end. A difference past its range only needs the sticky bit, so we
-  // test the high bits beside the shift instead of clamping the amount before it.
-  localparam int ALIGN_FULL_W = MANT_W + (1 << SHIFT_W);
+  // Both operands are shifted, each by its own difference, so the shifters start as
+  // soon as the subtracts do and the order only picks between their outputs. A shifter
+  // takes the low bits of its difference, lowest first because they settle first, and
+  // is wide enough that no bit falls off its end. A difference past its range leaves
+  // only the sticky bit, which stage 1 reduces from the whole shifted value.
+  logic [ALIGN_FULL_W-1:0] old_shifted_s0;
+  logic [ALIGN_FULL_W-1:0] operand_shifted_s0;
+  logic                    old_far_s0;
+  logic                    operand_far_s0;
+  logic [ALIGN_FULL_W-1:0] small_shifted_s0;
+  logic                    small_far_s0;
 
-  logic                    align_far_s0;
-  logic [ALIGN_FULL_W-1:0] align_full_s0;
-  logic [     ALIGN_W-1:0] small_aligned_s0;
+  assign old_shifted_s0 = align_right(old_mant_s0, operand_minus_old_s0[SHIFT_W-1:0]);
+  assign operand_shifted_s0 = align_right(operand_mant_s0, old_minus_operand_s0[SHIFT_W-1:0]);
+  assign old_far_s0 = operand_minus_old_s0[EXP_W-1:SHIFT_W] != '0;
+  assign operand_far_s0 = old_minus_operand_s0[EXP_W-1:SHIFT_W] != '0;
 
-  assign align_far_s0 = exp_difference_s0[EXP_W-1:SHIFT_W] != '0;
-  assign align_full_s0 = {small_mant_s0, {(1 << SHIFT_W) {1'b0}}} >> exp_difference_s0[SHIFT_W-1:0];
+  assign small_shifted_s0 = old_big_s0 ? operand_shifted_s0 : old_shifted_s0;
+  assign small_far_s0 = old_big_s0 ? operand_far_s0 : old_far_s0;
 
-  always_comb begin
-    if (align_far_s0) begin
-      small_aligned_s0 = {{(ALIGN_W - 1) {1'b0}}, small_mant_s0 != '0};
-    end else begin
-      small_aligned_s0 = {
-        align_full_s0[ALIGN_FULL_W-1-:ALIGN_W-1], |align_full_s0[ALIGN_FULL_W-ALIGN_W:0]
-      };
-    end
-  end
+  logic subtract_s0;
 
-  // For a subtract the small operand enters the adder inverted, with a carry in
-  logic             subtract_s0;
-  logic [SUM_W-1:0] small_term_s0;
-
-  assign subtract_s0   = old_sign_s0 != operand_sign_s0;
-  assign small_term_s0 = {1'b0, small_aligned_s0} ^ {SUM_W{subtract_s0}};
+  assign subtract_s0 = old_sign_s0 != operand_sign_s0;
 
   // Stage 1 registers
-  logic              special_s1;
-  logic [ WIDTH-1:0] special_value_s1;
-  logic              zero_sign_s1;
-  logic              swap_s1;
-  logic              big_sign_s1;
-  logic              small_sign_s1;
-  logic [ EXP_W-1:0] big_exp_s1;
-  logic [MANT_W-1:0] big_mant_s1;
-  logic              subtract_s1;
-  logic [ SUM_W-1:0] small_term_s1;
+  logic                    special_s1;
+  logic [       WIDTH-1:0] special_value_s1;
+  logic                    zero_sign_s1;
+  logic                    swap_s1;
+  logic                    big_sign_s1;
+  logic                    small_sign_s1;
+  logic [       EXP_W-1:0] big_exp_s1;
+  logic [      MANT_W-1:0] big_mant_s1;
+  logic                    subtract_s1;
+  logic [ALIGN_FULL_W-1:0] small_shifted_s1;
+  logic                    small_far_s1;
 
   always_ff @(posedge clk) begin
     if (load_s0) begin
@@ -160,34 +154,86 @@ module lhn_amo_fadd #(
       big_exp_s1       <= big_exp_s0;
       big_mant_s1      <= big_mant_s0;
       subtract_s1      <= subtract_s0;
-      small_term_s1    <= small_term_s0;
+      small_shifted_s1 <= small_shifted_s0;
+      small_far_s1     <= small_far_s0;
+    end
+  end
+
+  // Sticky
+  logic [ALIGN_W-1:0] small_aligned_s1;
+
+  always_comb begin
+    if (small_far_s1) begin
+      small_aligned_s1 = {{(ALIGN_W - 1) {1'b0}}, |small_shifted_s1};
+    end else begin
+      small_aligned_s1 = {
+        small_shifted_s1[ALIGN_FULL_W-1-:ALIGN_W-1], |small_shifted_s1[ALIGN_FULL_W-ALIGN_W:0]
+      };
     end
   end
 
   // Add or subtract
-  // The reversed difference is exact, because it only occurs with equal exponents.
+  // For a subtract the small operand enters the adder inverted, with a carry in. The
+  // reversed difference is exact, because it only occurs with equal exponents.
+  logic [SUM_W-1:0] small_term_s1;
   logic [SUM_W-1:0] big_extended_s1;
   logic [SUM_W-1:0] forward_s1;
   logic [SUM_W-1:0] reverse_s1;
+  logic             forward_carry_s1;
+  logic             reverse_carry_s1;
   logic             negative_s1;
   logic [SUM_W-1:0] magnitude_s1;
   logic             sign_s1;
 
+  assign small_term_s1   = {1'b0, small_aligned_s1} ^ {SUM_W{subtract_s1}};
   assign big_extended_s1 = {1'b0, big_mant_s1, 3'b000};
 
-  assign forward_s1 = big_extended_s1 + small_term_s1 + SUM_W'(subtract_s1);
-  assign reverse_s1 = ~small_term_s1 - big_extended_s1;
+  lhn_amo_add #(
+      .WIDTH(SUM_W)
+  ) u_forward_add (
+      .a        (big_extended_s1),
+      .b        (small_term_s1),
+      .carry_in (subtract_s1),
+      .sum      (forward_s1),
+      .carry_out(forward_carry_s1)
+  );
+
+  lhn_amo_add #(
+      .WIDTH(SUM_W)
+  ) u_reverse_add (
+      .a        (~small_term_s1),
+      .b        (~big_extended_s1),
+      .carry_in (1'b1),
+      .sum      (reverse_s1),
+      .carry_out(reverse_carry_s1)
+  );
   assign negative_s1 = subtract_s1 && swap_s1;
   assign magnitude_s1 = negative_s1 ? reverse_s1 : forward_s1;
   assign sign_s1 = negative_s1 ? small_sign_s1 : big_sign_s1;
 
+  // Normalize limit
+  // The cancellation shift stops at the smallest normal exponent. We mark that
+  // position with a bit below the magnitude's leading one, so the leading zero count
+  // of stage 2 never passes it and needs no compare.
+  logic [  EXP_W-1:0] shift_limit_s1;
+  logic [ALIGN_W-1:0] limit_mark_s1;
+
+  assign shift_limit_s1 = big_exp_s1 - EXP_ONE;
+
+  always_comb begin
+    for (int position = 0; position < ALIGN_W; position++) begin
+      limit_mark_s1[position] = shift_limit_s1 == EXP_W'(ALIGN_W - 1 - position);
+    end
+  end
+
   // Stage 2 registers
-  logic             special_s2;
-  logic [WIDTH-1:0] special_value_s2;
-  logic             zero_sign_s2;
-  logic             sign_s2;
-  logic [EXP_W-1:0] big_exp_s2;
-  logic [SUM_W-1:0] magnitude_s2;
+  logic               special_s2;
+  logic [  WIDTH-1:0] special_value_s2;
+  logic               zero_sign_s2;
+  logic               sign_s2;
+  logic [  EXP_W-1:0] big_exp_s2;
+  logic [  SUM_W-1:0] magnitude_s2;
+  logic [ALIGN_W-1:0] limit_mark_s2;
 
   always_ff @(posedge clk) begin
     if (load_s1) begin
@@ -197,6 +243,7 @@ module lhn_amo_fadd #(
       sign_s2          <= sign_s1;
       big_exp_s2       <= big_exp_s1;
       magnitude_s2     <= magnitude_s1;
+      limit_mark_s2    <= limit_mark_s1;
     end
   end
 
@@ -214,40 +261,64 @@ module lhn_amo_fadd #(
   assign zero_s2 = magnitude_s2 == '0;
   assign cancel_s2 = !carry_s2 && !normal_s2 && !one_zero_s2;
 
-  // Rounding path, shift of at most one bit
-  logic [MANT_W-1:0] round_mant_s2;
-  logic              round_guard_s2;
-  logic              round_sticky_s2;
-  logic [   EXP_W:0] round_exp_s2;
-  logic              round_up_s2;
-  logic              overflow_s2;
-  logic [ WIDTH-2:0] rounded_s2;
+  // Rounding paths, one for each shift of at most one bit, each rounding to nearest
+  // even with the fraction carrying into the exponent
+  logic [WIDTH-2:0] carry_rounded_s2;
+  logic [WIDTH-2:0] normal_rounded_s2;
+  logic [WIDTH-2:0] low_rounded_s2;
+  logic             carry_overflow_s2;
+  logic             normal_overflow_s2;
+  logic [  EXP_W:0] carry_exp_s2;
+  logic             carry_round_up_s2;
+  logic             normal_round_up_s2;
+  logic             low_round_up_s2;
+  logic             carry_round_out_s2;
+  logic             normal_round_out_s2;
+  logic             low_round_out_s2;
+  logic [  EXP_W:0] low_exp_s2;
 
-  always_comb begin
-    if (carry_s2) begin
-      round_mant_s2   = magnitude_s2[SUM_W-1-:MANT_W];
-      round_guard_s2  = magnitude_s2[3];
-      round_sticky_s2 = |magnitude_s2[2:0];
-      round_exp_s2    = {1'b0, big_exp_s2} + 1'b1;
-    end else if (normal_s2) begin
-      round_mant_s2   = magnitude_s2[SUM_W-2-:MANT_W];
-      round_guard_s2  = magnitude_s2[2];
-      round_sticky_s2 = |magnitude_s2[1:0];
-      round_exp_s2    = {1'b0, big_exp_s2};
-    end else begin
-      round_mant_s2   = magnitude_s2[SUM_W-3-:MANT_W];
-      round_guard_s2  = magnitude_s2[1];
-      round_sticky_s2 = magnitude_s2[0];
-      round_exp_s2    = {1'b0, big_exp_s2} - 1'b1;
-    end
-  end
+  assign carry_exp_s2 = {1'b0, big_exp_s2} + 1'b1;
+  assign low_exp_s2 = {1'b0, big_exp_s2} - 1'b1;
+
+  assign carry_round_up_s2 = magnitude_s2[3] && (|magnitude_s2[2:0] || magnitude_s2[4]);
+  assign normal_round_up_s2 = magnitude_s2[2] && (|magnitude_s2[1:0] || magnitude_s2[3]);
+  assign low_round_up_s2 = magnitude_s2[1] && (magnitude_s2[0] || magnitude_s2[2]);
+
+  lhn_amo_add #(
+      .WIDTH(WIDTH - 1)
+  ) u_carry_round (
+      .a        ({carry_exp_s2[EXP_W-1:0], magnitude_s2[SUM_W-2-:FRAC_W]}),
+      .b        ('0),
+      .carry_in (carry_round_up_s2),
+      .sum      (carry_rounded_s2),
+      .carry_out(carry_round_out_s2)
+  );
+
+  lhn_amo_add #(
+      .WIDTH(WIDTH - 1)
+  ) u_normal_round (
+      .a        ({big_exp_s2, magnitude_s2[SUM_W-3-:FRAC_W]}),
+      .b        ('0),
+      .carry_in (normal_round_up_s2),
+      .sum      (normal_rounded_s2),
+      .carry_out(normal_round_out_s2)
+  );
+
+  lhn_amo_add #(
+      .WIDTH(WIDTH - 1)
+  ) u_low_round (
+      .a        ({low_exp_s2[EXP_W-1:0], magnitude_s2[SUM_W-4-:FRAC_W]}),
+      .b        ('0),
+      .carry_in (low_round_up_s2),
+      .sum      (low_rounded_s2),
+      .carry_out(low_round_out_s2)
+  );
 
   // A carry out of the fraction moves into the exponent, so rounding up to the
-  // largest exponent gives infinity with a zero fraction.
-  assign round_up_s2 = round_guard_s2 && (round_sticky_s2 || round_mant_s2[0]);
-  assign overflow_s2 = round_exp_s2 >= {1'b0, EXP_ONES};
-  assign rounded_s2 = {round_exp_s2[EXP_W-1:0], round_mant_s2[FRAC_W-1:0]} +
-      (WIDTH - 1)'(round_up_s2);
+  // largest exponent gives infinity with a zero fraction. The low path has an
+  // exponent below the operands' and cannot overflow.
+  assign carry_overflow_s2  = carry_exp_s2 >= {1'b0, EXP_ONES};
+  assign normal_overflow_s2 = big_exp_s2 == EXP_ONES;
 
   // Cancellation path, exact
   // Two or more leading zeros only follow a subtract with exponents at most one
@@ -255,14 +326,12 @@ module lhn_amo_fadd #(
   logic [ALIGN_W-1:0] reversed_s2;
   logic               leading_found_s2;
   logic [ALIGN_W-1:0] leading_onehot_s2;
-  logic [ZEROS_W-1:0] leading_zeros_s2;
-  logic [  EXP_W-1:0] shift_limit_s2;
   logic [ZEROS_W-1:0] cancel_shift_s2;
   logic [  SUM_W-1:0] cancel_shifted_s2;
   logic [ MANT_W-1:0] cancel_mant_s2;
   logic [  EXP_W-1:0] cancel_exp_s2;
 
-  assign reversed_s2 = {<<{magnitude_s2[ALIGN_W-1:0]}};
+  assign reversed_s2 = {<<{magnitude_s2[ALIGN_W-1:0] | limit_mark_s2}};
 
   lhn_ffs #(
       .N(ALIGN_W)
@@ -270,13 +339,9 @@ module lhn_amo_fadd #(
       .in    (reversed_s2),
       .found (leading_found_s2),
       .onehot(leading_onehot_s2),
-      .index (leading_zeros_s2)
+      .index (cancel_shift_s2)
   );
 
-  // Stop at the smallest normal exponent, below it the result is subnormal
-  assign shift_limit_s2 = big_exp_s2 - EXP_ONE;
-  assign cancel_shift_s2 = (EXP_W'(leading_zeros_s2) > shift_limit_s2) ?
-      shift_limit_s2[ZEROS_W-1:0] : leading_zeros_s2;
   assign cancel_shifted_s2 = magnitude_s2 << cancel_shift_s2;
   assign cancel_mant_s2 = cancel_shifted_s2[SUM_W-2-:MANT_W];
   assign cancel_exp_s2 = cancel_mant_s2[MANT_W-1] ? (big_exp_s2 - EXP_W'(cancel_shift_s2)) : '0;
@@ -289,17 +354,36 @@ module lhn_amo_fadd #(
       sum_s2 = {zero_sign_s2, {(WIDTH - 1) {1'b0}}};
     end else if (cancel_s2) begin
       sum_s2 = {sign_s2, cancel_exp_s2, cancel_mant_s2[FRAC_W-1:0]};
-    end else if (overflow_s2) begin
-      sum_s2 = {sign_s2, EXP_ONES, {FRAC_W{1'b0}}};
+    end else if (carry_s2) begin
+      sum_s2 = carry_overflow_s2 ? {sign_s2, EXP_ONES, {FRAC_W{1'b0}}} :
+          {sign_s2, carry_rounded_s2};
+    end else if (normal_s2) begin
+      sum_s2 = normal_overflow_s2 ? {sign_s2, EXP_ONES, {FRAC_W{1'b0}}} :
+          {sign_s2, normal_rounded_s2};
     end else begin
-      sum_s2 = {sign_s2, rounded_s2};
+      sum_s2 = {sign_s2, low_rounded_s2};
     end
   end
 
+  // Right shift in levels, lowest amount bit first
+  function automatic logic [ALIGN_FULL_W-1:0] align_right(logic [MANT_W-1:0] mant,
+                                                          logic [SHIFT_W-1:0] amount);
+    logic [ALIGN_FULL_W-1:0] value;
+    value = {mant, {(1 << SHIFT_W) {1'b0}}};
+    for (int level = 0; level < SHIFT_W; level++) begin
+      if (amount[level]) begin
+        value = value >> (1 << level);
+      end
+    end
+    return value;
+  endfunction
+
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
-  assign unused_bits = ^{operand_minus_old_s0[EXP_W], round_mant_s2[MANT_W-1], leading_found_s2,
-                         leading_onehot_s2, cancel_shifted_s2[SUM_W-1], cancel_shifted_s2[2:0]};
+  assign unused_bits = ^{operand_minus_old_s0[EXP_W], leading_found_s2, leading_onehot_s2,
+                         cancel_shifted_s2[SUM_W-1], cancel_shifted_s2[2:0], low_exp_s2[EXP_W],
+                         forward_carry_s1, reverse_carry_s1, carry_round_out_s2, normal_round_out_s2,
+                         low_round_out_s2};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

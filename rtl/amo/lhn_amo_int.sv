@@ -21,6 +21,8 @@ module lhn_amo_int
   logic [  LANE_W:0] difference;
   logic              old_less;
   logic [LANE_W-1:0] sum;
+  logic              sum_carry;
+  logic              difference_carry;
   logic [LANE_W-1:0] smaller;
   logic [LANE_W-1:0] larger;
 
@@ -37,13 +39,30 @@ module lhn_amo_int
     end
   end
 
-  assign difference = old_extended - operand_extended;
+  lhn_amo_add #(
+      .WIDTH(LANE_W + 1)
+  ) u_compare (
+      .a        (old_extended),
+      .b        (~operand_extended),
+      .carry_in (1'b1),
+      .sum      (difference),
+      .carry_out(difference_carry)
+  );
+
   assign old_less = difference[LANE_W];
-  assign smaller = old_less ? old_value : operand;
-  assign larger = old_less ? operand : old_value;
+  assign smaller  = old_less ? old_value : operand;
+  assign larger   = old_less ? operand : old_value;
 
   // Adder, the top half is dropped for 32 bits
-  assign sum = old_value + operand;
+  lhn_amo_add #(
+      .WIDTH(LANE_W)
+  ) u_add (
+      .a        (old_value),
+      .b        (operand),
+      .carry_in (1'b0),
+      .sum      (sum),
+      .carry_out(sum_carry)
+  );
 
   // Compare-and-swap
   assign compare_hit = size64 ? (old_value == compare) :
@@ -60,5 +79,10 @@ module lhn_amo_int
       default: new_value = operand;
     endcase
   end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_carries;
+  assign unused_carries = ^{sum_carry, difference_carry, difference[LANE_W-1:0]};
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -1,5 +1,6 @@
 ../../../rtl/pkg/lhn_pkg.sv
 ../../../rtl/common/lhn_ffs.sv
+../../../rtl/amo/lhn_amo_add.sv
 ../../../rtl/amo/lhn_amo_int.sv
 ../../../rtl/amo/lhn_amo_fminmax.sv
 ../../../rtl/amo/lhn_amo_fadd.sv
