@@ -243,8 +243,9 @@ module lhn_snoop
   evt_t                                  evt_next;
   evt_count_t                            evt_raised           [     3];
   owner_vec_t                            expire_arb_grant;
-  logic                                  quarantine_found;
-  agent_vec_t                            quarantine_onehot;
+  logic           [          OWNERS-1:0] silent_found;
+  agent_vec_t     [          OWNERS-1:0] silent_onehot;
+  logic           [  $clog2(AGENTS)-1:0] silent_first         [OWNERS];
   logic           [  $clog2(AGENTS)-1:0] quarantine_index;
 
   // Job arrival
@@ -573,23 +574,28 @@ module lhn_snoop
   assign expire_push          = expire_fire && expire_is_resend;
   assign expire_grant         = expire_fire ? expire_arb_grant : '0;
 
-  always_comb begin
-    expire_silent = '0;
-    for (int owner = 0; owner < OWNERS; owner++) begin
-      if (expire_arb_grant[owner]) begin
-        expire_silent = silent[owner];
-      end
-    end
+  // Every owner finds its lowest silent agent beside the arbiter, so only that index
+  // passes the grant mux on its way to the event record.
+  for (genvar owner = 0; owner < OWNERS; owner++) begin : gen_silent_first
+    lhn_ffs #(
+        .N(AGENTS)
+    ) u_silent_ffs (
+        .in    (silent[owner]),
+        .found (silent_found[owner]),
+        .onehot(silent_onehot[owner]),
+        .index (silent_first[owner])
+    );
   end
 
-  lhn_ffs #(
-      .N(AGENTS)
-  ) u_quarantine_ffs (
-      .in    (expire_silent),
-      .found (quarantine_found),
-      .onehot(quarantine_onehot),
-      .index (quarantine_index)
-  );
+  always_comb begin
+    expire_silent    = '0;
+    quarantine_index = '0;
+    for (int owner = 0; owner < OWNERS; owner++) begin
+      expire_silent    = expire_silent | (silent[owner] & {AGENTS{expire_arb_grant[owner]}});
+      quarantine_index = quarantine_index |
+          (silent_first[owner] & {$clog2(AGENTS){expire_arb_grant[owner]}});
+    end
+  end
 
   assign quarantine_agent = AGENT_W'(quarantine_index);
   assign quarantine_owner = OWNER_W'(expire_index);
@@ -655,7 +661,8 @@ module lhn_snoop
       (srsp_valid_q && srsp_parity_ok_q && !srsp_quarantined_q && srsp_q.op != SRSP_COMP_ACK &&
        srsp_duplicate_q);
   assign srsp_unexpected_evt = srsp_answer && !srsp_expected && !(|srsp_duplicate);
-  assign quarantine_evt = expire_fire && expire_is_quarantine;
+  // A quarantine expiry is never a resend, so it fires whatever the queue does
+  assign quarantine_evt = expire_is_quarantine;
   assign timeout_evt = expire_fire;
   assign resend_evt = expire_fire && expire_is_resend;
   assign evt_any = quarantine_evt || din_parity_evt || srsp_parity_evt || din_quarantine_evt ||
@@ -730,8 +737,8 @@ module lhn_snoop
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   assign unused_inputs = ^{din_msg.payload_parity, din_msg.din.poison, din_msg.din.mask,
-                           din_msg.din.data, queue_push_ready, queue_count, quarantine_found,
-                           quarantine_onehot, victim_push_ready, victim_count};
+                           din_msg.din.data, queue_push_ready, queue_count, silent_found,
+                           silent_onehot, victim_push_ready, victim_count};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
