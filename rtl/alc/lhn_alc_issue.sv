@@ -261,10 +261,19 @@ module lhn_alc_issue
   end
 
   assign head_operand = operand_fresh_q ? operand_i1 : head_operand_q;
-  assign cand_ctl = ctl_q[cand_trk];
+
+  // The candidate's fields are taken with its operand load, which also loads the
+  // candidate register, so the ALU input sees a flop instead of a 64-entry mux.
+  always_ff @(posedge clk) begin
+    if (cand_load) begin
+      cand_ctl <= (ing_alloc_valid && ing_alloc_id == cand_load_trk) ? alloc_ctl :
+          ctl_q[cand_load_trk];
+    end
+  end
+
   assign op_rd_valid = issue_i0;
-  assign op_rd_row = queue_head.row;
-  assign op_rd_word = queue_head.word;
+  assign op_rd_row   = queue_head.row;
+  assign op_rd_word  = queue_head.word;
 
   // I1: into the ALU
   always_ff @(posedge clk or negedge rst_n) begin
