@@ -79,8 +79,8 @@ Each figure was measured by the make target named beside it, on lhn36.
 | 32 requesters on one fetch-add line, integer | an atomic every two cycles | 1.000 atomics per cycle | `make test` (`atomic_hot_int`) |
 | 32 requesters on one fetch-add line, FP64 add | an FP64 add every four cycles | 0.463 atomics per cycle | `make test` (`atomic_hot_fp64`) |
 | atomic on a line owned dirty elsewhere | at most 14 cycles of home time | 28 to 32 cycles (missed) | `make test` (`atomic_home_time`, `dr13_home_time`) |
-| clock | 360 MHz at the slow corner | worst setup slack -511.5 ps before layout, +9.7 ps by the layout estimate (491,581 cells, 52 RAM macros) (missed) | `make synth` |
-| clock, atomic ALU alone | 360 MHz at the slow corner | worst setup slack -88.3 ps before layout, +9.4 ps by the layout estimate (6,242 cells) | `make synth SYN_NAME=amo_alu SYN_TOP=lhn_amo_alu SYN_FILE_LIST=rtl/lhn36.f SYN_SDC=syn/lhn36.sdc` |
+| clock | 360 MHz at the slow corner | worst setup slack -355.4 ps before layout, +16.2 ps by the layout estimate (524,797 cells, 52 RAM macros) (missed) | `make synth` |
+| clock, atomic ALU alone | 360 MHz at the slow corner | worst setup slack -61.3 ps before layout, +22.7 ps by the layout estimate (9,145 cells) (missed) | `make synth SYN_NAME=amo_alu SYN_TOP=lhn_amo_alu SYN_FILE_LIST=rtl/lhn36.f SYN_SDC=syn/lhn36.sdc` |
 | protocol models | each run under five minutes | message model 200 s, pipeline model 44 s, all runs pass (not rerun since the victim engine, atomics and RAS unit were built) | `make model` |
 | mutants of the units in CI | every mutant killed | 11 of 11 killed | `make mutants` |
 
@@ -91,7 +91,7 @@ exists but is not part of CI), and layout (`make pnr` is not written).
 
 | issue | reason |
 | --- | --- |
-| Timing is not met for the complete design | `make synth` gives -511.5 ps before layout and +9.7 ps by the layout estimate. The request register no longer reaches the line cache, because a new request that finds its line cached is checked again from its registered line in the next cycle, and the register writes no longer reach the RAS counters, because the port decodes the write address in the setup phase. The worst paths now run from the line cache's issue register into the first stage of the atomic ALU's FP adders (-511.5 ps) and through its FP64 adder (-376.3 ps), from the snoop unit's expiry arbiter into its event record (-338.7 ps) and from the tracker's taken-set register into its lookup register (-276.2 ps). The hazard unit's line cache pick into the line cache's operation queue still misses by 20.0 ps, its best figure after three changes: the 42-bit tag compare of 64 trackers against 17 tags, the 64-entry pick and the queue's per-tracker field mux and 64-entry write are in series. The figures move by about 100 ps from one run to the next. Layout has not been run. |
+| Timing is not met for the complete design | `make synth` gives -355.4 ps before layout and +16.2 ps by the layout estimate. The request register no longer reaches the line cache, because a new request that finds its line cached is checked again from its registered line in the next cycle, and the register writes no longer reach the RAS counters, because the port decodes the write address in the setup phase. Each stage of the ALU's FP adders now holds one long operation (alignment, then the add, then normalization beside rounding), their adds are built as carry trees, the head operation's fields come from a register of the line cache, and the snoop unit finds every owner's lowest silent agent before the expiry grant. The adders' own paths and the snoop event record are therefore no longer among the 200 worst endpoints. The worst path now runs from the line cache's head candidate register through the head operation's fire decision, a pick over 64 trackers, into the enables of the FP64 adder's first stage, some 200 flops (-355.4 ps). The enables keep the valid because the ALU checker allows the stage to load only for an FP add. Next come the directory's pipeline registers into its row register and RAM enables (-142.4 ps) and the snoop unit's expiry grant into the owners' pending sets (-65.8 ps). The tracker's taken-set path and the hazard unit's line cache pick are not among the 200 worst endpoints of this run. One run earlier, with the head operation's fields still picked per tracker, the tree gave -93.5 ps before layout and +24.1 ps by the estimate, with that pick into the ALU's result register worst and the tracker path at -1.0 ps. The figures move by 100 ps to 260 ps from one run to the next, even after a small change. Layout has not been run. |
 | Random throughput below target | `random_throughput` measures 0.429 line requests with data from the home per cycle against 0.45, on a footprint that overfills its directory sets. Read-class trackers and victim writes competing with sends for the line-buffer read port are the likely limits. |
 | Atomic home time missed | An atomic on a line owned dirty elsewhere takes 28 to 32 cycles of home time against 14. The memory read leaves after the recall instead of with it, and the head atomic executes from the line cache after its install instead of from an operand register loaded from the beat registers, about 16 cycles after the last beat. |
 | A line cache RAM error does not drop the line | An uncorrectable error in the line cache RAM poisons the beat and fails the operation, but the line is not written back and dropped as the specification requires. |
