@@ -206,12 +206,15 @@ touched before the end, so memory is current when it is compared.
        ``LB_ERR_LOG`` holds valid, the line-cache bit, the slot and the syndrome of
        the flipped bit.
    * - ``alc_ram_uncorrectable_drops_line``
-     - A two-bit flip in one word of a cached line while ten atomics are queued on
-       it. The first atomic on that word and every later one on its beat complete
-       with status error, the others complete normally. The line is then written to
-       memory with all strobes and that beat poisoned and leaves the cache, and a
-       later read gets the poison. Every read of the broken word is counted and
-       logged as a line-cache uncorrectable error.
+     - A two-bit flip in one word of a cached line hit by a burst of ten atomics.
+       The first atomic on that word and every later one on its beat complete with
+       status error, the others complete normally. Right after the error the line is
+       written to memory with all strobes and that beat poisoned and leaves the
+       cache. Atomics of the burst that had not reached the operation queue by then
+       are served from memory and each writes the merged line whole, the beat still
+       poisoned. An atomic accepted after the error was answered must not be served
+       by the cache. A later read gets the poison. Every read of the broken word is
+       counted and logged as a line-cache uncorrectable error.
    * - ``alc_ram_error_slot_logged``
      - Six other lines are installed first, so the line with the flipped word sits in
        a later slot, and ``LB_ERR_LOG`` must name that slot.

@@ -135,6 +135,38 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t
     const int offset = operand_offset(req);
     const int beat = offset / BEAT_BYTES;
     LineData value = golden_.get(txn.line);
+    if (!end_cycle) end_cycle = now_;
+
+    // The line was looked up while still cached, but after the error the atomic may not
+    // have reached the operation queue yet. Such an atomic is a head atomic again and
+    // shows itself by its own memory read, made after the drop write. One accepted
+    // after the error was answered cannot have been queued.
+    if (txn.amo_cached && line.closing) {
+        uint64_t own_read = 0;
+        for (const MemRead& read : line.reads)
+            if (read.issue >= txn.accept_cycle && read.issue > line.last_served_read &&
+                read.issue <= end_cycle) {
+                own_read = read.issue;
+                break;
+            }
+        if (own_read) {
+            txn.amo_cached = false;
+            line.last_served_read = own_read;
+            line.cached = false;
+            --rows[txn.row];
+            txn.row = "Atomic/I";
+            ++rows[txn.row];
+            report_.debug("model: %s reached line 0x%llx after the RAM error dropped it, read "
+                          "from memory at cycle %llu", name(txn).c_str(), hex(txn.line),
+                          hex(own_read));
+        } else if (txn.accept_cycle >= line.closed_cycle) {
+            report_.error("%s was accepted at cycle %llu, after the RAM error of line 0x%llx "
+                          "was answered at %llu, and was still served from the line cache",
+                          name(txn).c_str(), hex(txn.accept_cycle), hex(txn.line),
+                          hex(line.closed_cycle));
+        }
+    }
+    if (line.closing && !txn.amo_cached) ++atomics_after_drop;
 
     // The first atomic that reads a word with an uncorrectable RAM error poisons its
     // beat, and the line keeps that poison until the cache writes it to memory.
@@ -145,12 +177,15 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t
         value.poison[beat] = true;
         golden_.set(txn.line, value);
         ram_error = true;
+        line.closing = true;
+        line.closed_cycle = end_cycle;
+        line.closed_beat = beat;
+        line.last_served_read = 0;
     }
 
     // An AXI read error poisons the memory bytes of both beats in the line buffer. The
     // atomic's own read is the last one of its line issued before it completed.
     bool read_error = false;
-    if (!end_cycle) end_cycle = now_;
     for (const MemRead& read : line.reads)
         if (read.issue >= txn.accept_cycle && read.issue <= end_cycle) read_error = read.error;
     std::array<bool, BEATS> poison = value.poison;
@@ -170,6 +205,7 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t
         merged.data = merged_value;
         merged.data.poison = poison;
         merged.strb = full_mask();
+        if (line.closing) merged.loose_beat = line.closed_beat;
         if (value.poison[0] || value.poison[1]) {
             line.expected_writes.push_back(merged);
         } else {
@@ -208,6 +244,7 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t
             return;
         }
         line.cached = true;
+        line.closing = false;
     }
     // while a cache write waits to be placed, this atomic may be one it already holds
     line.last_install_accept = txn.accept_cycle;

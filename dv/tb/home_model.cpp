@@ -515,6 +515,7 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
     std::string row = std::string(req_op_name(txn.req.op)) + "/" + dir_name(state);
     if (coarse) row += "/coarse";
     if (txn.req.op != REQ_ATOMIC && line.cached) begin_flush(line, txn);
+    if (txn.req.op != REQ_ATOMIC) line.closing = false;
 
     auto forward = [&](int op, int grant) {
         txn.kind = K_FORWARD;
@@ -1376,7 +1377,8 @@ void HomeModel::match_writes(uint64_t line_addr) {
                 report_.error("memory write (%s) line 0x%llx beat %d: WUSER %d, expected %d",
                               expected.cause.c_str(), static_cast<unsigned long long>(line_addr),
                               beat, seen.data.poison[beat], expected.data.poison[beat]);
-            for (int i = 0; i < BEAT_BYTES && !expected.any_bytes; ++i) {
+            const bool loose = expected.any_bytes || beat == expected.loose_beat;
+            for (int i = 0; i < BEAT_BYTES && !loose; ++i) {
                 const int index = beat * BEAT_BYTES + i;
                 if (((seen.strb[beat] >> i) & 1u) &&
                     seen.data.bytes[index] != expected.data.bytes[index]) {

@@ -129,6 +129,7 @@ public:
     };
     std::vector<AtomicRecord> atomics;
     int atomic_cache_writes = 0;  // flushes and evictions of the line cache
+    int atomics_after_drop = 0;   // served from memory after a RAM error dropped their line
     bool line_cached(uint64_t line) const;
     const std::set<uint64_t>& atomic_lines() const { return atomic_lines_; }
     // An uncorrectable error planted in the line cache RAM under one word of a cached
@@ -262,6 +263,7 @@ private:
         LineMask strb{};
         std::string cause;
         bool any_bytes = false;  // a poisoned line whose bytes are not defined
+        int loose_beat = -1;     // a beat poisoned by a RAM error, its bytes not defined
         // strobes may be any superset of strb, every strobed byte must match data
         bool superset = false;
         uint64_t not_before = 0;  // a write of a lost line waits for the last timeout
@@ -303,6 +305,12 @@ private:
         std::deque<Version> versions;
         std::deque<ExpectedWrite> optional_writes;  // the home may or may not make these
         std::deque<MemRead> reads;
+        // A RAM error closes a cached line. Atomics already in the operation queue
+        // finish in the cache, and the rest are served from memory after the drop.
+        bool closing = false;
+        uint64_t closed_cycle = 0;      // response of the atomic that found the error
+        int closed_beat = -1;           // the beat the error poisoned
+        uint64_t last_served_read = 0;  // memory read of the last atomic served from memory
     };
 
     using Key = std::pair<int, int>;

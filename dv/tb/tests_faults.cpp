@@ -486,9 +486,11 @@ struct QueuedAtomic {
     int handle = -1;
 };
 
-// Atomics queued on a cached line meet a two-bit error in one of its words. The error
-// poisons that word's beat: the first atomic to read the word and every later one on the
-// beat fail, the others complete, and the line leaves the cache with the beat poisoned.
+// A burst of atomics on a cached line meets a two-bit error in one of its words. The
+// error poisons that word's beat: the first atomic to read the word and every later one
+// on the beat fail, the others complete, and the line leaves the cache with the beat
+// poisoned. Where the burst splits into queued atomics and those served from memory
+// depends on the pipeline, so the model finds it from the memory reads.
 void test_alc_ram_uncorrectable_drops_line(Env& env) {
     env.check_irq = false;
     flip_plans.clock = &env.now;
@@ -515,9 +517,10 @@ void test_alc_ram_uncorrectable_drops_line(Env& env) {
         {6, bad_word, AMO_CODE_ADD, false}, {7, bad_word, AMO_CODE_SWAP, false},
         {8, 6, AMO_CODE_XOR, true},   {9, 3, AMO_CODE_ADD, false},
         {10, bad_word, AMO_CODE_OR, true}, {11, 7, AMO_CODE_UMAX, false},
-        {12, 0, AMO_CODE_ADD, false}, {13, 4, AMO_CODE_ADD, true},
+        {12, 0, AMO_CODE_ADD, false}, {13, bad_word, AMO_CODE_ADD, true},
     };
     const uint64_t armed = env.now;
+    const int served_before = env.model.atomics_after_drop;
     const uint64_t issue_at = env.now + 4;
     for (QueuedAtomic& op : queued) {
         IssueOptions options = amo(op.op, true, op.posted, WORD_BYTES * op.word,
@@ -546,9 +549,11 @@ void test_alc_ram_uncorrectable_drops_line(Env& env) {
                env.agent(b->agent).request(b->handle).accept_cycle;
     });
     bool poisoned = false;
+    int queued_failed = 0, queued_good = 0;
     for (const QueuedAtomic* op : order) {
         const auto& request = env.agent(op->agent).request(op->handle);
-        if (op->word == bad_word && !poisoned)
+        const bool first = op->word == bad_word && !poisoned;
+        if (first)
             env.report.info("the first atomic on word %d has home ID %d", bad_word,
                             request.home_id);
         if (op->word == bad_word) poisoned = true;
@@ -557,23 +562,43 @@ void test_alc_ram_uncorrectable_drops_line(Env& env) {
         std::snprintf(what, sizeof what, "%s on word %d from agent %d", amo_op_name(op->op),
                       op->word, op->agent);
         expect_status(env, request, fails ? STATUS_ERROR : STATUS_OK, what);
-    }
 
-    // the line is written to memory and dropped without waiting for another request
-    env.run(200);
-    const std::vector<MemWrite> dropped = writes.of(line, armed);
-    check(env, dropped.size() == 1, "%zu memory writes of the line after the error, expected "
-          "the one that drops it", dropped.size());
-    if (!dropped.empty()) {
-        const MemWrite& write = dropped.front();
-        check(env, write.strb == full_mask(), "the dropped line was written with strobes "
-              "%08x/%08x", write.strb[0], write.strb[1]);
-        check(env, write.data.poison[bad_beat] && !write.data.poison[1 - bad_beat],
-              "the dropped line was written with WUSER %d/%d, expected beat %d poisoned",
-              write.data.poison[0], write.data.poison[1], bad_beat);
-        check(env, write.data.beat(1 - bad_beat) == env.golden.get(line).beat(1 - bad_beat),
-              "the good beat of the dropped line is not its last value");
+        // queued behind the failing atomic, so finished in the cache before the drop
+        if (!poisoned || first) continue;
+        for (const auto& record : env.model.atomics)
+            if (record.agent == op->agent && record.accept_cycle >= armed && record.from_cache)
+                ++(fails ? queued_failed : queued_good);
     }
+    env.report.info("%d atomics on the poisoned beat and %d on the other finished in the "
+                    "cache after the error", queued_failed, queued_good);
+    check(env, queued_failed > 0 && queued_good > 0, "the burst left no queued atomic behind "
+          "the failing one on %s, so that case went untested",
+          queued_failed ? "the good beat" : "the poisoned beat");
+
+    // The line is written to memory and dropped without waiting for another request.
+    // Atomics that had not reached the operation queue when the error was found read the
+    // line from memory after that write, and each writes it back whole with the poison.
+    env.run(200);
+    const int from_memory = env.model.atomics_after_drop - served_before;
+    env.report.info("%d atomics finished in the line cache, %d were served from memory after "
+                    "the drop", static_cast<int>(queued.size()) - from_memory, from_memory);
+    const std::vector<MemWrite> dropped = writes.of(line, armed);
+    check(env, static_cast<int>(dropped.size()) == 1 + from_memory, "%zu memory writes of the "
+          "line after the error, expected the drop and %d of atomics served from memory",
+          dropped.size(), from_memory);
+    for (size_t i = 0; i < dropped.size(); ++i) {
+        const MemWrite& write = dropped[i];
+        const char* what = i == 0 ? "the dropped line" : "a merged line after the drop";
+        check(env, write.strb == full_mask(), "%s was written with strobes %08x/%08x", what,
+              write.strb[0], write.strb[1]);
+        check(env, write.data.poison[bad_beat] && !write.data.poison[1 - bad_beat],
+              "%s was written with WUSER %d/%d, expected beat %d poisoned", what,
+              write.data.poison[0], write.data.poison[1], bad_beat);
+    }
+    if (!dropped.empty())
+        check(env, dropped.back().data.beat(1 - bad_beat) ==
+                       env.golden.get(line).beat(1 - bad_beat),
+              "the good beat of the last write of the line is not its last value");
     check(env, !env.model.line_cached(line), "the line is still in the line cache after the "
           "error");
 
