@@ -75,14 +75,15 @@ Each figure was measured by the make target named beside it, on lhn36.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| random traffic, 32 requesters, 40-cycle memory, requests that get their line from the home | at least 0.45 line requests per cycle | 0.429 line requests per cycle, 0.429 data-out lines per cycle, 4,963 victims (missed) | `make test` (`random_throughput`) |
-| single-bit RAM flips, one per 1,000 reads | no mismatch, under 5% throughput loss | no mismatch, 0.421 with flips against 0.423 without | `make test` (`random_flips`) |
+| random traffic, 32 requesters, 40-cycle memory, requests that get their line from the home | at least 0.45 line requests per cycle | 0.444 line requests per cycle, 0.444 data-out lines per cycle, 5,060 victims (missed) | `make test` (`random_throughput`) |
+| single-bit RAM flips, one per 1,000 reads | no mismatch, under 5% throughput loss | no mismatch, 0.449 with flips against 0.448 without | `make test` (`random_flips`) |
 | same-set burst of directory hits | one lookup per cycle | 1.000 lookups per cycle | `make test` (`dir_same_set_burst` in `test-dir`) |
 | 32 requesters on one fetch-add line, integer | an atomic every two cycles | 1.000 atomics per cycle | `make test` (`atomic_hot_int`) |
 | 32 requesters on one fetch-add line, FP64 add | an FP64 add every four cycles | 0.463 atomics per cycle | `make test` (`atomic_hot_fp64`) |
-| atomic on a line owned dirty elsewhere | at most 14 cycles of home time | 14 cycles for FP32 and FP64 add, 12 for every other operation (recall out 9 cycles after acceptance, memory read 7) | `make test` (`atomic_home_time`, `dr13_home_time`) |
-| clock | 360 MHz at the slow corner | worst setup slack -511.5 ps before layout, +9.7 ps by the layout estimate (491,581 cells, 52 RAM macros) (missed) | `make synth` |
-| clock, atomic ALU alone | 360 MHz at the slow corner | worst setup slack -88.3 ps before layout, +9.4 ps by the layout estimate (6,242 cells) | `make synth SYN_NAME=amo_alu SYN_TOP=lhn_amo_alu SYN_FILE_LIST=rtl/lhn36.f SYN_SDC=syn/lhn36.sdc` |
+| 32 atomics on one cached line | first to last completion within 62 cycles | 31 cycles | `make test` (`dr12_hot_line_chain`) |
+| atomic on a line owned dirty elsewhere | at most 14 cycles of home time | 14 cycles for FP32 and FP64 add, 12 for integer add, signed min and compare-and-swap, at most 14 over 104 atomics | `make test` (`atomic_home_time`, `dr13_home_time`) |
+| clock | 360 MHz at the slow corner | worst setup slack -205.3 ps before layout, +13.9 ps by the layout estimate (525,324 cells, 52 RAM macros) (missed) | `make synth` |
+| clock, atomic ALU alone | 360 MHz at the slow corner | worst setup slack -61.3 ps before layout, +22.7 ps by the layout estimate (9,145 cells) (missed) | `make synth SYN_NAME=amo_alu SYN_TOP=lhn_amo_alu SYN_FILE_LIST=rtl/lhn36.f SYN_SDC=syn/lhn36.sdc` |
 | protocol models | each run under five minutes | message model 200 s, pipeline model 44 s, all runs pass (not rerun since the victim engine, atomics and RAS unit were built) | `make model` |
 | mutants of every unit | every mutant killed | 29 of 32 killed, rows 24, 37 and 39 survived, rows 35 and 36 waived | `make mutants` |
 
@@ -93,13 +94,11 @@ exists but is not part of CI), and layout (`make pnr` is not written).
 
 | issue | reason |
 | --- | --- |
-| Timing is not met for the complete design | `make synth` gives -511.5 ps before layout and +9.7 ps by the layout estimate. The request register no longer reaches the line cache, because a new request that finds its line cached is checked again from its registered line in the next cycle, and the register writes no longer reach the RAS counters, because the port decodes the write address in the setup phase. The worst paths now run from the line cache's issue register into the first stage of the atomic ALU's FP adders (-511.5 ps) and through its FP64 adder (-376.3 ps), from the snoop unit's expiry arbiter into its event record (-338.7 ps) and from the tracker's taken-set register into its lookup register (-276.2 ps). The hazard unit's line cache pick into the line cache's operation queue still misses by 20.0 ps, its best figure after three changes: the 42-bit tag compare of 64 trackers against 17 tags, the 64-entry pick and the queue's per-tracker field mux and 64-entry write are in series. The figures move by about 100 ps from one run to the next. Layout has not been run. |
-| Random throughput below target | `random_throughput` measures 0.429 line requests with data from the home per cycle against 0.45, on a footprint that overfills its directory sets. Cycle counters on a profiling build place the limit at the request port, which takes 0.90 requests per cycle and is refused in another 10% of cycles because the four-entry queue of retries toward the response channel is full. Of the requests taken, 0.28 per cycle are reads answered with Retry. The line-buffer read port (sends stalled in 4% of cycles), the victim buffer (full in 2% of cycles), replays (0.02 per cycle) and memory IDs (no read waited on a write) are not limits, and a 30-cycle memory model gives 0.423, so a shorter read path does not help while the port is refused. On the same build, a retry queue of eight entries keeps the port open (refused in 0.1% of cycles) and gives 0.444, and the read-class trackers are then all busy. |
+| Timing is not met for the complete design | `make synth` gives -205.3 ps before layout and +13.9 ps by the layout estimate on this tree. Six synthesis runs with RTL changes between them moved the worst path several times. The request register no longer reaches the line cache (a new request that finds its line cached is checked again from its registered line), the APB write address is decoded in the setup phase, the FP adders are rebalanced over their three stages with carry-tree adders, the snoop unit finds each owner's silent agent ahead of its expiry grant, and the head atomic's operation fields are registered with its operand. The worst paths now run from the tracker's taken-set register into its lookup register (-205.3 ps) and from the directory's initialization flag into its RAM macro enables (-164.2 ps). Earlier runs also showed the head candidate's fire decision, a pick over 64 trackers, into the FP64 adder's first-stage enables (-355.4 ps on the tree before the last line cache change), and the hazard unit's line cache pick into the operation queue (-20.0 ps after three changes). Two runs on trees that differed by one shortened path gave -93.5 ps and -355.4 ps, so the figure moves by well over 100 ps between runs, and most of the loss before layout is on nets with a fan-out above 50. Layout has not been run. |
+| Random throughput below target | `random_throughput` measures 0.444 line requests with data from the home per cycle against 0.45, on a footprint that overfills its directory sets. With four entries, the ingress queue of retries and grants toward the response channel was full in about 10% of cycles and refused the request port (0.429). With eight it stays open, and the read-class trackers are then all busy. The line-buffer read port (sends stalled in 4% of cycles), the victim buffer (full in 2% of cycles), replays (0.02 per cycle) and memory IDs (no read waited on a write) were measured on a profiling build and are not limits, and a 30-cycle memory model gave no gain. |
 | The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, and 5 and 7 after the last recall answer, against the architecture's 3 and 5. The operation starts from the candidate register one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read (7 cycles after acceptance instead of 9) makes up the difference. Feeding the ALU from the beat registers themselves would save the cycle but puts a word select in front of the ALU's adder. |
-| Line cache RAM error test not on this branch | An uncorrectable error found by a cache operation now lets the queued operations finish, writes the line with its poisoned beat and drops it. The top-level test written for it (`alc_ram_uncorrectable_drops_line`) is not on this branch yet. Run against an earlier build of this RTL, the line was written and dropped right after the error, but the test failed: it expects no further write of the line, while the atomics of its burst that arrive after the drop are served from memory and, finding a poisoned beat, each write the line whole as the specification requires. |
-| Timing of the head atomic paths is not measured | The candidate load, the head operation's fire decision and the answer bypass to egress were added without a synthesis run. |
 | Three mutants survive | `make mutants` runs the rows of every unit. Line-buffer row 24 and line cache rows 37 and 39 survive the tests of their rows. Victim rows 35 and 36 survive as well and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders the specification leaves free. Rows 2, 7, 10, 11, 12, 20, 27 and 28 left the table because their lines are gone, so the hazard unit has no row left. |
-| lhn128 and the layout build run shorter suites | lhn128 runs its row, presence-format (R-3 included), random, atomic, victim and quarantine tests, and the layout build 15 tests, on Verilator only. |
+| lhn128 and the layout build run shorter suites | lhn128 runs 18 tests (its row, presence-format with R-3, random, atomic, victim and quarantine tests), and the layout build 15, on Verilator only. |
 | CI takes longer than ten minutes | `.ci/run` took 1,122 s on a clean clone (310 passed, 6 failed, all listed) before every unit's mutants were run. `make mutants` with every unit took 2,697 s with the lhn36 testbench already built, on a machine shared with other builds (load average 14 to 73), and 5,183 s of processor time, so it needs at least 11 minutes on eight free cores. Verilating the 24 top-level mutants takes 1,151 s of that, and the rest goes mostly to recompiling their group files (the whole model for rows 30 and 36) and to the unit suites of the directory, ingress and atomic ALU rows. `make test` reuses the lhn36 testbench that `make mutants` builds. |
 | Two-line message model checks ReadShared, WriteBack and Evict only | The full model at three agents and two lines runs past five minutes, so recall, the other requests and resends are checked on one line. |
 | Coverage is not in CI, formal proofs and layout not run | `make coverage-top` was not run on this tree and has no exclusion list. SymbiYosys proofs and `make pnr` are not written. The simulator's verilate build (`make test-top-sim`) ran the lhn36 suite without `victim_quarantined_owner` once: 94 passed and 22 failed. Four are the listed failures, with the same figures as on Verilator. The other 18 are random tests that the runner stopped at its 600 s wall-clock limit on a loaded machine, none with a failed check. Four of them (`random_mix.1`, `random_hot.1`, `random_backpressure.1`, `random_errors.3`), rerun with a 2,700 s limit, passed in about 15 minutes. The simulator builds of lhn128 and the layout build were not run. |
