@@ -1,5 +1,6 @@
 // Atomics and the atomic line cache in the home model
 #include <algorithm>
+#include <cstdint>
 #include <cstdio>
 
 #include "amo_ref.h"
@@ -115,7 +116,8 @@ void HomeModel::begin_flush(LineRec& line, const Txn& txn) {
     }
     uint64_t last_exit = 0;
     for (const MemWrite& write : line.exits) last_exit = std::max(last_exit, write.cycle);
-    if (last_exit && line.last_install_accept < last_exit) return;
+    if (last_exit && line.last_install_accept < last_exit && line.reinstall_read < last_exit)
+        return;
     line.flush_due = true;
     line.flush_value = value;
     match_writes(line.address);
@@ -167,6 +169,45 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t
         }
     }
     if (line.closing && !txn.amo_cached) ++atomics_after_drop;
+
+    // An atomic that finds its line chosen for eviction waits for the eviction write,
+    // then reads memory and installs the line again. We know it by a read of the line
+    // after that write and by an eviction value without its result. An atomic that ran
+    // in the cache and left the line unchanged can look the same, with the same result.
+    if (txn.amo_cached && !line.closing) {
+        const MemWrite* eviction = nullptr;
+        for (const MemWrite& write : line.exits)
+            if (write.cycle > txn.accept_cycle) {
+                eviction = &write;
+                break;
+            }
+        // a write after a later non-atomic request was accepted may be its flush
+        uint64_t first_other = UINT64_MAX;
+        for (const Txn* other : line.order)
+            if (other->req.op != REQ_ATOMIC)
+                first_other = std::min(first_other, other->accept_cycle);
+        if (eviction && first_other < eviction->cycle) eviction = nullptr;
+
+        uint64_t own_read = 0;
+        if (eviction && same_as_cache(*eviction, value))
+            for (const MemRead& read : line.reads)
+                if (read.issue > eviction->cycle && read.issue > line.reinstall_read &&
+                    read.issue <= end_cycle) {
+                    own_read = read.issue;
+                    break;
+                }
+        if (own_read) {
+            txn.amo_cached = false;
+            line.reinstall_read = own_read;
+            line.cached = false;
+            --rows[txn.row];
+            txn.row = "Atomic/I";
+            ++rows[txn.row];
+            report_.debug("model: %s reached line 0x%llx after its eviction write at cycle %llu, "
+                          "read from memory at cycle %llu", name(txn).c_str(), hex(txn.line),
+                          hex(eviction->cycle), hex(own_read));
+        }
+    }
 
     // The first atomic that reads a word with an uncorrectable RAM error poisons its
     // beat, and the line keeps that poison until the cache writes it to memory.
@@ -432,7 +473,7 @@ void HomeModel::settle_exits(LineRec& line) {
                              hex_line(line.versions[i].value).c_str());
         }
         // the line left the cache here unless a later atomic installed it again
-        if (line.last_install_accept < write.cycle)
+        if (line.last_install_accept < write.cycle && line.reinstall_read < write.cycle)
             line.cached = false;
         else if (line.exits.size() == 1)
             line.cache_may_write = true;

@@ -301,6 +301,7 @@ private:
         LineData flush_value;
         std::deque<MemWrite> exits; // evictions waiting for their value check
         uint64_t last_install_accept = 0;  // last atomic that left the line cached
+        uint64_t reinstall_read = 0;       // read of an atomic that cached the line after an eviction
         bool cache_may_write = false;      // an atomic cached the line since its last cache write
         std::deque<Version> versions;
         std::deque<ExpectedWrite> optional_writes;  // the home may or may not make these
