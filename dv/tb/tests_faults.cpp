@@ -517,7 +517,7 @@ void test_alc_ram_uncorrectable_drops_line(Env& env) {
         {6, bad_word, AMO_CODE_ADD, false}, {7, bad_word, AMO_CODE_SWAP, false},
         {8, 6, AMO_CODE_XOR, true},   {9, 3, AMO_CODE_ADD, false},
         {10, bad_word, AMO_CODE_OR, true}, {11, 7, AMO_CODE_UMAX, false},
-        {12, 0, AMO_CODE_ADD, false}, {13, bad_word, AMO_CODE_ADD, true},
+        {12, 0, AMO_CODE_ADD, false}, {13, 1, AMO_CODE_ADD, true},
     };
     const uint64_t armed = env.now;
     const int served_before = env.model.atomics_after_drop;
