@@ -85,7 +85,7 @@ Each figure was measured by the make target named beside it, on lhn36.
 | clock | 360 MHz at the slow corner | worst setup slack -205.3 ps before layout, +13.9 ps by the layout estimate (525,324 cells, 52 RAM macros) (missed) | `make synth` |
 | clock, atomic ALU alone | 360 MHz at the slow corner | worst setup slack -61.3 ps before layout, +22.7 ps by the layout estimate (9,145 cells) (missed) | `make synth SYN_NAME=amo_alu SYN_TOP=lhn_amo_alu SYN_FILE_LIST=rtl/lhn36.f SYN_SDC=syn/lhn36.sdc` |
 | protocol models | each run under five minutes | message model 200 s, pipeline model 44 s, all runs pass (not rerun since the victim engine, atomics and RAS unit were built) | `make model` |
-| mutants of every unit | every mutant killed | 29 of 32 killed, rows 24, 37 and 39 survived, rows 35 and 36 waived | `make mutants` |
+| mutants of every unit | every mutant killed | 34 of 36 rows killed, rows 35 and 36 survived and are waived | `make mutants` |
 
 Not measured: line and branch coverage against the 90% target (`make coverage-top`
 exists but is not part of CI), and layout (`make pnr` is not written).
@@ -97,8 +97,8 @@ exists but is not part of CI), and layout (`make pnr` is not written).
 | Timing is not met for the complete design | `make synth` gives -205.3 ps before layout and +13.9 ps by the layout estimate on this tree. Six synthesis runs with RTL changes between them moved the worst path several times. The request register no longer reaches the line cache (a new request that finds its line cached is checked again from its registered line), the APB write address is decoded in the setup phase, the FP adders are rebalanced over their three stages with carry-tree adders, the snoop unit finds each owner's silent agent ahead of its expiry grant, and the head atomic's operation fields are registered with its operand. The worst paths now run from the tracker's taken-set register into its lookup register (-205.3 ps) and from the directory's initialization flag into its RAM macro enables (-164.2 ps). Earlier runs also showed the head candidate's fire decision, a pick over 64 trackers, into the FP64 adder's first-stage enables (-355.4 ps on the tree before the last line cache change), and the hazard unit's line cache pick into the operation queue (-20.0 ps after three changes). Two runs on trees that differed by one shortened path gave -93.5 ps and -355.4 ps, so the figure moves by well over 100 ps between runs, and most of the loss before layout is on nets with a fan-out above 50. Layout has not been run. |
 | Random throughput below target | `random_throughput` measures 0.444 line requests with data from the home per cycle against 0.45, on a footprint that overfills its directory sets. With four entries, the ingress queue of retries and grants toward the response channel was full in about 10% of cycles and refused the request port (0.429). With eight it stays open, and the read-class trackers are then all busy. The line-buffer read port (sends stalled in 4% of cycles), the victim buffer (full in 2% of cycles), replays (0.02 per cycle) and memory IDs (no read waited on a write) were measured on a profiling build and are not limits, and a 30-cycle memory model gave no gain. |
 | The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, and 5 and 7 after the last recall answer, against the architecture's 3 and 5. The operation starts from the candidate register one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read (7 cycles after acceptance instead of 9) makes up the difference. Feeding the ALU from the beat registers themselves would save the cycle but puts a word select in front of the ALU's adder. |
-| Three mutants survive | `make mutants` runs the rows of every unit. Line-buffer row 24 and line cache rows 37 and 39 survive the tests of their rows. Victim rows 35 and 36 survive as well and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders the specification leaves free. Rows 2, 7, 10, 11, 12, 20, 27 and 28 left the table because their lines are gone, so the hazard unit has no row left. |
+| Two mutant rows are waived | Victim rows 35 and 36 survive their tests and are waived in `dv/mutants/waivers.tsv` with their reasons, because their faults change only orders that the specification leaves free (victim writes against tracker writes at the memory write port, and the retire order of victim entries that finish in the same cycle). Rows 2, 7, 10, 11, 12, 20, 27 and 28 left the table because their lines are gone. The hazard unit got two new rows (43 and 44), both killed. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 18 tests (its row, presence-format with R-3, random, atomic, victim and quarantine tests), and the layout build 15, on Verilator only. |
-| CI takes longer than ten minutes | `.ci/run` took 1,122 s on a clean clone (310 passed, 6 failed, all listed) before every unit's mutants were run. `make mutants` with every unit took 2,697 s with the lhn36 testbench already built, on a machine shared with other builds (load average 14 to 73), and 5,183 s of processor time, so it needs at least 11 minutes on eight free cores. Verilating the 24 top-level mutants takes 1,151 s of that, and the rest goes mostly to recompiling their group files (the whole model for rows 30 and 36) and to the unit suites of the directory, ingress and atomic ALU rows. `make test` reuses the lhn36 testbench that `make mutants` builds. |
+| CI takes about half an hour | `.ci/run` took 1,799 s on a clean clone with an empty HOME (lint, elaboration, 34 mutants killed and 2 waived, then `make test` with 322 passed and 1 failed, the listed `random_throughput`). `make test` alone builds three top-level testbenches and takes most of it, against the ten minutes first aimed at. The mutant run builds each top-level mutant from the unmutated lhn36 testbench, which `make test` then reuses, and recompiles only the generated files that change. |
 | Two-line message model checks ReadShared, WriteBack and Evict only | The full model at three agents and two lines runs past five minutes, so recall, the other requests and resends are checked on one line. |
-| Coverage is not in CI, formal proofs and layout not run | `make coverage-top` was not run on this tree and has no exclusion list. SymbiYosys proofs and `make pnr` are not written. The simulator's verilate build (`make test-top-sim`) ran the lhn36 suite without `victim_quarantined_owner` once: 94 passed and 22 failed. Four are the listed failures, with the same figures as on Verilator. The other 18 are random tests that the runner stopped at its 600 s wall-clock limit on a loaded machine, none with a failed check. Four of them (`random_mix.1`, `random_hot.1`, `random_backpressure.1`, `random_errors.3`), rerun with a 2,700 s limit, passed in about 15 minutes. The simulator builds of lhn128 and the layout build were not run. |
+| Coverage is not in CI, formal proofs and layout not run | `make coverage-top` was started on this tree but stopped before it finished, so no figure is given, and it has no exclusion list. SymbiYosys proofs and `make pnr` are not written. The simulator's verilate build (`make test-top-sim`) ran the lhn36 suite once, on the tree before the last atomic, victim and timing changes: 94 passed and 22 failed. Four were the failures listed then, with the same figures as on Verilator. The other 18 are random tests that the runner stopped at its 600 s wall-clock limit on a loaded machine, none with a failed check. Four of them (`random_mix.1`, `random_hot.1`, `random_backpressure.1`, `random_errors.3`), rerun with a 2,700 s limit, passed in about 15 minutes. The simulator builds of lhn128 and the layout build were not run. |
