@@ -225,6 +225,13 @@ inline void flush_atomic_lines(Env& env) {
               "read", static_cast<unsigned long long>(line));
 }
 
+// software release of a quarantined agent, in the registers, the model and the agent
+inline void release_agent(Env& env, int agent) {
+    reg_write(env, REG_QUARANTINE0 + 4 * (agent / 32), 1u << (agent % 32));
+    env.model.release(agent);
+    env.agent(agent).release_quarantine();
+}
+
 // every register and the interrupt pin, once the events have had time to show
 inline void expect_registers(Env& env, const char* when) {
     env.run(40);

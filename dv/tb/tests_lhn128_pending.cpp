@@ -147,9 +147,7 @@ void test_quarantine_in_group(Env& env) {
                    groups_of({2, 12, 18, 26, 34}) & ~agent_bit(silent),
                    "ReadUnique on a coarse entry with a quarantined groupmate");
 
-    reg_write(env, REG_QUARANTINE0, 1u << silent);
-    env.model.release(silent);
-    env.agent(silent).release_quarantine();
+    steps::release_agent(env, silent);
     env.run(20);
     expect_reg(env, REG_QUARANTINE0, "after the release");
 }

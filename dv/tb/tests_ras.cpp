@@ -15,7 +15,9 @@ namespace {
 using steps::check;
 using steps::complete;
 using steps::expect_reg;
+using steps::expect_registers;
 using steps::own;
+using steps::release_agent;
 using steps::reg_read;
 using steps::reg_write;
 using steps::share;
@@ -68,19 +70,6 @@ void ras_setup(Env& env, uint32_t timeout) {
 void expect_all_regs_except_scrub(Env& env, const char* when) {
     env.regs.set_dont_care(REG_SCRUB_STATUS, 0x800007ffu);
     expect_all_regs(env, when);
-}
-
-void release_agent(Env& env, int agent) {
-    reg_write(env, REG_QUARANTINE0 + 4 * (agent / 32), 1u << (agent % 32));
-    env.model.release(agent);
-    env.agent(agent).release_quarantine();
-}
-
-// every register against the model, and the pin, once the events have settled
-void settle_and_check(Env& env, const char* when) {
-    env.run(40);
-    expect_all_regs(env, when);
-    expect_irq(env, when);
 }
 
 // directed: registers
@@ -225,7 +214,7 @@ void test_counters_same_cycle(Env& env) {
         env.run(30);
     }
     // the answer log takes the data-in parity error of the first cycle
-    settle_and_check(env, "after parity errors on every input in one cycle");
+    expect_registers(env, "after parity errors on every input in one cycle");
     check(env, env.regs.counter(CNT_DIN_HEADER_PARITY) == 2u * rounds, "model count");
     const uint32_t answer = reg_read(env, REG_ANSWER_ERR_LOG);
     check(env, ((answer >> 1) & 7) == ANSWER_DIN_HEADER && ((answer >> 8) & 0x7f) == 34,
@@ -243,7 +232,7 @@ void test_counters_same_cycle(Env& env) {
         env.agent(35).srsp_out.back().ready_at = at + 1;
         env.run(30);
     }
-    settle_and_check(env, "after unexpected answers in one cycle");
+    expect_registers(env, "after unexpected answers in one cycle");
 
     // a write clears a counter, the logs keep their first event until cleared
     reg_write(env, counter_offset(CNT_REQ_HEADER_PARITY), 0x1234u);
@@ -251,12 +240,12 @@ void test_counters_same_cycle(Env& env) {
     expect_reg(env, REG_REQ_ERR_LOG, "overflow cleared");
     env.agent(35).issue_dropped(REQ_READ_NOSNP, lines.fresh(), true);
     env.run(30);
-    settle_and_check(env, "after one more header error");
+    expect_registers(env, "after one more header error");
     reg_write(env, REG_REQ_ERR_LOG, LOG_VALID);
     expect_reg(env, REG_REQ_ERR_LOG, "log cleared");
     env.agent(35).issue_dropped(9, lines.fresh(), false);
     env.run(30);
-    settle_and_check(env, "a reserved opcode re-arms the log");
+    expect_registers(env, "a reserved opcode re-arms the log");
 }
 
 void test_irq_enable_clear(Env& env) {
@@ -267,7 +256,7 @@ void test_irq_enable_clear(Env& env) {
     IssueOptions claim;
     claim.claim_credit = true;
     complete(env, 3, REQ_READ_SHARED, lines.fresh(), claim, WAIT);
-    settle_and_check(env, "after credit misuse");
+    expect_registers(env, "after credit misuse");
 
     reg_write(env, REG_IRQ_ENABLE, env.regs.read(REG_IRQ_ENABLE) | (1u << IRQ_CREDIT_MISUSE));
     expect_irq(env, "misuse enabled");
@@ -282,7 +271,7 @@ void test_irq_enable_clear(Env& env) {
     env.ddr.force_write_error(line, 2);
     complete(env, 4, REQ_WRITEBACK_FULL, line, {}, WAIT);
     env.quiesce();
-    settle_and_check(env, "after a write error");
+    expect_registers(env, "after a write error");
     reg_write(env, REG_IRQ_ENABLE, 0);
     expect_irq(env, "every source disabled");
     reg_write(env, REG_IRQ_ENABLE, IRQ_BITS);
@@ -295,11 +284,11 @@ void test_irq_enable_clear(Env& env) {
     IssueOptions bad;
     bad.bad_payload = true;
     complete(env, 7, REQ_READ_SHARED, lines.fresh(), bad, WAIT);
-    settle_and_check(env, "after a read error and payload parity");
+    expect_registers(env, "after a read error and payload parity");
     reg_write(env, REG_IRQ_STATUS, IRQ_BITS);
-    settle_and_check(env, "every bit cleared");
+    expect_registers(env, "every bit cleared");
     reg_write(env, REG_IRQ_ENABLE, IRQ_ENABLE_RESET);
-    settle_and_check(env, "at the end");
+    expect_registers(env, "at the end");
 }
 
 // directed: resends
@@ -352,7 +341,7 @@ void lost_snoops(Env& env, int lost) {
             complete(env, 35, REQ_READ_NOSNP, line, {}, WAIT);
         }
     }
-    settle_and_check(env, "after the resends");
+    expect_registers(env, "after the resends");
 }
 
 // Quarantine with a waiter of every kind. Each round quarantines its own agent, which is
@@ -409,7 +398,7 @@ void test_quarantine_waiters(Env& env) {
         check(env, request.done_cycle - request.accept_cycle >= 4 * timeout,
               "round %d: waiter completed %llu cycles after acceptance, before four timeouts",
               kind, static_cast<unsigned long long>(request.done_cycle - request.accept_cycle));
-        settle_and_check(env, "after the quarantine");
+        expect_registers(env, "after the quarantine");
 
         // the next requests of the lines see what the model expects
         complete(env, 34, REQ_READ_NOSNP, line, {}, WAIT);
@@ -419,7 +408,7 @@ void test_quarantine_waiters(Env& env) {
                   "writeback data that never came read back without poison");
         }
         release_agent(env, silent);
-        settle_and_check(env, "after the release");
+        expect_registers(env, "after the release");
     }
 }
 
@@ -454,7 +443,7 @@ void test_dr08_lost_line(Env& env) {
     check(env, env.model.lost_lines == 2, "%d lost lines, expected the two owned lines",
           env.model.lost_lines);
     env.regs.set_dont_care(REG_RECOVERY_LOG, 0x007f0000u);
-    settle_and_check(env, "after the lost lines");
+    expect_registers(env, "after the lost lines");
 }
 
 // A late answer to an attempt of a job that has ended is dropped and counted.
@@ -480,7 +469,7 @@ void test_late_answer_after_resend(Env& env) {
     env.quiesce();
     check(env, env.model.late_answers_dropped == 1, "%d late answers dropped, expected one",
           env.model.late_answers_dropped);
-    settle_and_check(env, "after the late answer");
+    expect_registers(env, "after the late answer");
     complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
 }
 
@@ -520,7 +509,7 @@ void test_dr09_resent_forward(Env& env) {
               "the NoCopy to attempt 0 after the served attempt 1 is not a duplicate");
         complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
     }
-    settle_and_check(env, "after the resent forwards");
+    expect_registers(env, "after the resent forwards");
 }
 
 // directed: counterexamples of the message model that need a resend
@@ -546,7 +535,7 @@ void test_model_forward_resend_nocopy_first(Env& env) {
               "directory after the resent forward is not S with owner and requester");
         complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
     }
-    settle_and_check(env, "at the end");
+    expect_registers(env, "at the end");
 }
 
 void test_model_recall_resend_nocopy(Env& env) {
@@ -565,7 +554,7 @@ void test_model_recall_resend_nocopy(Env& env) {
               "ReadNoSnp after a resent recall did not return the owner's data");
         complete(env, 34, REQ_READ_NOSNP, line, {}, WAIT);
     }
-    settle_and_check(env, "at the end");
+    expect_registers(env, "at the end");
 }
 
 void test_model_forward_repeat_shared(Env& env) {
@@ -584,7 +573,7 @@ void test_model_forward_repeat_shared(Env& env) {
               "forward");
         complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
     }
-    settle_and_check(env, "at the end");
+    expect_registers(env, "at the end");
 }
 
 void test_model_late_answer_owner_reuse(Env& env) {
@@ -606,7 +595,7 @@ void test_model_late_answer_owner_reuse(Env& env) {
               "%d", request_of(env, requester, upgrade).status);
         complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
     }
-    settle_and_check(env, "at the end");
+    expect_registers(env, "at the end");
 }
 
 // directed: credits
@@ -648,7 +637,7 @@ void test_credit_to_quarantined(Env& env) {
     env.ddr.config.latency = 40;
     env.quiesce();
     check(env, env.model.retries[CLASS_READ] > 0, "no read was retried");
-    settle_and_check(env, "after the quarantine");
+    expect_registers(env, "after the quarantine");
 }
 
 // 56 reads at once fit only when no tracker is held for a credit.
@@ -682,7 +671,7 @@ void test_quarantine_frees_held_credit(Env& env) {
     expect_full_table(env, lines, "after the quarantine");
     env.ddr.config.latency = 40;
     env.quiesce();
-    settle_and_check(env, "after the reclaim");
+    expect_registers(env, "after the reclaim");
 }
 
 // A granted credit that a live agent keeps is reclaimed by the watchdog, and spending it
@@ -727,7 +716,7 @@ void test_watchdog_reclaims_held_credit(Env& env) {
     env.ddr.config.latency = 40;
     env.quiesce();
     check(env, env.model.credit_misuse == 1, "a credit spent after its reclaim was not misuse");
-    settle_and_check(env, "after the reclaim");
+    expect_registers(env, "after the reclaim");
 }
 
 // Requests of a quarantined agent complete with an error and change nothing. After its
@@ -761,10 +750,10 @@ void test_quarantined_requests(Env& env) {
     env.run(20);
     env.agent(silent).send_bogus_din(DIN_SNOOP, 3, 0, line, false);
     env.run(100);
-    settle_and_check(env, "requests and answers of a quarantined agent");
+    expect_registers(env, "requests and answers of a quarantined agent");
 
     release_agent(env, silent);
-    settle_and_check(env, "after the release");
+    expect_registers(env, "after the release");
     const int handle = complete(env, silent, REQ_READ_SHARED, line, {}, WAIT);
     check(env, request_of(env, silent, handle).status == STATUS_OK &&
                    request_of(env, silent, handle).got_data,
@@ -800,7 +789,7 @@ void test_watchdog_withheld_beat(Env& env) {
         out.expected = false;
     }
     env.run(100);
-    settle_and_check(env, "after the watchdog on a writeback");
+    expect_registers(env, "after the watchdog on a writeback");
     const int read = complete(env, 8, REQ_READ_SHARED, line, {}, WAIT);
     check(env, poisoned(env.agent(8).request(read).received), "a writeback cut by the watchdog "
           "read back without poison");
@@ -816,7 +805,7 @@ void test_watchdog_withheld_beat(Env& env) {
     wait_done(env, 33, write, 3 * period);
     check(env, request_of(env, 33, write).status == STATUS_ERROR, "WriteNoSnp cut by the "
           "watchdog completed with status %d", request_of(env, 33, write).status);
-    settle_and_check(env, "after the watchdog on a WriteNoSnp");
+    expect_registers(env, "after the watchdog on a WriteNoSnp");
     const int check_read = complete(env, 34, REQ_READ_NOSNP, other, {}, WAIT);
     check(env, poisoned(request_of(env, 34, check_read).received), "a WriteNoSnp cut by the "
           "watchdog read back without poison");
@@ -866,7 +855,7 @@ void scrub_flip(Env& env, int bits) {
     }
     env.regs.set_dont_care(REG_DIR_ERR_LOG, 0x0000fff0u);
     env.regs.set_dont_care(REG_SCRUB_STATUS, 0x800007ffu);
-    settle_and_check(env, "after the scrub");
+    expect_registers(env, "after the scrub");
     const uint32_t error_log = reg_read(env, REG_DIR_ERR_LOG);
     check(env, ((error_log >> 8) & 0xff) != 0, "syndrome zero in the log");
     if (bits == 2) {
@@ -883,7 +872,7 @@ void scrub_flip(Env& env, int bits) {
     reg_write(env, REG_CTRL, 1);
     env.run(SCRUB_INTERVAL * 200);
     reg_write(env, REG_CTRL, 0);
-    settle_and_check(env, "after more scrubbing");
+    expect_registers(env, "after more scrubbing");
     for (int k = 0; k < 8; ++k)
         complete(env, 20 + k, REQ_READ_SHARED, line_at((1800 + 41 * k) % SETS, 3), {}, WAIT);
 }
@@ -1165,7 +1154,7 @@ void check_error_registers(Env& env) {
     env.regs.set_dont_care(REG_AXI_ERR_LOG, 0xeu);
     env.regs.set_dont_care(REG_AXI_ERR_LINE_LO, 0xffffffffu);
     env.regs.set_dont_care(REG_AXI_ERR_LINE_HI, 0x3ffu);
-    settle_and_check(env, "after random errors");
+    expect_registers(env, "after random errors");
 }
 
 std::vector<TestCase> ras_tests() {

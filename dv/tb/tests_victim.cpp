@@ -19,6 +19,7 @@ using steps::check;
 using steps::complete;
 using steps::expect_reg;
 using steps::line_in_set;
+using steps::release_agent;
 using steps::own;
 using steps::reg_read;
 using steps::reg_write;
@@ -524,11 +525,6 @@ void quarantine_by_invalidation(Env& env, int silent, uint64_t line, int other, 
     env.run(2 * timeout);
 }
 
-void release_quarantined(Env& env, int agent) {
-    reg_write(env, REG_QUARANTINE0 + 4 * (agent / 32), 1u << (agent % 32));
-    env.model.release(agent);
-    env.agent(agent).release_quarantine();
-}
 
 bool wait_for(Env& env, const std::function<bool()>& done, uint64_t limit) {
     for (uint64_t cycles = 0; cycles < limit && !done(); ++cycles) env.run(1);
@@ -636,7 +632,7 @@ void test_victim_quarantined_owner(Env& env) {
               "line, expected none", when, (*writes)[victim].size() - written);
         expect_counts(env, before, 0, 0, when);
         expect_read_back(env, victim, false, when);
-        release_quarantined(env, silent);
+        release_agent(env, silent);
         reg_write(env, REG_REQ_ERR_LOG, LOG_VALID);
     }
 
@@ -673,7 +669,7 @@ void test_victim_quarantined_owner(Env& env) {
         expect_counts(env, before, 1, 0, when);
         expect_read_back(env, victim, true, when);
 
-        release_quarantined(env, owner);
+        release_agent(env, owner);
         reg_write(env, REG_RECOVERY_LOG, LOG_VALID);
         reg_write(env, REG_REQ_ERR_LOG, LOG_VALID);
         env.regs.set_dont_care(REG_RECOVERY_LOG, 0);
@@ -713,7 +709,7 @@ void test_victim_quarantined_owner(Env& env) {
         expect_counts(env, before, 0, 1, when);
         expect_read_back(env, victim, true, when);
 
-        release_quarantined(env, owner);
+        release_agent(env, owner);
         reg_write(env, REG_REQ_ERR_LOG, LOG_VALID);
     }
 
