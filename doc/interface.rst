@@ -1059,8 +1059,9 @@ Errors
      - Logged (line address) and counted, interrupt. The transaction is not retried.
    * - Poisoned write data, snoop data or memory data
      - Kept per beat through the line buffer, written to memory with ``WUSER`` set,
-       returned with ``poison`` set. A beat's poison is the OR of every source that
-       wrote at least one of its bytes.
+       returned with ``poison`` set. A beat's poison is the OR of the data-in beats
+       that wrote any of its bytes, and of the memory beat only when memory supplies
+       at least one byte of the final beat (see Poison merge).
    * - Atomic on poisoned data
      - Returns status error and writes nothing. A line with a poisoned beat is never
        installed in the atomic line cache; its merged bytes are written to memory with
@@ -1068,7 +1069,22 @@ Errors
    * - Snoop timeout after three resends
      - Quarantine, see above. Logged, interrupt.
 
-Poison is never dropped: poisoned or uncorrectable data is never returned as good.
+Poison is never dropped from data that is returned or written: poisoned or
+uncorrectable data is never returned as good.
+
+Poison merge
+^^^^^^^^^^^^
+
+Dirty bytes win over memory bytes in either arrival order, and the poison follows the
+bytes. A memory beat whose every byte ends up overwritten by data-in bytes contributes
+no poison, because none of its data remains. A memory beat that still supplies one or
+more bytes of the final beat contributes its poison. The poison of a data-in beat always
+counts once it has written a byte. For example, take a line owned dirty elsewhere whose
+early memory read returns ``SLVERR``. When the recall carries both beats with all 32
+bytes dirty and unpoisoned, the line is sent and written as good, and an atomic on it
+executes with status OK. When the recall carries a beat with only some bytes dirty, that
+beat stays poisoned, and an atomic whose operand lies in it completes with status
+error.
 
 Victim buffer
 ^^^^^^^^^^^^^
