@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Draws mutant lines for one unit and appends their rows to mutants.tsv.
-# usage: draw.sh UNIT COUNT SEED TEST
+# usage: draw.sh UNIT COUNT SEED TEST [SINCE]
+# With SINCE (a git revision), only lines added or changed since that revision are
+# drawn.
 # Half the rows come from control lines (conditions, state and handshake updates),
 # half from the rest. Each drawn line gets the first operator of operators.txt that
 # applies to it. Existing rows are never changed; a line already in the table is
@@ -12,6 +14,7 @@ unit=$1
 count=$2
 seed=$3
 test=$4
+since=${5:-}
 table=dv/mutants/mutants.tsv
 operators=dv/mutants/operators.txt
 
@@ -23,7 +26,21 @@ trap 'rm -f "$candidates"' EXIT
 # candidate lines: code lines with an applicable operator, outside comments,
 # declarations, assertions, reset branches and generate loops
 for file in rtl/"$unit"/*.sv; do
-  awk -v file="$file" '
+  changed=""
+  if [ -n "$since" ]; then
+    # new-side line numbers of every hunk since the base revision
+    changed=$(git diff -U0 "$since" -- "$file" | awk '
+      /^@@/ {
+        split($3, range, ",")
+        start = substr(range[1], 2) + 0
+        count = (length(range) > 1) ? range[2] + 0 : 1
+        for (n = start; n < start + count; n++) printf "%d,", n
+      }')
+    git cat-file -e "$since:$file" 2>/dev/null || changed=all
+    [ -n "$changed" ] || continue
+  fi
+  awk -v file="$file" -v changed=",$changed" '
+    changed != "," && changed != ",all" && index(changed, "," NR ",") == 0 { next }
     /^[[:space:]]*\/\// { next }
     /^[[:space:]]*(logic|localparam|parameter|typedef|import|module|input|output|function|endfunction|endmodule)/ { next }
     /assert|\$error|\$fatal/ { next }
