@@ -145,8 +145,8 @@ test or run that covers it, or says plainly that none is written yet.
      - high
      - Writebacks, atomics and non-coherent requests include the requester in the
        broadcast and merge its dirty data.
-     - ``r4_broadcast_includes_requester`` for writebacks and non-coherent requests
-       (pass); the atomic half waits for the atomic units
+     - ``r4_broadcast_includes_requester`` for writebacks and non-coherent requests,
+       ``r4_broadcast_atomic_own_dirty`` for atomics
    * - R-5
      - After a resend, a late answer to a retired tracker's snoop was counted by the
        next user of the same home ID.

@@ -1264,6 +1264,8 @@ recall to every agent of the build (0 to 35 in lhn36, non-coherent requesters
 included), merges any dirty data over memory, writes that data to memory and then
 proceeds as a miss. Recall rather than invalidate is used, because any agent may hold
 the line dirty. This applies to the lookup whose own read finds the error as well.
+An atomic writes nothing at this point, because its merged line goes to the atomic
+line cache, or is written whole when it is not installed, as for an atomic on I.
 When every way of the set is disabled, a miss that would make an entry is served
 without one, since every later lookup of the set broadcasts anyway.
 

@@ -318,6 +318,10 @@ hook.
      - R-4. Every entry of a set is made uncorrectable. A writeback, a ReadNoSnp of
        the requester's own dirty line and a WriteNoSnp each recall their requester,
        the writeback completes without DBID, and memory gets the dirty data.
+   * - ``r4_broadcast_atomic_own_dirty``
+     - R-4 for atomics. Every entry of a set is made uncorrectable, and a fetch-add by
+       the line's dirty owner recalls the owner itself. The old value and a later
+       ReadNoSnp are checked by the home model, so the add must run on the dirty bytes.
    * - ``dir_two_bit_flip_with_traffic``
      - Random traffic on 24 lines of one set while one entry of its row becomes
        uncorrectable. The set must broadcast afterwards, and nothing is lost.
@@ -575,20 +579,3 @@ Unit testbenches
        infinities, NaNs, ties, cancellation, overflow and random pairs), forwarding
        from each history depth and just past it, one operation per cycle, poison in
        and forwarded, opcodes 13 to 15, reset with results in flight
-
-Review cases without a directed test
-------------------------------------
-
-Every unit is built, but these cases have no directed test of their own yet. Their
-rules are in the specification.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Case
-     - Test to write
-   * - R-4, the atomic half
-     - ``r4_broadcast_includes_requester`` covers the writeback and non-coherent
-       requests. An atomic by A on its own dirty line in a broadcast set is not
-       written yet.

@@ -1284,7 +1284,7 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         apply_write(write.data, txn->write.data, txn->write.mask, write.data.poison);
         for (int beat = 0; beat < BEATS; ++beat) write.strb[beat] |= txn->write.mask[beat];
         writes = true;
-    } else if (txn->broadcast && txn->have_dirty) {
+    } else if (txn->broadcast && txn->have_dirty && txn->kind != K_ATOMIC) {
         write.data = txn->dirty.data;
         write.strb = txn->dirty.mask;
         write.cause = "dirty bytes of a broadcast";

@@ -18,6 +18,7 @@ using steps::after;
 using steps::check;
 using steps::complete;
 using steps::expect_reg;
+using steps::expect_state;
 using steps::line_in_set;
 using steps::release_agent;
 using steps::own;
@@ -761,6 +762,44 @@ void test_r4_broadcast_includes_requester(Env& env) {
           "requester, expected at least 3", env.model.broadcasts_with_requester);
 }
 
+// An atomic in a broadcast set whose requester holds the line dirty: the broadcast
+// recalls the requester's own copy, and the operation runs on its dirty bytes.
+void test_r4_broadcast_atomic_own_dirty(Env& env) {
+    const int set = 1510;
+    const uint64_t line = line_in_set(set, 0);
+    const int requester = 3;
+    own(env, requester, line, true, WAIT);
+
+    plan_flips(env, set, all_entries());
+    trigger_flips(env, set, 34, 5);
+
+    const int broadcasts_before = env.model.broadcasts_with_requester;
+    const size_t snoops_before = env.agent(requester).snoops_seen.size();
+    IssueOptions add;
+    add.amo_op = AMO_ADD;
+    add.operand = 0x1234;
+    add.offset = 8;
+    add.amo_size64 = true;
+    const int handle = complete(env, requester, REQ_ATOMIC, line, add, WAIT);
+    const Agent::Request& request = env.agent(requester).request(handle);
+    check(env, request.status == STATUS_OK, "the atomic completed with status %d", request.status);
+    check(env, request.last_rsp == RSP_AMO_RESULT, "the atomic completed with %s",
+          rsp_op_name(request.last_rsp));
+
+    int own_recalls = 0;
+    const auto& snoops = env.agent(requester).snoops_seen;
+    for (size_t k = snoops_before; k < snoops.size(); ++k)
+        if (snoops[k].line == line && snoops[k].owner < TRACKERS) ++own_recalls;
+    check(env, own_recalls == 1, "the atomic's requester was snooped %d times by its own "
+          "broadcast, expected once", own_recalls);
+    expect_state(env, requester, line, Agent::I);
+    check(env, env.model.broadcasts_with_requester > broadcasts_before,
+          "the atomic's broadcast did not include its requester");
+
+    // the model checks that the read sees the dirty bytes with the sum in place
+    complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
+}
+
 // Traffic on one set, with two bits flipped in one entry of its row while it runs.
 void test_dir_two_bit_flip_with_traffic(Env& env) {
     const int set = 1600;
@@ -970,6 +1009,7 @@ std::vector<TestCase> victim_tests() {
         {"dr03_evict_with_request_behind", 1, 150000, test_dr03_evict_with_request_behind},
         {"dr06_victim_buffer_full", 1, 100000, test_dr06_victim_buffer_full},
         {"r4_broadcast_includes_requester", 1, 40000, test_r4_broadcast_includes_requester},
+        {"r4_broadcast_atomic_own_dirty", 1, 40000, test_r4_broadcast_atomic_own_dirty},
         {"test_model_victim_behind_eviction", 1, 150000, test_model_victim_behind_eviction},
         {"test_model_victim_bypass_chain", 1, 120000, test_model_victim_bypass_chain},
         {"test_model_full_victim_replay", 1, 100000, test_model_full_victim_replay},
