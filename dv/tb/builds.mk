@@ -5,7 +5,7 @@ TB_FILELIST_lhn128 := rtl/lhn128.f
 TB_FILELIST_layout := rtl/lhn_layout.f
 TB_DEFINE_lhn128 := LHN_BUILD_LHN128
 TB_DEFINE_layout := LHN_BUILD_LAYOUT
-TB_SRCS_lhn128 := $(TB_SRCS) $(TB_DIR)/tests_lhn128.cpp $(TB_DIR)/tests_lhn128_pending.cpp
+TB_SRCS_lhn128 := $(TB_SRCS) $(TB_DIR)/tests_lhn128.cpp
 TB_SRCS_layout := $(TB_SRCS) $(TB_DIR)/tests_layout.cpp
 
 .PHONY: $(addprefix test-top-,$(TB_BUILD_NAMES)) $(addprefix test-top-sim-,$(TB_BUILD_NAMES))

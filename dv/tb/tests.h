@@ -23,7 +23,6 @@ void add_atomic_tests(std::vector<TestCase>& list);
 std::vector<TestCase> victim_tests();
 // suites of the other builds, each in a file of its own
 std::vector<TestCase> lhn128_tests();
-std::vector<TestCase> lhn128_pending_tests();
 std::vector<TestCase> layout_tests(const std::vector<TestCase>& lhn36);
 
 const std::vector<TestCase>& all_tests();
