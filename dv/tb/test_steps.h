@@ -12,6 +12,8 @@
 
 namespace lhn::steps {
 
+inline unsigned long long hex(uint64_t value) { return static_cast<unsigned long long>(value); }
+
 inline uint64_t line_in_set(int set, int index) {
     return (static_cast<uint64_t>(index + 1) << 15) | (static_cast<uint64_t>(set) << 4);
 }
@@ -201,6 +203,30 @@ inline IssueOptions amo(int op, bool size64, bool posted, int offset, uint64_t o
     options.operand = operand;
     options.compare = compare;
     return options;
+}
+
+inline void expect_status(Env& env, const Agent::Request& request, int status,
+                          const char* what) {
+    check(env, request.status == status, "%s completed with status %d, expected %d", what,
+          request.status, status);
+    check(env, request.last_rsp == (request.options.posted ? RSP_COMP : RSP_AMO_RESULT),
+          "%s completed with %s", what, rsp_op_name(request.last_rsp));
+    if (status != STATUS_OK)
+        check(env, request.result == 0, "%s returned 0x%llx with its error", what,
+              hex(request.result));
+}
+
+inline void expect_ok(Env& env, const Agent::Request& request, const char* what) {
+    check(env, request.status == STATUS_OK, "%s completed with status %d", what, request.status);
+    check(env, request.last_rsp == (request.options.posted ? RSP_COMP : RSP_AMO_RESULT),
+          "%s completed with %s", what, rsp_op_name(request.last_rsp));
+}
+
+inline void expect_error(Env& env, const Agent::Request& request, const char* what) {
+    check(env, request.status == STATUS_ERROR, "%s completed with status %d, expected error",
+          what, request.status);
+    check(env, request.result == 0, "%s returned 0x%llx with its error", what,
+          hex(request.result));
 }
 
 // Reads every line that saw an atomic, so no line is left in the line cache when memory

@@ -16,7 +16,10 @@ namespace {
 
 using steps::amo;
 using steps::check;
+using steps::expect_error;
+using steps::expect_ok;
 using steps::flush_atomic_lines;
+using steps::hex;
 using steps::complete;
 using steps::own;
 using steps::start;
@@ -28,8 +31,6 @@ constexpr double HOT_FP64_TARGET = 0.25;
 constexpr int64_t HOME_TIME_TARGET = 14;  // cycles
 constexpr int HOT_COMPLETIONS = 2000;
 constexpr uint64_t OWN_BIT = 1ull << 63;
-
-unsigned long long hex(uint64_t value) { return static_cast<unsigned long long>(value); }
 
 uint64_t set_line(int set, int index) {
     return (static_cast<uint64_t>(index + 1) << 15) | (static_cast<uint64_t>(set) << 4);
@@ -48,19 +49,6 @@ struct Lines {
 // value-returning atomic, completed
 const Agent::Request& atomic(Env& env, int agent, uint64_t line, const IssueOptions& options) {
     return env.agent(agent).request(complete(env, agent, REQ_ATOMIC, line, options, WAIT));
-}
-
-void expect_ok(Env& env, const Agent::Request& request, const char* what) {
-    check(env, request.status == STATUS_OK, "%s completed with status %d", what, request.status);
-    check(env, request.last_rsp == (request.options.posted ? RSP_COMP : RSP_AMO_RESULT),
-          "%s completed with %s", what, rsp_op_name(request.last_rsp));
-}
-
-void expect_error(Env& env, const Agent::Request& request, const char* what) {
-    check(env, request.status == STATUS_ERROR, "%s completed with status %d, expected error",
-          what, request.status);
-    check(env, request.result == 0, "%s returned 0x%llx with its error", what,
-          hex(request.result));
 }
 
 // reads the word through a fetch-or of zero

@@ -16,8 +16,6 @@ namespace {
 
 using namespace steps;
 
-unsigned long long hex(uint64_t value) { return static_cast<unsigned long long>(value); }
-
 // RAM instance IDs of the flip hook and the widths of their words
 constexpr int RAM_LB_BEAT0 = 4;
 constexpr int RAM_ALC_WORD0 = 8;
@@ -112,16 +110,6 @@ uint64_t word_of(const LineData& data, int word) {
 
 const Agent::Request& atomic(Env& env, int agent, uint64_t line, const IssueOptions& options) {
     return env.agent(agent).request(complete(env, agent, REQ_ATOMIC, line, options));
-}
-
-void expect_status(Env& env, const Agent::Request& request, int status, const char* what) {
-    check(env, request.status == status, "%s completed with status %d, expected %d", what,
-          request.status, status);
-    check(env, request.last_rsp == (request.options.posted ? RSP_COMP : RSP_AMO_RESULT),
-          "%s completed with %s", what, rsp_op_name(request.last_rsp));
-    if (status != STATUS_OK)
-        check(env, request.result == 0, "%s returned 0x%llx with its error", what,
-              hex(request.result));
 }
 
 // installs a line in the line cache and runs hot atomics on every word of it
