@@ -120,6 +120,13 @@ bool Golden::check_now(uint64_t line, const LineData& data, const char* who, int
         expected = later->second;
         later_.erase(later);
     }
+    bool exact = false;
+    auto poison = exact_poison_.find({agent, txn});
+    if (poison != exact_poison_.end()) {
+        expected.poison = poison->second;
+        exact_poison_.erase(poison);
+        exact = true;
+    }
     bool ok = true;
     for (int beat = 0; beat < BEATS; ++beat) {
         if (expected.poison[beat]) {
@@ -132,7 +139,7 @@ bool Golden::check_now(uint64_t line, const LineData& data, const char* who, int
             continue;
         }
         if (data.poison[beat]) {
-            if (!tainted(line)) {
+            if (exact || !tainted(line)) {
                 report_.error("%s to agent %d txn %d line 0x%llx beat %d: poison on good data",
                               who, agent, txn, static_cast<unsigned long long>(line), beat);
                 ok = false;

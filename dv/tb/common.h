@@ -123,6 +123,12 @@ public:
     }
     void forget_later(int agent, int txn) { later_.erase({agent, txn}); }
 
+    // The poison that one delivery must carry, per beat, when the model has placed a
+    // memory read error exactly. Poison outside it is an error even on a tainted line.
+    void expect_poison(int agent, int txn, const std::array<bool, BEATS>& poison) {
+        exact_poison_[{agent, txn}] = poison;
+    }
+
     // Data that reaches an agent while an undecided atomic ahead of it may still change
     // the line is checked once the model has placed that atomic.
     void defer(int agent, int txn, uint64_t line) { deferred_[{agent, txn}] = {line, false, {}, ""}; }
@@ -133,6 +139,7 @@ public:
         lines_.clear();
         tainted_.clear();
         later_.clear();
+        exact_poison_.clear();
         deferred_.clear();
     }
 
@@ -152,6 +159,7 @@ private:
     std::unordered_map<uint64_t, LineData> lines_;
     std::unordered_set<uint64_t> tainted_;
     std::map<std::pair<int, int>, LineData> later_;
+    std::map<std::pair<int, int>, std::array<bool, BEATS>> exact_poison_;
     std::map<std::pair<int, int>, Deferred> deferred_;
 };
 

@@ -69,6 +69,23 @@ void HomeModel::on_mem_read_error(uint64_t line) {
     }
 }
 
+// The read is the last one of the line issued between acceptance and end_cycle. A beat
+// whose every byte the recalled dirty data covers keeps none of its poison.
+HomeModel::ReadOutcome HomeModel::read_outcome(const LineRec& line, const Txn& txn,
+                                               uint64_t end_cycle) const {
+    ReadOutcome outcome;
+    for (const MemRead& read : line.reads)
+        if (read.issue >= txn.accept_cycle && read.issue <= end_cycle) outcome.error = read.error;
+    outcome.exact = txn.first_on_line;
+    for (const Txn* other : line.order)
+        if (other != &txn && !other->victim && other->accept_cycle <= end_cycle)
+            outcome.exact = false;
+    for (int beat = 0; beat < BEATS; ++beat)
+        outcome.poison[beat] =
+            outcome.error && !(txn.have_dirty && txn.dirty.mask[beat] == 0xffffffffu);
+    return outcome;
+}
+
 // lookup
 
 void HomeModel::lookup_atomic(LineRec& line, Txn& txn, std::string& row) {
@@ -225,17 +242,15 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t
     }
 
     // An AXI read error poisons the memory bytes of both beats in the line buffer. The
-    // atomic's own read is the last one of its line issued before it completed.
-    bool read_error = false;
-    for (const MemRead& read : line.reads)
-        if (read.issue >= txn.accept_cycle && read.issue <= end_cycle) read_error = read.error;
+    // atomic's own read is the last one of its line issued before it completed, and
+    // when a later request of the line was already in, either status is taken.
+    const ReadOutcome read = read_outcome(line, txn, end_cycle);
+    const bool read_error = read.error;
     std::array<bool, BEATS> poison = value.poison;
-    if (read_error)
-        for (int b = 0; b < BEATS; ++b)
-            if (!(txn.have_dirty && txn.dirty.mask[b] == 0xffffffffu)) poison[b] = true;
+    for (int b = 0; b < BEATS; ++b) poison[b] = poison[b] || read.poison[b];
 
     bool failed = poison[beat];
-    if (read_error && rsp) failed = rsp->status != STATUS_OK;
+    if (read_error && !read.exact && rsp) failed = rsp->status != STATUS_OK;
 
     // A line with a poisoned beat is never installed and is written whole with its
     // beat poison. Poison that only an AXI read error put there may sit in a beat the
@@ -247,7 +262,17 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t
         merged.data.poison = poison;
         merged.strb = full_mask();
         if (line.closing) merged.loose_beat = line.closed_beat;
-        if (value.poison[0] || value.poison[1]) {
+        if (read.exact && read_error && !line.closing) {
+            // memory bytes of a beat poisoned by the read are not defined
+            if (read.poison[0] && read.poison[1])
+                merged.any_bytes = true;
+            else if (read.poison[0] || read.poison[1])
+                merged.loose_beat = read.poison[0] ? 0 : 1;
+            LineData poisoned = golden_.get(txn.line);
+            for (int b = 0; b < BEATS; ++b) poisoned.poison[b] = poisoned.poison[b] || poison[b];
+            golden_.set(txn.line, poisoned);
+        }
+        if (value.poison[0] || value.poison[1] || (read.exact && read_error)) {
             line.expected_writes.push_back(merged);
         } else {
             merged.superset = true;

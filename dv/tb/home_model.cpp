@@ -126,6 +126,7 @@ void HomeModel::on_req(const Req& req, const ReqMeta& meta) {
             ras().log(REG_REQ_ERR_LOG, RasRegs::req_log(REQ_ERR_MISUSE, req.src, req.txn));
         }
     }
+    txn->first_on_line = rec(txn->line).order.empty();
     rec(txn->line).order.push_back(txn);
     drain(txn->line);
 }
@@ -268,6 +269,21 @@ void HomeModel::on_dout(const DeliveryLine& delivery) {
     const uint64_t line = it->second->line;
     enqueue(line, event);
     defer_behind_atomic(line, delivery.dest, delivery.txn);
+    expect_read_poison(*it->second, delivery);
+}
+
+// A memory read error that the model can place on this request decides the poison of
+// its data exactly, so the line's taint does not excuse poison on a beat that recalled
+// dirty bytes covered in full.
+void HomeModel::expect_read_poison(Txn& txn, const DeliveryLine& delivery) {
+    if (!txn.looked_up || !txn.completed || txn.completion_cycle != now_) return;
+    if (txn.kind != K_READ_HOME && txn.kind != K_READ_RECALL) return;
+    if (txn.waiter_lost || txn.lost_line) return;
+    const ReadOutcome read = read_outcome(rec(txn.line), txn, now_);
+    if (!read.error || !read.exact) return;
+    std::array<bool, BEATS> poison = golden_.get(txn.line).poison;
+    for (int beat = 0; beat < BEATS; ++beat) poison[beat] = poison[beat] || read.poison[beat];
+    golden_.expect_poison(delivery.dest, delivery.txn, poison);
 }
 
 void HomeModel::on_forward_data(const DeliveryLine& delivery, uint64_t line) {
@@ -1271,6 +1287,21 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         write.strb = txn->dirty.mask;
         write.cause = txn->kind == K_FORWARD ? "dirty copy of a forward" : "recalled dirty bytes";
         writes = true;
+        // a beat that memory still supplies keeps the read's poison in the line buffer
+        const ReadOutcome read = txn->kind == K_READ_RECALL
+                                     ? read_outcome(line, *txn, txn->completion_cycle)
+                                     : ReadOutcome{};
+        LineData merged = golden_.get(txn->line);
+        for (int beat = 0; beat < BEATS; ++beat) {
+            if (!read.poison[beat] || !write.strb[beat]) continue;
+            if (read.exact) {
+                write.data.poison[beat] = true;
+                merged.poison[beat] = true;
+            } else {
+                write.loose_poison[beat] = true;
+            }
+        }
+        if (read.exact && read.error) golden_.set(txn->line, merged);
     } else if (txn->kind == K_WRITE_NOSNP) {
         write.cause = "non-coherent write";
         write.data = txn->have_dirty ? txn->dirty.data : LineData{};
@@ -1373,7 +1404,8 @@ void HomeModel::match_writes(uint64_t line_addr) {
                               expected.strb[beat]);
                 continue;
             }
-            if (seen.strb[beat] && seen.data.poison[beat] != expected.data.poison[beat])
+            if (seen.strb[beat] && !expected.loose_poison[beat] &&
+                seen.data.poison[beat] != expected.data.poison[beat])
                 report_.error("memory write (%s) line 0x%llx beat %d: WUSER %d, expected %d",
                               expected.cause.c_str(), static_cast<unsigned long long>(line_addr),
                               beat, seen.data.poison[beat], expected.data.poison[beat]);

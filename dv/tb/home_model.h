@@ -187,6 +187,7 @@ private:
         bool presumed_retried = false;
         bool retired_early = false;
         bool looked_up = false;
+        bool first_on_line = false;  // nothing else of its line was in flight at acceptance
 
         bool events_applied = false;
         DirState state_before = DIR_I;
@@ -267,6 +268,14 @@ private:
         // strobes may be any superset of strb, every strobed byte must match data
         bool superset = false;
         uint64_t not_before = 0;  // a write of a lost line waits for the last timeout
+        std::array<bool, BEATS> loose_poison{};  // WUSER not compared
+    };
+
+    // the memory read of a request, by the poison merge rule
+    struct ReadOutcome {
+        bool error = false;
+        bool exact = false;  // no other request of the line can own the read
+        std::array<bool, BEATS> poison{};
     };
 
     // the line's value after each atomic executed on it in the line cache
@@ -358,6 +367,8 @@ private:
     void begin_flush(LineRec& line, const Txn& txn);
     bool same_as_cache(const MemWrite& write, const LineData& value) const;
     void execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t end_cycle = 0);
+    ReadOutcome read_outcome(const LineRec& line, const Txn& txn, uint64_t end_cycle) const;
+    void expect_read_poison(Txn& txn, const DeliveryLine& delivery);
     void atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle);
     bool absorb_cache_write(LineRec& line);
     void settle_exits(LineRec& line);
