@@ -617,6 +617,142 @@ void test_alc_ram_uncorrectable_drops_line(Env& env) {
           syndrome_of(bits));
 }
 
+// poison merge
+
+constexpr int SLVERR = 2;
+constexpr int ANSWER_LATE = 150;  // cycles, well past the memory beats
+
+// The cycle at which the owner's recall answer was due to leave and the cycle at which
+// the memory beats of the line ended, for one line.
+class ArrivalOrder {
+public:
+    ArrivalOrder(Env& env, int owner, uint64_t line)
+        : env_(env), previous_read_(env.ddr.on_read_done), previous_cycle_(env.on_cycle) {
+        env_.ddr.on_read_done = [this, line](uint64_t read_line) {
+            if (read_line == line && !memory) memory = env_.now;
+            if (previous_read_) previous_read_(read_line);
+        };
+        env_.on_cycle = [this, owner, line] {
+            for (const OutDin& out : env_.agent(owner).din_out)
+                if (out.line == line && !answer) answer = out.ready_at;
+            if (previous_cycle_) previous_cycle_();
+        };
+    }
+    ~ArrivalOrder() {
+        env_.ddr.on_read_done = previous_read_;
+        env_.on_cycle = previous_cycle_;
+    }
+
+    uint64_t answer = 0;
+    uint64_t memory = 0;
+
+private:
+    Env& env_;
+    std::function<void(uint64_t)> previous_read_;
+    std::function<void()> previous_cycle_;
+};
+
+struct MergeCase {
+    bool atomic = false;
+    bool full = false;  // the recall covers every byte of both beats
+};
+
+// A line owned dirty elsewhere, whose memory read returns SLVERR on both beats, is
+// recalled for an atomic or a ReadNoSnp. With a full recall no memory byte survives, so
+// the result is good. With a partial one the partly dirty beat keeps the read's poison.
+// Odd rounds send the recall answer after the memory beats, even rounds before them. A
+// ReadUnique on such a line is served by a forward and reads no memory, so the read case
+// uses ReadNoSnp, whose recall and memory read run in parallel.
+void poison_merge(Env& env, const MergeCase& merge) {
+    env.check_irq = false;
+    Lines lines;
+    lines.base_set = merge.atomic ? 1900 : 1950;
+    MemoryWrites writes(env);
+    std::vector<uint64_t> good_lines;
+    for (int round = 0; round < 4; ++round) {
+        const bool late = round % 2;
+        const int partial_beat = round < 2 ? 0 : 1;
+        const int owner = round, requester = merge.atomic ? 10 + round : 32 + round;
+        const uint64_t line = lines.fresh();
+        own(env, owner, line, false);
+        std::vector<uint8_t> bytes(LINE_BYTES);
+        for (auto& byte : bytes) byte = static_cast<uint8_t>(env.rng.next());
+        if (merge.full) {
+            env.agent(owner).store(line, 0, bytes);
+        } else {
+            const int full_beat = 1 - partial_beat;
+            env.agent(owner).store(line, full_beat * BEAT_BYTES,
+                                   std::vector<uint8_t>(bytes.begin(), bytes.begin() + BEAT_BYTES));
+            env.agent(owner).store(line, partial_beat * BEAT_BYTES + 3, {0x5a, 0xa5, 0x3c});
+        }
+        env.agent(owner).snoop_delay_for_line[line] = late ? ANSWER_LATE : 0;
+        env.ddr.force_read_error(line, SLVERR, 3);
+        const int errors_before = env.ddr.read_errors;
+        const uint64_t start_cycle = env.now;
+        const LineData before = env.golden.get(line);
+        char what[120];
+        std::snprintf(what, sizeof what, "round %d (%s recall, answer %s the memory beats)",
+                      round, merge.full ? "full" : "partial", late ? "after" : "before");
+
+        ArrivalOrder order(env, owner, line);
+        if (merge.atomic) {
+            // the operand lies in the partly dirty beat in rounds 0 and 1
+            const int word = (round < 2 ? partial_beat : 1 - partial_beat) * 4 + 1;
+            const auto& request =
+                atomic(env, requester, line, amo(AMO_CODE_ADD, true, false, word * WORD_BYTES,
+                                                 0x1111));
+            const bool fails = !merge.full && round < 2;
+            expect_status(env, request, fails ? STATUS_ERROR : STATUS_OK, what);
+            if (!fails)
+                check(env, request.result == word_of(before, word), "%s returned 0x%llx, the "
+                      "word held 0x%llx", what, hex(request.result), hex(word_of(before, word)));
+            check(env, env.model.line_cached(line) == merge.full, "%s: the line is %s the line "
+                  "cache", what, env.model.line_cached(line) ? "in" : "not in");
+        } else {
+            const auto& request =
+                env.agent(requester).request(complete(env, requester, REQ_READ_NOSNP, line));
+            for (int beat = 0; beat < BEATS; ++beat) {
+                const bool poisoned = !merge.full && beat == partial_beat;
+                check(env, request.received.poison[beat] == poisoned, "%s: beat %d arrived with "
+                      "poison %d, expected %d", what, beat, request.received.poison[beat],
+                      poisoned);
+            }
+        }
+        check(env, env.ddr.read_errors == errors_before + 1, "%s: the forced read error was "
+              "not taken by the line's read", what);
+        check(env, order.answer && order.memory && (order.answer > order.memory) == late,
+              "%s: the answer was due at cycle %llu and the memory beats ended at %llu", what,
+              hex(order.answer), hex(order.memory));
+
+        // the merged line, or the recalled dirty bytes, written to memory
+        env.run(100);
+        const std::vector<MemWrite> written = writes.of(line, start_cycle);
+        if (merge.atomic && merge.full) {
+            check(env, written.empty(), "%s: %zu memory writes of a line that was installed",
+                  what, written.size());
+            good_lines.push_back(line);
+        } else if (written.size() != 1) {
+            check(env, false, "%s: %zu memory writes of the line, expected one", what,
+                  written.size());
+        } else {
+            for (int beat = 0; beat < BEATS; ++beat) {
+                const bool poisoned = !merge.full && beat == partial_beat;
+                check(env, written[0].data.poison[beat] == poisoned, "%s: beat %d written with "
+                      "WUSER %d, expected %d", what, beat, written[0].data.poison[beat],
+                      poisoned);
+            }
+        }
+        complete(env, 35, REQ_READ_NOSNP, line);
+    }
+    if (!merge.atomic) return;
+    flush_atomic_lines(env);
+    for (uint64_t line : good_lines) {
+        const LineData memory = env.ddr.read_line(line);
+        check(env, !memory.poison[0] && !memory.poison[1], "memory holds line 0x%llx with "
+              "poison %d/%d", hex(line), memory.poison[0], memory.poison[1]);
+    }
+}
+
 }  // namespace
 
 std::vector<TestCase> fault_tests() {
@@ -627,6 +763,14 @@ std::vector<TestCase> fault_tests() {
         {"alc_ram_correctable_logged", 1, 60000, test_alc_ram_correctable_logged},
         {"alc_ram_uncorrectable_drops_line", 1, 60000, test_alc_ram_uncorrectable_drops_line},
         {"alc_ram_error_slot_logged", 1, 60000, test_alc_ram_error_slot_logged},
+        {"poison_merge_atomic_full_recall", 1, 40000,
+         [](Env& env) { poison_merge(env, {true, true}); }},
+        {"poison_merge_atomic_partial_recall", 1, 40000,
+         [](Env& env) { poison_merge(env, {true, false}); }},
+        {"poison_merge_read_full_recall", 1, 40000,
+         [](Env& env) { poison_merge(env, {false, true}); }},
+        {"poison_merge_read_partial_recall", 1, 40000,
+         [](Env& env) { poison_merge(env, {false, false}); }},
     };
 }
 
