@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <memory>
+#include <set>
 
 #include "env.h"
 #include "flip_plan.h"
@@ -1067,6 +1068,84 @@ void test_throughput(Env& env) {
     print_stats(env);
 }
 
+// Lines drawn uniformly over every set of the slice. Each agent has more lines of its
+// own than its L2 model holds, so it writes back and evicts as it goes, and every agent
+// also draws from one pool of shared lines for forwards and invalidations.
+constexpr int UNIFORM_OWN_LINES = 160;
+constexpr int UNIFORM_SHARED_LINES = 256;
+constexpr int UNIFORM_CAPACITY = 48;
+
+using RowCounts = std::map<std::string, int>;
+
+int rows_matching(const RowCounts& rows, const std::vector<std::string>& prefixes) {
+    int count = 0;
+    for (auto& [row, number] : rows)
+        for (const std::string& prefix : prefixes)
+            if (row.compare(0, prefix.size(), prefix) == 0) count += number;
+    return count;
+}
+
+void test_throughput_uniform(Env& env) {
+    static std::vector<std::vector<uint64_t>> own_lines;
+    static std::vector<uint64_t> shared;
+    std::set<uint64_t> taken;
+    auto draw = [&env, &taken] {
+        for (;;) {
+            const uint64_t line = line_in_set(env.rng.range(0, SETS - 1), env.rng.range(0, 63));
+            if (taken.insert(line).second) return line;
+        }
+    };
+    own_lines.assign(COHERENT_AGENTS, {});
+    shared.clear();
+    for (int k = 0; k < UNIFORM_SHARED_LINES; ++k) shared.push_back(draw());
+    for (int agent = 0; agent < COHERENT_AGENTS; ++agent)
+        for (int k = 0; k < UNIFORM_OWN_LINES; ++k) own_lines[agent].push_back(draw());
+
+    answer_delays(env, 2, 2);
+    for (int agent = 0; agent < COHERENT_AGENTS; ++agent) {
+        Traffic& traffic = env.agent(agent).traffic;
+        traffic.enabled = true;
+        traffic.lines = &own_lines[agent];
+        traffic.hot = &shared;
+        traffic.hot_share = 0.2;
+        traffic.rate = 1.0;
+        traffic.max_outstanding = 6;
+        traffic.capacity = UNIFORM_CAPACITY;
+    }
+    env.run(4000);
+
+    const int victims_before = env.model.victims;
+    const auto rows_before = env.model.rows;
+    const Rate rate = line_rate(env, 20000);
+    auto window = [&](const std::vector<std::string>& prefixes) {
+        return rows_matching(env.model.rows, prefixes) - rows_matching(rows_before, prefixes);
+    };
+    const int forwards =
+        window({"ReadShared/O/other", "ReadUnique/O/other", "CleanUnique/O/other"});
+    const int invalidations = window({"ReadUnique/S/R-in-P/others",
+                                      "ReadUnique/S/R-not-in-P/others",
+                                      "CleanUnique/S/R-in-P/others"});
+    const int clean_uniques = window({"CleanUnique/"});
+    const int writebacks = window({"WriteBackFull/O", "WriteBackPartial/O"});
+    const int evicts = window({"Evict/"});
+    std::printf("random_throughput_uniform: %.3f line requests per cycle with data from the "
+                "home (target %.2f), %.3f data-out lines per cycle, %d victims, %d forwards, "
+                "%d invalidating lookups, %d CleanUnique, %d writebacks, %d Evicts\n",
+                rate.line_requests, THROUGHPUT_TARGET, rate.dout_lines,
+                env.model.victims - victims_before, forwards, invalidations, clean_uniques,
+                writebacks, evicts);
+    check(env, forwards > 0 && invalidations > 0 && clean_uniques > 0 && writebacks > 0 &&
+                   evicts > 0,
+          "the traffic missed a kind of request: %d forwards, %d invalidating lookups, %d "
+          "CleanUnique, %d writebacks, %d Evicts", forwards, invalidations, clean_uniques,
+          writebacks, evicts);
+    check(env, rate.line_requests >= THROUGHPUT_TARGET, "uniform throughput %.3f line "
+          "requests per cycle is below the target of %.2f", rate.line_requests,
+          THROUGHPUT_TARGET);
+    env.quiesce(100000);
+    print_stats(env);
+}
+
 void test_random_flips(Env& env) {
     env.check_irq = false;
     flip_plans.clock = &env.now;
@@ -1124,6 +1203,7 @@ std::vector<TestCase> build_registry() {
         {"fabric_backpressure", 1, 150000, test_fabric_backpressure},
         {"reset_mid_traffic", 1, 150000, test_reset_mid_traffic},
         {"random_throughput", 1, 150000, test_throughput},
+        {"random_throughput_uniform", 1, 150000, test_throughput_uniform},
         {"random_flips", 1, 150000, test_random_flips},
     };
     for (auto& test : victim_tests()) list.push_back(test);
