@@ -5,8 +5,8 @@
 set -u
 cd "$(dirname "$0")/.."
 
-suites=(test-common test-dir test-ingress test-hazard test-amo-alu test-top test-top-lhn128
-  test-top-layout test-fp)
+suites=(test-common test-dir test-ingress test-hazard test-amo-alu test-top test-top-xinit
+  test-top-lhn128 test-top-layout test-fp)
 log_dir=build/test_logs
 mkdir -p "$log_dir"
 rm -f "$log_dir"/*.log

@@ -9,10 +9,12 @@ import sys
 import zlib
 
 
-def run_one(binary, name, logs, timeout, extra):
-    # the random start state is seeded from the test name, so a rerun is exact
-    seed = zlib.crc32(name.encode()) % 1000000 + 1
-    command = [binary, f"+test={name}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
+def run_one(binary, test, name, seed, logs, timeout, extra):
+    # the random start state is seeded from the test name unless a seed is given, so a
+    # rerun is exact
+    if seed is None:
+        seed = zlib.crc32(name.encode()) % 1000000 + 1
+    command = [binary, f"+test={test}", "+verilator+rand+reset+2", f"+verilator+seed+{seed}"]
     command += [arg.replace("{name}", name) for arg in extra]
     log = logs / f"{name}.log"
     (logs / f"{name}.fp").unlink(missing_ok=True)
@@ -26,7 +28,7 @@ def run_one(binary, name, logs, timeout, extra):
             out.write(f"\nkilled after {timeout} s\n")
         return name, False
     text = log.read_text(errors="replace").splitlines()
-    passed = code == 0 and f"PASS {name}" in text
+    passed = code == 0 and f"PASS {test}" in text
     return name, passed
 
 
@@ -38,6 +40,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=8)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--only", default="", help="comma-separated test names")
+    parser.add_argument("--seeds", default="",
+                        help="comma-separated start-state seeds, each test runs once per seed "
+                             "as NAME.seedK")
     parser.add_argument("extra", nargs="*", help="more plusargs, {name} is the test name")
     args = parser.parse_args()
 
@@ -51,9 +56,18 @@ def main():
         print("FAIL test-top-list (the harness listed no tests)")
         print("0 passed, 1 failed")
         return 1
+    missing = []
     if args.only:
         wanted = args.only.split(",")
+        missing = [name for name in wanted if name not in names]
         names = [name for name in names if name in wanted]
+
+    # (result name, test, start-state seed or None for the seed of the name)
+    runs = [(name, name, None) for name in names]
+    if args.seeds:
+        seeds = [int(seed) for seed in args.seeds.split(",")]
+        runs = [(f"{name}.seed{index + 1}", name, seed) for name in names
+                for index, seed in enumerate(seeds)]
 
     known = set()
     known_file = pathlib.Path(args.known)
@@ -64,12 +78,17 @@ def main():
                 known.add(line.split()[0])
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, binary, name, logs, args.timeout, args.extra)
-                   for name in names]
+        futures = [pool.submit(run_one, binary, test, name, seed, logs, args.timeout, args.extra)
+                   for name, test, seed in runs]
         results = dict(future.result() for future in futures)
 
     passed = failed = 0
     unexpected = []
+    for name in missing:
+        failed += 1
+        print(f"FAIL {name} (not a test of this harness)")
+        unexpected.append(name)
+    names = [name for name, _, _ in runs]
     for name in names:
         if results[name]:
             passed += 1

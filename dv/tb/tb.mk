@@ -34,7 +34,18 @@ TB_RUN := python3 $(TB_DIR)/run_tests.py --jobs $(TB_JOBS) --known $(TB_DIR)/kno
 TB_FP_LOG = +fp_log=$(abspath $(1))/{name}.fp
 TB_FP_CHECK := python3 $(TB_DIR)/fp_check.py --known $(TB_DIR)/known_failures.txt
 
-.PHONY: test-top test-top-sim coverage-top test-fp
+# A short selection rerun from two more random start states, to show that no control
+# state depends on its initial value. Each test runs once per seed, as NAME.seed1 and
+# NAME.seed2, on the lhn36 build.
+TB_XINIT_TESTS := rows_read_shared rows_read_unique rows_clean_unique rows_writeback \
+  rows_noncoherent dr05_write_after_write atomic_partial_recall dr12_hot_line_chain \
+  dr06_victim_buffer_full victim_keeps_poison ras_registers_reset ras_snoop_lost_once \
+  axi_read_errors random_hot.1
+TB_XINIT_SEEDS := 7919,104729
+TB_COMMA := ,
+TB_SPACE := $(subst ,, )
+
+.PHONY: test-top test-top-sim test-top-xinit coverage-top test-fp
 
 $(TB_BUILD)/obj/Vlhn_top: $(TB_DEPS)
 	mkdir -p $(TB_BUILD)/obj
@@ -52,6 +63,10 @@ $(TB_BUILD)/cov_obj/Vlhn_top: $(TB_DEPS)
 
 test-top: $(TB_BUILD)/obj/Vlhn_top
 	$(TB_RUN) --bin $< --logs $(TB_BUILD)/logs $(call TB_FP_LOG,$(TB_BUILD)/logs)
+
+test-top-xinit: $(TB_BUILD)/obj/Vlhn_top
+	$(TB_RUN) --bin $< --logs $(TB_BUILD)/xinit_logs --only $(subst $(TB_SPACE),$(TB_COMMA),$(strip $(TB_XINIT_TESTS))) \
+	  --seeds $(TB_XINIT_SEEDS)
 
 # reads the records of the last test-top run, it builds and runs nothing itself
 test-fp:
