@@ -1105,6 +1105,11 @@ executes with status OK. When the recall carries a beat with only some bytes dir
 beat stays poisoned, and an atomic whose operand lies in it completes with status
 error.
 
+A memory write carries each beat's poison, as defined here, in ``WUSER``, whatever
+bytes its strobes select. A ReadNoSnp whose recall leaves a beat partly dirty over a
+poisoned memory beat therefore writes that beat's dirty bytes with ``WUSER`` set, in
+either arrival order, and writes a fully dirty beat with ``WUSER`` clear.
+
 Victim buffer
 ^^^^^^^^^^^^^
 
