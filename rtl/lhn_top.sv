@@ -165,6 +165,7 @@ module lhn_top
   logic lb_alc_rbeat_valid;
   lb_rbeat_t lb_alc_rbeat;
   logic [BEATS-1:0][TRACKERS-1:0] lb_alc_poison;
+  logic [BEATS-1:0][TRACKERS-1:0] lb_alc_dirty_full;
   logic srsp_answer_fire;
   logic alc_lb_read_valid;
   owner_t alc_lb_read_line;
@@ -409,7 +410,6 @@ module lhn_top
       .trk_axi_rd            (trk_axi_rd),
       .axi_trk_rd_done_valid (axi_trk_rd_done_valid),
       .axi_trk_rd_done_owner (axi_trk_rd_done_owner),
-      .axi_trk_rd_done_error (axi_trk_rd_done_error),
       .trk_axi_wr_valid      (trk_axi_wr_valid),
       .axi_trk_wr_ready      (vic_trk_wr_ready),
       .trk_axi_wr            (trk_axi_wr),
@@ -539,6 +539,9 @@ module lhn_top
       .axi_lb_rbeat_valid    (axi_lb_rbeat_valid),
       .lb_axi_rbeat_ready    (lb_axi_rbeat_ready),
       .axi_lb_rbeat          (axi_lb_rbeat),
+      .axi_lb_rd_done_valid  (axi_trk_rd_done_valid),
+      .axi_lb_rd_done_owner  (axi_trk_rd_done_owner),
+      .axi_lb_rd_done_error  (axi_trk_rd_done_error),
       .trk_lb_send_valid     (trk_lb_send_valid),
       .lb_trk_send_ready     (lb_trk_send_ready),
       .trk_lb_send           (trk_lb_send),
@@ -568,6 +571,7 @@ module lhn_top
       .lb_alc_rbeat_valid    (lb_alc_rbeat_valid),
       .lb_alc_rbeat          (lb_alc_rbeat),
       .lb_alc_poison         (lb_alc_poison),
+      .lb_alc_dirty_full     (lb_alc_dirty_full),
       .lb_ras_evt_valid      (lb_ras_evt_valid),
       .lb_ras_evt            (lb_ras_evt),
       .lb_ras_evt_count      (lb_ras_evt_count)
@@ -693,6 +697,7 @@ module lhn_top
       .lb_alc_rbeat_valid         (lb_alc_rbeat_valid),
       .lb_alc_rbeat               (lb_alc_rbeat),
       .lb_alc_poison              (lb_alc_poison),
+      .lb_alc_dirty_full          (lb_alc_dirty_full),
       .alc_alu_valid              (alc_alu_valid),
       .alc_alu_op                 (alc_alu_op),
       .alu_alc_result_valid       (alu_alc_result_valid),

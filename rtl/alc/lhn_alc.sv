@@ -84,6 +84,7 @@ module lhn_alc
     input  logic                   lb_alc_rbeat_valid,
     input  lb_rbeat_t              lb_alc_rbeat,
     input  logic [BEATS-1:0][TRACKERS-1:0] lb_alc_poison,
+    input  logic [BEATS-1:0][TRACKERS-1:0] lb_alc_dirty_full,
 
     // ALU
     output logic        alc_alu_valid,
@@ -719,6 +720,7 @@ module lhn_alc
       .lb_alc_rbeat_valid (lb_alc_rbeat_valid),
       .lb_alc_rbeat       (lb_alc_rbeat),
       .lb_alc_poison      (lb_alc_poison),
+      .lb_alc_dirty_full  (lb_alc_dirty_full),
       .srsp_fire          (srsp_fire),
       .srsp_owner         (srsp_owner),
       .trk_alc_gather     (trk_alc_gather),

@@ -19,12 +19,14 @@ module lhn_alc_head
     input trk_t                   ing_alloc_id,
     input logic [LINE_WORD_W-1:0] ing_alloc_word,
 
-    // beats applied in the line buffers, and the beat poison of each tracker line
+    // beats applied in the line buffers, and the beat poison and full dirty masks of
+    // each tracker line
     input logic                                lb_alc_din_valid,
     input din_t                                lb_alc_din,
     input logic                                lb_alc_rbeat_valid,
     input lb_rbeat_t                           lb_alc_rbeat,
     input logic      [BEATS-1:0][TRACKERS-1:0] lb_alc_poison,
+    input logic      [BEATS-1:0][TRACKERS-1:0] lb_alc_dirty_full,
 
     // dataless snoop answers at the port
     input logic   srsp_fire,
@@ -281,8 +283,12 @@ module lhn_alc_head
       (!trk_alc_snoop_wait[cand_trk] || snoop_now) &&
       (!trk_alc_read_wait[cand_trk] || (trk_alc_read_last[cand_trk] && read_now));
 
+  // The line buffer takes a read error with the read's done event, in the cycle the
+  // operation may fire, so the error is added here. It poisons the operand's beat
+  // only while memory still supplies a byte of that beat.
   assign cand_poison = lb_alc_poison[cand_index_q[LANE_W]][cand_trk] ||
-      trk_alc_line_poison[cand_trk] || (read_now && rd_done_error);
+      trk_alc_line_poison[cand_trk] ||
+      (read_now && rd_done_error && !lb_alc_dirty_full[cand_index_q[LANE_W]][cand_trk]);
 
   // Only the beat, mask and data of a data-in beat take part
   // verilator lint_off UNUSEDSIGNAL

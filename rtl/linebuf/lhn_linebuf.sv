@@ -32,6 +32,9 @@ module lhn_linebuf
     input  logic      axi_lb_rbeat_valid,
     output logic      lb_axi_rbeat_ready,
     input  lb_rbeat_t axi_lb_rbeat,
+    input  logic      axi_lb_rd_done_valid,
+    input  owner_t    axi_lb_rd_done_owner,
+    input  logic      axi_lb_rd_done_error,
 
     // line sends
     input  logic     trk_lb_send_valid,
@@ -65,13 +68,14 @@ module lhn_linebuf
     output logic                   lb_alc_copy_ready,
     input  lb_copy_t               alc_lb_copy,
 
-    // beats as they are applied, and the beat poison of the tracker lines, for the
-    // operand of a head atomic
+    // beats as they are applied, and the beat poison and full dirty masks of the
+    // tracker lines, for the operand of a head atomic
     output logic                         lb_alc_din_valid,
     output din_t                         lb_alc_din,
     output logic                         lb_alc_rbeat_valid,
     output lb_rbeat_t                    lb_alc_rbeat,
     output logic [BEATS-1:0][TRACKERS-1:0] lb_alc_poison,
+    output logic [BEATS-1:0][TRACKERS-1:0] lb_alc_dirty_full,
 
     // error events
     output logic       lb_ras_evt_valid,
@@ -191,6 +195,7 @@ module lhn_linebuf
   word_idx_t  ecc_word_m1         [BEATS];
   syndrome_t  ecc_syndrome_m1     [BEATS];
   logic       [OWNERS-1:0] line_poison[BEATS];
+  logic       [OWNERS-1:0] line_dirty_full[BEATS];
 
   for (genvar b = 0; b < BEATS; b++) begin : gen_bank
     logic din_here;
@@ -217,6 +222,8 @@ module lhn_linebuf
         .victim_clear_valid  (vic_lb_clear_valid),
         .victim_clear_line   (vic_lb_clear_line),
         .spoil               (trk_lb_poison),
+        .read_error_valid    (axi_lb_rd_done_valid && axi_lb_rd_done_error),
+        .read_error_line     (axi_lb_rd_done_owner),
         .apply_valid         (apply_valid),
         .apply_line          (din_here ? din_a.owner : rbeat_here ? axi_lb_rbeat.owner :
                               alc_lb_copy.line),
@@ -238,10 +245,12 @@ module lhn_linebuf
         .ecc_line_m1         (ecc_line_m1[b]),
         .ecc_word_m1         (ecc_word_m1[b]),
         .ecc_syndrome_m1     (ecc_syndrome_m1[b]),
-        .line_poison         (line_poison[b])
+        .line_poison         (line_poison[b]),
+        .line_dirty_full     (line_dirty_full[b])
     );
 
-    assign lb_alc_poison[b] = line_poison[b][TRACKERS-1:0];
+    assign lb_alc_poison[b]     = line_poison[b][TRACKERS-1:0];
+    assign lb_alc_dirty_full[b] = line_dirty_full[b][TRACKERS-1:0];
   end
 
   // Snoop and memory beats as they are applied

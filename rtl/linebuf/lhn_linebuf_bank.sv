@@ -26,6 +26,10 @@ module lhn_linebuf_bank
     // lines given up: poisoned, and written to memory with every byte
     input logic [OWNERS-1:0] spoil,
 
+    // memory read that ended in an error
+    input logic   read_error_valid,
+    input owner_t read_error_line,
+
     // beat to rank and write
     input logic       apply_valid,
     input owner_t     apply_line,
@@ -52,8 +56,9 @@ module lhn_linebuf_bank
     output word_idx_t ecc_word_m1,
     output syndrome_t ecc_syndrome_m1,
 
-    // beat poison of every line
-    output logic [OWNERS-1:0] line_poison
+    // beat poison of every line, and lines whose every byte came from data-in
+    output logic [OWNERS-1:0] line_poison,
+    output logic [OWNERS-1:0] line_dirty_full
 );
 
   localparam int RAM_ADDR_W = $clog2(OWNERS);
@@ -63,6 +68,8 @@ module lhn_linebuf_bank
   // Ranks and poison, and the lines picked by the apply and read ports
   beat_rank_t                  rank_q          [OWNERS];
   logic       [    OWNERS-1:0] poison_q;
+  logic       [    OWNERS-1:0] memory_poison_q;
+  logic       [    OWNERS-1:0] dirty_full;
   logic       [    OWNERS-1:0] spoiled_q;
   logic       [    OWNERS-1:0] apply_hit;
   logic       [    OWNERS-1:0] read_hit;
@@ -113,6 +120,7 @@ module lhn_linebuf_bank
   logic                        merge_a;
   logic                        enter_a;
   logic                        poison_a;
+  logic                        memory_a;
   wr_op_t                      op_a;
 
   assign rank_a = beat_rank_t'(rank_apply_bits);
@@ -132,8 +140,11 @@ module lhn_linebuf_bank
   assign enter_a = apply_valid && any_write_a;
 
   // A beat that wins no byte leaves the line alone, its poison included. A payload
-  // parity error poisons the beat anyway, since its mask cannot be trusted.
-  assign poison_a = apply_valid && (apply_poison_force || (any_write_a && apply_poison));
+  // parity error poisons the beat anyway, since its mask cannot be trusted. Memory
+  // poison is kept apart, because data-in bytes may still cover the whole beat.
+  assign memory_a = apply_rank == RANK_MEMORY;
+  assign poison_a = apply_valid &&
+      (apply_poison_force || (any_write_a && apply_poison && !memory_a));
 
   // Beats that leave no held byte behind are written whole, without a merge read
   assign op_a = '{
@@ -153,6 +164,9 @@ module lhn_linebuf_bank
     logic clear_hit;
     logic write_hit;
     logic poison_hit;
+    logic memory_hit;
+    logic error_hit;
+    logic [BEAT_BYTES-1:0] dirty_bytes;
 
     assign apply_hit[line] = apply_line == owner_t'(line);
     assign read_hit[line] = read_line == owner_t'(line);
@@ -166,6 +180,8 @@ module lhn_linebuf_bank
     assign poison_hit = (poison_a && apply_hit[line])
         || (valid_m1_q && flag_m1 && (op_m1_q.line == owner_t'(line)))
         || spoil[line];
+    assign memory_hit = write_hit && memory_a;
+    assign error_hit = read_error_valid && (read_error_line == owner_t'(line));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -194,6 +210,25 @@ module lhn_linebuf_bank
         poison_q[line] <= 1'b1;
       end
     end
+
+    // The newest memory beat supplies every byte that is not dirty, so its poison
+    // replaces that of an older read of the line. A read error poisons both beats,
+    // including one that arrived before the error was seen.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        memory_poison_q[line] <= 1'b0;
+      end else if (clear_hit) begin
+        memory_poison_q[line] <= 1'b0;
+      end else if (memory_hit || error_hit) begin
+        memory_poison_q[line] <= error_hit || apply_poison;
+      end
+    end
+
+    for (genvar i = 0; i < BEAT_BYTES; i++) begin : gen_dirty
+      assign dirty_bytes[i] = rank_q[line][i] >= RANK_SNOOP;
+    end
+
+    assign dirty_full[line] = &dirty_bytes;
   end
 
   // Line lookups as AND-OR trees, so a line index past the last line reads as nothing
@@ -403,7 +438,7 @@ module lhn_linebuf_bank
       fwd_r1_q        <= fwd_r0;
       word_valid_r1_q <= word_valid_r0;
       strb_r1_q       <= strb_r0;
-      poison_r1_q     <= |(poison_q & read_hit);
+      poison_r1_q     <= |(line_poison & read_hit);
     end
   end
 
@@ -484,7 +519,8 @@ module lhn_linebuf_bank
   assign ecc_uncorrectable_m1 = |uncorrectable_words;
   assign ecc_line_m1          = merge_read_m1 ? op_m1_q.line : line_r1_q;
   assign ecc_syndrome_m1      = ram_syndrome[ecc_word_m1];
-  assign line_poison          = poison_q;
+  assign line_poison          = poison_q | (memory_poison_q & ~dirty_full);
+  assign line_dirty_full      = dirty_full;
 
   // The one-hot form of the pick is not needed
   /* verilator lint_off UNUSEDSIGNAL */

@@ -27,7 +27,6 @@ module lhn_tracker_atomic_fsm
     input logic snoop_done,
     input logic rd_grant,
     input logic rd_done,
-    input logic rd_error,
     input logic exec_fired,
     input logic install_grant,
     input logic installed,
@@ -59,7 +58,6 @@ module lhn_tracker_atomic_fsm
   logic          rd_req_q;
   logic          rd_wait_q;
   logic          rd_stale_q;
-  logic          read_error_q;
   logic          lost_q;
   logic          reread;
   logic          read_open;
@@ -101,19 +99,13 @@ module lhn_tracker_atomic_fsm
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_req_q     <= 1'b0;
-      rd_wait_q    <= 1'b0;
-      rd_stale_q   <= 1'b0;
-      read_error_q <= 1'b0;
+      rd_req_q   <= 1'b0;
+      rd_wait_q  <= 1'b0;
+      rd_stale_q <= 1'b0;
     end else begin
       if (read_open || rd_grant) rd_req_q <= read_open && !rd_grant;
       if (read_open || rd_done) rd_wait_q <= read_open;
       if (read_open || replay) rd_stale_q <= replay;
-      if (read_open) begin
-        read_error_q <= 1'b0;
-      end else if (rd_done && rd_error && !rd_stale_q) begin
-        read_error_q <= 1'b1;
-      end
     end
   end
 
@@ -126,7 +118,8 @@ module lhn_tracker_atomic_fsm
     end
   end
 
-  // A lost line poisons the whole line, as does a memory error
+  // A lost line poisons the whole line. A memory error poisons only the beats that
+  // memory still supplies a byte of, which the line buffers keep.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lost_q <= 1'b0;
@@ -153,7 +146,7 @@ module lhn_tracker_atomic_fsm
   // The head pulse asks for the read at once
   assign rd_req = rd_req_q || head_start;
   assign install_req = state_q == ATOMIC_INSTALL;
-  assign line_poison = lost_q || read_error_q;
+  assign line_poison = lost_q;
   assign gather = state_q == ATOMIC_GATHER;
   assign snoop_wait = snoop_wait_q;
   assign read_wait = rd_wait_q || rd_stale_q;

@@ -28,7 +28,6 @@ module lhn_tracker_read_fsm
     input logic compack,
     input logic rd_grant,
     input logic rd_done,
-    input logic rd_error,
     input logic wr_grant,
     input logic wr_taken,
     input logic send_grant,
@@ -114,12 +113,12 @@ module lhn_tracker_read_fsm
     end
   end
 
-  // A memory error on either beat poisons the whole line sent to the requester,
-  // because the other beat may already sit in the line buffer unpoisoned.
+  // A memory error is kept by the line buffers, which poison each beat that memory
+  // still supplies a byte of.
   always_ff @(posedge clk) begin
     if (start) begin
       poison_q <= result.lost_line;
-    end else if ((rd_done && rd_error) || lost_answer) begin
+    end else if (lost_answer) begin
       poison_q <= 1'b1;
     end
   end
