@@ -32,5 +32,12 @@ bind lhn_alc lhn_alc_chk alc_chk (
     .egr_alc_rsp_ready    (egr_alc_rsp_ready),
     .alc_egr_rsp          (alc_egr_rsp),
     .alc_alu_valid        (alc_alu_valid),
-    .alc_alu_op           (alc_alu_op)
+    .alc_alu_op           (alc_alu_op),
+    .head_fire            (head_fire),
+    .cand_trk             (cand_trk),
+    .cand_beat            (u_head.cand_index_q[LINE_WORD_W-1]),
+    .cand_poison          (cand_poison),
+    .install_trk          (install_q.trk),
+    .trk_alc_line_poison  (trk_alc_line_poison),
+    .lb_alc_poison        (lb_alc_poison)
 );

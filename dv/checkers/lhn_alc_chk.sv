@@ -41,7 +41,16 @@ module lhn_alc_chk
     input rsp_t         alc_egr_rsp,
 
     input logic    alc_alu_valid,
-    input alu_op_t alc_alu_op
+    input alu_op_t alc_alu_op,
+
+    // head atomics and the beat poison of the tracker lines
+    input logic                               head_fire,
+    input trk_t                               cand_trk,
+    input logic                               cand_beat,
+    input logic                               cand_poison,
+    input trk_t                               install_trk,
+    input trk_vec_t                           trk_alc_line_poison,
+    input logic     [BEATS-1:0][TRACKERS-1:0] lb_alc_poison
 );
 
   localparam logic [$clog2(ROWS)-1:0] SCRATCH_ROW = $clog2(ROWS)'(ALC_LINES);
@@ -113,6 +122,38 @@ module lhn_alc_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     install_push && install_row_q != SCRATCH_ROW |-> install_poison_q == '0)
   else $error("alc: poisoned line installed in slot %0d", install_row_q);
+
+  // The line buffer settles the beat poison one cycle after the head's operation fires.
+  // A head that saw poison must find its beat poisoned there, so an atomic never fails
+  // on a beat whose bytes all came good from data-in.
+  logic fired_poison_q;
+  logic fired_beat_q;
+  trk_t fired_trk_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fired_poison_q <= 1'b0;
+    end else begin
+      fired_poison_q <= head_fire && cand_poison && !trk_alc_line_poison[cand_trk];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fired_beat_q <= cand_beat;
+    fired_trk_q  <= cand_trk;
+  end
+
+  head_poison_from_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fired_poison_q |-> lb_alc_poison[fired_beat_q][fired_trk_q])
+  else $error("alc: head atomic of tracker %0d saw poison on a good beat", fired_trk_q);
+
+  installed_line_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    install_push && install_row_q != SCRATCH_ROW |->
+      !lb_alc_poison[0][install_trk] && !lb_alc_poison[1][install_trk] &&
+      !trk_alc_line_poison[install_trk])
+  else $error("alc: line of tracker %0d installed with a poisoned beat", install_trk);
 
   // Queue and answers
   queue_never_full :

@@ -36,6 +36,13 @@ module lhn_linebuf_chk
     input logic   [BEATS-1:0] merge_busy,
     input logic   [BEATS-1:0] read_valid,
 
+    // per bank and line: byte ranks, data-in and memory poison, beat poison
+    input lhn_linebuf_pkg::beat_rank_t                         rank_bank0   [OWNERS],
+    input lhn_linebuf_pkg::beat_rank_t                         rank_bank1   [OWNERS],
+    input logic                        [BEATS-1:0][OWNERS-1:0] din_poison,
+    input logic                        [BEATS-1:0][OWNERS-1:0] memory_poison,
+    input logic                        [BEATS-1:0][OWNERS-1:0] line_poison,
+
     // sends and W reads
     input logic   send_fire,
     input owner_t send_line,
@@ -112,6 +119,26 @@ module lhn_linebuf_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         apply_valid[b] |-> (int'(apply_line[b]) < OWNERS))
     else $error("linebuf: bank %0d beat for line %0d", b, apply_line[b]);
+
+    // Memory poison shows exactly while memory supplies a byte of the beat
+    logic [OWNERS-1:0] dirty_full;
+
+    always_comb begin
+      for (int line = 0; line < OWNERS; line++) begin
+        dirty_full[line] = 1'b1;
+        for (int i = 0; i < BEAT_BYTES; i++) begin
+          if ((b == 0 ? rank_bank0[line][i] : rank_bank1[line][i]) <
+              lhn_linebuf_pkg::RANK_SNOOP) begin
+            dirty_full[line] = 1'b0;
+          end
+        end
+      end
+    end
+
+    memory_poison_under_dirty :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        line_poison[b] == (din_poison[b] | (memory_poison[b] & ~dirty_full)))
+    else $error("linebuf: bank %0d beat poison does not follow its bytes", b);
 
     // A line is handed to a new tracker only once its writes have landed
     alloc_after_writes :
