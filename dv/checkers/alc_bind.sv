@@ -8,8 +8,8 @@ bind lhn_alc lhn_alc_chk alc_chk (
     .haz_alc_flush_valid  (haz_alc_flush_valid),
     .haz_alc_slot         (haz_alc_slot),
     .install_push         (install_push),
-    .install_row_q        (install_row_q),
-    .install_poison_q     (install_poison_q),
+    .install_row_q        (install_row),
+    .install_poison_q     (install_poison),
     .push_valid           (push_valid),
     .queue_push_ready     (u_issue.queue_push_ready),
     .rsp_push_valid       (alu_alc_result_valid),
@@ -17,7 +17,7 @@ bind lhn_alc lhn_alc_chk alc_chk (
     .finish_valid         (finish_valid),
     .finish_row           (finish_row),
     .line_rd_valid        (line_rd_valid),
-    .job_row_q            (job_row_q),
+    .job_row_q            (job_row),
     .row_count_q          (row_count_q),
     .trk_alc_install_valid(trk_alc_install_valid),
     .alc_trk_install_ready(alc_trk_install_ready),
@@ -37,7 +37,7 @@ bind lhn_alc lhn_alc_chk alc_chk (
     .cand_trk             (cand_trk),
     .cand_beat            (u_head.cand_index_q[LINE_WORD_W-1]),
     .cand_poison          (cand_poison),
-    .install_trk          (install_q.trk),
+    .install_trk          (install_trk),
     .trk_alc_line_poison  (trk_alc_line_poison),
     .lb_alc_poison        (lb_alc_poison)
 );

@@ -1,0 +1,288 @@
+// Install engine of the atomic line cache. It reads the merged line of an executed
+// head atomic from the line buffer, puts the atomic's new word in its place and picks
+// a row: a free slot, the pseudo-LRU idle slot once the writeback engine has taken
+// its line, or the scratch row for a poisoned line or when no slot can be had. The
+// line is then written into the data store word by word, retrying words that lost the
+// RAM write port to an operation.
+
+module lhn_alc_install
+  import lhn_pkg::*;
+  import lhn_cfg_pkg::*;
+#(
+    parameter int ROWS = ALC_LINES + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // install requests from the trackers
+    input  logic         trk_alc_install_valid,
+    output logic         alc_trk_install_ready,
+    input  alc_install_t trk_alc_install,
+    output logic         alc_trk_installed_valid,
+    output trk_t         alc_trk_installed_trk,
+    output logic         alc_trk_installed_writeback,
+
+    // merged line from the line buffer
+    output logic                   alc_lb_read_valid,
+    input  logic                   lb_alc_read_ready,
+    output owner_t                 alc_lb_read_line,
+    input  logic                   lb_alc_read_valid,
+    input  beat_data_t [BEATS-1:0] lb_alc_read_data,
+    input  logic       [BEATS-1:0] lb_alc_read_poison,
+
+    // result of the installing atomic
+    input logic                    install_result_ready,
+    input logic                    install_result_write,
+    input logic  [LINE_WORD_W-1:0] install_result_index,
+    input word_t                   install_result_word,
+
+    // slot and row state
+    input logic      [         ALC_LINES-1:0] slot_valid,
+    input logic      [         ALC_LINES-1:0] slot_flushing,
+    input logic      [         ALC_LINES-1:0] flush_pending,
+    input logic                               evict_valid,
+    input logic      [$clog2(TRACKERS+1)-1:0] row_count            [ROWS],
+    input logic      [         ALC_LINES-1:0] haz_alc_slot_busy,
+    input logic                               haz_alc_enqueue_valid,
+    input alc_slot_t                          haz_alc_slot,
+
+    // writeback engine
+    input  logic                         engine_idle,
+    input  logic                         engine_read_done,
+    input  logic      [$clog2(ROWS)-1:0] job_row,
+    input  logic                         scratch_drop,
+    output logic                         evict_request,
+    output alc_slot_t                    evict_slot,
+
+    // installed line
+    output logic                     install_placing,
+    output logic                     install_push,
+    output trk_t                     install_trk,
+    output line_t                    install_line,
+    output logic  [$clog2(ROWS)-1:0] install_row,
+    output logic  [       BEATS-1:0] install_poison,
+    output logic                     scratch_install,
+
+    // data store writes
+    output logic  [LINE_WORDS-1:0] line_wr_mask,
+    output word_t [LINE_WORDS-1:0] line_wr_data,
+    input  logic  [LINE_WORDS-1:0] line_wr_done,
+
+    // the head leaves its chain once its line is cached
+    output logic alc_haz_queued_valid,
+    output trk_t alc_haz_queued_trk
+);
+
+  localparam int ROW_W = $clog2(ROWS);
+  localparam logic [ROW_W-1:0] SCRATCH_ROW = ROW_W'(ALC_LINES);
+  localparam int BEAT_WORDS = LINE_WORDS / BEATS;
+
+  typedef enum logic [2:0] {
+    INSTALL_IDLE   = 3'd0,
+    INSTALL_READ   = 3'd1,
+    INSTALL_WAIT   = 3'd2,
+    INSTALL_PLACE  = 3'd3,
+    INSTALL_EVICT  = 3'd4,
+    INSTALL_WRITE  = 3'd5,
+    INSTALL_DONE   = 3'd6,
+    INSTALL_RESULT = 3'd7
+  } install_state_e;
+
+  install_state_e                      install_state_q;
+  alc_install_t                        install_q;
+  word_t              [LINE_WORDS-1:0] install_data_q;
+  logic               [     BEATS-1:0] install_poison_q;
+  logic               [     ROW_W-1:0] install_row_q;
+  logic               [LINE_WORDS-1:0] install_left_q;
+  logic                                victim_taken_q;
+  logic                                scratch_taken_q;
+  lhn_dir_pkg::plru_t                  plru_q;
+
+  assign install_push = install_state_q == INSTALL_DONE;
+
+  // Install requests
+  assign alc_trk_install_ready = install_state_q == INSTALL_IDLE;
+
+  // Placement
+  logic               [ALC_LINES-1:0] slot_free;
+  logic               [ALC_LINES-1:0] slot_idle;
+  logic                               free_found;
+  logic               [ALC_LINES-1:0] free_onehot;
+  alc_slot_t                          free_index;
+  logic                               victim_found;
+  alc_slot_t                          victim_index;
+  lhn_dir_pkg::plru_t                 plru_next;
+  logic                               plru_touch;
+  alc_slot_t                          plru_touch_slot;
+  logic                               install_poisoned;
+
+  for (genvar slot = 0; slot < ALC_LINES; slot++) begin : gen_slot_state
+    assign slot_free[slot] = !slot_valid[slot] && !flush_pending[slot] &&
+        !(evict_valid && job_row == ROW_W'(slot));
+    assign slot_idle[slot] = slot_valid[slot] && !slot_flushing[slot] &&
+        !flush_pending[slot] && row_count[slot] == '0 && !haz_alc_slot_busy[slot];
+  end
+
+  lhn_ffs #(
+      .N(ALC_LINES)
+  ) u_free_ffs (
+      .in    (slot_free),
+      .found (free_found),
+      .onehot(free_onehot),
+      .index (free_index)
+  );
+
+  assign plru_touch = install_push ? install_row_q != SCRATCH_ROW : haz_alc_enqueue_valid;
+  assign plru_touch_slot = install_push ? alc_slot_t'(install_row_q) : haz_alc_slot;
+
+  lhn_dir_plru u_plru (
+      .state     (plru_q),
+      .candidates(slot_idle),
+      .found     (victim_found),
+      .choice    (victim_index),
+      .touch     (plru_touch),
+      .touch_way (plru_touch_slot),
+      .state_new (plru_next)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plru_q <= '0;
+    end else if (plru_touch) begin
+      plru_q <= plru_next;
+    end
+  end
+
+  assign install_poisoned = |install_poison_q;
+
+  // Install sequence
+  logic place_scratch;
+  logic place_free;
+  logic place_evict;
+
+  assign place_scratch = (install_poisoned || (!free_found && !victim_found)) && !scratch_taken_q;
+  assign place_free = !install_poisoned && free_found;
+  assign place_evict = !install_poisoned && !free_found && victim_found && engine_idle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      install_state_q <= INSTALL_IDLE;
+    end else begin
+      case (install_state_q)
+        INSTALL_IDLE: if (trk_alc_install_valid) install_state_q <= INSTALL_READ;
+        INSTALL_READ: if (lb_alc_read_ready) install_state_q <= INSTALL_WAIT;
+        INSTALL_WAIT: begin
+          if (lb_alc_read_valid) begin
+            install_state_q <= install_result_ready ? INSTALL_PLACE : INSTALL_RESULT;
+          end
+        end
+        INSTALL_RESULT: if (install_result_ready) install_state_q <= INSTALL_PLACE;
+        INSTALL_PLACE: begin
+          if (place_free || place_scratch) begin
+            install_state_q <= INSTALL_WRITE;
+          end else if (place_evict) begin
+            install_state_q <= INSTALL_EVICT;
+          end
+        end
+        INSTALL_EVICT: if (engine_read_done) install_state_q <= INSTALL_WRITE;
+        INSTALL_WRITE: if ((install_left_q & ~line_wr_done) == '0) install_state_q <= INSTALL_DONE;
+        INSTALL_DONE: install_state_q <= INSTALL_IDLE;
+        default: install_state_q <= INSTALL_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (install_state_q == INSTALL_IDLE && trk_alc_install_valid) begin
+      install_q <= trk_alc_install;
+    end
+    if (install_state_q == INSTALL_WAIT && lb_alc_read_valid) begin
+      for (int beat = 0; beat < BEATS; beat++) begin
+        for (int word = 0; word < BEAT_WORDS; word++) begin
+          install_data_q[beat*BEAT_WORDS+word] <= lb_alc_read_data[beat][word*64+:64];
+        end
+        install_poison_q[beat] <= lb_alc_read_poison[beat] || install_q.poison;
+      end
+    end
+    // The atomic's new word takes its place in the line, with the read or once the
+    // result is in.
+    if (((install_state_q == INSTALL_WAIT && lb_alc_read_valid) ||
+         install_state_q == INSTALL_RESULT) && install_result_ready && install_result_write) begin
+      install_data_q[install_result_index] <= install_result_word;
+    end
+    if (install_state_q == INSTALL_PLACE) begin
+      install_row_q <= place_free ? ROW_W'(free_index) : place_evict ? ROW_W'(victim_index) :
+          SCRATCH_ROW;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      install_left_q <= '0;
+    end else if (install_state_q == INSTALL_PLACE || install_state_q == INSTALL_WRITE) begin
+      install_left_q <= install_state_q == INSTALL_PLACE ? '1 : install_left_q & ~line_wr_done;
+    end
+  end
+
+  assign alc_lb_read_valid = install_state_q == INSTALL_READ;
+  assign alc_lb_read_line  = OWNER_W'(install_q.trk);
+
+  // The installing head leaves its chain a cycle after its slot becomes valid, so the
+  // atomic it wakes already finds the line cached. A scratch line is not cached, and
+  // its head stays in the chain and retires as usual.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alc_haz_queued_valid <= 1'b0;
+    end else begin
+      alc_haz_queued_valid <= install_push && install_row_q != SCRATCH_ROW;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (install_push) begin
+      alc_haz_queued_trk <= install_q.trk;
+    end
+  end
+  assign alc_trk_installed_valid = install_push;
+  assign alc_trk_installed_trk = install_q.trk;
+  assign alc_trk_installed_writeback = install_row_q == SCRATCH_ROW || victim_taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      victim_taken_q <= 1'b0;
+    end else if (install_state_q == INSTALL_PLACE) begin
+      victim_taken_q <= place_evict;
+    end
+  end
+
+  // The scratch row is taken from its install until its writeback has been taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scratch_taken_q <= 1'b0;
+    end else if ((install_state_q == INSTALL_PLACE && place_scratch && !place_free) ||
+                 scratch_drop) begin
+      scratch_taken_q <= install_state_q == INSTALL_PLACE && place_scratch && !place_free;
+    end
+  end
+
+  // Eviction of the victim slot by the writeback engine
+  assign evict_request   = install_state_q == INSTALL_PLACE && place_evict && !place_free;
+  assign evict_slot      = victim_index;
+
+  // Installed line
+  assign install_placing = install_state_q == INSTALL_PLACE;
+  assign install_trk     = install_q.trk;
+  assign install_line    = install_q.line;
+  assign install_row     = install_row_q;
+  assign install_poison  = install_poison_q;
+  assign scratch_install = install_push && install_row_q == SCRATCH_ROW;
+  assign line_wr_mask    = install_state_q == INSTALL_WRITE ? install_left_q : '0;
+  assign line_wr_data    = install_data_q;
+
+  // The one-hot form of the pick is not needed
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_pick;
+  assign unused_pick = ^free_onehot;
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
