@@ -1086,6 +1086,12 @@ executes with status OK. When the recall carries a beat with only some bytes dir
 beat stays poisoned, and an atomic whose operand lies in it completes with status
 error.
 
+An error response on either beat of a memory read poisons both memory beats of the
+line, including a beat that arrived before the error, and each then counts by the rule
+above. When an atomic reads its line twice (see Atomics), the second read's beats
+replace the first read's bytes and their poison, so an error of the first read leaves
+no poison behind.
+
 Victim buffer
 ^^^^^^^^^^^^^
 
