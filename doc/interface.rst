@@ -1092,6 +1092,12 @@ above. When an atomic reads its line twice (see Atomics), the second read's beat
 replace the first read's bytes and their poison, so an error of the first read leaves
 no poison behind.
 
+A memory write of recalled or written bytes strobes only those bytes, so its ``WUSER``
+is the poison of the data-in beats alone. For example, a partial recall that meets a
+memory read returning ``SLVERR`` is written with ``WUSER`` clear when its own data is
+good, whichever arrives first, while the line sent to the requester carries the poison
+in that beat.
+
 Victim buffer
 ^^^^^^^^^^^^^
 

@@ -189,6 +189,7 @@ module lhn_linebuf
   beat_data_t read_data_r2        [BEATS];
   beat_mask_t read_strb_r2        [BEATS];
   logic       read_poison_r2      [BEATS];
+  logic       read_written_poison_r2[BEATS];
   logic       ecc_valid_m1        [BEATS];
   logic       ecc_uncorrectable_m1[BEATS];
   owner_t     ecc_line_m1         [BEATS];
@@ -240,6 +241,7 @@ module lhn_linebuf
         .read_data_r2        (read_data_r2[b]),
         .read_strb_r2        (read_strb_r2[b]),
         .read_poison_r2      (read_poison_r2[b]),
+        .read_written_poison_r2(read_written_poison_r2[b]),
         .ecc_valid_m1        (ecc_valid_m1[b]),
         .ecc_uncorrectable_m1(ecc_uncorrectable_m1[b]),
         .ecc_line_m1         (ecc_line_m1[b]),
@@ -408,7 +410,7 @@ module lhn_linebuf
     if (wread_valid_r2_q) begin
       lb_axi_wdata.data   <= read_data_r2[wread_beat_r2_q];
       lb_axi_wdata.strb   <= read_strb_r2[wread_beat_r2_q];
-      lb_axi_wdata.poison <= read_poison_r2[wread_beat_r2_q];
+      lb_axi_wdata.poison <= read_written_poison_r2[wread_beat_r2_q];
     end
   end
 

@@ -48,6 +48,7 @@ module lhn_linebuf_bank
     output beat_data_t read_data_r2,
     output beat_mask_t read_strb_r2,
     output logic       read_poison_r2,
+    output logic       read_written_poison_r2,
 
     // ECC result of the RAM read made in the cycle before
     output logic      ecc_valid_m1,
@@ -478,6 +479,23 @@ module lhn_linebuf_bank
   assign read_data_r2   = late_r2_q ? data_m2_q : data_r2_q;
   assign read_poison_r2 = poison_r2_q || (late_r2_q ? flag_m2_q : flag_r2_q);
   assign read_strb_r2   = strb_r2_q;
+
+  // Memory bytes are never strobed, so the poison of a memory write leaves out the
+  // memory beat's poison. Otherwise a write of partly dirty beats would carry it or not
+  // depending on whether the memory data had arrived yet.
+  logic written_poison_r1_q;
+  logic written_poison_r2_q;
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      written_poison_r1_q <= |(poison_q & read_hit);
+    end
+    if (valid_r1_q) begin
+      written_poison_r2_q <= written_poison_r1_q;
+    end
+  end
+
+  assign read_written_poison_r2 = written_poison_r2_q || (late_r2_q ? flag_m2_q : flag_r2_q);
 
   // ECC report, worst word first
   logic      merge_read_m1;
