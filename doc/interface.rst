@@ -464,7 +464,9 @@ The AXI4 master has a 6-bit ID, 48-bit addresses and 256-bit data. Every transfe
 one full line: ``ARLEN``/``AWLEN`` 1, ``ARSIZE``/``AWSIZE`` 5, ``INCR`` bursts, the
 address aligned to 64 bytes. ``WSTRB`` carries the bytes to write, which may be none
 in a beat. ``WUSER`` (one bit) marks a poisoned beat, and ``RUSER`` (one bit) returns
-it. At most 32 reads and 16 writes are outstanding. ``RRESP`` or ``BRESP`` of
+it. Memory keeps one poison bit per beat. A beat written with all 32 strobes takes
+``WUSER`` as its poison, and a beat written with fewer keeps its poison and adds
+``WUSER``, so the bytes that a partial write leaves in place keep theirs. At most 32 reads and 16 writes are outstanding. ``RRESP`` or ``BRESP`` of
 ``SLVERR`` or ``DECERR`` is an error (see Errors). Responses with different IDs may
 come back in any order.
 
@@ -1105,10 +1107,18 @@ executes with status OK. When the recall carries a beat with only some bytes dir
 beat stays poisoned, and an atomic whose operand lies in it completes with status
 error.
 
-A memory write carries each beat's poison, as defined here, in ``WUSER``, whatever
-bytes its strobes select. A ReadNoSnp whose recall leaves a beat partly dirty over a
-poisoned memory beat therefore writes that beat's dirty bytes with ``WUSER`` set, in
-either arrival order, and writes a fully dirty beat with ``WUSER`` clear.
+An error response on either beat of a memory read poisons both memory beats of the
+line, including a beat that arrived before the error, and each then counts by the rule
+above. When an atomic reads its line twice (see Atomics), the second read's beats
+replace the first read's bytes and their poison, so an error of the first read leaves
+no poison behind.
+
+A memory write of recalled or written bytes strobes only those bytes, so its ``WUSER``
+is the poison of the data-in beats alone. For example, a partial recall that meets a
+memory read returning ``SLVERR`` is written with ``WUSER`` clear when its own data is
+good, whichever arrives first, while the line sent to the requester carries the poison
+in that beat. A write of a whole line (all strobes) carries each beat's poison as
+defined above.
 
 Victim buffer
 ^^^^^^^^^^^^^

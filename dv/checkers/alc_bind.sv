@@ -8,8 +8,8 @@ bind lhn_alc lhn_alc_chk alc_chk (
     .haz_alc_flush_valid  (haz_alc_flush_valid),
     .haz_alc_slot         (haz_alc_slot),
     .install_push         (install_push),
-    .install_row_q        (install_row_q),
-    .install_poison_q     (install_poison_q),
+    .install_row_q        (install_row),
+    .install_poison_q     (install_poison),
     .push_valid           (push_valid),
     .queue_push_ready     (u_issue.queue_push_ready),
     .rsp_push_valid       (alu_alc_result_valid),
@@ -17,7 +17,7 @@ bind lhn_alc lhn_alc_chk alc_chk (
     .finish_valid         (finish_valid),
     .finish_row           (finish_row),
     .line_rd_valid        (line_rd_valid),
-    .job_row_q            (job_row_q),
+    .job_row_q            (job_row),
     .row_count_q          (row_count_q),
     .trk_alc_install_valid(trk_alc_install_valid),
     .alc_trk_install_ready(alc_trk_install_ready),
@@ -32,5 +32,12 @@ bind lhn_alc lhn_alc_chk alc_chk (
     .egr_alc_rsp_ready    (egr_alc_rsp_ready),
     .alc_egr_rsp          (alc_egr_rsp),
     .alc_alu_valid        (alc_alu_valid),
-    .alc_alu_op           (alc_alu_op)
+    .alc_alu_op           (alc_alu_op),
+    .head_fire            (head_fire),
+    .cand_trk             (cand_trk),
+    .cand_beat            (u_head.cand_index_q[LINE_WORD_W-1]),
+    .cand_poison          (cand_poison),
+    .install_trk          (install_trk),
+    .trk_alc_line_poison  (trk_alc_line_poison),
+    .lb_alc_poison        (lb_alc_poison)
 );

@@ -1287,21 +1287,6 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         write.strb = txn->dirty.mask;
         write.cause = txn->kind == K_FORWARD ? "dirty copy of a forward" : "recalled dirty bytes";
         writes = true;
-        // a beat that memory still supplies keeps the read's poison in the line buffer
-        const ReadOutcome read = txn->kind == K_READ_RECALL
-                                     ? read_outcome(line, *txn, txn->completion_cycle)
-                                     : ReadOutcome{};
-        LineData merged = golden_.get(txn->line);
-        for (int beat = 0; beat < BEATS; ++beat) {
-            if (!read.poison[beat] || !write.strb[beat]) continue;
-            if (read.exact) {
-                write.data.poison[beat] = true;
-                merged.poison[beat] = true;
-            } else {
-                write.loose_poison[beat] = true;
-            }
-        }
-        if (read.exact && read.error) golden_.set(txn->line, merged);
     } else if (txn->kind == K_WRITE_NOSNP) {
         write.cause = "non-coherent write";
         write.data = txn->have_dirty ? txn->dirty.data : LineData{};
@@ -1404,8 +1389,7 @@ void HomeModel::match_writes(uint64_t line_addr) {
                               expected.strb[beat]);
                 continue;
             }
-            if (seen.strb[beat] && !expected.loose_poison[beat] &&
-                seen.data.poison[beat] != expected.data.poison[beat])
+            if (seen.strb[beat] && seen.data.poison[beat] != expected.data.poison[beat])
                 report_.error("memory write (%s) line 0x%llx beat %d: WUSER %d, expected %d",
                               expected.cause.c_str(), static_cast<unsigned long long>(line_addr),
                               beat, seen.data.poison[beat], expected.data.poison[beat]);

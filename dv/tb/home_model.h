@@ -268,7 +268,6 @@ private:
         // strobes may be any superset of strb, every strobed byte must match data
         bool superset = false;
         uint64_t not_before = 0;  // a write of a lost line waits for the last timeout
-        std::array<bool, BEATS> loose_poison{};  // WUSER not compared
     };
 
     // the memory read of a request, by the poison merge rule

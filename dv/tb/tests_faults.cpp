@@ -735,8 +735,9 @@ void poison_merge(Env& env, const MergeCase& merge) {
             check(env, false, "%s: %zu memory writes of the line, expected one", what,
                   written.size());
         } else {
+            // recalled bytes carry their own poison, a whole failed line its merged poison
             for (int beat = 0; beat < BEATS; ++beat) {
-                const bool poisoned = !merge.full && beat == partial_beat;
+                const bool poisoned = merge.atomic && !merge.full && beat == partial_beat;
                 check(env, written[0].data.poison[beat] == poisoned, "%s: beat %d written with "
                       "WUSER %d, expected %d", what, beat, written[0].data.poison[beat],
                       poisoned);
