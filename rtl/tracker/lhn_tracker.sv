@@ -206,10 +206,10 @@ module lhn_tracker
   trk_vec_t                                        lookup_held_q;
   logic                                            lookup_taken;
   logic                                            lookup_load;
-  logic          [LOOKUP_AHEAD-1:0]                taken_valid_q;
-  set_t                                            taken_set_q            [LOOKUP_AHEAD];
+  logic          [LOOKUP_AHEAD-2:0]                taken_valid_q;
+  set_t                                            taken_set_q            [LOOKUP_AHEAD-1];
   logic                                            oldest_superseded;
-  logic          [       BANKS-1:0]                bank_soon_busy;
+  logic          [       BANKS-1:0]                bank_soon_busy_q;
   trk_vec_t                                        lookup_grant;
   trk_vec_t                                        rd_grant;
   trk_vec_t                                        wr_grant;
@@ -425,7 +425,7 @@ module lhn_tracker
     );
 
     assign lookup_candidate[index] = entry_lookup_req[index] && !lookup_held_q[index] &&
-        !bank_soon_busy[set_bank(
+        !bank_soon_busy_q[set_bank(
         line_set(entry_request[index].line)
     )];
 
@@ -575,33 +575,39 @@ module lhn_tracker
   // lookup that will find its bank busy. A later lookup of the same set
   // supersedes the write, which keeps same-set bursts at one per cycle. The
   // directory's own bank_free still decides the offer.
+  // The mask is registered, so it is built a cycle ahead from the lookups taken
+  // two cycles ago, in the last cycle and in this one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_valid_q <= '0;
     end else begin
-      taken_valid_q <= {taken_valid_q[LOOKUP_AHEAD-2:0], lookup_taken};
+      taken_valid_q <= {taken_valid_q[LOOKUP_AHEAD-3:0], lookup_taken};
     end
   end
 
   always_ff @(posedge clk) begin
     taken_set_q[0] <= line_set(lookup_q.line);
-    for (int stage = 1; stage < LOOKUP_AHEAD; stage++) begin
+    for (int stage = 1; stage < LOOKUP_AHEAD - 1; stage++) begin
       taken_set_q[stage] <= taken_set_q[stage-1];
     end
   end
 
   always_comb begin
-    oldest_superseded = 1'b0;
-    for (int stage = 0; stage < LOOKUP_AHEAD - 1; stage++) begin
+    oldest_superseded = lookup_taken && line_set(lookup_q.line) == taken_set_q[LOOKUP_AHEAD-2];
+    for (int stage = 0; stage < LOOKUP_AHEAD - 2; stage++) begin
       oldest_superseded |= taken_valid_q[stage] &&
-          taken_set_q[stage] == taken_set_q[LOOKUP_AHEAD-1];
+          taken_set_q[stage] == taken_set_q[LOOKUP_AHEAD-2];
     end
   end
 
-  always_comb begin
-    bank_soon_busy = '0;
-    if (taken_valid_q[LOOKUP_AHEAD-1] && !oldest_superseded) begin
-      bank_soon_busy[set_bank(taken_set_q[LOOKUP_AHEAD-1])] = 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_soon_busy_q <= '0;
+    end else begin
+      bank_soon_busy_q <= '0;
+      if (taken_valid_q[LOOKUP_AHEAD-2] && !oldest_superseded) begin
+        bank_soon_busy_q[set_bank(taken_set_q[LOOKUP_AHEAD-2])] <= 1'b1;
+      end
     end
   end
 
