@@ -121,6 +121,8 @@ module lhn_dir
 
   logic                  init_active;
   row_addr_t             init_row_q;
+  logic                  init_last;
+  logic      [BANKS-1:0] init_bank_q;
 
   // D4 write slot
   bank_t                 bank_d4;
@@ -132,7 +134,8 @@ module lhn_dir
   assign write_now_d4 = valid_d4 && write_d4 && !superseded_d4;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_free
-    assign dir_trk_bank_free[bank] = dir_init_done && !(write_now_d4 && (bank_d4 == bank_t'(bank)));
+    assign dir_trk_bank_free[bank] = !init_bank_q[bank] &&
+        !(write_now_d4 && (bank_d4 == bank_t'(bank)));
   end
 
   // D0 source selection
@@ -263,11 +266,11 @@ module lhn_dir
 
     assign write_here = write_now_d4 && (bank_d4 == bank_t'(bank));
     assign read_here  = read_d0 && (lookup_bank_d0 == bank_t'(bank));
-    assign ram_en     = init_active || write_here || read_here;
-    assign ram_we     = init_active || write_here;
+    assign ram_en     = init_bank_q[bank] || write_here || read_here;
+    assign ram_we     = init_bank_q[bank] || write_here;
 
     always_comb begin
-      if (init_active) begin
+      if (init_bank_q[bank]) begin
         ram_addr = init_row_q;
       end else if (write_here) begin
         ram_addr = row_addr_d4;
@@ -689,11 +692,24 @@ module lhn_dir
     end
   end
 
+  assign init_last = init_active && (init_row_q == LAST_ROW);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dir_init_done <= 1'b0;
-    end else if (init_active && (init_row_q == LAST_ROW)) begin
+    end else if (init_last) begin
       dir_init_done <= 1'b1;
+    end
+  end
+
+  // Each bank has its own copy of the flag for its RAM enables and its bank_free,
+  // because the flag itself reaches every D4 encoder and the fan-out would sit on
+  // the D0 read path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_bank_q <= '1;
+    end else if (init_last) begin
+      init_bank_q <= '0;
     end
   end
 
