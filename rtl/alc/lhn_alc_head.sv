@@ -235,19 +235,19 @@ module lhn_alc_head
 
   // Candidate register
   // It follows the beats of its tracker like the per-tracker words do.
-  trk_t                         cand_next_trk;
   word_t                        cand_base_word;
   byte_mask_t                   cand_base_dirty;
   byte_mask_t                   cand_dirty_q;
   logic       [LINE_WORD_W-1:0] cand_index_q;
+  trk_vec_t                     cand_onehot_q;
   logic                         cand_din;
   logic                         cand_rbeat;
 
-  assign cand_next_trk   = load ? load_trk : cand_trk;
+  // The beat compares run against both trackers, so the late load only picks
   assign cand_base_word  = load ? word_q[load_trk] : cand_word;
   assign cand_base_dirty = load ? dirty_q[load_trk] : cand_dirty_q;
-  assign cand_din        = din_hit && din_trk == cand_next_trk;
-  assign cand_rbeat      = rbeat_hit && rbeat_trk == cand_next_trk;
+  assign cand_din        = din_hit && (load ? din_trk == load_trk : din_trk == cand_trk);
+  assign cand_rbeat      = rbeat_hit && (load ? rbeat_trk == load_trk : rbeat_trk == cand_trk);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -259,8 +259,9 @@ module lhn_alc_head
 
   always_ff @(posedge clk) begin
     if (load) begin
-      cand_trk     <= load_trk;
-      cand_index_q <= index_q[load_trk];
+      cand_trk      <= load_trk;
+      cand_onehot_q <= trk_vec_t'(1) << load_trk;
+      cand_index_q  <= index_q[load_trk];
     end
     if (load || cand_din || cand_rbeat) begin
       cand_word <= merge_word(
@@ -271,15 +272,26 @@ module lhn_alc_head
   end
 
   // Readiness and poison
-  logic snoop_now;
   logic read_now;
 
-  assign snoop_now = snp_done_valid && snp_done_owner == OWNER_W'(cand_trk);
   assign read_now = rd_done_valid && rd_done_owner == OWNER_W'(cand_trk);
 
-  assign cand_ready = cand_valid && trk_alc_gather[cand_trk] &&
-      (!trk_alc_snoop_wait[cand_trk] || snoop_now) &&
-      (!trk_alc_read_wait[cand_trk] || (trk_alc_read_last[cand_trk] && read_now));
+  // Readiness is found for every tracker and picked with the one-hot candidate, so
+  // the fire decision does not wait for a 64-way mux behind the candidate index.
+  trk_vec_t trk_ready;
+
+  for (genvar trk = 0; trk < TRACKERS; trk++) begin : gen_ready
+    logic snoop_here;
+    logic read_here;
+
+    assign snoop_here = snp_done_valid && snp_done_owner == OWNER_W'(trk);
+    assign read_here  = rd_done_valid && rd_done_owner == OWNER_W'(trk);
+    assign trk_ready[trk] = trk_alc_gather[trk] &&
+        (!trk_alc_snoop_wait[trk] || snoop_here) &&
+        (!trk_alc_read_wait[trk] || (trk_alc_read_last[trk] && read_here));
+  end
+
+  assign cand_ready = cand_valid && |(cand_onehot_q & trk_ready);
 
   assign cand_poison = lb_alc_poison[cand_index_q[LANE_W]][cand_trk] ||
       trk_alc_line_poison[cand_trk] || (read_now && rd_done_error);
