@@ -21,11 +21,22 @@ module lhn_ffs #(
 
   assign found = |in;
 
-  // One-hot, each bit against an OR tree of the bits below it
-  for (genvar position = 0; position < N; position++) begin : gen_onehot
-    localparam logic [N-1:0] BELOW = (N'(1) << position) - N'(1);
-    assign onehot[position] = in[position] && !(|(in & BELOW));
+  // One-hot, each bit against the OR of the bits below it. The prefix ORs are
+  // spelled out as a Kogge-Stone tree because synthesis otherwise shares them
+  // into one chain as long as the vector.
+  logic [N-1:0] below;
+
+  always_comb begin
+    below = '0;
+    for (int position = 1; position < N; position++) begin
+      below[position] = in[position-1];
+    end
+    for (int distance = 1; distance < N; distance = distance * 2) begin
+      below = below | (below << distance);
+    end
   end
+
+  assign onehot = in & ~below;
 
   // Index encoder
   for (genvar index_bit = 0; index_bit < IDX_W; index_bit++) begin : gen_index

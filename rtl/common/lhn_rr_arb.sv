@@ -54,11 +54,21 @@ module lhn_rr_arb #(
 
   // Priority mask, every requester above the one granted. A position is above the
   // grant when a candidate lies below it, so the mask comes from the same prefix ORs
-  // as the search instead of waiting for the grant.
-  for (genvar position = 0; position < N; position++) begin : gen_mask_next
-    localparam logic [N-1:0] BELOW = (N'(1) << position) - N'(1);
-    assign priority_mask_next[position] = masked_found ? |(masked_req & BELOW) : |(req & BELOW);
-  end
+  // as the search instead of waiting for the grant. They are built as a Kogge-Stone
+  // tree like the search's own.
+  function automatic logic [N-1:0] below_any(logic [N-1:0] bits);
+    logic [N-1:0] below;
+    below = '0;
+    for (int position = 1; position < N; position++) begin
+      below[position] = bits[position-1];
+    end
+    for (int distance = 1; distance < N; distance = distance * 2) begin
+      below = below | (below << distance);
+    end
+    return below;
+  endfunction
+
+  assign priority_mask_next = masked_found ? below_any(masked_req) : below_any(req);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
