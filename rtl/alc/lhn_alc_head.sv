@@ -201,6 +201,7 @@ module lhn_alc_head
   trk_vec_t fallback_onehot;
   trk_t     fallback_index;
   logic     replaceable;
+  trk_vec_t cand_onehot_q;
 
   assign mem_last = lb_alc_rbeat_valid && rbeat_tracker && lb_alc_rbeat.beat &&
       trk_alc_gather[rbeat_trk] &&
@@ -214,7 +215,7 @@ module lhn_alc_head
   assign srsp_last = srsp_valid_q && srsp_tracker && trk_alc_gather[srsp_trk] &&
       trk_alc_snoop_wait[srsp_trk] && !trk_alc_read_wait[srsp_trk];
 
-  assign fallback_req = trk_alc_exec_req & ~(cand_valid ? trk_vec_t'(1) << cand_trk : '0);
+  assign fallback_req = trk_alc_exec_req & ~(cand_valid ? cand_onehot_q : '0);
 
   lhn_ffs #(
       .N(TRACKERS)
@@ -239,7 +240,6 @@ module lhn_alc_head
   byte_mask_t                   cand_base_dirty;
   byte_mask_t                   cand_dirty_q;
   logic       [LINE_WORD_W-1:0] cand_index_q;
-  trk_vec_t                     cand_onehot_q;
   logic                         cand_din;
   logic                         cand_rbeat;
 
