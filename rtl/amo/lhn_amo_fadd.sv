@@ -89,8 +89,30 @@ module lhn_amo_fadd #(
   logic [ EXP_W-1:0] big_exp_s0;
   logic [MANT_W-1:0] big_mant_s0;
 
-  assign old_minus_operand_s0 = {1'b0, old_exp_s0} - {1'b0, operand_exp_s0};
-  assign operand_minus_old_s0 = {1'b0, operand_exp_s0} - {1'b0, old_exp_s0};
+  // The exponent subtracts drive both shifters and the order, so they use the
+  // carry-tree adder like the significands.
+  logic old_minus_carry_s0;
+  logic operand_minus_carry_s0;
+
+  lhn_amo_add #(
+      .WIDTH(EXP_W + 1)
+  ) u_old_minus_operand (
+      .a        ({1'b0, old_exp_s0}),
+      .b        (~{1'b0, operand_exp_s0}),
+      .carry_in (1'b1),
+      .sum      (old_minus_operand_s0),
+      .carry_out(old_minus_carry_s0)
+  );
+
+  lhn_amo_add #(
+      .WIDTH(EXP_W + 1)
+  ) u_operand_minus_old (
+      .a        ({1'b0, operand_exp_s0}),
+      .b        (~{1'b0, old_exp_s0}),
+      .carry_in (1'b1),
+      .sum      (operand_minus_old_s0),
+      .carry_out(operand_minus_carry_s0)
+  );
   assign old_big_s0 = !old_minus_operand_s0[EXP_W];
 
   assign big_sign_s0 = old_big_s0 ? old_sign_s0 : operand_sign_s0;
@@ -383,7 +405,7 @@ module lhn_amo_fadd #(
   assign unused_bits = ^{operand_minus_old_s0[EXP_W], leading_found_s2, leading_onehot_s2,
                          cancel_shifted_s2[SUM_W-1], cancel_shifted_s2[2:0], low_exp_s2[EXP_W],
                          forward_carry_s1, reverse_carry_s1, carry_round_out_s2, normal_round_out_s2,
-                         low_round_out_s2};
+                         low_round_out_s2, old_minus_carry_s0, operand_minus_carry_s0};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
