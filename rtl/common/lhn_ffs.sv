@@ -22,8 +22,10 @@ module lhn_ffs #(
   assign found = |in;
 
   // One-hot, each bit against the OR of the bits below it. The prefix ORs are
-  // spelled out as a Kogge-Stone tree because synthesis otherwise shares them
-  // into one chain as long as the vector.
+  // spelled out bit by bit as a Kogge-Stone tree, because synthesis builds them
+  // as one chain as long as the vector otherwise. Every level merges a position
+  // with the one a distance below it, walking down so that the lower positions
+  // still hold the last level's values.
   logic [N-1:0] below;
 
   always_comb begin
@@ -32,7 +34,9 @@ module lhn_ffs #(
       below[position] = in[position-1];
     end
     for (int distance = 1; distance < N; distance = distance * 2) begin
-      below = below | (below << distance);
+      for (int position = N - 1; position >= distance; position--) begin
+        below[position] = below[position] || below[position-distance];
+      end
     end
   end
 

@@ -63,7 +63,9 @@ module lhn_rr_arb #(
       below[position] = bits[position-1];
     end
     for (int distance = 1; distance < N; distance = distance * 2) begin
-      below = below | (below << distance);
+      for (int position = N - 1; position >= distance; position--) begin
+        below[position] = below[position] || below[position-distance];
+      end
     end
     return below;
   endfunction
