@@ -6,13 +6,15 @@ TB_JOBS ?= 8
 TB_FILELIST ?= rtl/lhn36.f
 TB_CHECKERS ?= $(sort $(wildcard dv/checkers/*.sv))
 VERILATOR_COVERAGE ?= verilator_coverage
+# testbench monitors bound into the design, beside the checkers
+TB_MONITORS := $(TB_DIR)/lhn_tracker_profile.sv
 
 TB_SRCS := $(addprefix $(TB_DIR)/,tb_main.cpp env.cpp agent.cpp home_model.cpp \
   ddr_model.cpp msg.cpp common.cpp tests.cpp ram_flip.cpp ras_regs.cpp ras_account.cpp \
-  tests_ras.cpp tests_faults.cpp)
+  tests_ras.cpp tests_faults.cpp tracker_profile.cpp)
 TB_SRCS += $(addprefix $(TB_DIR)/,amo_ref.cpp home_atomic.cpp tests_atomic.cpp)
 TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.h) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv \
-  rtl/*/*.f) $(TB_CHECKERS)
+  rtl/*/*.f) $(TB_CHECKERS) $(TB_MONITORS)
 
 # victim engine and broadcast sets
 TB_VICTIM_SRCS := $(addprefix $(TB_DIR)/,home_victim.cpp tests_victim.cpp flip_plan.cpp)
@@ -25,7 +27,7 @@ TB_OPT := -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O1 -MAKEFLAGS OPT_GLOBAL=
 # the same options go to Verilator and to the simulator's verilate mode
 TB_VFLAGS := --cc --exe --build -j $(TB_JOBS) --top-module lhn_top --assert \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  +define+LHN_RAM_FLIP_HOOK -f $(TB_FILELIST) $(TB_CHECKERS) \
+  +define+LHN_RAM_FLIP_HOOK -f $(TB_FILELIST) $(TB_CHECKERS) $(TB_MONITORS) \
   -CFLAGS "-std=c++17 -I$(abspath $(TB_DIR))" $(TB_OPT) -o Vlhn_top
 
 TB_RUN := python3 $(TB_DIR)/run_tests.py --jobs $(TB_JOBS) --known $(TB_DIR)/known_failures.txt

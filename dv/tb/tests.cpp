@@ -8,6 +8,7 @@
 #include "flip_plan.h"
 #include "ram_flip.h"
 #include "test_steps.h"
+#include "tracker_profile.h"
 
 namespace lhn {
 
@@ -1057,7 +1058,9 @@ void throughput_traffic(Env& env) {
 void test_throughput(Env& env) {
     throughput_traffic(env);
     const int victims_before = env.model.victims;
+    restart_tracker_profile();
     const Rate rate = line_rate(env, 20000);
+    print_tracker_profile("random_throughput");
     std::printf("throughput: %.3f line requests per cycle with data from the home (target "
                 "%.2f), %.3f data-out lines per cycle, %d victims\n", rate.line_requests,
                 THROUGHPUT_TARGET, rate.dout_lines, env.model.victims - victims_before);
