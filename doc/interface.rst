@@ -51,7 +51,11 @@ configuration package.
      - 8
      - 8
      - 8
-   * - Home ID width (trackers, then victim entries)
+   * - Line blocks (see Line blocks)
+     - 16
+     - 16
+     - 8
+   * - Home ID width (trackers, then victim entries, then line blocks)
      - 7
      - 7
      - 5
@@ -66,8 +70,10 @@ configuration package.
 
 Addresses are 48 bits and lines are 64 bytes, so a line address is address bits 47 to
 6. The directory set is address bits 20 to 10 (17 to 10 in the layout build). A home ID
-names a tracker (0 to trackers-1) or a victim entry (trackers to trackers+7). The
-agent that receives a home ID echoes it, so the home can find the transaction.
+names a tracker (0 to trackers-1), a victim entry (trackers to trackers+7) or a line
+block (trackers+8 to trackers+8+line blocks-1, so 72 to 87 in lhn36 and lhn128 and 24
+to 31 in the layout build). The agent that receives a home ID echoes it, so the home
+can find the transaction.
 
 Ports
 -----
@@ -252,7 +258,8 @@ Response message (``rsp_msg``, 94 / 95 / 92 bits)
    * - ``home_id``
      - 7 / 7 / 5
      - 75:69
-     - tracker that serves the request, for CompAck and write data
+     - tracker that serves the request, for write data; for a CompAck, the tracker or
+       the line block that waits for it (see Line blocks)
    * - ``status``
      - 2
      - 68:67
@@ -429,7 +436,7 @@ Data-out message (``dout_msg``, 283 / 284 / 281 bits)
    * - ``home_id``
      - 7 / 7 / 5
      - 266:260
-     - tracker, for the CompAck
+     - tracker or line block, for the CompAck
    * - ``grant``
      - 2
      - 259:258
@@ -567,8 +574,9 @@ An agent has at most one request outstanding per line. It may drop a shared line
 silently, but it sends Evict for a clean exclusive line and a writeback for a dirty
 one. Requests that grant a cache state (ReadShared, ReadUnique, CleanUnique) end with
 data or a dataless Comp, and the requester answers with CompAck, whose ``owner`` is
-the ``home_id`` it received. The tracker holds the line until the CompAck arrives, so
-a later snoop can never overtake the data at the requester. ReadNoSnp, WriteNoSnp,
+the ``home_id`` it received. The home holds the line until the CompAck arrives, in its
+tracker or in a line block (see Line blocks), so a later snoop can never overtake the
+data at the requester. ReadNoSnp, WriteNoSnp,
 writebacks, Evicts and atomics have no CompAck.
 
 Writebacks and WriteNoSnp send their data only after the home returns a data-buffer
@@ -807,12 +815,15 @@ Completion rules
   execution, and its Comp carries the status.
 * A tracker retires when its completion or data has been sent, its CompAck has arrived
   where one is required, every snoop has been answered, and its memory write has been
-  taken by the memory port.
+  taken by the memory port. A tracker whose data or Comp carried the home ID of a line
+  block does not wait for the CompAck: it retires once everything else is done, and
+  the line block waits for the CompAck in its place (see Line blocks).
 
 A tracker retires once its last message has been handed to the output arbitration,
 not when it leaves the port, and its home ID can then be given to a new request. This
 is safe because every message that an agent answers (data or Comp that needs a
-CompAck, CompDBID, DBID) keeps its tracker until the answer arrives. A Comp that needs
+CompAck, CompDBID, DBID) keeps the home ID it carries (a tracker's or a line block's)
+until the answer arrives. A Comp that needs
 no answer, or a non-coherent read's data, may therefore still be on its way while its
 home ID already serves the next request, and an agent must not use the home ID of
 such a message. For the same reason, messages of two transactions on one line can
@@ -835,8 +846,10 @@ payload-then-flag handoff between cores is safe.
    * - the same line
      - Served one at a time in acceptance order. A request that finds an active
        tracker on its line waits behind the line's last tracker and starts when its
-       predecessor retires. Because a state-granting request retires only after its
-       CompAck, a later snoop never reaches the requester before its data.
+       predecessor retires, or, when the predecessor handed its CompAck wait to a line
+       block, when that line block frees. Because a state-granting request lets the
+       next one start only after its CompAck, a later snoop never reaches the requester
+       before its data.
    * - the same set, different lines
      - Order free. Lookups run back to back at one per cycle, and a lookup that
        follows another of its set within four cycles takes the newer row. A miss in a
@@ -845,6 +858,10 @@ payload-then-flag handoff between cores is safe.
        with its cause.
    * - different lines
      - Order free.
+   * - a line block
+     - A line block is the head of its line until its CompAck arrives or its wait is
+       recovered by the watchdog (see Line blocks). A request for the line waits
+       behind it, or behind the line's last tracker if there is one.
    * - the victim buffer
      - A victim entry is the head of its line until its snoops are answered and its
        memory write is taken. A request for the line waits behind it, and a lookup
@@ -883,7 +900,8 @@ and the attempt still has unanswered snoops, but the agent is no longer pending 
 has already given its final answer). A duplicate is dropped, logged and counted, and
 it still counts as the answer to its attempt. Every other answer is unexpected: it is
 logged with its agent and type, counted and dropped, and data in it is never written.
-A CompAck that no tracker is waiting for is logged and dropped the same way.
+A CompAck that no tracker or line block is waiting for is logged and dropped the same
+way.
 
 Timeouts and resends
 ^^^^^^^^^^^^^^^^^^^^
@@ -1003,8 +1021,9 @@ began. A ``WATCHDOG`` of 0 disables it.
        later is unexpected.
    * - CompAck
      - the data or Comp that needs it is handed out
-     - The tracker retires as if the CompAck had arrived. A CompAck that arrives
-       later is unexpected.
+     - The tracker retires, or the line block frees, as if the CompAck had arrived. A
+       CompAck that arrives later is unexpected. The recovery log gives the home ID
+       that the data or Comp carried (the tracker's or the line block's).
    * - A tracker held for a granted credit
      - the CreditGrant is queued
      - The tracker is freed, and the credit counts as reclaimed. A request that
@@ -1167,6 +1186,67 @@ cannot take it. The oldest then looks up again. If its lookup does not use the h
 full-buffer replay, or becomes available when none waits. While a full-buffer replay
 waits, a lookup that needs a victim is itself replayed for a full buffer, so a stream
 of new lookups cannot starve the oldest.
+
+Line blocks
+^^^^^^^^^^^
+
+The CompAck of a ReadShared, ReadUnique or CleanUnique whose data or Comp the home sends
+itself may be awaited by a line block instead of the tracker, so the tracker and its
+line buffer serve the next request while the requester's answer is on its way. There
+are 16 line blocks (8 in the layout build), numbered from 0, and line block n has home
+ID trackers + 8 + n.
+
+A line block is taken when the tracker's data (its line send) or its dataless Comp is
+handed to the output arbitration and a line block is free. The data or Comp then
+carries the line block's home ID in ``home_id`` instead of the tracker's, and the
+requester's CompAck returns it in ``owner``. When no line block is free, the message
+carries the tracker's home ID and the tracker waits for the CompAck itself, as without
+line blocks. A request served by a forward (the owner sends the line, and the
+forward's ``owner`` is the tracker's home ID) never takes a line block, and neither do
+ReadNoSnp, writes, Evicts and atomics, which have no CompAck. Which of the two home IDs
+a message carries is not otherwise visible to the requester, which simply echoes it.
+
+From the cycle its line block is taken, a tracker treats a CompAck with the line block's
+home ID, from its requester, as its own. It retires as soon as every other condition of
+the Completion rules holds (snoops answered, data or Comp sent, memory write taken),
+whether or not the CompAck has arrived. If the CompAck has arrived by then, the line
+block frees with the tracker. Otherwise the line block keeps the tracker's directory
+way busy for victim choice and replays (see Victim buffer), stays the head of the
+request's line in place of the tracker, and frees when the CompAck arrives. The
+tracker's retirement makes it a free tracker for credits, Retry and the writeback
+reserve at once, like any other retirement.
+
+Ordering rule. While a line block is active, it is the head of its line: the line is
+blocked from the cycle its tracker retires until the cycle after the CompAck with its
+home ID from the requester is taken, or until the watchdog recovers its wait. A
+request for the line that was accepted behind the tracker, or that is accepted while
+the line block is active, waits behind it in the line's chain in acceptance order, and
+the first of them starts (looks up) only after the line block frees. A later request
+therefore never looks up, snoops the requester or reads memory for the line before
+that CompAck. A line block's way is busy, so no victim is chosen from it, and when the
+line block frees, lookups replayed for busy ways in its set look up again, as when a
+tracker of the set retires.
+
+* A CompAck that carries a line block's home ID but comes from another agent than the
+  requester, or arrives while the line block is free, is unexpected: it is logged and
+  counted as an unexpected CompAck and dropped, and changes nothing.
+* A CompAck from a quarantined agent is dropped and counted as a message dropped from
+  a quarantined agent (see Quarantine), also when a line block waits for it. The line
+  block then stays active and its line blocked until the watchdog recovers the wait. A
+  quarantine never frees a line block by itself, so with ``WATCHDOG`` at 0 the line
+  stays blocked, as a tracker would stay held.
+* The watchdog watches a line block's CompAck wait like a tracker's (see Tracker
+  watchdog): when it is overdue, the line block frees as if the CompAck had arrived,
+  the recovery is counted and logged with cause CompAck overdue, the requester and the
+  line block's home ID, and a CompAck that arrives later is unexpected. A tracker that
+  holds a line block and is recovered by the watchdog before it retires (its CompAck
+  wait is overdue while it still waits only for that CompAck) retires as if the
+  CompAck had arrived, and its line block frees with it. At most one recovery, of a
+  tracker or a line block, is made per cycle.
+* A reset frees every line block.
+
+Line block home IDs are reused. A line block that frees can be taken again from the
+next cycle, so an agent must not send a CompAck twice, as for tracker home IDs.
 
 Broadcast sets
 ^^^^^^^^^^^^^^
@@ -1707,7 +1787,7 @@ transfer, memory response or RAM read that caused them.
    * - 13
      - 0x134
      - ``UNEXPECTED_WRITE_COUNT``
-     - write-data beat or CompAck that no tracker expects
+     - write-data beat or CompAck that no tracker or line block expects
    * - 14
      - 0x138
      - ``CREDIT_MISUSE_COUNT``
