@@ -19,6 +19,7 @@ rtl/tracker/lhn_tracker_write_fsm.sv
 rtl/tracker/lhn_tracker_atomic_fsm.sv
 rtl/tracker/lhn_tracker_entry.sv
 rtl/tracker/lhn_tracker_issue.sv
+rtl/tracker/lhn_tracker_block.sv
 rtl/tracker/lhn_tracker.sv
 rtl/dir/lhn_dir_pkg.sv
 rtl/dir/lhn_dir_presence.sv

@@ -115,6 +115,11 @@ module lhn_top
 
   // tracker
   trk_vec_t trk_retire;
+  trk_vec_t trk_haz_free;
+  logic trk_haz_pass_valid;
+  block_t trk_haz_pass_block;
+  line_t trk_haz_pass_line;
+  block_vec_t trk_haz_block_release;
   logic trk_dir_lookup_valid;
   dir_lookup_t trk_dir_lookup;
   way_vec_t trk_dir_busy_ways;
@@ -358,6 +363,11 @@ module lhn_top
       .ing_alloc_req  (ing_alloc_req),
       .trk_haz_retire (trk_retire),
       .haz_trk_head   (haz_trk_head),
+      .trk_haz_free         (trk_haz_free),
+      .trk_haz_pass_valid   (trk_haz_pass_valid),
+      .trk_haz_pass_block   (trk_haz_pass_block),
+      .trk_haz_pass_line    (trk_haz_pass_line),
+      .trk_haz_block_release(trk_haz_block_release),
       .vic_haz_alloc_valid(vic_haz_alloc_valid),
       .vic_haz_alloc_index(vic_haz_alloc_index),
       .vic_haz_alloc_line(vic_haz_alloc_line),
@@ -383,6 +393,11 @@ module lhn_top
       .ing_alloc_req         (ing_alloc_req),
       .haz_trk_head          (haz_trk_head),
       .trk_retire            (trk_retire),
+      .trk_haz_free          (trk_haz_free),
+      .trk_haz_pass_valid    (trk_haz_pass_valid),
+      .trk_haz_pass_block    (trk_haz_pass_block),
+      .trk_haz_pass_line     (trk_haz_pass_line),
+      .trk_haz_block_release (trk_haz_block_release),
       .trk_dir_lookup_valid  (trk_dir_lookup_valid),
       .dir_trk_lookup_ready  (dir_trk_lookup_ready),
       .trk_dir_lookup        (trk_dir_lookup),

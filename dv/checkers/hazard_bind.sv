@@ -30,5 +30,12 @@ bind lhn_hazard lhn_hazard_chk hazard_chk (
     .victim_active_q(victim_active_q),
     .victim_tail_q  (victim_tail_q),
     .victim_line_q  (victim_line_q),
-    .behind_victim_q(behind_victim_q)
+    .behind_victim_q(behind_victim_q),
+    .trk_haz_pass_valid(trk_haz_pass_valid),
+    .trk_haz_pass_block(trk_haz_pass_block),
+    .trk_haz_block_release(trk_haz_block_release),
+    .block_active_q (block_active_q),
+    .block_tail_q   (block_tail_q),
+    .block_line_q   (block_line_q),
+    .behind_block_q (behind_block_q)
 );

@@ -36,7 +36,16 @@ module lhn_hazard_chk
     input victim_vec_t victim_active_q,
     input victim_vec_t victim_tail_q,
     input line_t       victim_line_q    [VICTIMS],
-    input trk_vec_t    behind_victim_q
+    input trk_vec_t    behind_victim_q,
+
+    // line blocks
+    input logic        trk_haz_pass_valid,
+    input block_t      trk_haz_pass_block,
+    input block_vec_t  trk_haz_block_release,
+    input block_vec_t  block_active_q,
+    input block_vec_t  block_tail_q,
+    input line_t       block_line_q     [LINE_BLOCKS],
+    input trk_vec_t    behind_block_q
 );
 
   // Assertions are disabled by the asynchronous reset on purpose
@@ -99,6 +108,7 @@ module lhn_hazard_chk
     int   tails_on_line        [  line_t];
     int   successors           [TRACKERS];
     int   victim_successors    [VICTIMS];
+    int   block_successors     [LINE_BLOCKS];
     logic found_two_heads;
     logic found_two_tails;
     logic found_two_successors;
@@ -109,6 +119,18 @@ module lhn_hazard_chk
     found_bad_link       = 1'b0;
     for (int entry = 0; entry < TRACKERS; entry++) successors[entry] = 0;
     for (int entry = 0; entry < VICTIMS; entry++) victim_successors[entry] = 0;
+    // an active line block is the head of its line, and its tail when nothing waits
+    for (int entry = 0; entry < LINE_BLOCKS; entry++) begin
+      block_successors[entry] = 0;
+      if (block_active_q[entry]) begin
+        if (heads_on_line.exists(block_line_q[entry])) found_two_heads = 1'b1;
+        heads_on_line[block_line_q[entry]] = 1;
+        if (block_tail_q[entry]) begin
+          if (tails_on_line.exists(block_line_q[entry])) found_two_tails = 1'b1;
+          tails_on_line[block_line_q[entry]] = 1;
+        end
+      end
+    end
     for (int entry = 0; entry < TRACKERS; entry++) begin
       if (heads[entry]) begin
         if (heads_on_line.exists(line_q[entry])) found_two_heads = 1'b1;
@@ -118,7 +140,14 @@ module lhn_hazard_chk
         if (tails_on_line.exists(line_q[entry])) found_two_tails = 1'b1;
         tails_on_line[line_q[entry]] = 1;
       end
-      if (active_q[entry] && waiting_q[entry] && behind_victim_q[entry]) begin
+      if (active_q[entry] && waiting_q[entry] && behind_block_q[entry]) begin
+        if (!block_active_q[block_t'(prev_q[entry])] ||
+            block_line_q[block_t'(prev_q[entry])] != line_q[entry]) begin
+          found_bad_link = 1'b1;
+        end
+        if (block_successors[block_t'(prev_q[entry])] != 0) found_two_successors = 1'b1;
+        block_successors[block_t'(prev_q[entry])] = 1;
+      end else if (active_q[entry] && waiting_q[entry] && behind_victim_q[entry]) begin
         if (!victim_active_q[victim_t'(prev_q[entry])] ||
             victim_line_q[victim_t'(prev_q[entry])] != line_q[entry]) begin
           found_bad_link = 1'b1;
@@ -237,6 +266,17 @@ module lhn_hazard_chk
   victim_retire_of_active :
   assert property (@(posedge clk) disable iff (!rst_n) (vic_haz_retire & ~victim_active_q) == '0)
   else $error("hazard: retire %0h of an idle victim entry", vic_haz_retire & ~victim_active_q);
+
+  // Line blocks
+  block_pass_of_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_haz_pass_valid |-> !block_active_q[trk_haz_pass_block] && (trk_haz_retire != '0))
+  else $error("hazard: line passed to line block %0d, which is active", trk_haz_pass_block);
+
+  block_release_of_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (trk_haz_block_release & ~block_active_q) == '0)
+  else $error("hazard: release %0h of an idle line block", trk_haz_block_release & ~block_active_q);
 
   // Head pulses
   head_pulse_to_head :

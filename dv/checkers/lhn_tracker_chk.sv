@@ -55,7 +55,12 @@ module lhn_tracker_chk
     input trk_t alc_trk_installed_trk,
     input logic alc_trk_installed_writeback,
 
-    input logic lookup_valid_q
+    input logic lookup_valid_q,
+
+    // the tracker of the response in the output register, and retires that leave their
+    // line (the others pass their CompAck wait to a line block)
+    input trk_t     rsp_out_index,
+    input trk_vec_t trk_haz_free
 );
 
   // Assertions are disabled by the asynchronous reset on purpose
@@ -168,19 +173,24 @@ module lhn_tracker_chk
     logic    compack_q;
     logic    write_owed_q;
     logic    write_taken_q;
+    logic    sent_q;
+    owner_t  sent_home_q;
+    logic    rsp_here;
 
     assign alloc_here = ing_alloc_valid && ing_alloc_id == TRK_W'(index);
     assign result_here = dir_trk_result_valid && dir_trk_result.owner == OWNER;
     assign done_here = snp_trk_done_valid && snp_trk_done.owner == OWNER;
-    assign compack_here = snp_trk_compack_valid && snp_trk_compack_owner == OWNER &&
-        snp_trk_compack_agent == src_q;
+    // The CompAck comes back with the home ID that the data or Comp carried.
+    assign compack_here = snp_trk_compack_valid && snp_trk_compack_agent == src_q &&
+        snp_trk_compack_owner == (sent_q ? sent_home_q : OWNER);
+    assign rsp_here = rsp_fire && rsp_out_index == TRK_W'(index);
 
     // Recalled dirty data of an atomic goes to the line cache, and the line cache
     // hands the tracker a line to write when it evicts or does not install.
     // Completion is a Comp, CompDBID or AtomicResult, the last data beat read out for
     // the requester, an owner's answer that it forwarded the line itself, or the
     // atomic line cache's answer.
-    assign completion_here = (rsp_fire && trk_egr_rsp.home_id == OWNER &&
+    assign completion_here = (rsp_here &&
                               trk_egr_rsp.op inside {RSP_COMP, RSP_COMP_DBID, RSP_AMO_RESULT}) ||
         (alc_trk_done_valid && alc_trk_done_trk == TRK_W'(index)) ||
         (lb_trk_send_done_valid && lb_trk_send_done_owner == OWNER) ||
@@ -212,7 +222,9 @@ module lhn_tracker_chk
         compack_q     <= 1'b0;
         write_owed_q  <= 1'b0;
         write_taken_q <= 1'b0;
+        sent_q        <= 1'b0;
       end else if (alloc_here) begin
+        sent_q        <= 1'b0;
         lookup_open_q <= 1'b0;
         snoop_open_q  <= 1'b0;
         rd_open_q     <= 1'b0;
@@ -240,6 +252,7 @@ module lhn_tracker_chk
 
         if (completion_here) completed_q <= 1'b1;
         if (compack_here) compack_q <= 1'b1;
+        if ((send_fire && trk_lb_send.line_index == OWNER) || rsp_here) sent_q <= 1'b1;
 
         if ((result_here && !dir_trk_result.replay && !dir_trk_result.stale &&
              op_q inside {REQ_WRITEBACK_FULL, REQ_WRITEBACK_PARTIAL, REQ_WRITE_NOSNP}) ||
@@ -287,10 +300,30 @@ module lhn_tracker_chk
       send_fire && trk_lb_send.line_index == OWNER |-> allocated_q && !send_open_q)
     else $error("tracker %0d: line send while another is open", index);
 
+    always_ff @(posedge clk) begin
+      if (send_fire && trk_lb_send.line_index == OWNER) sent_home_q <= trk_lb_send.home_id;
+      else if (rsp_here) sent_home_q <= trk_egr_rsp.home_id;
+    end
+
     rsp_live :
     assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_fire && trk_egr_rsp.home_id == OWNER |-> allocated_q && trk_egr_rsp.dest == src_q)
+      rsp_here |-> allocated_q && trk_egr_rsp.dest == src_q)
     else $error("tracker %0d: response from an idle entry or to the wrong agent", index);
+
+    // A message carries the tracker's home ID or a line block's, and only one that needs
+    // a CompAck carries a line block's.
+    home_id_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((send_fire && trk_lb_send.line_index == OWNER) || rsp_here) |->
+        ((send_fire && trk_lb_send.line_index == OWNER ? trk_lb_send.home_id :
+          trk_egr_rsp.home_id) == OWNER) ||
+        (op_q inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE} &&
+         int'(send_fire && trk_lb_send.line_index == OWNER ? trk_lb_send.home_id :
+              trk_egr_rsp.home_id) >= BLOCK_BASE &&
+         int'(send_fire && trk_lb_send.line_index == OWNER ? trk_lb_send.home_id :
+              trk_egr_rsp.home_id) < BLOCK_BASE + LINE_BLOCKS))
+    else $error("tracker %0d: message with home ID of neither the tracker nor a line block",
+                index);
 
     // Nothing owed at retire
     retire_complete :
@@ -299,9 +332,16 @@ module lhn_tracker_chk
 
     retire_compack :
     assert property (@(posedge clk) disable iff (!rst_n)
-      trk_retire[index] && op_q inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE} |->
-        compack_q)
+      trk_retire[index] && trk_haz_free[index] &&
+        op_q inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE} |-> compack_q)
     else $error("tracker %0d: retired before its CompAck", index);
+
+    // Only a tracker whose message carried a line block's home ID passes its wait.
+    retire_pass_block :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      trk_retire[index] && !trk_haz_free[index] |->
+        sent_q && !compack_q && int'(sent_home_q) >= BLOCK_BASE)
+    else $error("tracker %0d: passed a CompAck wait without a line block", index);
 
     retire_write_taken :
     assert property (@(posedge clk) disable iff (!rst_n)

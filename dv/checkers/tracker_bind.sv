@@ -41,5 +41,23 @@ bind lhn_tracker lhn_tracker_chk tracker_chk (
     .alc_trk_installed_valid(alc_trk_installed_valid),
     .alc_trk_installed_trk (alc_trk_installed_trk),
     .alc_trk_installed_writeback(alc_trk_installed_writeback),
-    .lookup_valid_q        (lookup_valid_q)
+    .lookup_valid_q        (lookup_valid_q),
+    .rsp_out_index         (rsp_out_index),
+    .trk_haz_free          (trk_haz_free)
+);
+
+bind lhn_tracker_block lhn_tracker_block_chk tracker_block_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .offer_valid   (offer_valid),
+    .offer_index   (offer_index),
+    .take          (take),
+    .retire_valid  (retire_valid),
+    .retire_pass   (retire_pass),
+    .bound_hit     (bound_hit),
+    .ack_hit       (ack_hit),
+    .recover_onehot(recover_onehot),
+    .bound_q       (bound_q),
+    .waiting_q     (waiting_q),
+    .release_q     (release_q)
 );

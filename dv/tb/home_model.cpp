@@ -44,6 +44,7 @@ void HomeModel::reset() {
     global_broadcast_ = false;
     by_key_.clear();
     by_home_id_.clear();
+    by_block_.clear();
     dropped_keys_.clear();
     quarantined_.clear();
     quarantine_cycle_.clear();
@@ -652,7 +653,38 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
     if (broadcast_possible(txn.line)) open_broadcast(line, txn);
 }
 
+// The data or Comp of a ReadShared, ReadUnique or CleanUnique may carry a line block's
+// home ID, which the CompAck returns. The tracker's home ID is then free for the next
+// request, and the line block's until the CompAck.
+bool HomeModel::bind_line_block(Txn& txn, int home_id, const char* where) {
+    if (!is_line_block(home_id)) return false;
+    if (txn.victim || !txn.needs_compack)
+        report_.error("%s of %s carries line block home ID %d, but no CompAck is owed", where,
+                      name(txn).c_str(), home_id);
+    if (txn.block_id >= 0 && txn.block_id != home_id)
+        report_.error("%s of %s carries line block home ID %d, earlier messages carried %d",
+                      where, name(txn).c_str(), home_id, txn.block_id);
+    auto held = by_block_.find(home_id);
+    if (held != by_block_.end() && held->second != &txn)
+        report_.error("%s of %s carries line block home ID %d, which %s still holds", where,
+                      name(txn).c_str(), home_id, name(*held->second).c_str());
+    by_block_[home_id] = &txn;
+    txn.block_id = home_id;
+    if (txn.home_id >= 0) {
+        auto it = by_home_id_.find(txn.home_id);
+        if (it != by_home_id_.end() && it->second == &txn) by_home_id_.erase(it);
+    }
+    return true;
+}
+
+void HomeModel::free_line_block(Txn& txn) {
+    if (txn.block_id < 0) return;
+    auto it = by_block_.find(txn.block_id);
+    if (it != by_block_.end() && it->second == &txn) by_block_.erase(it);
+}
+
 void HomeModel::bind_home_id(Txn& txn, int home_id, const char* where, uint64_t cycle) {
+    if (bind_line_block(txn, home_id, where)) return;
     const bool in_range = txn.victim ? home_id >= TRACKERS && home_id < OWNERS
                                      : home_id >= 0 && home_id < TRACKERS;
     if (txn.home_id < 0 && only_completion_missing(txn) && txn.snooped.empty()) {
@@ -956,10 +988,12 @@ void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
     if (srsp.op == SRSP_COMP_ACK) {
         if (srsp.src != txn.req.src || !txn.needs_compack || !txn.completed || txn.compack_seen)
             report_.error("%s does not fit %s", describe(srsp).c_str(), name(txn).c_str());
-        if (srsp.owner != txn.home_id)
+        const int expected = txn.block_id >= 0 ? txn.block_id : txn.home_id;
+        if (srsp.owner != expected)
             report_.error("%s for %s, home ID %d", describe(srsp).c_str(), name(txn).c_str(),
-                          txn.home_id);
+                          expected);
         txn.compack_seen = true;
+        free_line_block(txn);
         return;
     }
     auto snooped = txn.snoops.find(srsp.src);
@@ -1062,17 +1096,19 @@ void HomeModel::complete_late(Txn* txn, const Event& event) {
     if (!stamped.cycle) stamped.cycle = now_;
     const int saved_home_id = txn->home_id;
     if (event.kind == EV_RSP) {
-        if (saved_home_id >= 0 && event.rsp.home_id != saved_home_id)
+        if (saved_home_id >= 0 && event.rsp.home_id != saved_home_id &&
+            !is_line_block(event.rsp.home_id))
             report_.error("%s for %s, earlier messages carried home ID %d",
                           describe(event.rsp).c_str(), name(*txn).c_str(), saved_home_id);
         Rsp rsp = event.rsp;
-        txn->home_id = rsp.home_id;
+        if (!is_line_block(rsp.home_id)) txn->home_id = rsp.home_id;
         apply_rsp(*txn, rsp, stamped.cycle);
     } else {
-        if (saved_home_id >= 0 && event.delivery.home_id != saved_home_id)
+        if (saved_home_id >= 0 && event.delivery.home_id != saved_home_id &&
+            !is_line_block(event.delivery.home_id))
             report_.error("data-out for %s carries home ID %d, earlier messages carried %d",
                           name(*txn).c_str(), event.delivery.home_id, saved_home_id);
-        txn->home_id = event.delivery.home_id;
+        if (!is_line_block(event.delivery.home_id)) txn->home_id = event.delivery.home_id;
         apply_data(*txn, event.delivery, true, stamped.cycle);
     }
     if (!txn->completed) return;
@@ -1322,6 +1358,7 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         auto it = by_home_id_.find(txn->home_id);
         if (it != by_home_id_.end() && it->second == txn) by_home_id_.erase(it);
     }
+    free_line_block(*txn);
     line.order.pop_front();
     if (!txn->retired_early) by_key_.erase(Key{txn->req.src, txn->req.txn});
     if (atomic) settle_exits(line);

@@ -215,6 +215,7 @@ private:
         DinLine dirty;
         int home_id = -1;
         uint64_t bind_cycle = 0;
+        int block_id = -1;  // line block that waits for the CompAck, or -1
 
         bool completed = false;
         uint64_t completion_cycle = 0;
@@ -378,6 +379,9 @@ private:
     std::map<uint64_t, LineRec> lines_;
     std::map<Key, std::unique_ptr<Txn>> by_key_;
     std::map<int, Txn*> by_home_id_;
+    std::map<int, Txn*> by_block_;  // line block home ID -> request whose CompAck it awaits
+    bool bind_line_block(Txn& txn, int home_id, const char* where);
+    void free_line_block(Txn& txn);
     std::set<Key> dropped_keys_;
     std::set<int> quarantined_;
     std::map<int, uint64_t> quarantine_cycle_;

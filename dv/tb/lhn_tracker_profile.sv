@@ -24,8 +24,8 @@ module lhn_tracker_profile
     input trk_vec_t rsp_grant,
     input trk_vec_t compack,
     input trk_vec_t retire_grant,
-    // CompAck waits handed to the line-blocking table: the tracker that hands one over
-    // in this cycle, and the tracker whose wait ends in the table in this cycle
+    // CompAck waits handed to a line block: the tracker that hands one over in this
+    // cycle and its block, and the blocks that freed in the cycle before
     input trk_vec_t ack_handoff,
     input int       ack_handoff_block,
     input logic [63:0] ack_release
@@ -100,7 +100,7 @@ bind lhn_tracker lhn_tracker_profile tracker_profile (
     .rsp_grant    (rsp_grant),
     .compack      (compack_accept | ack_abort),
     .retire_grant (retire_grant),
-    .ack_handoff  ('0),
-    .ack_handoff_block(0),
-    .ack_release  ('0)
+    .ack_handoff  (retire_pass ? retire_grant : '0),
+    .ack_handoff_block(int'(entry_block[retire_index])),
+    .ack_release  (64'(trk_haz_block_release))
 );

@@ -38,6 +38,16 @@ constexpr int SET_W = 11;
 constexpr int TXN_W = 8;
 constexpr int VICTIMS = 8;
 constexpr int OWNERS = TRACKERS + VICTIMS;
+// line blocks have the home IDs after the victim entries
+#if defined(LHN_BUILD_LAYOUT)
+constexpr int LINE_BLOCKS = 8;
+#else
+constexpr int LINE_BLOCKS = 16;
+#endif
+constexpr int BLOCK_BASE = OWNERS;
+inline bool is_line_block(int home_id) {
+    return home_id >= BLOCK_BASE && home_id < BLOCK_BASE + LINE_BLOCKS;
+}
 constexpr int WB_RESERVE = 8;
 constexpr int RSP_CREDITS = 8;
 constexpr int SNP_CREDITS = 8;

@@ -115,7 +115,7 @@ void print_tracker_profile(const char* title) {
     for (uint64_t value : p.samples[P_LIFE]) total_life += value;
     std::printf("tracker profile, %s: %llu read-class trackers, %llu replayed (%llu busy ways, "
                 "%llu victim buffer full, %llu line in victim buffer), %llu handed their "
-                "CompAck wait to the line-blocking table\n",
+                "CompAck wait to a line block\n",
                 title, static_cast<unsigned long long>(p.finished),
                 static_cast<unsigned long long>(p.replayed),
                 static_cast<unsigned long long>(p.causes[1]),
@@ -224,7 +224,7 @@ extern "C" void lhn_trk_profile_cycle(uint64_t now, uint64_t alloc_read, uint64_
     each(release, [&](int b) {
         Life& block = p.blocks[b];
         if (block.active) {
-            block.compack = now;
+            block.compack = now - 1;  // the monitor sees the registered release
             if (block.alloc != NONE) p.finish(block);
         }
         block = Life{};

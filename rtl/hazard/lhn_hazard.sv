@@ -11,6 +11,9 @@
 // A victim entry is the head of its line from the cycle after the directory moves it,
 // and a request that finds no tracker tail on its line but an active victim entry
 // waits behind that entry until it retires.
+// A line block is the head of its line from the cycle after its tracker retires and
+// passes it the CompAck wait. The tracker linked behind that tracker, or a request
+// that finds the line block as the tail of its line, waits until the block frees.
 
 module lhn_hazard
   import lhn_pkg::*;
@@ -23,6 +26,14 @@ module lhn_hazard
     input  req_t     ing_alloc_req,
     input  trk_vec_t trk_haz_retire,
     output trk_vec_t haz_trk_head,
+
+    // line blocks: retires that leave the line, the retire that passes it to a block,
+    // and blocks that free
+    input trk_vec_t   trk_haz_free,
+    input logic       trk_haz_pass_valid,
+    input block_t     trk_haz_pass_block,
+    input line_t      trk_haz_pass_line,
+    input block_vec_t trk_haz_block_release,
 
     // victim entries
     input logic        vic_haz_alloc_valid,
@@ -106,12 +117,33 @@ module lhn_hazard
   logic           link;
   victim_vec_t    victim_linked;
 
+  // Line blocks
+  block_vec_t     block_active_q;
+  block_vec_t     block_tail_q;
+  line_t          block_line_q        [LINE_BLOCKS];
+  trk_vec_t       behind_block_q;
+  trk_vec_t       leave_wake;
+  trk_vec_t       pass_onehot;
+  logic           pass_tail;
+  logic           pass_match;
+  block_vec_t     pass_block_onehot;
+  block_vec_t     block_match;
+  logic           block_found;
+  block_vec_t     block_onehot;
+  block_t         block_index;
+  logic           behind_new_block;
+  block_t         link_block;
+  block_vec_t     block_linked;
+  trk_vec_t       repoint;
+
   assign alloc_line = ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W];
   assign alloc_atomic = amo_request_valid(ing_alloc_req);
   assign alloc_bypass = ing_alloc_req.op == REQ_ATOMIC && !alloc_atomic;
   assign alloc_onehot = ing_alloc_valid ? trk_vec_t'(1) << ing_alloc_id : '0;
   assign install_leave = alc_haz_queued_valid ? trk_vec_t'(1) << alc_haz_queued_trk : '0;
   assign leave = trk_haz_retire | queued_q | install_leave;
+  // A tracker that passes its line to a line block leaves without waking its successor.
+  assign leave_wake = trk_haz_free | queued_q | install_leave;
 
   // Tail CAM
   // A tail that leaves its chain in this cycle ends it, so the new tracker does not
@@ -145,8 +177,53 @@ module lhn_hazard
       .index (victim_index)
   );
 
-  assign link = tail_found || victim_found;
-  assign victim_linked = (ing_alloc_valid && !tail_found) ? victim_onehot : '0;
+  // Line block CAM, used only when no tracker tail matches. The block that a tracker
+  // passes its line to in this cycle is matched from the passed line.
+  assign pass_onehot = trk_haz_pass_valid ? trk_haz_retire : '0;
+  assign pass_tail = |(pass_onehot & tail_q);
+  assign pass_block_onehot = trk_haz_pass_valid ? block_vec_t'(1) << trk_haz_pass_block : '0;
+  assign pass_match = trk_haz_pass_valid && pass_tail && trk_haz_pass_line == alloc_line;
+
+  for (genvar entry = 0; entry < LINE_BLOCKS; entry++) begin : gen_block_match
+    assign block_match[entry] = block_active_q[entry] && block_tail_q[entry] &&
+        !trk_haz_block_release[entry] && (block_line_q[entry] == alloc_line);
+  end
+
+  lhn_ffs #(
+      .N(LINE_BLOCKS)
+  ) u_block_ffs (
+      .in    (block_match),
+      .found (block_found),
+      .onehot(block_onehot),
+      .index (block_index)
+  );
+
+  assign behind_new_block = !tail_found && (block_found || pass_match);
+  assign link_block = block_found ? block_index : trk_haz_pass_block;
+  assign link = tail_found || victim_found || block_found || pass_match;
+  assign victim_linked = (ing_alloc_valid && !tail_found && !block_found && !pass_match) ?
+      victim_onehot : '0;
+  assign block_linked = (ing_alloc_valid && !tail_found) ?
+      (block_found ? block_onehot : (pass_match ? pass_block_onehot : '0)) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_active_q <= '0;
+      block_tail_q   <= '0;
+    end else begin
+      block_active_q <= (block_active_q & ~trk_haz_block_release) | pass_block_onehot;
+      block_tail_q   <= ((block_tail_q & ~trk_haz_block_release) |
+                         (pass_tail ? pass_block_onehot : '0)) & ~block_linked;
+    end
+  end
+
+  for (genvar entry = 0; entry < LINE_BLOCKS; entry++) begin : gen_block
+    always_ff @(posedge clk) begin
+      if (pass_block_onehot[entry]) begin
+        block_line_q[entry] <= trk_haz_pass_line;
+      end
+    end
+  end
   assign victim_alloc_onehot = vic_haz_alloc_valid ? victim_vec_t'(1) << vic_haz_alloc_index : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -177,8 +254,17 @@ module lhn_hazard
   // The tracker predecessor is also kept one-hot, so a wake is an AND-OR of the leave
   // vector instead of a wide mux behind the index, which starts the line cache pick.
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_wake
-    assign wake[entry] = active_q[entry] && waiting_q[entry] && (behind_victim_q[entry] ?
-        vic_haz_retire[victim_t'(prev_q[entry])] : |(prev_onehot_q[entry] & leave));
+    logic other_done;
+
+    // a victim entry or line block ahead, from flops only
+    assign other_done = behind_block_q[entry] ? trk_haz_block_release[block_t'(prev_q[entry])] :
+        vic_haz_retire[victim_t'(prev_q[entry])];
+    assign wake[entry] = active_q[entry] && waiting_q[entry] &&
+        ((behind_victim_q[entry] || behind_block_q[entry]) ? other_done :
+        |(prev_onehot_q[entry] & leave_wake));
+    // the successor of a tracker that passes its line to a line block waits for the block
+    assign repoint[entry] = active_q[entry] && waiting_q[entry] && !behind_victim_q[entry] &&
+        !behind_block_q[entry] && |(prev_onehot_q[entry] & pass_onehot);
     assign drop_wake[entry] = active_q[entry] && alc_wait_q[entry] && drop_wide[wait_tag_q[entry]];
   end
 
@@ -343,11 +429,17 @@ module lhn_hazard
     always_ff @(posedge clk) begin
       if (alloc_onehot[entry]) begin
         line_q[entry] <= alloc_line;
-        prev_q[entry] <= tail_found ? tail_index : trk_t'(victim_index);
+        prev_q[entry] <= tail_found ? tail_index :
+            behind_new_block ? trk_t'(link_block) : trk_t'(victim_index);
         prev_onehot_q[entry] <= tail_onehot;
-        behind_victim_q[entry] <= !tail_found;
+        behind_victim_q[entry] <= !tail_found && !behind_new_block;
+        behind_block_q[entry] <= behind_new_block;
         atomic_q[entry] <= alloc_atomic;
         bypass_q[entry] <= alloc_bypass;
+      end else if (repoint[entry]) begin
+        prev_q[entry] <= trk_t'(trk_haz_pass_block);
+        prev_onehot_q[entry] <= '0;
+        behind_block_q[entry] <= 1'b1;
       end
       if (alc_wait_set[entry]) begin
         wait_tag_q[entry] <= cache_tag[entry];

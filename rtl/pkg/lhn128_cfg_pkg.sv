@@ -20,6 +20,8 @@ package lhn_cfg_pkg;
   localparam int TRK_W = 6;
   localparam int WB_RESERVE = 8;
   localparam int VICTIMS = 8;
+  // line blocks: CompAck waits taken over from retiring trackers
+  localparam int LINE_BLOCKS = 16;
   localparam int OWNER_W = 7;
 
   // request transaction IDs

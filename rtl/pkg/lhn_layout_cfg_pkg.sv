@@ -19,6 +19,8 @@ package lhn_cfg_pkg;
   localparam int TRK_W = 4;
   localparam int WB_RESERVE = 8;
   localparam int VICTIMS = 8;
+  // line blocks: CompAck waits taken over from retiring trackers
+  localparam int LINE_BLOCKS = 8;
   localparam int OWNER_W = 5;
 
   // request transaction IDs

@@ -28,8 +28,10 @@ package lhn_pkg;
   localparam int AMO_OPERAND_W = 128;
   localparam int AMO_RESULT_W = 64;
 
-  // owners: trackers first, then victim entries
+  // owners: trackers first, then victim entries; line blocks have the home IDs after them
   localparam int OWNERS = TRACKERS + VICTIMS;
+  localparam int BLOCK_BASE = OWNERS;
+  localparam int BLOCK_W = $clog2(LINE_BLOCKS);
   localparam int ATTEMPT_W = 2;
 
   // memory port
@@ -66,6 +68,8 @@ package lhn_pkg;
   typedef logic [OWNER_W-1:0] owner_t;
   typedef logic [TRK_W-1:0] trk_t;
   typedef logic [TRACKERS-1:0] trk_vec_t;
+  typedef logic [BLOCK_W-1:0] block_t;
+  typedef logic [LINE_BLOCKS-1:0] block_vec_t;
   typedef logic [SET_W-1:0] set_t;
   typedef logic [WAY_W-1:0] way_t;
   typedef logic [WAYS-1:0] way_vec_t;

@@ -18,6 +18,14 @@ module lhn_tracker
     input  trk_vec_t haz_trk_head,
     output trk_vec_t trk_retire,
 
+    // line blocks toward the hazard unit: trackers that retired and left their line,
+    // the one that retired and passed its line to a line block, and blocks that freed
+    output trk_vec_t   trk_haz_free,
+    output logic       trk_haz_pass_valid,
+    output block_t     trk_haz_pass_block,
+    output line_t      trk_haz_pass_line,
+    output block_vec_t trk_haz_block_release,
+
     // directory
     output logic                    trk_dir_lookup_valid,
     input  logic                    dir_trk_lookup_ready,
@@ -232,6 +240,47 @@ module lhn_tracker
   logic                                            wake_valid_q;
   set_t                                            wake_set_q;
 
+  // indices of the issue ports that no one needs
+  trk_t                                            rd_grant_index;
+  trk_t                                            rd_out_index;
+  trk_t                                            wr_grant_index;
+  trk_t                                            wr_out_index;
+  trk_t                                            install_grant_index;
+  trk_t                                            install_out_index;
+
+  // line blocks
+  trk_vec_t                                        entry_block_want;
+  trk_vec_t                                        entry_block_held;
+  block_t                                          entry_block            [    TRACKERS];
+  trk_vec_t                                        block_compack_hit;
+  trk_vec_t                                        send_take;
+  trk_vec_t                                        rsp_take;
+  logic          [                 1:0]            block_offer_valid;
+  block_t                                          block_offer            [           2];
+  logic          [                 1:0]            block_take;
+  trk_t                                            block_take_trk         [           2];
+  trk_t                                            send_grant_index;
+  trk_t                                            rsp_grant_index;
+  trk_t                                            send_out_index;
+  trk_t                                            rsp_out_index;
+  logic                                            send_block_valid_q;
+  block_t                                          send_block_q;
+  logic                                            rsp_block_valid_q;
+  block_t                                          rsp_block_q;
+  logic                                            retire_pass;
+  logic                                            owner_is_block;
+  block_t                                          owner_block;
+  logic                                            block_compack_accept;
+  logic                                            block_recover_allowed;
+  logic                                            block_recover_fire;
+  block_t                                          block_recover_index;
+  agent_t                                          block_recover_agent;
+  block_vec_t                                      block_busy;
+  set_t                                            block_busy_set         [ LINE_BLOCKS];
+  way_t                                            block_busy_way         [ LINE_BLOCKS];
+  logic                                            block_wake_valid_q;
+  set_t                                            block_wake_set_q;
+
   logic                                            din_valid_q;
   din_header_t                                     din_q;
   logic                                            din_write;
@@ -300,8 +349,9 @@ module lhn_tracker
   assign rd_done_hit = axi_trk_rd_done_valid ? owner_decode(axi_trk_rd_done_owner) : '0;
   assign wr_taken_hit = axi_trk_wr_taken_valid ? owner_decode(axi_trk_wr_taken_owner) : '0;
   assign send_done_hit = lb_trk_send_done_valid ? owner_decode(lb_trk_send_done_owner) : '0;
+  // The response may carry a line block's home ID, so the entry is the issue port's.
   assign rsp_taken = (trk_egr_rsp_valid && egr_trk_rsp_ready) ? owner_decode(
-      trk_egr_rsp.home_id
+      OWNER_W'(rsp_out_index)
   ) : '0;
   assign installed_hit = alc_trk_installed_valid ? owner_decode(
       OWNER_W'(alc_trk_installed_trk)
@@ -346,7 +396,11 @@ module lhn_tracker
         din_owner_hit[index] &&
         entry_data_wait[index] && entry_request[index].src == din_q.src;
     assign data_done[index] = din_accept[index] && din_q.beat;
-    assign compack_accept[index] = compack_hit[index] && entry_ack_wait[index] &&
+    // An entry that holds a line block answers only to the block's home ID.
+    assign block_compack_hit[index] = snp_trk_compack_valid && owner_is_block &&
+        owner_block == entry_block[index];
+    assign compack_accept[index] = (entry_block_held[index] ? block_compack_hit[index] :
+        compack_hit[index]) && entry_ack_wait[index] &&
         entry_request[index].src == snp_trk_compack_agent;
   end
 
@@ -367,6 +421,8 @@ module lhn_tracker
         .wake_set      (wake_set_q),
         .victim_wake_valid(vic_trk_wake_valid),
         .victim_wake_set(vic_trk_wake_set),
+        .block_wake_valid(block_wake_valid_q),
+        .block_wake_set(block_wake_set_q),
         .victim_grant  (vic_trk_grant_valid && (vic_trk_grant_id == trk_t'(index))),
         .victim_busy   (vic_trk_busy),
         .snoop_done    (snoop_done_hit[index]),
@@ -387,6 +443,8 @@ module lhn_tracker
         .rsp_grant     (rsp_grant[index]),
         .rsp_taken     (rsp_taken[index]),
         .retire_grant  (retire_grant[index]),
+        .block_take    (send_take[index] || rsp_take[index]),
+        .block_index   (send_take[index] ? block_offer[0] : block_offer[1]),
         .queued        (haz_trk_queued[index]),
         .exec_fired    (exec_hit[index]),
         .alc_hold      (hold_hit[index]),
@@ -417,6 +475,9 @@ module lhn_tracker
         .data_wait     (entry_data_wait[index]),
         .ack_wait      (entry_ack_wait[index]),
         .ack_alone     (entry_ack_alone[index]),
+        .block_want    (entry_block_want[index]),
+        .block_held    (entry_block_held[index]),
+        .block         (entry_block[index]),
         .spoil         (entry_spoil[index]),
         .retire_ready  (entry_retire_ready[index]),
         .record_valid  (entry_record_valid[index]),
@@ -615,6 +676,8 @@ module lhn_tracker
       .req        (entry_rd_req),
       .payload    (rd_payload),
       .grant      (rd_grant),
+      .grant_index(rd_grant_index),
+      .out_index  (rd_out_index),
       .out_valid  (trk_axi_rd_valid),
       .out_ready  (axi_trk_rd_ready),
       .out_payload(rd_out)
@@ -629,6 +692,8 @@ module lhn_tracker
       .req        (entry_wr_req),
       .payload    (wr_payload),
       .grant      (wr_grant),
+      .grant_index(wr_grant_index),
+      .out_index  (wr_out_index),
       .out_valid  (trk_axi_wr_valid),
       .out_ready  (axi_trk_wr_ready),
       .out_payload(wr_out)
@@ -643,6 +708,8 @@ module lhn_tracker
       .req        (entry_send_req),
       .payload    (send_payload),
       .grant      (send_grant),
+      .grant_index(send_grant_index),
+      .out_index  (send_out_index),
       .out_valid  (trk_lb_send_valid),
       .out_ready  (lb_trk_send_ready),
       .out_payload(send_out)
@@ -657,6 +724,8 @@ module lhn_tracker
       .req        (entry_rsp_req),
       .payload    (rsp_payload),
       .grant      (rsp_grant),
+      .grant_index(rsp_grant_index),
+      .out_index  (rsp_out_index),
       .out_valid  (trk_egr_rsp_valid),
       .out_ready  (egr_trk_rsp_ready),
       .out_payload(rsp_out)
@@ -671,6 +740,8 @@ module lhn_tracker
       .req        (entry_install_req),
       .payload    (install_payload),
       .grant      (install_grant),
+      .grant_index(install_grant_index),
+      .out_index  (install_out_index),
       .out_valid  (trk_alc_install_valid),
       .out_ready  (alc_trk_install_ready),
       .out_payload(install_out)
@@ -692,8 +763,100 @@ module lhn_tracker
 
   assign trk_axi_rd  = axi_req_t'(rd_out);
   assign trk_axi_wr  = axi_req_t'(wr_out);
-  assign trk_lb_send = lb_send_t'(send_out);
-  assign trk_egr_rsp = rsp_t'(rsp_out);
+  // A message that took a line block carries the block's home ID.
+  always_comb begin
+    trk_lb_send = lb_send_t'(send_out);
+    if (send_block_valid_q) begin
+      trk_lb_send.home_id = OWNER_W'(BLOCK_BASE) + OWNER_W'(send_block_q);
+    end
+    trk_egr_rsp = rsp_t'(rsp_out);
+    if (rsp_block_valid_q) begin
+      trk_egr_rsp.home_id = OWNER_W'(BLOCK_BASE) + OWNER_W'(rsp_block_q);
+    end
+  end
+
+  // Line blocks
+  // The send port takes offer 0 and the response port offer 1, for an entry whose
+  // message needs a CompAck that a block may wait for. The block's home ID rides with
+  // the message in the port's output register.
+  assign send_take = (block_offer_valid[0] ? send_grant : '0) & entry_block_want;
+  assign rsp_take = (block_offer_valid[1] ? rsp_grant : '0) & entry_block_want;
+  assign block_take = {|rsp_take, |send_take};
+  assign block_take_trk[0] = send_grant_index;
+  assign block_take_trk[1] = rsp_grant_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_block_valid_q <= 1'b0;
+      rsp_block_valid_q  <= 1'b0;
+    end else begin
+      if (|send_grant) send_block_valid_q <= block_take[0];
+      if (|rsp_grant) rsp_block_valid_q <= block_take[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (block_take[0]) send_block_q <= block_offer[0];
+    if (block_take[1]) rsp_block_q <= block_offer[1];
+  end
+
+  assign owner_is_block = snp_trk_compack_owner >= OWNER_W'(BLOCK_BASE) &&
+      int'(snp_trk_compack_owner) < BLOCK_BASE + LINE_BLOCKS;
+  assign owner_block = block_t'(snp_trk_compack_owner - OWNER_W'(BLOCK_BASE));
+
+  // An entry that retires with only its CompAck missing passes the wait to its block,
+  // unless the CompAck or the watchdog ends the wait in this very cycle.
+  assign retire_pass = |(retire_grant & entry_ack_alone & entry_block_held & ~compack_accept &
+                         ~ack_abort);
+  assign block_recover_allowed = !abort_valid;
+
+  lhn_tracker_block u_block (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .offer_valid     (block_offer_valid),
+      .offer_index     (block_offer),
+      .take            (block_take),
+      .take_trk        (block_take_trk),
+      .retire_valid    (retire_valid),
+      .retire_index    (retire_index),
+      .retire_pass     (retire_pass),
+      .retire_src      (entry_request[retire_index].src),
+      .retire_way_valid(entry_record_valid[retire_index]),
+      .retire_set      (entry_record_set[retire_index]),
+      .retire_way      (entry_record_way[retire_index]),
+      .compack_valid   (snp_trk_compack_valid),
+      .compack_owner   (snp_trk_compack_owner),
+      .compack_agent   (snp_trk_compack_agent),
+      .compack_accept  (block_compack_accept),
+      .watchdog_tick   (ras_watchdog_tick),
+      .recover_allowed (block_recover_allowed),
+      .recover_fire    (block_recover_fire),
+      .recover_index   (block_recover_index),
+      .recover_agent   (block_recover_agent),
+      .busy            (block_busy),
+      .busy_set        (block_busy_set),
+      .busy_way        (block_busy_way),
+      .release_q       (trk_haz_block_release),
+      .wake_valid_q    (block_wake_valid_q),
+      .wake_set_q      (block_wake_set_q)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_haz_free       <= '0;
+      trk_haz_pass_valid <= 1'b0;
+    end else begin
+      trk_haz_free       <= retire_pass ? '0 : retire_grant;
+      trk_haz_pass_valid <= retire_pass;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_pass) begin
+      trk_haz_pass_block <= entry_block[retire_index];
+      trk_haz_pass_line  <= entry_request[retire_index].line;
+    end
+  end
 
   // Retire
   // One retire per cycle matches the one allocation per cycle of ingress, and
@@ -740,6 +903,12 @@ module lhn_tracker
         dir_trk_result.set == dir_trk_busy_set) begin
       busy_ways_next[dir_trk_result.way] = 1'b1;
     end
+    // ways kept by line blocks for the trackers that passed them their CompAck wait
+    for (int entry = 0; entry < LINE_BLOCKS; entry++) begin
+      if (block_busy[entry] && block_busy_set[entry] == dir_trk_busy_set) begin
+        busy_ways_next[block_busy_way[entry]] = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -759,9 +928,10 @@ module lhn_tracker
   assign din_quarantine_evt = din_write && din_q.parity_ok && din_q.quarantined;
   assign din_unexpected_evt = din_write && din_q.parity_ok && !din_q.quarantined &&
       !trk_lb_din_accept;
-  assign compack_unexpected_evt = snp_trk_compack_valid && !(|compack_accept);
+  assign compack_unexpected_evt = snp_trk_compack_valid && !(|compack_accept) &&
+      !block_compack_accept;
   assign evt_any = lost_line_evt || din_parity_evt || din_quarantine_evt || din_unexpected_evt ||
-      compack_unexpected_evt || watchdog_evt;
+      compack_unexpected_evt || watchdog_evt || block_recover_fire;
 
   always_comb begin
     evt_count_next                         = '0;
@@ -770,7 +940,7 @@ module lhn_tracker
     evt_count_next[EVT_QUARANTINE_DROP]    = din_quarantine_evt;
     evt_count_next[EVT_DIN_UNEXPECTED]     = din_unexpected_evt;
     evt_count_next[EVT_COMPACK_UNEXPECTED] = compack_unexpected_evt;
-    evt_count_next[EVT_WATCHDOG]           = watchdog_evt;
+    evt_count_next[EVT_WATCHDOG]           = watchdog_evt || block_recover_fire;
   end
 
   always_comb begin
@@ -803,6 +973,11 @@ module lhn_tracker
       evt_next.agent  = entry_request[abort_index].src;
       evt_next.owner  = OWNER_W'(abort_index);
       evt_next.detail = {1'b0, watchdog_ack};
+    end else if (block_recover_fire) begin
+      evt_next.kind   = EVT_WATCHDOG;
+      evt_next.agent  = block_recover_agent;
+      evt_next.owner  = OWNER_W'(BLOCK_BASE) + OWNER_W'(block_recover_index);
+      evt_next.detail = {1'b0, 1'b1};
     end else begin
       evt_next.kind  = EVT_COMPACK_UNEXPECTED;
       evt_next.agent = snp_trk_compack_agent;
@@ -837,7 +1012,9 @@ module lhn_tracker
                            ing_alloc_req.amo_size64, ing_alloc_req.amo_posted,
                            ing_alloc_req.amo_operand, ing_alloc_req.credit_used,
                            ing_alloc_req.addr[LINE_OFFSET_W-1:0], snp_trk_done.no_copy,
-                           snp_trk_done.lost, flushed_onehot};
+                           snp_trk_done.lost, flushed_onehot, rd_grant_index, rd_out_index,
+                           wr_grant_index, wr_out_index, install_grant_index,
+                           install_out_index, send_out_index};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -23,6 +23,8 @@ module lhn_tracker_entry
     input set_t         wake_set,
     input logic         victim_wake_valid,
     input set_t         victim_wake_set,
+    input logic         block_wake_valid,
+    input set_t         block_wake_set,
     input logic         victim_grant,
     input victim_vec_t  victim_busy,
 
@@ -44,6 +46,9 @@ module lhn_tracker_entry
     input logic rsp_grant,
     input logic rsp_taken,
     input logic retire_grant,
+    // line block taken for the data or Comp this entry sends
+    input logic   block_take,
+    input block_t block_index,
 
     // atomic line cache
     input  logic  queued,
@@ -77,6 +82,9 @@ module lhn_tracker_entry
     output logic          data_wait,
     output logic          ack_wait,
     output logic          ack_alone,
+    output logic          block_want,
+    output logic          block_held,
+    output block_t        block,
     output logic          spoil,
     output logic          retire_ready,
     output logic          record_valid,
@@ -136,6 +144,9 @@ module lhn_tracker_entry
   logic          hold_q;
   logic          read_spoil;
   logic          write_spoil;
+  logic          read_block_want;
+  logic          block_valid_q;
+  block_t        block_q;
 
   // Request
   always_ff @(posedge clk) begin
@@ -149,7 +160,8 @@ module lhn_tracker_entry
 
   // Front end: head, lookup and replays
   assign wake_hit     = (wake_valid && wake_set == line_set(request_q.line)) ||
-      (victim_wake_valid && victim_wake_set == line_set(request_q.line));
+      (victim_wake_valid && victim_wake_set == line_set(request_q.line)) ||
+      (block_wake_valid && block_wake_set == line_set(request_q.line));
   assign result_final = result_valid && !result.replay;
 
   // Where a replay waits. A victim entry that finished before the result came
@@ -335,6 +347,7 @@ module lhn_tracker_entry
       .send_poison   (send_poison),
       .ack_wait      (ack_wait),
       .ack_alone     (ack_alone),
+      .block_want    (read_block_want),
       .spoil         (read_spoil),
       .finished      (read_finished)
   );
@@ -392,6 +405,29 @@ module lhn_tracker_entry
       .finished           (atomic_finished)
   );
 
+  // Line block
+  // Taken when the send or Comp that needs the CompAck is loaded for output, and held
+  // until the entry retires. The entry then retires as soon as only the CompAck is
+  // missing, and the line block waits for it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_valid_q <= 1'b0;
+    end else if (block_take || retire_grant) begin
+      block_valid_q <= !retire_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (block_take) begin
+      block_q <= block_index;
+    end
+  end
+
+  assign block_want = state_q == ENTRY_RUN && flow == FLOW_READ && read_block_want &&
+      !block_valid_q;
+  assign block_held = block_valid_q;
+  assign block      = block_q;
+
   // Requests toward the arbiters
   assign request    = request_q;
   // A head atomic asks for its lookup in the cycle of its head pulse, which keeps its
@@ -422,7 +458,8 @@ module lhn_tracker_entry
   // 64-wide retire arbiter. It drops in the grant cycle, so a granted entry
   // never asks twice.
   assign retire_now = !rsp_out_q && ((state_q == ENTRY_RUN &&
-      (read_finished || write_finished || atomic_finished)) ||
+      (read_finished || write_finished || atomic_finished ||
+       (flow == FLOW_READ && ack_alone && block_valid_q))) ||
       (state_q == ENTRY_REJECT && reject_sent_q) ||
       (state_q == ENTRY_QUEUED && queued_done_q && !hold_q && !flush_wr_req_q &&
        !flush_wr_wait_q));

@@ -11,6 +11,9 @@ module lhn_tracker_issue #(
     input  logic [N-1:0]            req,
     input  logic [N-1:0][WIDTH-1:0] payload,
     output logic [N-1:0]            grant,
+    // index of the entry granted in this cycle, and of the one in the output register
+    output logic [(N > 1 ? $clog2(N) : 1)-1:0] grant_index,
+    output logic [(N > 1 ? $clog2(N) : 1)-1:0] out_index,
 
     output logic             out_valid,
     input  logic             out_ready,
@@ -61,13 +64,10 @@ module lhn_tracker_issue #(
   always_ff @(posedge clk) begin
     if (load) begin
       out_payload <= selected;
+      out_index   <= arb_index;
     end
   end
 
-  // The index is carried in the payload where a port needs it.
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_index;
-  assign unused_index = ^arb_index;
-  // verilator lint_on UNUSEDSIGNAL
+  assign grant_index = arb_index;
 
 endmodule

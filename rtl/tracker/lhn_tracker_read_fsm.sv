@@ -44,6 +44,7 @@ module lhn_tracker_read_fsm
     output logic          send_poison,
     output logic          ack_wait,
     output logic          ack_alone,
+    output logic          block_want,
     output logic          spoil,
     output logic          finished
 );
@@ -173,10 +174,11 @@ module lhn_tracker_read_fsm
   end
 
   // CompAck
+  // A tracker that retires with its wait handed to a line block drops the wait here.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_wait_q <= 1'b0;
-    end else if (start || compack) begin
+    end else if (start || compack || retire) begin
       ack_wait_q <= start && request_needs_compack(op);
     end
   end
@@ -193,6 +195,9 @@ module lhn_tracker_read_fsm
   assign send_state = grant_q;
   assign send_poison = poison_q;
   assign ack_wait = ack_wait_q;
+  // The data or Comp that needs the CompAck may carry a line block's home ID, unless
+  // an owner was asked to forward the line under the tracker's home ID.
+  assign block_want = ack_wait_q && !forward_q;
   assign ack_alone = state_q == READ_CLOSE && ack_wait_q && !(snoop_wait_q || rd_req_q ||
       rd_wait_q || send_req_q || send_wait_q || rsp_req_q || wr_req_q || wr_wait_q);
   assign spoil = spoil_now;

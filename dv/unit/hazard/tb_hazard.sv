@@ -45,6 +45,12 @@ module tb_hazard;
       .ing_alloc_req        (ing_alloc_req),
       .trk_haz_retire       (trk_haz_retire),
       .haz_trk_head         (haz_trk_head),
+      // no tracker passes its line to a line block here
+      .trk_haz_free         (trk_haz_retire),
+      .trk_haz_pass_valid   (1'b0),
+      .trk_haz_pass_block   ('0),
+      .trk_haz_pass_line    ('0),
+      .trk_haz_block_release('0),
       .vic_haz_alloc_valid  (vic_haz_alloc_valid),
       .vic_haz_alloc_index  (vic_haz_alloc_index),
       .vic_haz_alloc_line   (vic_haz_alloc_line),

@@ -1,0 +1,234 @@
+// Line blocks: CompAck waits taken over from retiring trackers.
+// A line block is taken by a read-class tracker when its data or Comp is loaded for
+// output, and that message carries the line block's home ID. While the tracker lives the
+// block is bound to it, and a CompAck with the block's home ID goes to the tracker. When
+// the tracker retires with only its CompAck missing, the block takes over the wait: it
+// keeps the tracker's directory way busy, the hazard unit keeps it as the head of the
+// line, and it frees at the CompAck from the requester or at the watchdog. A tracker that
+// retires otherwise frees its block with it.
+// Two blocks are offered per cycle, the lowest and the highest free one, one for the line
+// send port and one for the response port. A block frees at most once per cycle, so one
+// registered wake-up set serves the replays of its set.
+module lhn_tracker_block
+  import lhn_cfg_pkg::*;
+  import lhn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // offers and takes, 0 for the line send port and 1 for the response port
+    output logic   [1:0] offer_valid,
+    output block_t       offer_index [2],
+    input  logic   [1:0] take,
+    input  trk_t         take_trk    [2],
+
+    // the tracker granted its retire in this cycle, and whether its block takes over
+    input logic   retire_valid,
+    input trk_t   retire_index,
+    input logic   retire_pass,
+    input agent_t retire_src,
+    input logic   retire_way_valid,
+    input set_t   retire_set,
+    input way_t   retire_way,
+
+    // CompAck from the snoop unit, taken here when a waiting block matches it
+    input  logic   compack_valid,
+    input  owner_t compack_owner,
+    input  agent_t compack_agent,
+    output logic   compack_accept,
+
+    // watchdog: one overdue block recovered in a cycle without another recovery
+    input  logic   watchdog_tick,
+    input  logic   recover_allowed,
+    output logic   recover_fire,
+    output block_t recover_index,
+    output agent_t recover_agent,
+
+    // directory ways held by waiting blocks
+    output block_vec_t busy,
+    output set_t       busy_set   [LINE_BLOCKS],
+    output way_t       busy_way   [LINE_BLOCKS],
+
+    // registered: blocks that freed, toward the hazard unit, and the set they free
+    output block_vec_t release_q,
+    output logic       wake_valid_q,
+    output set_t       wake_set_q
+);
+
+  localparam int AGE_W = 2;
+  localparam logic [AGE_W-1:0] AGE_OVERDUE = 2'd2;
+
+  block_vec_t             bound_q;
+  block_vec_t             waiting_q;
+  trk_t                   trk_q       [LINE_BLOCKS];
+  agent_t                 src_q       [LINE_BLOCKS];
+  logic       [AGE_W-1:0] age_q       [LINE_BLOCKS];
+  block_vec_t             way_valid_q;
+  set_t                   set_q       [LINE_BLOCKS];
+  way_t                   way_q       [LINE_BLOCKS];
+
+  block_vec_t             free_vec;
+  block_vec_t             low_onehot;
+  block_vec_t             high_onehot;
+  block_vec_t             high_reversed;
+  block_vec_t             free_reversed;
+  block_t                 low_index;
+  block_t                 high_index_reversed;
+  logic                   low_found;
+  logic                   high_found;
+  block_vec_t             take_onehot [2];
+  block_vec_t             bound_hit;
+  block_vec_t             pass;
+  block_vec_t             ack_hit;
+  block_vec_t             overdue;
+  logic                   overdue_found;
+  block_vec_t             overdue_onehot;
+  block_vec_t             recover_onehot;
+  block_vec_t             release_now;
+  logic                   owner_in_range;
+  block_t                 owner_block;
+
+  if (BLOCK_BASE + LINE_BLOCKS > 2 ** OWNER_W || LINE_BLOCKS < 2 ||
+      2 ** BLOCK_W != LINE_BLOCKS) begin : gen_size_check
+    $error("lhn_tracker_block: %0d line blocks do not fit the home IDs after %0d owners",
+           LINE_BLOCKS, BLOCK_BASE);
+  end
+
+  // Offers
+  assign free_vec = ~(bound_q | waiting_q);
+
+  lhn_ffs #(
+      .N(LINE_BLOCKS)
+  ) u_low_ffs (
+      .in    (free_vec),
+      .found (low_found),
+      .onehot(low_onehot),
+      .index (low_index)
+  );
+
+  for (genvar entry = 0; entry < LINE_BLOCKS; entry++) begin : gen_reverse
+    assign free_reversed[entry] = free_vec[LINE_BLOCKS-1-entry];
+    assign high_onehot[LINE_BLOCKS-1-entry] = high_reversed[entry];
+  end
+
+  lhn_ffs #(
+      .N(LINE_BLOCKS)
+  ) u_high_ffs (
+      .in    (free_reversed),
+      .found (high_found),
+      .onehot(high_reversed),
+      .index (high_index_reversed)
+  );
+
+  assign offer_valid[0] = low_found;
+  assign offer_index[0] = low_index;
+  assign offer_valid[1] = high_found && (low_onehot != high_onehot);
+  assign offer_index[1] = block_t'(LINE_BLOCKS - 1) - high_index_reversed;
+
+  assign take_onehot[0] = take[0] ? low_onehot : '0;
+  assign take_onehot[1] = take[1] ? high_onehot : '0;
+
+  // CompAck for a waiting block. One for a bound block is the tracker's.
+  assign owner_in_range = compack_owner >= OWNER_W'(BLOCK_BASE) &&
+      int'(compack_owner) < BLOCK_BASE + LINE_BLOCKS;
+  assign owner_block = block_t'(compack_owner - OWNER_W'(BLOCK_BASE));
+
+  for (genvar entry = 0; entry < LINE_BLOCKS; entry++) begin : gen_match
+    assign bound_hit[entry] = retire_valid && bound_q[entry] && trk_q[entry] == retire_index;
+    assign pass[entry] = bound_hit[entry] && retire_pass;
+    assign ack_hit[entry] = compack_valid && owner_in_range && owner_block == block_t'(entry) &&
+        waiting_q[entry] && src_q[entry] == compack_agent;
+    assign overdue[entry] = waiting_q[entry] && age_q[entry] == AGE_OVERDUE;
+  end
+
+  assign compack_accept = |ack_hit;
+
+  // Watchdog
+  lhn_ffs #(
+      .N(LINE_BLOCKS)
+  ) u_overdue_ffs (
+      .in    (overdue),
+      .found (overdue_found),
+      .onehot(overdue_onehot),
+      .index (recover_index)
+  );
+
+  assign recover_fire   = overdue_found && recover_allowed && !compack_accept;
+  assign recover_onehot = recover_fire ? overdue_onehot : '0;
+  assign release_now    = ack_hit | recover_onehot;
+
+  always_comb begin
+    recover_agent = '0;
+    for (int entry = 0; entry < LINE_BLOCKS; entry++) begin
+      recover_agent |= overdue_onehot[entry] ? src_q[entry] : '0;
+    end
+  end
+
+  // State
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_q   <= '0;
+      waiting_q <= '0;
+    end else begin
+      bound_q   <= (bound_q & ~bound_hit) | take_onehot[0] | take_onehot[1];
+      waiting_q <= (waiting_q & ~release_now) | pass;
+    end
+  end
+
+  for (genvar entry = 0; entry < LINE_BLOCKS; entry++) begin : gen_entry
+    always_ff @(posedge clk) begin
+      if (take_onehot[0][entry]) begin
+        trk_q[entry] <= take_trk[0];
+      end else if (take_onehot[1][entry]) begin
+        trk_q[entry] <= take_trk[1];
+      end
+      if (pass[entry]) begin
+        src_q[entry]       <= retire_src;
+        set_q[entry]       <= retire_set;
+        way_q[entry]       <= retire_way;
+        way_valid_q[entry] <= retire_way_valid;
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        age_q[entry] <= '0;
+      end else if (!waiting_q[entry] || release_now[entry]) begin
+        age_q[entry] <= '0;
+      end else if (watchdog_tick && age_q[entry] != AGE_OVERDUE) begin
+        age_q[entry] <= age_q[entry] + AGE_W'(1);
+      end
+    end
+
+    assign busy[entry]     = waiting_q[entry] && way_valid_q[entry];
+    assign busy_set[entry] = set_q[entry];
+    assign busy_way[entry] = way_q[entry];
+  end
+
+  // Releases
+  set_t release_set;
+
+  always_comb begin
+    release_set = '0;
+    for (int entry = 0; entry < LINE_BLOCKS; entry++) begin
+      release_set |= release_now[entry] ? set_q[entry] : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q    <= '0;
+      wake_valid_q <= 1'b0;
+    end else begin
+      release_q    <= release_now;
+      wake_valid_q <= |(release_now & way_valid_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|release_now) begin
+      wake_set_q <= release_set;
+    end
+  end
+
+endmodule
