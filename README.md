@@ -39,7 +39,9 @@ atomic line cache, and reaches memory over AXI4. The interface is specified in
 
 - Ingress with parity checks, retry and round-robin credit grants with the writeback
   reserve, per-line wait chains with steering of atomics to the atomic line cache.
-- The 64-entry tracker table with every flow of the request table, atomics included.
+- The 64-entry tracker table with every flow of the request table, atomics included, and
+  16 line blocks that wait for CompAcks in place of retiring trackers and keep their line
+  blocked until then.
 - The four-bank directory pipeline with bypass, SECDED and pLRU, victim choice, the
   eight-entry victim buffer and engine, and the broadcast-set table with its clear path.
 - The snoop fan-out and collector with programmable timeouts, up to three resends and
@@ -75,7 +77,7 @@ Each figure was measured by the make target named beside it, on lhn36.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| random traffic, 32 requesters, 40-cycle memory, requests that get their line from the home | at least 0.45 line requests per cycle | 0.444 line requests per cycle, 0.444 data-out lines per cycle, 5,060 victims (missed) | `make test` (`random_throughput`) |
+| random traffic, 32 requesters, 40-cycle memory, requests that get their line from the home | at least 0.45 line requests per cycle | 0.446 line requests per cycle, 0.446 data-out lines per cycle, 5,046 victims (missed; 0.444 before line blocks) | `make test` (`random_throughput`) |
 | single-bit RAM flips, one per 1,000 reads | no mismatch, under 5% throughput loss | no mismatch, 0.449 with flips against 0.448 without | `make test` (`random_flips`) |
 | same-set burst of directory hits | one lookup per cycle | 1.000 lookups per cycle | `make test` (`dir_same_set_burst` in `test-dir`) |
 | 32 requesters on one fetch-add line, integer | an atomic every two cycles | 1.000 atomics per cycle | `make test` (`atomic_hot_int`) |
@@ -95,7 +97,7 @@ exists but is not part of CI), and layout (`make pnr` is not written).
 | issue | reason |
 | --- | --- |
 | Timing is not met for the complete design | `make synth` gives -205.3 ps before layout and +13.9 ps by the layout estimate on this tree. Six synthesis runs with RTL changes between them moved the worst path several times. The request register no longer reaches the line cache (a new request that finds its line cached is checked again from its registered line), the APB write address is decoded in the setup phase, the FP adders are rebalanced over their three stages with carry-tree adders, the snoop unit finds each owner's silent agent ahead of its expiry grant, and the head atomic's operation fields are registered with its operand. The worst paths now run from the tracker's taken-set register into its lookup register (-205.3 ps) and from the directory's initialization flag into its RAM macro enables (-164.2 ps). Earlier runs also showed the head candidate's fire decision, a pick over 64 trackers, into the FP64 adder's first-stage enables (-355.4 ps on the tree before the last line cache change), and the hazard unit's line cache pick into the operation queue (-20.0 ps after three changes). Two runs on trees that differed by one shortened path gave -93.5 ps and -355.4 ps, so the figure moves by well over 100 ps between runs, and most of the loss before layout is on nets with a fan-out above 50. Layout has not been run. |
-| Random throughput below target | `random_throughput` measures 0.444 line requests with data from the home per cycle against 0.45, on a footprint that overfills its directory sets. With four entries, the ingress queue of retries and grants toward the response channel was full in about 10% of cycles and refused the request port (0.429). With eight it stays open, and the read-class trackers are then all busy. The line-buffer read port (sends stalled in 4% of cycles), the victim buffer (full in 2% of cycles), replays (0.02 per cycle) and memory IDs (no read waited on a write) were measured on a profiling build and are not limits, and a 30-cycle memory model gave no gain. |
+| Random throughput below target | `random_throughput` measures 0.446 line requests with data from the home per cycle against 0.45, on a footprint that overfills its directory sets. The test prints a tracker-lifetime profile (`dv/tb/tracker_profile.cpp`). Before line blocks a read-class tracker lived 117.8 cycles on average (p99 217): 22.3 from its lookup to its memory read issue (p99 48) and 77.7 from issue to the last memory beat (p99 175), 85% of tracker occupancy between them, and 11.9 from its data send to its release, of which only the last few cycles are the CompAck alone because the tracker already waits for its line to leave the line buffer. Line blocks (interface specification, Line blocks) took that wait off 5,702 of 9,130 trackers (send to release 8.4 cycles) and gave 0.446. The trackers now spend 24.8 cycles waiting for a read slot and 77.4 in memory: 32 reads are outstanding most of the time, yet the read data channel carries only about 0.89 beats per cycle, which points at R beats held back when a data-in beat holds their line-buffer bank (not measured). With four entries, the ingress queue of retries and grants toward the response channel was full in about 10% of cycles and refused the request port (0.429). With eight it stays open, and the read-class trackers are then all busy. The line-buffer read port (sends stalled in 4% of cycles), the victim buffer (full in 2% of cycles), replays (0.02 per cycle) and memory IDs (no read waited on a write) were measured on a profiling build and are not limits, and a 30-cycle memory model gave no gain. |
 | The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, and 5 and 7 after the last recall answer, against the architecture's 3 and 5. The operation starts from the candidate register one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read (7 cycles after acceptance instead of 9) makes up the difference. Feeding the ALU from the beat registers themselves would save the cycle but puts a word select in front of the ALU's adder. |
 | Two mutant rows are waived | Victim rows 35 and 36 survive their tests and are waived in `dv/mutants/waivers.tsv` with their reasons, because their faults change only orders that the specification leaves free (victim writes against tracker writes at the memory write port, and the retire order of victim entries that finish in the same cycle). Rows 2, 7, 10, 11, 12, 20, 27 and 28 left the table because their lines are gone. The hazard unit got two new rows (43 and 44), both killed. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 18 tests (its row, presence-format with R-3, random, atomic, victim and quarantine tests), and the layout build 15, on Verilator only. |
