@@ -685,6 +685,9 @@ void HomeModel::free_line_block(Txn& txn) {
 
 void HomeModel::bind_home_id(Txn& txn, int home_id, const char* where, uint64_t cycle) {
     if (bind_line_block(txn, home_id, where)) return;
+    if (txn.block_owed)
+        report_.error("%s of %s carries home ID %d, which went to another request before it "
+                      "left", where, name(txn).c_str(), home_id);
     const bool in_range = txn.victim ? home_id >= TRACKERS && home_id < OWNERS
                                      : home_id >= 0 && home_id < TRACKERS;
     if (txn.home_id < 0 && only_completion_missing(txn) && txn.snooped.empty()) {
@@ -712,7 +715,13 @@ void HomeModel::bind_home_id(Txn& txn, int home_id, const char* where, uint64_t 
         if (it != by_home_id_.end() && it->second != &txn) {
             Txn* holder = it->second;
             LineRec& holder_line = rec(holder->line);
-            if (only_completion_missing(*holder) && !holder_line.order.empty() &&
+            if (!holder->victim && holder->needs_compack && !holder->completed &&
+                holder->kind != K_FORWARD && answers_done(*holder)) {
+                // the holder's tracker retired with its data or Comp still queued in the
+                // home, so that message must carry a line block's home ID
+                holder->block_owed = true;
+                by_home_id_.erase(it);
+            } else if (only_completion_missing(*holder) && !holder_line.order.empty() &&
                 holder_line.order.front() == holder) {
                 // the holder finished and its completion is still queued in the home
                 holder->retired_early = true;

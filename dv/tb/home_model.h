@@ -216,6 +216,7 @@ private:
         int home_id = -1;
         uint64_t bind_cycle = 0;
         int block_id = -1;  // line block that waits for the CompAck, or -1
+        bool block_owed = false;  // its tracker's home ID was reused before its completion
 
         bool completed = false;
         uint64_t completion_cycle = 0;
