@@ -825,7 +825,9 @@ A tracker retires once its last message has been handed to the output arbitratio
 not when it leaves the port, and its home ID can then be given to a new request. This
 is safe because every message that an agent answers (data or Comp that needs a
 CompAck, CompDBID, DBID) keeps the home ID it carries (a tracker's or a line block's)
-until the answer arrives. A Comp that needs
+until the answer arrives. A line counts as handed over once both of its beats have
+been read from the line buffer into the data-out queue, so a tracker's line buffer
+holds nothing that still has to leave when the tracker retires. A Comp that needs
 no answer, or a non-coherent read's data, may therefore still be on its way while its
 home ID already serves the next request, and an agent must not use the home ID of
 such a message. For the same reason, messages of two transactions on one line can
@@ -1007,7 +1009,9 @@ The watchdog bounds the waits that no timeout covers. It counts in periods of
 ``WATCHDOG`` cycles, and a tracker or held credit is overdue when a wait started
 before the last period boundary is still going at the next one. An overdue wait is
 therefore acted on between ``WATCHDOG`` and 2 x ``WATCHDOG`` + 16 cycles after it
-began. A ``WATCHDOG`` of 0 disables it.
+began, when at most 16 waits are overdue at one boundary. One wait is recovered per
+cycle, so each further overdue wait of the same boundary can add one cycle. A
+``WATCHDOG`` of 0 disables it.
 
 .. list-table::
    :header-rows: 1
@@ -1236,7 +1240,10 @@ blocked from the cycle its tracker retires until the cycle after the CompAck wit
 home ID from the requester is taken, or until the watchdog recovers its wait. A
 request for the line that was accepted behind the tracker, or that is accepted while
 the line block is active, waits behind it in the line's chain in acceptance order, and
-the first of them starts (looks up) only after the line block frees. A later request
+the first of them starts (looks up) only after the line block frees. This holds for a
+request that neither looks up nor touches the line as well (an atomic with ``amo_op``
+13 to 15 or a misaligned address), so the request behind it starts after the CompAck
+too. A later request
 therefore never looks up, snoops the requester or reads memory for the line before
 that CompAck. A line block's way is busy, so no victim is chosen from it, and when the
 line block frees, lookups replayed for busy ways in its set look up again, as when a
@@ -1513,7 +1520,8 @@ an eviction.
 
 An atomic with ``amo_op`` 13 to 15 or a misaligned address neither flushes a cached
 line nor enters the operation queue. It is answered once every request ahead of it on
-the line has retired or moved into the operation queue, so its answer can leave before
+the line has retired or moved into the operation queue and any line block ahead of it
+has freed, so its answer can leave before
 the answers of queued operations ahead of it.
 
 Reset
@@ -1844,7 +1852,7 @@ transfer, memory response or RAM read that caused them.
    * - 23
      - 0x15C
      - ``WATCHDOG_COUNT``
-     - tracker completed by the watchdog
+     - tracker or line block completed by the watchdog, one per recovery
    * - 24
      - 0x160
      - ``CREDIT_RECLAIM_COUNT``

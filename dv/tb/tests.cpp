@@ -1172,10 +1172,59 @@ void test_random_flips(Env& env) {
     print_stats(env);
 }
 
+// A ReadUnique's CompAck is held while an unsupported atomic and another ReadUnique
+// queue on its line. Whether the line block or the tracker waits for the CompAck, the
+// atomic must not be answered, and the second ReadUnique must not forward to the first
+// requester, before that CompAck is sent.
+void test_line_block_holds_line(Env& env) {
+    Lines lines;
+    lines.base_set = 700;
+    for (int round = 0; round < 4; ++round) {
+        const uint64_t line = lines.fresh();
+        const int first = 1 + round, second = 10 + round, third = 20 + round;
+        Agent& holder = env.agent(first);
+        holder.ack_delay_min = holder.ack_delay_max = 200 + 40 * round;
+        const int read = start(env, first, REQ_READ_UNIQUE, line);
+        env.run_until([&] { return holder.request(read).got_data; }, 4000,
+                      "the first ReadUnique's data");
+        holder.ack_delay_min = 0;
+        holder.ack_delay_max = 2;
+
+        const int unsupported = start(env, second, REQ_ATOMIC, line,
+                                      steps::amo(13 + round % 3, true, round % 2, 0, 1));
+        const int taker = start(env, third, REQ_READ_UNIQUE, line);
+        const size_t snoops_before = holder.snoops_seen.size();
+        uint64_t snoop_cycle = 0;
+        env.run_until(
+            [&] {
+                if (!snoop_cycle && holder.snoops_seen.size() > snoops_before)
+                    snoop_cycle = env.now;
+                return env.agent(second).done(unsupported) && env.agent(third).done(taker);
+            },
+            6000, "the atomic and the second ReadUnique");
+
+        const uint64_t ack_cycle = holder.request(read).done_cycle;
+        const auto& atomic = env.agent(second).request(unsupported);
+        check(env, atomic.status == STATUS_ERROR, "round %d: the unsupported atomic completed "
+              "with status %d", round, atomic.status);
+        check(env, atomic.done_cycle > ack_cycle, "round %d: the unsupported atomic was "
+              "answered at cycle %llu, before the CompAck ahead of it left at %llu", round,
+              static_cast<unsigned long long>(atomic.done_cycle),
+              static_cast<unsigned long long>(ack_cycle));
+        check(env, snoop_cycle > ack_cycle, "round %d: the first requester was snooped at "
+              "cycle %llu, before its CompAck left at %llu", round,
+              static_cast<unsigned long long>(snoop_cycle),
+              static_cast<unsigned long long>(ack_cycle));
+        expect_state(env, first, line, State::I);
+        expect_state(env, third, line, State::E);
+    }
+}
+
 std::vector<TestCase> build_registry() {
     std::vector<TestCase> list = {
         {"reset_init", 1, 20000, test_reset_init},
         {"rows_read_shared", 1, 20000, test_rows_read_shared},
+        {"line_block_holds_line", 1, 40000, test_line_block_holds_line},
         {"rows_read_unique", 1, 20000, test_rows_read_unique},
         {"rows_clean_unique", 1, 20000, test_rows_clean_unique},
         {"rows_writeback", 1, 20000, test_rows_writeback},
