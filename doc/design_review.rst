@@ -3,7 +3,10 @@ Design review
 
 The architecture was reviewed before design work by reviewers who saw only the
 requirements and the plan. They worked concrete cases through it and reported faults
-they could show. A second review of the plan added the cases marked R. Each fault
+they could show. A second review of the plan added the cases marked R. The line blocks, which
+took the CompAck wait out of the trackers after the first release was built, were
+reviewed the same way against the requirements and the specification, and their cases
+are marked LB. Each fault
 below was fixed in the plan or in the specification, and the last column names the
 test or run that covers it, or says plainly that none is written yet.
 
@@ -161,3 +164,47 @@ test or run that covers it, or says plainly that none is written yet.
      - A line with a poisoned beat is never installed, and its merged bytes are
        written to memory with their poison before the tracker retires.
      - ``r6_poisoned_line_not_installed``
+   * - LB-1
+     - An unsupported atomic queued behind a line block was answered as soon as the
+       tracker ahead of it retired, so the ReadUnique behind the atomic could forward
+       to the first requester before that requester's CompAck.
+     - high
+     - A request that neither looks up nor touches the line also waits for the line
+       block. The hazard chain already linked it behind the block, and the
+       specification now says so.
+     - ``line_block_holds_line``
+   * - LB-2
+     - A tracker that retires while its line still waits for data-out credits frees
+       its line buffer, so another request's data could be sent in its place.
+     - high
+     - None needed in the design, because the line is read into the data-out queue
+       before the tracker counts it as handed over. The specification now states it.
+     - ``random_throughput``, ``random_throughput_uniform`` and ``fabric_backpressure``
+       run line blocks with data-out credits withheld and checked by the home model
+   * - LB-3
+     - A requester quarantined while its line block waits never sends its CompAck, so
+       the line stays blocked until the watchdog, or for good with the watchdog off.
+     - medium
+     - None yet. The watchdog recovers the line block as it recovered a tracker's
+       CompAck wait before line blocks. Listed in the README's known issues.
+     - none
+   * - LB-4
+     - After a watchdog recovery and a release of the requester, a stale CompAck can
+       free the same line block when it has been taken again for the same agent.
+     - low
+     - None. Tracker home IDs have the same exposure, and the agent protocol forbids
+       the stale CompAck. Listed in the README's known issues.
+     - none
+   * - LB-5
+     - The watchdog's bound of 2 x ``WATCHDOG`` + 16 cycles cannot hold when more
+       waits are overdue at one boundary than it recovers in 16 cycles.
+     - low
+     - The specification gives the bound for up to 16 overdue waits and one more cycle
+       for each further one.
+     - none: no test has more than 16 waits overdue at one boundary
+   * - LB-6
+     - ``WATCHDOG_COUNT`` did not say whether a line block's recovery counts.
+     - low
+     - It counts one per recovery of a tracker or a line block.
+     - none: no test lets the watchdog recover a CompAck wait, and the home model does
+       not predict that recovery
