@@ -40,6 +40,7 @@ include dv/unit/ingress/ingress_tests.mk
 include dv/unit/hazard/hazard_tests.mk
 include dv/unit/amo_alu/amo_alu_tests.mk
 include dv/tb/tb.mk
+include dv/coverage/coverage.mk
 include model/model.mk
 include syn/synth.mk
 

@@ -8,7 +8,8 @@ TB_DEFINE_layout := LHN_BUILD_LAYOUT
 TB_SRCS_lhn128 := $(TB_SRCS) $(TB_DIR)/tests_lhn128.cpp $(TB_DIR)/tests_lhn128_pending.cpp
 TB_SRCS_layout := $(TB_SRCS) $(TB_DIR)/tests_layout.cpp
 
-.PHONY: $(addprefix test-top-,$(TB_BUILD_NAMES)) $(addprefix test-top-sim-,$(TB_BUILD_NAMES))
+.PHONY: $(addprefix test-top-,$(TB_BUILD_NAMES)) $(addprefix test-top-sim-,$(TB_BUILD_NAMES)) \
+  $(addprefix test-top-cov-,$(TB_BUILD_NAMES))
 
 # The lhn36 options with the build's file list swapped in and its define added.
 # $(1) is the build name.
@@ -28,6 +29,18 @@ $(TB_BUILD)/$(1)/sim_obj/Vlhn_top: $(TB_DEPS) $$(TB_SRCS_$(1)) $(TB_DIR)/builds.
 
 test-top-sim-$(1): $(TB_BUILD)/$(1)/sim_obj/Vlhn_top
 	$(TB_RUN) --bin $$< --logs $(TB_BUILD)/$(1)/sim_logs
+
+$(TB_BUILD)/$(1)/cov_obj/Vlhn_top: $(TB_DEPS) $$(TB_SRCS_$(1)) $(TB_DIR)/builds.mk
+	mkdir -p $(TB_BUILD)/$(1)/cov_obj
+	$(VERILATOR) $(subst -f $(TB_FILELIST),-f $(TB_FILELIST_$(1)),$(TB_VFLAGS)) $(TB_COV_VFLAGS) \
+	  -CFLAGS -D$(TB_DEFINE_$(1)) --Mdir $(TB_BUILD)/$(1)/cov_obj $$(abspath $$(TB_SRCS_$(1)))
+
+# the suite with line and branch counters, one coverage file per test
+test-top-cov-$(1): $(TB_BUILD)/$(1)/cov_obj/Vlhn_top
+	rm -rf $(TB_BUILD)/$(1)/cov
+	mkdir -p $(TB_BUILD)/$(1)/cov
+	$(TB_RUN) --timeout $(TB_COV_TIMEOUT) --bin $$< --logs $(TB_BUILD)/$(1)/logs \
+	  +verilator+coverage+file+$(abspath $(TB_BUILD))/$(1)/cov/{name}.dat
 endef
 
 $(foreach build,$(TB_BUILD_NAMES),$(eval $(call TB_BUILD_RULES,$(build))))

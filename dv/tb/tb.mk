@@ -34,7 +34,7 @@ TB_RUN := python3 $(TB_DIR)/run_tests.py --jobs $(TB_JOBS) --known $(TB_DIR)/kno
 TB_FP_LOG = +fp_log=$(abspath $(1))/{name}.fp
 TB_FP_CHECK := python3 $(TB_DIR)/fp_check.py --known $(TB_DIR)/known_failures.txt
 
-.PHONY: test-top test-top-sim coverage-top test-fp
+.PHONY: test-top test-top-sim test-top-cov test-fp test-fp-cov
 
 $(TB_BUILD)/obj/Vlhn_top: $(TB_DEPS)
 	mkdir -p $(TB_BUILD)/obj
@@ -44,11 +44,13 @@ $(TB_BUILD)/sim_obj/Vlhn_top: $(TB_DEPS)
 	mkdir -p $(TB_BUILD)/sim_obj
 	$(SIM_VERILATE) $(TB_VFLAGS) --Mdir $(TB_BUILD)/sim_obj $(abspath $(TB_SRCS))
 
-# the coverage counters make a few generated functions too large to optimize in time
+# Line and branch counters only. They make a few generated functions too large to
+# optimize in time, so the coverage builds compile without optimization.
+TB_COV_VFLAGS := --coverage-line -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+
 $(TB_BUILD)/cov_obj/Vlhn_top: $(TB_DEPS)
 	mkdir -p $(TB_BUILD)/cov_obj
-	$(VERILATOR) $(TB_VFLAGS) --coverage -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
-	  --Mdir $(TB_BUILD)/cov_obj $(abspath $(TB_SRCS))
+	$(VERILATOR) $(TB_VFLAGS) $(TB_COV_VFLAGS) --Mdir $(TB_BUILD)/cov_obj $(abspath $(TB_SRCS))
 
 test-top: $(TB_BUILD)/obj/Vlhn_top
 	$(TB_RUN) --bin $< --logs $(TB_BUILD)/logs $(call TB_FP_LOG,$(TB_BUILD)/logs)
@@ -60,16 +62,18 @@ test-fp:
 test-top-sim: $(TB_BUILD)/sim_obj/Vlhn_top
 	$(TB_RUN) --bin $< --logs $(TB_BUILD)/sim_logs
 
-# one coverage file per test, merged into coverage.dat
-coverage-top: $(TB_BUILD)/cov_obj/Vlhn_top
+# The suite with line and branch counters, one coverage file per test. It runs at -O0,
+# so a test gets a longer wall-clock limit than in test-top.
+TB_COV_TIMEOUT ?= 3600
+
+test-top-cov: $(TB_BUILD)/cov_obj/Vlhn_top
 	rm -rf $(TB_BUILD)/cov
 	mkdir -p $(TB_BUILD)/cov
-	-$(TB_RUN) --bin $< --logs $(TB_BUILD)/cov_logs \
-	  +verilator+coverage+file+$(abspath $(TB_BUILD))/cov/{name}.dat
-	$(VERILATOR_COVERAGE) --write $(TB_BUILD)/coverage.dat $(TB_BUILD)/cov/*.dat
-	$(VERILATOR_COVERAGE) --report summary $(TB_BUILD)/coverage.dat \
-	  | tee $(TB_BUILD)/coverage_summary.txt
-	$(VERILATOR_COVERAGE) --annotate $(TB_BUILD)/coverage_annotated --annotate-min 1 \
-	  $(TB_BUILD)/coverage.dat >/dev/null
+	$(TB_RUN) --timeout $(TB_COV_TIMEOUT) --bin $< --logs $(TB_BUILD)/logs \
+	  $(call TB_FP_LOG,$(TB_BUILD)/logs) +verilator+coverage+file+$(abspath $(TB_BUILD))/cov/{name}.dat
+
+# the FP records of the last test-top-cov run
+test-fp-cov:
+	$(TB_FP_CHECK) --bin $(TB_BUILD)/cov_obj/Vlhn_top --logs $(TB_BUILD)/logs
 
 include $(TB_DIR)/builds.mk

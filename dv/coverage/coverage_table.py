@@ -1,0 +1,235 @@
+#!/usr/bin/env python3
+"""Merges Verilator coverage files and prints line and branch coverage of rtl/ per unit."""
+
+import argparse
+import collections
+import pathlib
+import re
+import subprocess
+import sys
+
+UNITS = ["common", "dir", "ingress", "hazard", "tracker", "victim", "snoop", "linebuf",
+         "amo", "alc", "axi", "ras", "egress", "lhn_top"]
+TARGET = 90.0
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def fail(message):
+    print(f"coverage: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+def rtl_path(name, root):
+    # unit benches name their sources from their own folder, so cut at the last rtl/
+    parts = pathlib.PurePosixPath(name).parts
+    for index in range(len(parts) - 1, -1, -1):
+        if parts[index] == "rtl":
+            relative = pathlib.PurePosixPath(*parts[index:])
+            if (root / relative).is_file():
+                return str(relative)
+    return None
+
+
+def unit_of(path):
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 else pathlib.PurePosixPath(path).stem
+
+
+def suite_files(suite):
+    binary, _, folder = suite.partition("=")
+    try:
+        listing = subprocess.run([binary, "+list"], capture_output=True, text=True, check=True)
+    except (OSError, subprocess.CalledProcessError) as error:
+        fail(f"cannot list the tests of {binary}: {error}")
+    names = listing.stdout.split()
+    if not names:
+        fail(f"{binary} lists no tests")
+    return [str(pathlib.Path(folder) / f"{name}.dat") for name in names]
+
+
+def merge(inputs, merged, tool):
+    for name in inputs:
+        path = pathlib.Path(name)
+        if not path.is_file() or path.stat().st_size == 0:
+            fail(f"coverage file {name} is missing or empty")
+    merged.parent.mkdir(parents=True, exist_ok=True)
+    result = subprocess.run([tool, "--write", str(merged), *inputs], capture_output=True,
+                            text=True, check=False)
+    if result.returncode != 0 or not merged.is_file():
+        fail(f"{tool} could not merge the coverage files: {result.stderr.strip()}")
+
+
+def read_points(merged, root):
+    """Line and branch points of rtl/, summed over instances."""
+    lines = collections.defaultdict(int)
+    branches = collections.defaultdict(int)
+    content = merged.read_text(errors="replace").splitlines()
+    if not content or not content[0].startswith("# SystemC::Coverage-"):
+        fail(f"{merged} has no coverage header")
+    for number, text in enumerate(content[1:], 2):
+        match = POINT.match(text)
+        if not match:
+            fail(f"{merged}:{number} does not parse")
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        if not {"f", "l", "page"} <= fields.keys():
+            fail(f"{merged}:{number} lacks a file, line or page field")
+        path = rtl_path(fields["f"], root)
+        kind = fields["page"].split("/", 1)[0]
+        if path is None or kind not in ("v_line", "v_branch"):
+            continue
+        count = int(match.group(2))
+        if kind == "v_branch":
+            key = (path, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
+            branches[key] += count
+            continue
+        # a block point counts on every source line it spans
+        span = fields.get("S") or fields["l"]
+        for item in span.split(","):
+            first, _, last = item.partition("-")
+            for line in range(int(first), int(last or first) + 1):
+                key = (path, line, fields.get("n", ""), fields.get("o", ""), fields["l"])
+                lines[key] += count
+    return lines, branches
+
+
+def source_text(root, path, line, cache):
+    if path not in cache:
+        cache[path] = (root / path).read_text(errors="replace").splitlines()
+    text = cache[path]
+    return text[line - 1].strip() if 0 < line <= len(text) else ""
+
+
+def read_exclusions(name):
+    rows = []
+    for number, text in enumerate(pathlib.Path(name).read_text().splitlines(), 1):
+        if not text.strip() or text.startswith("#"):
+            continue
+        fields = text.split("\t")
+        if (len(fields) != 5 or fields[1] not in ("line", "branch") or not fields[2].isdigit()
+                or not fields[3].strip() or not fields[4].strip()):
+            fail(f"{name}:{number} does not parse (file, kind, count, source text, reason)")
+        rows.append({"where": f"{name}:{number}", "file": fields[0], "kind": fields[1],
+                     "count": int(fields[2]), "text": fields[3].strip()})
+    return rows
+
+
+def exclude(rows, points, kind, root, cache):
+    """Drops the points an exclusion row names, matched by file and source text."""
+    excluded = set()
+    for row in rows:
+        if row["kind"] != kind:
+            continue
+        if not (root / row["file"]).is_file():
+            fail(f"{row['where']} names {row['file']}, which does not exist")
+        matched = {key for key in points if key[0] == row["file"]
+                   and source_text(root, key[0], key[1], cache) == row["text"]}
+        if len(matched) != row["count"]:
+            fail(f"{row['where']} expects {row['count']} {kind} points, found {len(matched)}")
+        hit = [key for key in matched if points[key] > 0]
+        if hit:
+            fail(f"{row['where']} excludes a {kind} that was hit ({hit[0][0]}:{hit[0][1]})")
+        excluded |= matched
+    return excluded
+
+
+def lines_of(points):
+    """Source lines, each hit only when every block point spanning it was hit."""
+    lines = {}
+    for key, count in points.items():
+        line = key[:2]
+        lines[line] = lines.get(line, True) and count > 0
+    return lines
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--root", default=".")
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--merged", required=True)
+    parser.add_argument("--annotate", help="folder for verilator_coverage --annotate")
+    parser.add_argument("--missed", help="file listing every missed line and branch")
+    parser.add_argument("--tool", default="verilator_coverage")
+    parser.add_argument("--suite", action="append", default=[],
+                        help="BINARY=FOLDER, one coverage file per listed test")
+    parser.add_argument("inputs", nargs="*")
+    args = parser.parse_args()
+    root = pathlib.Path(args.root).resolve()
+    merged = pathlib.Path(args.merged)
+
+    inputs = list(args.inputs)
+    for suite in args.suite:
+        inputs += suite_files(suite)
+    if not inputs:
+        fail("no coverage files given")
+    merge(inputs, merged, args.tool)
+    if args.annotate:
+        subprocess.run([args.tool, "--annotate", args.annotate, "--annotate-min", "1",
+                        str(merged)], capture_output=True, check=True)
+    line_points, branch_points = read_points(merged, root)
+    rows = read_exclusions(args.exclusions)
+    cache = {}
+    excluded_lines = exclude(rows, line_points, "line", root, cache)
+    excluded_branches = exclude(rows, branch_points, "branch", root, cache)
+    excluded_line_set = {key[:2] for key in excluded_lines}
+
+    table = {unit: [0, 0, 0, 0, 0, 0] for unit in UNITS}
+    missed = []
+    for (path, line), hit in sorted(lines_of(line_points).items()):
+        unit = unit_of(path)
+        if unit not in table:
+            fail(f"{path} is in no unit of the table")
+        if (path, line) in excluded_line_set:
+            table[unit][4] += 1
+            continue
+        table[unit][0] += hit
+        table[unit][1] += 1
+        if not hit:
+            missed.append(f"{path}:{line} line {source_text(root, path, line, cache)}")
+    for key, count in sorted(branch_points.items()):
+        unit = unit_of(key[0])
+        if unit not in table:
+            fail(f"{key[0]} is in no unit of the table")
+        if key in excluded_branches:
+            table[unit][5] += 1
+            continue
+        table[unit][2] += count > 0
+        table[unit][3] += 1
+        if not count:
+            missed.append(f"{key[0]}:{key[1]} branch {key[3]} "
+                          f"{source_text(root, key[0], key[1], cache)}")
+    if args.missed:
+        pathlib.Path(args.missed).write_text("".join(item + "\n" for item in missed))
+
+    for unit in UNITS:
+        if table[unit][1] == 0 or table[unit][3] == 0:
+            fail(f"unit {unit} has no line or branch points")
+    print(f"{'unit':<10} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'excluded':>9}")
+    total = [0] * 6
+    results = []
+    for unit in UNITS + ["design"]:
+        counts = table.get(unit, total)
+        if unit != "design":
+            total = [a + b for a, b in zip(total, counts)]
+        line_pct = percent(counts[0], counts[1])
+        branch_pct = percent(counts[2], counts[3])
+        print(f"{unit:<10} {counts[0]:>6}/{counts[1]:<6} {line_pct:>6.1f} "
+              f"{counts[2]:>6}/{counts[3]:<6} {branch_pct:>6.1f} {counts[4]:>4}/{counts[5]:<4}")
+        results.append((unit, line_pct, branch_pct))
+
+    status = 0
+    for unit, line_pct, branch_pct in results:
+        if line_pct >= TARGET and branch_pct >= TARGET:
+            print(f"PASS coverage.{unit}")
+        else:
+            print(f"FAIL coverage.{unit} (lines {line_pct:.1f}%, branches {branch_pct:.1f}%, "
+                  f"target {TARGET:.0f}% of each)")
+            status = 1
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())
