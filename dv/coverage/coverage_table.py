@@ -60,8 +60,9 @@ def merge(inputs, merged, tool):
 
 
 def read_points(merged, root):
-    """Line and branch points of rtl/, summed over instances."""
-    lines = collections.defaultdict(int)
+    """Block and branch points of rtl/, summed over instances. A block point keeps the
+    source lines it spans."""
+    blocks = {}
     branches = collections.defaultdict(int)
     content = merged.read_text(errors="replace").splitlines()
     if not content or not content[0].startswith("# SystemC::Coverage-"):
@@ -71,25 +72,26 @@ def read_points(merged, root):
         if not match:
             fail(f"{merged}:{number} does not parse")
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-        if not {"f", "l", "page"} <= fields.keys():
+        if not {"f", "l", "page"} <= fields.keys() or not fields["l"].isdigit():
             fail(f"{merged}:{number} lacks a file, line or page field")
         path = rtl_path(fields["f"], root)
         kind = fields["page"].split("/", 1)[0]
         if path is None or kind not in ("v_line", "v_branch"):
             continue
+        key = (path, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
         count = int(match.group(2))
         if kind == "v_branch":
-            key = (path, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
             branches[key] += count
             continue
-        # a block point counts on every source line it spans
-        span = fields.get("S") or fields["l"]
-        for item in span.split(","):
+        span = set()
+        for item in (fields.get("S") or fields["l"]).split(","):
             first, _, last = item.partition("-")
-            for line in range(int(first), int(last or first) + 1):
-                key = (path, line, fields.get("n", ""), fields.get("o", ""), fields["l"])
-                lines[key] += count
-    return lines, branches
+            if not first.isdigit() or not (last or first).isdigit():
+                fail(f"{merged}:{number} has a line span that does not parse")
+            span.update(range(int(first), int(last or first) + 1))
+        total, lines = blocks.get(key, (0, set()))
+        blocks[key] = (total + count, lines | span)
+    return blocks, branches
 
 
 def source_text(root, path, line, cache):
@@ -105,39 +107,44 @@ def read_exclusions(name):
         if not text.strip() or text.startswith("#"):
             continue
         fields = text.split("\t")
-        if (len(fields) != 5 or fields[1] not in ("line", "branch") or not fields[2].isdigit()
-                or not fields[3].strip() or not fields[4].strip()):
+        if (len(fields) != 5 or not re.fullmatch(r"line|branch [a-z_]+", fields[1])
+                or not fields[2].isdigit() or not fields[3].strip() or not fields[4].strip()):
             fail(f"{name}:{number} does not parse (file, kind, count, source text, reason)")
         rows.append({"where": f"{name}:{number}", "file": fields[0], "kind": fields[1],
                      "count": int(fields[2]), "text": fields[3].strip()})
     return rows
 
 
+def hits(value):
+    return value[0] if isinstance(value, tuple) else value
+
+
 def exclude(rows, points, kind, root, cache):
     """Drops the points an exclusion row names, matched by file and source text."""
     excluded = set()
     for row in rows:
-        if row["kind"] != kind:
+        row_kind, _, arm = row["kind"].partition(" ")
+        if row_kind != kind:
             continue
         if not (root / row["file"]).is_file():
             fail(f"{row['where']} names {row['file']}, which does not exist")
-        matched = {key for key in points if key[0] == row["file"]
+        matched = {key for key in points if key[0] == row["file"] and (not arm or key[3] == arm)
                    and source_text(root, key[0], key[1], cache) == row["text"]}
         if len(matched) != row["count"]:
             fail(f"{row['where']} expects {row['count']} {kind} points, found {len(matched)}")
-        hit = [key for key in matched if points[key] > 0]
+        hit = [key for key in matched if hits(points[key]) > 0]
         if hit:
             fail(f"{row['where']} excludes a {kind} that was hit ({hit[0][0]}:{hit[0][1]})")
         excluded |= matched
     return excluded
 
 
-def lines_of(points):
+def lines_of(blocks):
     """Source lines, each hit only when every block point spanning it was hit."""
     lines = {}
-    for key, count in points.items():
-        line = key[:2]
-        lines[line] = lines.get(line, True) and count > 0
+    for key, (count, span) in blocks.items():
+        for line in span:
+            lines[(key[0], line)] = lines.get((key[0], line), True) and count > 0
     return lines
 
 
@@ -169,22 +176,24 @@ def main():
     if args.annotate:
         subprocess.run([args.tool, "--annotate", args.annotate, "--annotate-min", "1",
                         str(merged)], capture_output=True, check=True)
-    line_points, branch_points = read_points(merged, root)
+    blocks, branch_points = read_points(merged, root)
     rows = read_exclusions(args.exclusions)
     cache = {}
-    excluded_lines = exclude(rows, line_points, "line", root, cache)
+    excluded_blocks = exclude(rows, blocks, "line", root, cache)
     excluded_branches = exclude(rows, branch_points, "branch", root, cache)
-    excluded_line_set = {key[:2] for key in excluded_lines}
 
+    # a line spanned by excluded blocks alone is excluded
+    lines = lines_of({key: value for key, value in blocks.items() if key not in excluded_blocks})
+    excluded_lines = lines_of({key: blocks[key] for key in excluded_blocks}).keys() - lines.keys()
     table = {unit: [0, 0, 0, 0, 0, 0] for unit in UNITS}
+    for path, _ in excluded_lines:
+        if unit_of(path) in table:
+            table[unit_of(path)][4] += 1
     missed = []
-    for (path, line), hit in sorted(lines_of(line_points).items()):
+    for (path, line), hit in sorted(lines.items()):
         unit = unit_of(path)
         if unit not in table:
             fail(f"{path} is in no unit of the table")
-        if (path, line) in excluded_line_set:
-            table[unit][4] += 1
-            continue
         table[unit][0] += hit
         table[unit][1] += 1
         if not hit:
