@@ -5,8 +5,10 @@
 set -u
 cd "$(dirname "$0")/.."
 
-suites=(test-common test-dir test-ingress test-hazard test-amo-alu test-top test-top-lhn128
-  test-top-layout test-fp)
+# The lhn36 and lhn128 suites run on their coverage builds, which count line and branch
+# coverage while they test, and coverage-check then tabulates it against the target.
+suites=(test-common test-dir test-ingress test-hazard test-amo-alu test-top-cov
+  test-top-cov-lhn128 test-top-layout test-fp-cov coverage-check)
 log_dir=build/test_logs
 mkdir -p "$log_dir"
 rm -f "$log_dir"/*.log
