@@ -71,7 +71,10 @@ def read_points(merged, root):
         match = POINT.match(text)
         if not match:
             fail(f"{merged}:{number} does not parse")
-        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
+        items = [item.split("\x02", 1) for item in match.group(1).split("\x01") if item]
+        if any(len(item) != 2 for item in items):
+            fail(f"{merged}:{number} does not parse")
+        fields = dict(items)
         if not {"f", "l", "page"} <= fields.keys() or not fields["l"].isdigit():
             fail(f"{merged}:{number} lacks a file, line or page field")
         path = rtl_path(fields["f"], root)
