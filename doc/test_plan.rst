@@ -408,6 +408,12 @@ Those that fail against the current RTL are listed with their reason in
    * - ``ras_scrub_single_flip``, ``ras_scrub_double_flip``
      - The patrol scrubber finds a one-bit flip in set 100 and corrects it, or a
        two-bit flip and logs it uncorrectable, with set, counters and status.
+   * - ``scrub_full_pass``
+     - The scrubber runs with ``SCRUB_INTERVAL`` at 1, which acts as 16. It reports
+       no full pass before 2,048 scrubs could have been made and no more than one set
+       per 16 cycles, then reports the pass within twice that time with the next set
+       back near 0. The bit stays set with the scrubber stopped, the registers match
+       the register model, and the owned lines are read back through their owners.
    * - ``ras_counters_quiet``
      - Reads, forwards, writebacks, Evicts, non-coherent requests, atomics and 12,000
        cycles of random traffic without an injected error. Every counter except

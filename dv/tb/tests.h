@@ -35,4 +35,7 @@ void check_error_registers(Env& env);
 // snoop fan-out under backpressure, quiet counters, line-buffer and line-cache RAM errors
 std::vector<TestCase> fault_tests();
 
+// stimulus for code the other suites leave unreached, in tests_coverage.cpp
+std::vector<TestCase> coverage_tests();
+
 }  // namespace lhn
