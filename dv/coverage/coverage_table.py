@@ -64,6 +64,7 @@ def read_points(merged, root):
     source lines it spans."""
     blocks = {}
     branches = collections.defaultdict(int)
+    kept = []
     content = merged.read_text(errors="replace").splitlines()
     if not content or not content[0].startswith("# SystemC::Coverage-"):
         fail(f"{merged} has no coverage header")
@@ -81,6 +82,7 @@ def read_points(merged, root):
         kind = fields["page"].split("/", 1)[0]
         if path is None or kind not in ("v_line", "v_branch"):
             continue
+        kept.append(text.replace(f"\x01f\x02{fields['f']}\x01", f"\x01f\x02{path}\x01", 1))
         key = (path, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
         count = int(match.group(2))
         if kind == "v_branch":
@@ -94,7 +96,7 @@ def read_points(merged, root):
             span.update(range(int(first), int(last or first) + 1))
         total, lines = blocks.get(key, (0, set()))
         blocks[key] = (total + count, lines | span)
-    return blocks, branches
+    return blocks, branches, [content[0]] + kept
 
 
 def source_text(root, path, line, cache):
@@ -176,10 +178,16 @@ def main():
     if not inputs:
         fail("no coverage files given")
     merge(inputs, merged, args.tool)
+    blocks, branch_points, kept = read_points(merged, root)
     if args.annotate:
-        subprocess.run([args.tool, "--annotate", args.annotate, "--annotate-min", "1",
-                        str(merged)], capture_output=True, check=True)
-    blocks, branch_points = read_points(merged, root)
+        # the unit benches name their sources from their own folders, so the annotated
+        # copy is made from the RTL points with paths from the top of the tree
+        rtl_only = merged.with_name(merged.stem + "_rtl.dat")
+        rtl_only.write_text("\n".join(kept) + "\n")
+        result = subprocess.run([args.tool, "--annotate", args.annotate, "--annotate-min", "1",
+                                 str(rtl_only)], capture_output=True, text=True, check=False)
+        if result.returncode != 0:
+            fail(f"{args.tool} could not annotate the sources: {result.stderr.strip()}")
     rows = read_exclusions(args.exclusions)
     cache = {}
     excluded_blocks = exclude(rows, blocks, "line", root, cache)
