@@ -11,7 +11,7 @@ TB_MONITORS := $(TB_DIR)/lhn_tracker_profile.sv
 
 TB_SRCS := $(addprefix $(TB_DIR)/,tb_main.cpp env.cpp agent.cpp home_model.cpp \
   ddr_model.cpp msg.cpp common.cpp tests.cpp ram_flip.cpp ras_regs.cpp ras_account.cpp \
-  tests_ras.cpp tests_faults.cpp tracker_profile.cpp)
+  tests_ras.cpp tests_faults.cpp tracker_profile.cpp tests_coverage.cpp)
 TB_SRCS += $(addprefix $(TB_DIR)/,amo_ref.cpp home_atomic.cpp tests_atomic.cpp)
 TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.h) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv \
   rtl/*/*.f) $(TB_CHECKERS) $(TB_MONITORS)
@@ -47,7 +47,7 @@ TB_XINIT_SEEDS := 7919,104729
 TB_COMMA := ,
 TB_SPACE := $(subst ,, )
 
-.PHONY: test-top test-top-sim test-top-xinit coverage-top test-fp
+.PHONY: test-top test-top-sim test-top-xinit test-top-cov test-fp test-fp-cov
 
 $(TB_BUILD)/obj/Vlhn_top: $(TB_DEPS)
 	mkdir -p $(TB_BUILD)/obj
@@ -57,11 +57,13 @@ $(TB_BUILD)/sim_obj/Vlhn_top: $(TB_DEPS)
 	mkdir -p $(TB_BUILD)/sim_obj
 	$(SIM_VERILATE) $(TB_VFLAGS) --Mdir $(TB_BUILD)/sim_obj $(abspath $(TB_SRCS))
 
-# the coverage counters make a few generated functions too large to optimize in time
+# Line and branch counters only. They make a few generated functions too large to
+# optimize in time, so the coverage builds compile without optimization.
+TB_COV_VFLAGS := --coverage-line -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+
 $(TB_BUILD)/cov_obj/Vlhn_top: $(TB_DEPS)
 	mkdir -p $(TB_BUILD)/cov_obj
-	$(VERILATOR) $(TB_VFLAGS) --coverage -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 \
-	  --Mdir $(TB_BUILD)/cov_obj $(abspath $(TB_SRCS))
+	$(VERILATOR) $(TB_VFLAGS) $(TB_COV_VFLAGS) --Mdir $(TB_BUILD)/cov_obj $(abspath $(TB_SRCS))
 
 test-top: $(TB_BUILD)/obj/Vlhn_top
 	$(TB_RUN) --bin $< --logs $(TB_BUILD)/logs $(call TB_FP_LOG,$(TB_BUILD)/logs)
@@ -77,16 +79,18 @@ test-fp:
 test-top-sim: $(TB_BUILD)/sim_obj/Vlhn_top
 	$(TB_RUN) --bin $< --logs $(TB_BUILD)/sim_logs
 
-# one coverage file per test, merged into coverage.dat
-coverage-top: $(TB_BUILD)/cov_obj/Vlhn_top
+# The suite with line and branch counters, one coverage file per test. It runs at -O0,
+# so a test gets a longer wall-clock limit than in test-top.
+TB_COV_TIMEOUT ?= 3600
+
+test-top-cov: $(TB_BUILD)/cov_obj/Vlhn_top
 	rm -rf $(TB_BUILD)/cov
 	mkdir -p $(TB_BUILD)/cov
-	-$(TB_RUN) --bin $< --logs $(TB_BUILD)/cov_logs \
-	  +verilator+coverage+file+$(abspath $(TB_BUILD))/cov/{name}.dat
-	$(VERILATOR_COVERAGE) --write $(TB_BUILD)/coverage.dat $(TB_BUILD)/cov/*.dat
-	$(VERILATOR_COVERAGE) --report summary $(TB_BUILD)/coverage.dat \
-	  | tee $(TB_BUILD)/coverage_summary.txt
-	$(VERILATOR_COVERAGE) --annotate $(TB_BUILD)/coverage_annotated --annotate-min 1 \
-	  $(TB_BUILD)/coverage.dat >/dev/null
+	$(TB_RUN) --timeout $(TB_COV_TIMEOUT) --bin $< --logs $(TB_BUILD)/logs \
+	  $(call TB_FP_LOG,$(TB_BUILD)/logs) +verilator+coverage+file+$(abspath $(TB_BUILD))/cov/{name}.dat
+
+# the FP records of the last test-top-cov run
+test-fp-cov:
+	$(TB_FP_CHECK) --bin $(TB_BUILD)/cov_obj/Vlhn_top --logs $(TB_BUILD)/logs
 
 include $(TB_DIR)/builds.mk
