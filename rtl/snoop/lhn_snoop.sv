@@ -95,10 +95,6 @@ module lhn_snoop
     return onehot;
   endfunction
 
-  function automatic logic op_is_forward(snp_op_e op);
-    return op inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE};
-  endfunction
-
   // Target counts without a search: a bit with a set bit below it means two or
   // more, and one with set bits on both sides means three or more.
   function automatic logic two_or_more(agent_vec_t targets);
