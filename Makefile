@@ -6,7 +6,7 @@ BUILDS    := lhn36 lhn128 lhn_layout
 TOP       := lhn_top
 BUILD_DIR := build
 
-.PHONY: all lint elab test model synth pnr coverage mutants clean
+.PHONY: all lint elab test model synth pnr coverage mutants formal clean
 
 all: lint elab test
 
@@ -40,6 +40,7 @@ include dv/unit/ingress/ingress_tests.mk
 include dv/unit/hazard/hazard_tests.mk
 include dv/unit/amo_alu/amo_alu_tests.mk
 include dv/tb/tb.mk
+include dv/formal/formal.mk
 include model/model.mk
 include syn/synth.mk
 

@@ -1,0 +1,15 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -f lhn_formal_files.f lhn_dir_formal.sv --top lhn_dir_formal
+prep -top lhn_dir_formal
+async2sync
+
+[files]
+lhn_formal_files.f build/formal/lhn_formal_files.f
+dv/formal/lhn_dir_formal.sv

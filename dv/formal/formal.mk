@@ -1,0 +1,23 @@
+# Formal proofs on the reduced build. The target fails unless every proof ends PASS.
+
+FORMAL_BUILD  := $(BUILD_DIR)/formal
+FORMAL_SBY    ?= sby
+FORMAL_JOBS   ?= 2
+FORMAL_PROOFS := dir_exclusive hazard_head tracker_retire
+
+.PHONY: formal
+
+# the proof file list, with the build's paths made absolute
+$(FORMAL_BUILD)/lhn_formal_files.f: dv/formal/lhn_formal.f rtl/lhn_rtl.f
+	mkdir -p $(FORMAL_BUILD)
+	{ grep -v '^-f' dv/formal/lhn_formal.f; cat rtl/lhn_rtl.f; } | sed 's|^|$(CURDIR)/|' > $@
+
+# Two proofs run at once; a k-induction proof runs two solvers.
+formal: $(FORMAL_BUILD)/lhn_formal_files.f
+	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} sh -c \
+	  '$(FORMAL_SBY) -f -d $(FORMAL_BUILD)/{} dv/formal/{}.sby > $(FORMAL_BUILD)/{}.log 2>&1; \
+	   echo "formal {}: $$(cat $(FORMAL_BUILD)/{}/status 2>/dev/null || echo ERROR)"'
+	@fail=0; for p in $(FORMAL_PROOFS); do \
+	  read -r result rest < $(FORMAL_BUILD)/$$p/status 2>/dev/null || result=ERROR; \
+	  [ "$$result" = PASS ] || { echo "formal $$p failed: $$result"; fail=1; }; \
+	done; [ $$fail = 0 ] && echo "formal passed"

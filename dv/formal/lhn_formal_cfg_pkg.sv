@@ -1,0 +1,33 @@
+// Build configuration: reduced build for the formal proofs
+// Every build names its package lhn_cfg_pkg, so the file list alone picks the build.
+/* verilator lint_off DECLFILENAME */
+package lhn_cfg_pkg;
+/* verilator lint_on DECLFILENAME */
+
+  // agents and presence
+  localparam int AGENTS = 3;
+  localparam int AGENT_W = 2;
+  localparam bit PRESENCE_POINTERS = 1'b0;
+  localparam int PRESENCE_W = 3;
+
+  // directory
+  localparam int SETS = 8;
+  localparam int SET_W = 3;
+
+  // trackers
+  // The hazard unit's line cache pick needs a power of two of at least 16 trackers.
+  localparam int TRACKERS = 16;
+  localparam int TRK_W = 4;
+  localparam int WB_RESERVE = 2;
+  localparam int VICTIMS = 2;
+  localparam int OWNER_W = 5;
+
+  // request transaction IDs
+  localparam int TXN_W = 2;
+
+  // fabric credits loaded at reset
+  localparam int RSP_CREDITS = 2;
+  localparam int SNP_CREDITS = 2;
+  localparam int DOUT_CREDITS = 2;
+
+endpackage

@@ -1,0 +1,193 @@
+// Proof harness for one active tracker per line in the hazard unit.
+// The harness plays the ingress, the trackers, the victim engine and the atomic
+// line cache, each bound by what that unit guarantees at the hazard ports. A
+// tracker heads its line from its head pulse until it retires or hands its line
+// to the line cache by installing it.
+
+module lhn_hazard_formal
+  import lhn_cfg_pkg::*;
+  import lhn_pkg::*;
+#(
+    // Requests use the lines 0 to 2**LINE_BITS-1 of the slice
+    parameter int LINE_BITS = LINE_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                 alloc_valid,
+    input trk_t                 alloc_id,
+    input req_op_e              alloc_op,
+    input amo_op_e              alloc_amo_op,
+    input logic                 alloc_amo_size64,
+    input logic [LINE_BITS-1:0] alloc_line,
+    input logic [          2:0] alloc_offset,
+    input trk_vec_t             retire,
+
+    input logic                 vic_alloc_valid,
+    input victim_t              vic_alloc_index,
+    input logic [LINE_BITS-1:0] vic_alloc_line,
+    input victim_vec_t          vic_retire,
+
+    input logic [ALC_TAGS-1:0]                 tag_valid,
+    input logic [ALC_TAGS-1:0]                 tag_flushing,
+    input logic [ALC_TAGS-1:0][LINE_BITS-1:0]  tag_line,
+    input alc_tag_vec_t                        alc_drop,
+    input logic                                alc_ready,
+    input logic                                install_valid,
+    input trk_t                                install_trk
+);
+
+  // Reset in the first cycle only
+  logic init_q = 1'b1;
+
+  always_ff @(posedge clk) begin
+    init_q <= 1'b0;
+  end
+
+  always_comb begin
+    assume (rst_n == !init_q);
+  end
+
+  // Request
+  req_t request;
+
+  always_comb begin
+    request            = '0;
+    request.op         = alloc_op;
+    request.amo_op     = alloc_amo_op;
+    request.amo_size64 = alloc_amo_size64;
+    request.addr       = addr_t'({line_t'(alloc_line), 3'b000, alloc_offset});
+  end
+
+  alc_tag_t [ALC_TAGS-1:0] tags;
+
+  for (genvar tag = 0; tag < ALC_TAGS; tag++) begin : gen_tags
+    assign tags[tag] = '{valid: tag_valid[tag], flushing: tag_flushing[tag],
+                         line: line_t'(tag_line[tag])};
+  end
+
+  trk_vec_t             haz_trk_head;
+  trk_vec_t             haz_trk_queued;
+  // verilator lint_off UNUSEDSIGNAL
+  logic                 enqueue_valid;
+  logic                 flush_valid;
+  trk_t                 alc_trk;
+  alc_slot_t            alc_slot;
+  logic [ALC_LINES-1:0] slot_busy;
+  // verilator lint_on UNUSEDSIGNAL
+
+  lhn_hazard u_hazard (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ing_alloc_valid      (alloc_valid),
+      .ing_alloc_id         (alloc_id),
+      .ing_alloc_req        (request),
+      .trk_haz_retire       (retire),
+      .haz_trk_head         (haz_trk_head),
+      .vic_haz_alloc_valid  (vic_alloc_valid),
+      .vic_haz_alloc_index  (vic_alloc_index),
+      .vic_haz_alloc_line   (line_t'(vic_alloc_line)),
+      .vic_haz_retire       (vic_retire),
+      .alc_haz_tags         (tags),
+      .alc_haz_drop         (alc_drop),
+      .alc_haz_ready        (alc_ready),
+      .haz_alc_enqueue_valid(enqueue_valid),
+      .haz_alc_flush_valid  (flush_valid),
+      .haz_alc_trk          (alc_trk),
+      .haz_alc_slot         (alc_slot),
+      .alc_haz_queued_valid (install_valid),
+      .alc_haz_queued_trk   (install_trk),
+      .haz_trk_queued       (haz_trk_queued),
+      .haz_alc_slot_busy    (slot_busy)
+  );
+
+  // Trackers as the rest of the block sees them
+  trk_vec_t             busy_q;
+  trk_vec_t             headed_q;
+  trk_vec_t             queued_q;
+  trk_vec_t             atomic_q;
+  logic [LINE_BITS-1:0] line_q         [TRACKERS];
+  trk_vec_t             alloc_onehot;
+  trk_vec_t             install_onehot;
+
+  assign alloc_onehot   = alloc_valid ? trk_vec_t'(1) << alloc_id : '0;
+  assign install_onehot = install_valid ? trk_vec_t'(1) << install_trk : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q   <= '0;
+      headed_q <= '0;
+      queued_q <= '0;
+    end else begin
+      busy_q   <= (busy_q & ~retire) | alloc_onehot;
+      headed_q <= (headed_q | haz_trk_head) & ~retire & ~install_onehot;
+      queued_q <= (queued_q | haz_trk_queued | install_onehot) & ~retire;
+    end
+  end
+
+  for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_entry
+    always_ff @(posedge clk) begin
+      if (alloc_onehot[entry]) begin
+        line_q[entry]   <= alloc_line;
+        atomic_q[entry] <= amo_request_valid(request);
+      end
+    end
+  end
+
+  // The ingress allocates a free tracker, a tracker retires once it has headed its
+  // line or left it for the line cache, and only a head atomic installs its line.
+  always_comb begin
+    assume (!alloc_valid || !busy_q[alloc_id]);
+    assume ((retire & ~(busy_q & (headed_q | queued_q))) == '0);
+    assume (!install_valid || (headed_q[install_trk] && atomic_q[install_trk] &&
+                               !retire[install_trk]));
+  end
+
+  // Victim entries
+  victim_vec_t vic_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vic_busy_q <= '0;
+    end else begin
+      vic_busy_q <= (vic_busy_q & ~vic_retire) |
+          (vic_alloc_valid ? victim_vec_t'(1) << vic_alloc_index : '0);
+    end
+  end
+
+  always_comb begin
+    assume (!vic_alloc_valid || !vic_busy_q[vic_alloc_index]);
+    assume ((vic_retire & ~vic_busy_q) == '0);
+  end
+
+  // A line sits in at most one line cache tag
+  always_comb begin
+    for (int first = 0; first < ALC_TAGS; first++) begin
+      for (int second = first + 1; second < ALC_TAGS; second++) begin
+        assume (!(tag_valid[first] && tag_valid[second] &&
+                  tag_line[first] == tag_line[second]));
+      end
+    end
+  end
+
+  // Two heads of one line
+  logic two_heads;
+
+  always_comb begin
+    two_heads = 1'b0;
+    for (int first = 0; first < TRACKERS; first++) begin
+      for (int second = first + 1; second < TRACKERS; second++) begin
+        if (headed_q[first] && headed_q[second] && line_q[first] == line_q[second]) begin
+          two_heads = 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      one_head_per_line : assert (!two_heads);
+    end
+  end
+
+endmodule
