@@ -3,7 +3,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -f lhn_formal_files.f lhn_dir_formal.sv --top lhn_dir_formal

@@ -109,38 +109,38 @@ module lhn_dir_formal
     end
   end
 
-  // Entries of the enabled ways hold a known state, and owned ones name one agent
+  // One line of the set is watched. Its value is chosen freely and held, so the
+  // properties hold for every line.
+  tag_t watched_q;
+
+  always_ff @(posedge clk) begin
+    watched_q <= watched_q;
+  end
+
   function automatic logic single_agent(presence_t presence);
     return presence != '0 && (presence & (presence - presence_t'(1))) == '0;
   endfunction
 
-  logic owned_not_single;
+  // The watched line has at most one entry among the enabled ways, in a known
+  // state, and an owned entry names one agent
+  way_vec_t watched_ways;
+  logic     entry_broken;
 
   always_comb begin
-    owned_not_single = 1'b0;
+    entry_broken = 1'b0;
     for (int way = 0; way < WAYS; way++) begin
-      if (!disabled_q[way] && (ways_q[way].state == DIR_O &&
-          !single_agent(ways_q[way].presence) || ways_q[way].state > DIR_O)) begin
-        owned_not_single = 1'b1;
+      watched_ways[way] = !disabled_q[way] && ways_q[way].state != DIR_I &&
+          ways_q[way].tag == watched_q;
+      if (watched_ways[way] && (ways_q[way].state > DIR_O ||
+          (ways_q[way].state == DIR_O && !single_agent(ways_q[way].presence)))) begin
+        entry_broken = 1'b1;
       end
     end
   end
 
-  // A line has at most one entry among the enabled ways of its set
   logic line_in_two_ways;
 
-  always_comb begin
-    line_in_two_ways = 1'b0;
-    for (int first = 0; first < WAYS; first++) begin
-      for (int second = first + 1; second < WAYS; second++) begin
-        if (!disabled_q[first] && !disabled_q[second] &&
-            ways_q[first].state != DIR_I && ways_q[second].state != DIR_I &&
-            ways_q[first].tag == ways_q[second].tag) begin
-          line_in_two_ways = 1'b1;
-        end
-      end
-    end
-  end
+  assign line_in_two_ways = (watched_ways & (watched_ways - way_vec_t'(1))) != '0;
 
   // Copies recorded for the line before the lookup, quarantined agents dropped
   agent_vec_t recorded;
@@ -163,7 +163,8 @@ module lhn_dir_formal
   assign requester_onehot = agent_vec_t'(1) << lookup.src;
   assign invalidated = (job_valid && job.op != SNP_FWD_SHARED) ? job.targets : '0;
   assign entry_after = row_new.ways[result.way];
-  assign exclusive_grant = lookup_valid && !result.replay && result.grant == GRANT_E;
+  assign exclusive_grant = lookup_valid && line_tag(lookup.line) == watched_q && !result.replay &&
+      result.grant == GRANT_E;
 
   // An E grant leaves only when every other recorded copy is invalidated, recalled
   // or forwarded unique, and the entry made for it names the requester alone.
@@ -174,7 +175,7 @@ module lhn_dir_formal
 
   always @(posedge clk) begin
     if (rst_n) begin
-      owned_single_agent : assert (!owned_not_single);
+      owned_single_agent : assert (!entry_broken);
       one_entry_per_line : assert (!line_in_two_ways);
       exclusive_grant_alone : assert (!grant_leaves_copy);
     end
