@@ -576,6 +576,13 @@ Unit testbenches
        from each history depth and just past it, one operation per cycle, poison in
        and forwarded, opcodes 13 to 15, reset with results in flight
 
+Formal proofs
+-------------
+
+Exclusive ownership in the directory, one active tracker per line and a retirement
+bound for every tracker are proved with SymbiYosys by ``make formal``. The proof
+build, the assumptions and the run times are in `Formal proofs <formal.rst>`_.
+
 Review cases without a directed test
 ------------------------------------
 

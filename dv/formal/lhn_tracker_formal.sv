@@ -274,4 +274,13 @@ module lhn_tracker_formal
     end
   end
 
+  // Reachability of each flow's retirement
+  always @(posedge clk) begin
+    if (rst_n) begin
+      read_retires : cover (retire_grant && request_flow(request) == FLOW_READ);
+      write_retires : cover (retire_grant && request_flow(request) == FLOW_WRITE);
+      reject_retires : cover (retire_grant && request_flow(request) == FLOW_REJECT);
+    end
+  end
+
 endmodule
