@@ -1,5 +1,6 @@
 [options]
 mode prove
+timeout 1800
 depth 2
 
 [engines]

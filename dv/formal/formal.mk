@@ -3,7 +3,7 @@
 FORMAL_BUILD  := $(BUILD_DIR)/formal
 FORMAL_SBY    ?= sby
 FORMAL_JOBS   ?= 2
-FORMAL_PROOFS := dir_exclusive hazard_head tracker_retire
+FORMAL_PROOFS := tracker_retire dir_exclusive hazard_head
 
 .PHONY: formal
 

@@ -184,9 +184,94 @@ module lhn_hazard_formal
     end
   end
 
+  // Chain invariants that make the property inductive. A tracker that left for the
+  // line cache is out of its chain, a tracker at the front of its line is in one
+  // step of its way to the head, every waiting tracker names an active
+  // predecessor on its line, one successor at most per predecessor, and a line has
+  // at most one tail and one front among the active trackers.
+  trk_vec_t front;
+  logic     chain_broken;
+
+  assign front = u_hazard.active_q & ~u_hazard.waiting_q;
+
+  // Trackers with a waiting tracker linked behind them
+  trk_vec_t successor;
+
+  always_comb begin
+    successor = '0;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      if (u_hazard.active_q[entry] && u_hazard.waiting_q[entry] &&
+          !u_hazard.behind_victim_q[entry]) begin
+        successor[u_hazard.prev_q[entry]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    chain_broken = u_hazard.victim_active_q != vic_busy_q ||
+        (u_hazard.victim_tail_q & ~u_hazard.victim_active_q) != '0 ||
+        ((u_hazard.waiting_q | u_hazard.tail_q) & ~u_hazard.active_q) != '0 ||
+        (queued_q & (u_hazard.active_q | headed_q | ~busy_q)) != '0 ||
+        (u_hazard.queued_q & ~(front & ~u_hazard.check_q & ~u_hazard.alc_wait_q)) != '0 ||
+        (u_hazard.queued_q & (headed_q | u_hazard.head_q)) != '0 ||
+        ((u_hazard.check_q | u_hazard.alc_wait_q) & ~front) != '0 ||
+        (u_hazard.check_q & u_hazard.alc_wait_q) != '0 ||
+        (u_hazard.head_q & (~front | u_hazard.check_q | u_hazard.alc_wait_q | headed_q)) != '0 ||
+        (headed_q & (u_hazard.check_q | u_hazard.alc_wait_q)) != '0;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      if (headed_q[entry] && !(front[entry] && busy_q[entry] &&
+                               u_hazard.line_q[entry] == line_t'(line_q[entry]))) begin
+        chain_broken = 1'b1;
+      end
+      if (u_hazard.head_q[entry] && !front[entry]) begin
+        chain_broken = 1'b1;
+      end
+      if (u_hazard.active_q[entry] && !(busy_q[entry] &&
+                                        u_hazard.line_q[entry] == line_t'(line_q[entry]))) begin
+        chain_broken = 1'b1;
+      end
+      if (u_hazard.active_q[entry] && u_hazard.waiting_q[entry]) begin
+        if (u_hazard.behind_victim_q[entry]) begin
+          if (!vic_busy_q[victim_t'(u_hazard.prev_q[entry])] ||
+              u_hazard.victim_tail_q[victim_t'(u_hazard.prev_q[entry])] ||
+              u_hazard.victim_line_q[victim_t'(u_hazard.prev_q[entry])] != u_hazard.line_q[entry])
+          begin
+            chain_broken = 1'b1;
+          end
+        end else if (!u_hazard.active_q[u_hazard.prev_q[entry]] ||
+                     u_hazard.tail_q[u_hazard.prev_q[entry]] ||
+                     u_hazard.prev_q[entry] == trk_t'(entry) ||
+                     u_hazard.prev_onehot_q[entry] != trk_vec_t'(1) << u_hazard.prev_q[entry] ||
+                     u_hazard.line_q[u_hazard.prev_q[entry]] != u_hazard.line_q[entry]) begin
+          chain_broken = 1'b1;
+        end
+      end
+      if (u_hazard.active_q[entry] && !u_hazard.tail_q[entry] && !successor[entry]) begin
+        chain_broken = 1'b1;
+      end
+      for (int other = 0; other < TRACKERS; other++) begin
+        if (other != entry && u_hazard.active_q[entry] && u_hazard.active_q[other] &&
+            u_hazard.line_q[entry] == u_hazard.line_q[other]) begin
+          if (front[entry] && front[other]) begin
+            chain_broken = 1'b1;
+          end
+          if (u_hazard.tail_q[entry] && u_hazard.tail_q[other]) begin
+            chain_broken = 1'b1;
+          end
+          if (u_hazard.waiting_q[entry] && u_hazard.waiting_q[other] &&
+              u_hazard.behind_victim_q[entry] == u_hazard.behind_victim_q[other] &&
+              u_hazard.prev_q[entry] == u_hazard.prev_q[other]) begin
+            chain_broken = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
       one_head_per_line : assert (!two_heads);
+      chain_intact : assert (!chain_broken);
     end
   end
 
