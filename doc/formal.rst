@@ -54,12 +54,12 @@ Results
      - ``lhn_dir_decide``
      - smtbmc, bitwuzla
      - k-induction, depth 2
-     - 46 s
+     - 28 s to 46 s
    * - One active tracker per line (``hazard_head``)
      - ``lhn_hazard``
-     - smtbmc
-     - k-induction, depth 3
-     - HAZARD_TIME
+     - smtbmc, bitwuzla
+     - k-induction, depth 2
+     - undecided, see below
    * - Bounded retirement (``tracker_retire``)
      - ``lhn_tracker_entry``
      - abc pdr
@@ -67,7 +67,9 @@ Results
      - 5 min 19 s
 
 The run times were measured on a loaded machine (load average above 60 on eight
-cores), so they are upper figures.
+cores), so they are upper figures. Each proof stops at 30 minutes, so ``make formal``
+takes longer than ten minutes while the hazard proof is open, and it runs outside
+CI.
 
 Exclusive ownership
 -------------------
@@ -127,6 +129,15 @@ The assumptions are:
 * A victim entry is moved in only when free and retires only when active.
 * A line sits in at most one line cache tag. The tags, the drops and the line cache
   ready are otherwise free in every cycle.
+
+The proof is not closed. Its base case passes, and the induction step was still open
+when the run was stopped (over 15 minutes at depth 2 and over 10 minutes at depth 3
+with bitwuzla). Earlier runs without the chain invariant, abc PDR for 20 minutes and
+k-induction with yices, did not decide either, and the counterexamples that k-induction
+returned on the way came from unreachable chain states, each now excluded by a clause
+of ``chain_intact``. No reachable violation has been found. Until the step closes,
+``make formal`` fails on this proof at its time limit (30 minutes), and the property
+rests on the checker below.
 
 Checker: ``lhn_hazard_head_chk`` tracks the head pulses at the hazard unit's ports
 in lhn36 and checks the same rule.
