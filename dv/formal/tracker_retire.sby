@@ -8,6 +8,7 @@ abc pdr
 [script]
 read_slang -f lhn_formal_files.f lhn_tracker_formal.sv --top lhn_tracker_formal
 prep -top lhn_tracker_formal
+chformal -cover -remove
 async2sync
 
 [files]
