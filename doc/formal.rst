@@ -64,7 +64,8 @@ Results
      - ``lhn_tracker_entry``
      - abc pdr
      - PDR
-     - 5 min 19 s
+     - 5 min 19 s (a run with the cover statements left in the model timed out at
+       30 minutes)
 
 The run times were measured on a loaded machine (load average above 60 on eight
 cores), so they are upper figures. Each proof stops at 30 minutes, so ``make formal``
