@@ -585,3 +585,11 @@ Unit testbenches
        infinities, NaNs, ties, cancellation, overflow and random pairs), forwarding
        from each history depth and just past it, one operation per cycle, poison in
        and forwarded, opcodes 13 to 15, reset with results in flight
+
+Formal proofs
+-------------
+
+Exclusive ownership in the directory, one active tracker per line and a retirement
+bound for every tracker are checked with SymbiYosys by ``make formal``. The proof
+build, the assumptions and the run times are in `Formal proofs <formal.rst>`_.
+
