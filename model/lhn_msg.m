@@ -9,7 +9,11 @@ const
   OWED_MAX: 2;
   REQUEST_LIMIT: 3;
   EVICT_FROM: 2;
-  OPCODE_SET: 2;
+  USE_READ_UNIQUE: 1;
+  USE_CLEAN_UNIQUE: 1;
+  USE_READ_NOSNP: 1;
+  USE_WRITE_NOSNP: 1;
+  USE_ATOMIC: 1;
   AGENT_REQUEST_LIMIT: 2;
   SILENT_DROP: 1;
   DRAIN_CHECK: 1;
@@ -20,6 +24,15 @@ const
   FIX_OWNER_HOLD: 1;
   FIX_NOCOPY_WAIT: 1;
   FIX_FORWARD_REPEAT: 1;
+
+  -- COMPACK_TABLE: 0 the tracker is held until its CompAck, 1 the tracker
+  -- frees once its data is sent and a line-blocking entry waits for the
+  -- CompAck. LINE_BLOCK: 0 lets later requests act while the entry waits.
+  -- FIX_COMPACK_ID: 0 lets a tracker's home ID serve a new request of the
+  -- agent whose CompAck to the last use of that ID is still awaited.
+  COMPACK_TABLE: 0;
+  LINE_BLOCK: 1;
+  FIX_COMPACK_ID: 1;
 
 type
   Agent: scalarset(AGENT_COUNT);
@@ -110,6 +123,12 @@ type
     entry: array [ChainIndex] of Tracker;
   end;
 
+  BlockEntry: record
+    valid: boolean;
+    agent: Agent;
+    home: Tracker;
+  end;
+
 var
   agent: array [Agent] of array [Line] of AgentLine;
   request: array [Agent] of array [Line] of RequestKind;
@@ -126,6 +145,7 @@ var
   mem_fresh: array [Line] of boolean;
   alc_valid: array [Line] of boolean;
   alc_fresh: array [Line] of boolean;
+  block: array [Line] of BlockEntry;
   draining: boolean;
 
 -- Helpers
@@ -158,6 +178,7 @@ function quiet(): boolean;
 begin
   return (forall a: Agent do forall l: Line do agent[a][l].phase = PhaseIdle end end) &
          (forall t: Tracker do tracker[t].state != TrackerBusy end) &
+         (forall l: Line do !block[l].valid end) &
          (forall a: Agent do forall c: RequestClass do grants[a][c] = 0 end end);
 end;
 
@@ -312,12 +333,18 @@ begin
   return exists a: Agent do exists c: RequestClass do grant_eligible(x, a, c) end end;
 end;
 
+-- With the line-blocking table the tracker may free before its CompAck,
+-- and the line's entry waits for it instead.
 function can_retire(t: Tracker): boolean;
 begin
   if tracker[t].state != TrackerBusy then
     return false;
   end;
-  if !tracker[t].looked | !tracker[t].done | tracker[t].wait_ack | tracker[t].wait_data then
+  if !tracker[t].looked | !tracker[t].done | tracker[t].wait_data then
+    return false;
+  end;
+  if tracker[t].wait_ack &
+     (COMPACK_TABLE = 0 | block[tracker[t].line].valid) then
     return false;
   end;
   if any_pending(t) then
@@ -447,6 +474,12 @@ procedure leave_chain(t: Tracker);
 var l: Line;
 begin
   l := tracker[t].line;
+  if tracker[t].wait_ack then
+    block[l].valid := true;
+    block[l].agent := tracker[t].owner;
+    block[l].home := t;
+    cover "tracker freed before its CompAck" true;
+  end;
   assert chain[l].entry[0] = t "retiring tracker is not the head";
   for i: ChainIndex do
     if i + 1 < chain[l].length then
@@ -606,6 +639,7 @@ begin
   l := tracker[t].line;
   r := tracker[t].owner;
   tracker[t].looked := true;
+  assert LINE_BLOCK = 0 | !block[l].valid "request acted before its line's CompAck";
 
   -- atomic line cache
   if alc_valid[l] then
@@ -705,9 +739,26 @@ end;
   progress(t);
 end;
 
+-- A CompAck names only its agent and home ID, so a home ID whose last
+-- CompAck is still awaited must not be named again to the same agent.
+function id_blocked(t: Tracker; a: Agent): boolean;
+begin
+  return exists l: Line do
+    block[l].valid & block[l].agent = a & block[l].home = t
+  end;
+end;
+
 function lookup_ready(t: Tracker): boolean;
 begin
   if !is_head(t) | tracker[t].looked then
+    return false;
+  end;
+  if LINE_BLOCK = 1 & block[tracker[t].line].valid then
+    return false;
+  end;
+  if FIX_COMPACK_ID = 1 & grants_state(tracker[t].op) &
+     id_blocked(t, tracker[t].owner) then
+    cover "lookup waits for the CompAck of its home ID" true;
     return false;
   end;
   return FIX_OWNER_HOLD = 1 | snoop_slots_free(t, 0);
@@ -763,6 +814,8 @@ begin
     mem_fresh[l] := true;
     alc_valid[l] := false;
     undefine alc_fresh[l];
+    undefine block[l];
+    block[l].valid := false;
   end;
   draining := false;
 end;
@@ -782,9 +835,11 @@ ruleset a: Agent; l: Line do
       (op = WriteBack -> agent[a][l].cache = CacheM) &
       (op = Evict -> ((EVICT_FROM >= 1 & agent[a][l].cache = CacheE) |
                       (EVICT_FROM = 2 & agent[a][l].cache = CacheS))) &
-      (OPCODE_SET = 2 |
-       op = ReadShared | op = WriteBack | op = Evict |
-       (OPCODE_SET = 1 & (op = ReadNoSnp | op = ReadUnique))) &
+      (op = ReadUnique -> USE_READ_UNIQUE = 1) &
+      (op = CleanUnique -> USE_CLEAN_UNIQUE = 1) &
+      (op = ReadNoSnp -> USE_READ_NOSNP = 1) &
+      (op = WriteNoSnp -> USE_WRITE_NOSNP = 1) &
+      (op = Atomic -> USE_ATOMIC = 1) &
       ((op = ReadNoSnp | op = WriteNoSnp | op = Atomic) -> agent[a][l].cache = CacheI)
     ==>
     begin
@@ -939,6 +994,9 @@ ruleset t: Tracker; a: Agent; k: Attempt do
     snoop[t][a][k].kind := SnpNone;
     l := s.line;
     alias me: agent[a][l] do
+      assert !(me.phase = PhaseSent & grants_state(me.op) &
+               (response[a][l].kind = RspData | response[a][l].kind = RspComp))
+        "snoop overtook the data at the requester";
       switch s.kind
       case SnpInv:
         if me.cache = CacheS then
@@ -1193,12 +1251,41 @@ ruleset a: Agent; l: Line do
   rule "home takes upstream message"
     up[a][l].kind != UpNone
   ==>
-  var msg: UpSlot; t: Tracker;
+  var msg: UpSlot; t: Tracker; matches: 0..LINE_COUNT + 1; blocked: Line;
   begin
+    undefine blocked;
     msg := up[a][l];
     undefine up[a][l];
     up[a][l].kind := UpNone;
     t := msg.home;
+
+    -- The home matches a CompAck by its agent and home ID alone.
+    if msg.kind = UpCompAck & COMPACK_TABLE = 1 then
+      matches := 0;
+      if tracker[t].state = TrackerBusy & tracker[t].owner = a & tracker[t].wait_ack then
+        matches := matches + 1;
+      end;
+      for b: Line do
+        if block[b].valid & block[b].agent = a & block[b].home = t then
+          matches := matches + 1;
+          blocked := b;
+        end;
+      end;
+      assert matches = 1 "CompAck matches more than one waiter";
+      if !isundefined(blocked) then
+        assert blocked = l "CompAck released another line";
+        if forall u: Tracker do tracker[u].state = TrackerFree end then
+          cover "CompAck releases a line with every tracker free" true;
+        end;
+        undefine block[l];
+        block[l].valid := false;
+        for b: Line do
+          try_lookup(b);
+        end;
+        return;
+      end;
+    end;
+
     assert tracker[t].state = TrackerBusy "message for an idle tracker";
     assert tracker[t].owner = a & tracker[t].line = l "message for another request";
 

@@ -3,27 +3,70 @@
 MODEL_BUILD := build/model
 MODEL_CFLAGS := -std=c11 -O2 -mcx16
 MODEL_TIMEOUT := 300
+MODEL_THREADS := 3
 
 # Each run is one model file with some of its constants changed.
 # MODEL_SRC_<run> names the file and MODEL_SET_<run> the changes.
-MODEL_RUNS := msg_agents msg_lines msg_resend dirpipe_ways dirpipe_trackers
+MODEL_RUNS := msg_agents msg_lines msg_lines_unique msg_lines_atomic msg_resend \
+              msg_agents_table msg_lines_table dirpipe_ways dirpipe_trackers
+
+# covers that only the line-blocking table reaches
+MODEL_TABLE_COVERS := tracker freed before its CompAck|\
+  lookup waits for the CompAck of its home ID|\
+  CompAck releases a line with every tracker free
 
 MODEL_SRC_msg_agents := model/lhn_msg.m
 MODEL_SET_msg_agents :=
-MODEL_UNHIT_msg_agents := snoop resent|late answer dropped|repeated forward found a shared copy
+MODEL_UNHIT_msg_agents := snoop resent|late answer dropped|repeated forward found a shared copy|\
+  $(MODEL_TABLE_COVERS)
 
 MODEL_SRC_msg_lines := model/lhn_msg.m
-MODEL_SET_msg_lines := LINE_COUNT=2 TRACKER_COUNT=2 OPCODE_SET=0 \
+MODEL_SET_msg_lines := LINE_COUNT=2 TRACKER_COUNT=2 USE_READ_UNIQUE=0 \
+                      USE_CLEAN_UNIQUE=0 USE_READ_NOSNP=0 USE_WRITE_NOSNP=0 USE_ATOMIC=0 \
                       AGENT_REQUEST_LIMIT=1 SILENT_DROP=0 DRAIN_CHECK=0
-MODEL_UNHIT_msg_lines := forward-unique|unique invalidates sharers|\
+MODEL_UNHIT_lines := forward-unique|unique invalidates sharers|\
   atomic hits the line cache|line cache flushed|clean-unique upgrade|\
   clean-unique served as read-unique|evict of an absent agent|\
   non-coherent read recalls the owner|recall met a waiting writeback|\
   repeated forward found a shared copy|snoop resent|late answer dropped
+MODEL_UNHIT_msg_lines := $(MODEL_UNHIT_lines)|$(MODEL_TABLE_COVERS)
+
+# Two lines with the owner's answers to forwards, and with recalls and the
+# atomic line cache. Two requests outstanding keep each under the limit.
+MODEL_LINES := LINE_COUNT=2 TRACKER_COUNT=2 REQUEST_LIMIT=2 AGENT_REQUEST_LIMIT=1 \
+               USE_CLEAN_UNIQUE=0 USE_WRITE_NOSNP=0 SILENT_DROP=0 DRAIN_CHECK=0
+
+MODEL_SRC_msg_lines_unique := model/lhn_msg.m
+MODEL_SET_msg_lines_unique := $(MODEL_LINES) USE_READ_NOSNP=0 USE_ATOMIC=0
+MODEL_UNHIT_msg_lines_unique := atomic hits the line cache|line cache flushed|\
+  clean-unique upgrade|clean-unique served as read-unique|\
+  non-coherent read recalls the owner|recall met a waiting writeback|\
+  repeated forward found a shared copy|snoop resent|late answer dropped|\
+  writeback-class request retried|writeback credit granted|\
+  $(MODEL_TABLE_COVERS)
+
+MODEL_SRC_msg_lines_atomic := model/lhn_msg.m
+MODEL_SET_msg_lines_atomic := $(MODEL_LINES) USE_READ_UNIQUE=0
+MODEL_UNHIT_msg_lines_atomic := forward-unique|unique invalidates sharers|\
+  clean-unique upgrade|clean-unique served as read-unique|\
+  repeated forward found a shared copy|snoop resent|late answer dropped|\
+  writeback-class request retried|writeback credit granted|\
+  $(MODEL_TABLE_COVERS)
 
 MODEL_SRC_msg_resend := model/lhn_msg.m
 MODEL_SET_msg_resend := AGENT_COUNT=2 ATTEMPT_COUNT=2 REQUEST_LIMIT=2
-MODEL_UNHIT_msg_resend := writeback-class request retried|writeback credit granted
+MODEL_UNHIT_msg_resend := writeback-class request retried|writeback credit granted|\
+  $(MODEL_TABLE_COVERS)
+
+# The tracker frees before its CompAck and the line stays blocked.
+MODEL_SRC_msg_agents_table := model/lhn_msg.m
+MODEL_SET_msg_agents_table := COMPACK_TABLE=1
+MODEL_UNHIT_msg_agents_table := snoop resent|late answer dropped|\
+  repeated forward found a shared copy|lookup waits for the CompAck of its home ID
+
+MODEL_SRC_msg_lines_table := model/lhn_msg.m
+MODEL_SET_msg_lines_table := $(MODEL_SET_msg_lines) COMPACK_TABLE=1
+MODEL_UNHIT_msg_lines_table := $(MODEL_UNHIT_lines)
 
 MODEL_SRC_dirpipe_trackers := model/lhn_dirpipe.m
 MODEL_SET_dirpipe_trackers :=
@@ -38,7 +81,8 @@ MODEL_UNHIT_dirpipe_ways := busy-ways replay|busy replay caught a free in flight
 MODEL_VARIANTS := unfixed_writeback_snoop unfixed_forward_ack \
                   unfixed_nocopy_wait unfixed_forward_repeat unfixed_owner_hold \
                   unfixed_victim_carry partial_victim_carry \
-                  unfixed_full_replay unfixed_replay_wake
+                  unfixed_full_replay unfixed_replay_wake \
+                  unblocked_compack_table unfixed_compack_id
 
 MODEL_SRC_unfixed_writeback_snoop := model/lhn_msg.m
 MODEL_SET_unfixed_writeback_snoop := FIX_WRITEBACK_SNOOP=0
@@ -59,6 +103,14 @@ MODEL_FAIL_unfixed_forward_repeat := second response in flight for one request
 MODEL_SRC_unfixed_owner_hold := model/lhn_msg.m
 MODEL_SET_unfixed_owner_hold := $(MODEL_SET_msg_resend) FIX_OWNER_HOLD=0
 MODEL_FAIL_unfixed_owner_hold := presence covers every copy
+
+MODEL_SRC_unblocked_compack_table := model/lhn_msg.m
+MODEL_SET_unblocked_compack_table := COMPACK_TABLE=1 LINE_BLOCK=0
+MODEL_FAIL_unblocked_compack_table := snoop overtook the data at the requester
+
+MODEL_SRC_unfixed_compack_id := model/lhn_msg.m
+MODEL_SET_unfixed_compack_id := $(MODEL_SET_msg_lines) COMPACK_TABLE=1 FIX_COMPACK_ID=0
+MODEL_FAIL_unfixed_compack_id := CompAck matches more than one waiter
 
 MODEL_SRC_unfixed_victim_carry := model/lhn_dirpipe.m
 MODEL_SET_unfixed_victim_carry := VICTIM_CARRY=0
@@ -86,6 +138,13 @@ model-variants: $(addprefix model-variant-,$(MODEL_VARIANTS))
 $(MODEL_BUILD):
 	mkdir -p $@
 
+# rumur comes from the Debian archive
+.PHONY: model-tool
+model-tool:
+	@command -v $(firstword $(RUMUR)) >/dev/null 2>&1 || \
+	  { apt-get update -qq && DEBIAN_FRONTEND=noninteractive apt-get install -y -qq rumur >/dev/null; }
+	@command -v $(firstword $(RUMUR)) >/dev/null 2>&1 || { echo "model: $(RUMUR) not found"; exit 1; }
+
 # constants changed by sed on their declaration lines
 model_set = $(foreach kv,$(1),-e 's/^  $(word 1,$(subst =, ,$(kv))): .*;/  $(word 1,$(subst =, ,$(kv))): $(word 2,$(subst =, ,$(kv)));/')
 
@@ -99,8 +158,8 @@ $(addsuffix .m,$(MODEL_ALL)): $(MODEL_BUILD)/%.m: $$(MODEL_SRC_$$*) model/model.
 	done
 
 # Variants run on one thread, so that the search and its trace repeat.
-$(addsuffix .c,$(MODEL_ALL)): %.c: %.m
-	$(RUMUR) $(if $(filter $(notdir $*),$(MODEL_VARIANTS)),--threads 1) --output $@ $<
+$(addsuffix .c,$(MODEL_ALL)): %.c: %.m | model-tool
+	$(RUMUR) --threads $(if $(filter $(notdir $*),$(MODEL_VARIANTS)),1,$(MODEL_THREADS)) --output $@ $<
 
 $(addsuffix .bin,$(MODEL_ALL)): %.bin: %.c
 	cc $(MODEL_CFLAGS) -o $@ $< -lpthread
