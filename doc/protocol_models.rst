@@ -45,6 +45,8 @@ Atomic line cache     one slot per line, in which the home holds the line
                       while the directory is I, flushed by any other request
                       and evicted at any time when no tracker holds the line
 Memory                one copy per line, read and written at once
+Line blocking         with ``COMPACK_TABLE`` set, one entry per line that
+                      holds the line for a CompAck after its tracker has freed
 ===================== =========================================================
 
 The network is a set of unordered bags, one per channel. Each bag is split by
@@ -99,6 +101,16 @@ Exactly-once completion                a second response, CompAck or write
                                        does not expect
 Unexpected messages                    a snoop or answer that the receiving
                                        state does not expect is an error
+Snoop never overtakes the data         assertion that no snoop reaches an
+                                       agent while the data or Comp of its
+                                       ReadShared, ReadUnique or CleanUnique
+                                       is still on its way
+No request acts before the CompAck     assertion at the lookup that its line
+                                       has no blocking entry
+CompAck finds one waiter               assertion that a CompAck, matched by
+                                       agent and home ID alone, names exactly
+                                       one busy tracker or blocking entry,
+                                       and that it is its own line's
 Deadlock                               rumur stuttering deadlock check
 Progress                               liveness: from every state, once new
                                        requests stop, every request completes
@@ -111,38 +123,84 @@ unsticking a request that would otherwise wait forever. Cover statements on
 every table row and every race the model is meant to reach make a run fail if
 it never gets there.
 
+Line blocking
+~~~~~~~~~~~~~
+
+Today a ReadShared, ReadUnique or CleanUnique keeps its tracker until the
+CompAck arrives, and the tracker holds the line. The throughput work moves
+this wait into a small line-blocking table, and the model checks both rules.
+With ``COMPACK_TABLE`` set, a tracker whose only remaining wait is the CompAck
+retires. Its data or Comp has been sent, every snoop answered and its memory
+write taken. It leaves its line's chain, and it is freed or held for an owed
+credit at once, so it can serve another line straight away. A blocking entry
+takes over the line with the requester and the tracker's home ID, and the
+next tracker of the line looks up only once the CompAck has cleared the
+entry. The specification does not state this rule yet (Agent protocol still
+has the tracker hold the line until its CompAck), so the model follows the
+change as planned. It has one blocking entry per line. A tracker may also keep
+waiting for its CompAck, which stands for a full table.
+
+A CompAck carries only its agent and the home ID it received. Once a home ID
+can be freed before its CompAck, the same agent can be sent a second data
+response with that home ID while its first CompAck is still on its way, and
+the CompAck then matches two waiters. The model therefore holds the lookup of
+such a request until the first CompAck has arrived (decision 16).
+
 Runs
 ~~~~
 
 The full model at three agents and two lines did not finish in five minutes.
 With five opcodes and no resend it still had more than 18 million states after
 19 minutes, and with ReadShared, ReadNoSnp, WriteBack and Evict alone it ran
-past 500 seconds. ``make model`` therefore checks it in three configurations,
-each aimed at one part of the protocol.
+past 500 seconds. ``make model`` therefore checks it in several
+configurations, each aimed at one part of the protocol. Agents, lines and
+trackers are scalarsets, so the checker folds states that differ only by a
+renaming of them.
 
-================ ====== ===== ========= ======== ================================
-Run              Agents Lines Trackers  Attempts Requests
-                              (reserve)
-================ ====== ===== ========= ======== ================================
-``msg_agents``   3      1     3 (1)     1        every opcode, at most three
-                                                 outstanding
-``msg_lines``    3      2     2 (1)     1        ReadShared, WriteBack and Evict,
-                                                 one outstanding per agent, no
-                                                 silent drop
-``msg_resend``   2      1     3 (1)     2        every opcode, at most two
-                                                 outstanding
-================ ====== ===== ========= ======== ================================
+===================== ====== ===== ========= ======== ===========================
+Run                   Agents Lines Trackers  Attempts Requests
+                                   (reserve)
+===================== ====== ===== ========= ======== ===========================
+``msg_agents``        3      1     3 (1)     1        every opcode, at most three
+                                                      outstanding
+``msg_lines``         3      2     2 (1)     1        ReadShared, WriteBack and
+                                                      Evict, at most three
+                                                      outstanding
+``msg_lines_unique``  3      2     2 (1)     1        ReadShared, ReadUnique,
+                                                      WriteBack and Evict, at
+                                                      most two outstanding
+``msg_lines_atomic``  3      2     2 (1)     1        ReadShared, ReadNoSnp,
+                                                      atomics, WriteBack and
+                                                      Evict, at most two
+                                                      outstanding
+``msg_resend``        2      1     3 (1)     2        every opcode, at most two
+                                                      outstanding
+``msg_agents_table``  3      1     3 (1)     1        as ``msg_agents``, with the
+                                                      line-blocking table
+``msg_lines_table``   3      2     2 (1)     1        as ``msg_lines``, with the
+                                                      line-blocking table
+===================== ====== ===== ========= ======== ===========================
+
+In every two-line run an agent has one request outstanding, and no agent drops
+a shared copy silently.
 
 ``msg_agents`` covers the three-party cases: forwards crossing Evicts and
 writebacks, invalidations of two sharers, CleanUnique races, recalls,
 non-coherent requests and atomics against owners and sharers, and read and
 writeback retries with credit grants. ``msg_lines`` shares two trackers
-between two lines for the retry and credit rules, with forwards (ReadShared of
-an owned line) crossing writebacks and Evicts. Its progress check is the weaker
-one (the system can always become idle, with new requests allowed), because
-the drain flag doubles the states. ``msg_resend`` sends every snoop up to
-twice, with every answer free to arrive late, for the attempt and owner ID
-rules.
+between two lines for the retry and credit rules, the writeback reserve
+included, with forwards (ReadShared of an owned line) crossing writebacks and
+Evicts. ``msg_lines_unique`` adds forward-unique and the invalidation of
+sharers, with the owner's answers (data, FwdDone, and NoCopy when its Evict or
+writeback crossed the forward), while the other line takes the second
+tracker or is retried. ``msg_lines_atomic`` adds recalls by ReadNoSnp and by
+head atomics, the line installed in the atomic line cache, atomics that hit
+it, and its flush by a non-atomic request or eviction. The progress check of
+the two-line runs is the weaker one (the system can always become idle, with
+new requests allowed), because the drain flag doubles the states.
+``msg_resend`` sends every snoop up to twice, with every answer free to arrive
+late, for the attempt and owner ID rules. The ``_table`` runs repeat two runs
+with the CompAck wait moved into the line-blocking table.
 
 What the message model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -156,17 +214,25 @@ What the message model leaves out
   ordering is assumed.
 - The atomic line cache op queue. Atomics on a cached line take a tracker and
   run when they head the chain, in the same order the queue would use.
-- Round-robin order of credit grants. The model grants to any requester with
-  owed credit, which covers round robin.
+- Round-robin order of credit grants. The model grants a freed tracker to any
+  requester with an owed credit, which includes every round-robin order, so
+  the safety checks cover it. Starvation is not checked, because the progress
+  check only asks that completion stays reachable. That every owed requester
+  is granted before any is granted twice is a property of the arbiter and is
+  left to its tests.
+- A full line-blocking table. The model has one entry per line, and a tracker
+  may also keep its CompAck wait, as it would with the table full.
 - Credit misuse by an agent, request parity errors and CompAck or write data
   from a faulty agent.
 - Requests issued while the requester holds the line, for ReadUnique from S
   and for the non-coherent requests and atomics. The table rows for them are
   reached in ``msg_agents`` only through a copy the requester lost meanwhile.
-- In ``msg_agents`` and ``msg_resend`` a second line. In ``msg_lines`` the
-  recall, ReadUnique, CleanUnique, WriteNoSnp, atomics, silent drops and
-  resends, so recalls are checked at three agents on one line only. In
-  ``msg_resend`` a third agent.
+- In ``msg_agents`` and ``msg_resend`` a second line. At two lines
+  CleanUnique, WriteNoSnp, silent drops, resends and the drain flag, and in
+  each two-line run the opcodes of the others. Forward-unique and atomics
+  therefore meet only on one line, and with two requests outstanding the
+  writeback-class retry is reached only in ``msg_lines``. In ``msg_resend`` a
+  third agent.
 
 Two table rows are never reached with agents that follow the rules:
 ReadShared finding the line owned by its own requester, and CleanUnique
@@ -306,6 +372,17 @@ Message protocol:
    write the line as soon as it has E, before the owner's dirty copy reaches
    the home.
 
+Line blocking, once the CompAck wait leaves the tracker:
+
+16. A ReadShared, ReadUnique or CleanUnique does not look up while a blocking
+    entry waits for a CompAck from its own requester with its own tracker's
+    home ID. The lookup is what sends its data, Comp or forward, so the
+    requester never holds two grants under one home ID. Keeping the freed
+    tracker from that requester would work as well but needs a compare at
+    every allocation and credit grant.
+17. The blocking entry is cleared by the CompAck alone. A request that waits
+    behind it looks up when it clears, even if every tracker is free by then.
+
 Directory pipeline:
 
 9. A source whose set matches one of the four lookups ahead is offered even in
@@ -365,17 +442,40 @@ Each trace below is the shortest the checker found. The variant names are the
   second time.
 
 ``unfixed_owner_hold`` (the tracker retires with an attempt still out)
-  A1 holds X in E. A0's ReadShared (tracker T1) forwards to A1, which sends
-  the line and answers FwdDone to attempt 0. A0 then sends CleanUnique X. The
-  forward is resent and A1, now in S, answers attempt 1 with NoCopy. FwdDone
-  and A0's CompAck arrive and T1 retires while that NoCopy is still in flight.
-  A0's CleanUnique takes T1 and invalidates A1 on attempt 0. The old NoCopy,
-  which carries owner ID T1 and attempt 1, now arrives and is taken as A1's
-  answer to the invalidate. A0 gets E while A1 still holds S. This is the
-  review case of a late answer accepted by the next user of the owner ID. In
-  another trace of this variant a late forward attempt reaches A1 after A1
-  has taken the line again, and A1 acts on it. That failure does not depend on
-  the owner ID being reused, so the line must be held as well as the ID.
+  A1 gets X in E from T0 and writes it. A0's ReadNoSnp X takes T1 and, once
+  T0 has retired, recalls A1. A1 answers attempt 0 with its data and sends
+  ReadShared X again, which takes T0 and waits behind T1. The recall is resent
+  to A1, and T1 takes the data of attempt 0 and retires with attempt 1 still
+  out. T0 looks up and sends A1 the line in E, and the old attempt 1 reaches
+  A1 before that data. Before the check on snoops that overtake data was
+  added, the shortest trace was the review case of a late answer accepted by
+  the next user of the owner ID. A1 holds X in E, A0's ReadShared (T1)
+  forwards to A1, which answers attempt 0 with FwdDone, and A0 then sends
+  CleanUnique X. A1, now in S, answers the resent attempt 1 with NoCopy, and
+  T1 retires while that NoCopy is in flight. A0's CleanUnique takes T1 and
+  invalidates A1 on attempt 0, the old NoCopy (owner ID T1, attempt 1) is
+  taken as A1's answer to it, and A0 gets E while A1 still holds S. The first
+  trace does not reuse T1 at all, so the line must be held as well as the
+  ID.
+
+``unblocked_compack_table`` (the line is released with the tracker)
+  This runs the line-blocking table with the block left out. A1 and A2 send
+  ReadShared X. A1's request takes T0, finds X in I and sends A1 the data in
+  E. T0 now waits only for the CompAck, so it retires. A2's request, next on
+  X, looks up at once, finds X owned by A1 and forwards to it, and the forward
+  reaches A1 while A1's data is still on its way. Agent protocol rules this
+  out by holding the tracker until the CompAck, so the table must hold the
+  line in its place.
+
+``unfixed_compack_id`` (a freed home ID serves its agent again at once)
+  A1 sends ReadShared Y, which takes T0 and gets the data in E. A1 sends its
+  CompAck, T0 retires into the blocking entry of Y, and A1 then sends
+  ReadShared X. That request takes T0 as well and gets its data with the same
+  home ID. A1's first CompAck now arrives and matches both the blocking entry
+  of Y and T0's wait for X's CompAck, and the home cannot tell which one it
+  answers. Taken as X's, it would free X early and leave Y blocked behind a
+  CompAck that A1 has already sent for X. With the table the home ID alone no
+  longer names the request, so decision 16 holds the second lookup back.
 
 ``unfixed_victim_carry`` (DR-03, no victim tag in the bypassed row)
   T1 holds V in set 1 and retires just after T2's lookup for A in set 1
@@ -488,6 +588,17 @@ resent set a short snoop timeout.
      - The CleanUnique is not looked up, and its tracker ID is not reused,
        until the held NoCopy has been taken. A0 gets its completion only after
        A1's answer to the new invalidate, and A1 holds no copy once A0 has E.
+   * - test_model_compack_table_block
+     - A1 sends ReadShared X, and the testbench holds A1's CompAck. A2 then
+       sends ReadShared X and A0 sends ReadShared Y.
+     - The forward of X reaches A1 only after A1's CompAck has been taken.
+       With the line-blocking table A1's tracker may serve Y meanwhile.
+   * - test_model_compack_id_reuse
+     - With every tracker but one busy on other lines, A1 sends ReadShared Y
+       and the testbench holds A1's CompAck. A1 then sends ReadShared X, which
+       gets the same tracker.
+     - X's data or forward leaves only after A1's CompAck for Y has been
+       taken, and the CompAck for X then unblocks X alone.
    * - test_model_victim_behind_eviction
      - Fill X's directory set, then send a request for a line of the set that
        evicts V while a request for V follows one, two, three and four cycles

@@ -102,7 +102,7 @@ MODEL_FAIL_unfixed_forward_repeat := second response in flight for one request
 
 MODEL_SRC_unfixed_owner_hold := model/lhn_msg.m
 MODEL_SET_unfixed_owner_hold := $(MODEL_SET_msg_resend) FIX_OWNER_HOLD=0
-MODEL_FAIL_unfixed_owner_hold := presence covers every copy
+MODEL_FAIL_unfixed_owner_hold := snoop overtook the data at the requester
 
 MODEL_SRC_unblocked_compack_table := model/lhn_msg.m
 MODEL_SET_unblocked_compack_table := COMPACK_TABLE=1 LINE_BLOCK=0
