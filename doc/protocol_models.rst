@@ -185,18 +185,18 @@ In every two-line run an agent has one request outstanding, and no agent drops
 a shared copy silently.
 
 ``msg_agents`` covers the three-party cases: forwards crossing Evicts and
-writebacks, invalidations of two sharers, CleanUnique races, recalls,
-non-coherent requests and atomics against owners and sharers, and read and
-writeback retries with credit grants. ``msg_lines`` shares two trackers
-between two lines for the retry and credit rules, the writeback reserve
-included, with forwards (ReadShared of an owned line) crossing writebacks and
-Evicts. ``msg_lines_unique`` adds forward-unique and the invalidation of
-sharers, with the owner's answers (data, FwdDone, and NoCopy when its Evict or
-writeback crossed the forward), while the other line takes the second
-tracker or is retried. ``msg_lines_atomic`` adds recalls by ReadNoSnp and by
-head atomics, the line installed in the atomic line cache, atomics that hit
-it, and its flush by a non-atomic request or eviction. The progress check of
-the two-line runs is the weaker one (the system can always become idle, with
+writebacks, invalidations of two sharers, CleanUnique races, recalls, non-
+coherent requests and atomics against owners and sharers, and read and
+writeback retries with credit grants. ``msg_lines`` shares two trackers between
+two lines for the retry and credit rules, the writeback reserve included, with
+forwards (ReadShared of an owned line) crossing writebacks and Evicts.
+``msg_lines_unique`` adds forward-unique and the invalidation of sharers, with
+every answer of the owner (data, FwdDone, NoCopy when its Evict crossed the
+forward, and the dirty data of a writeback that crossed it), while the other
+line takes the second tracker or is retried. ``msg_lines_atomic`` adds recalls
+by ReadNoSnp and by head atomics, the line installed in the atomic line cache,
+atomics that hit it, and its flush by a non-atomic request. The progress check
+of the two-line runs is the weaker one (the system can always become idle, with
 new requests allowed), because the drain flag doubles the states.
 ``msg_resend`` sends every snoop up to twice, with every answer free to arrive
 late, for the attempt and owner ID rules. The ``_table`` runs repeat two runs
@@ -229,10 +229,8 @@ What the message model leaves out
   reached in ``msg_agents`` only through a copy the requester lost meanwhile.
 - In ``msg_agents`` and ``msg_resend`` a second line. At two lines
   CleanUnique, WriteNoSnp, silent drops, resends and the drain flag, and in
-  each two-line run the opcodes of the others. Forward-unique and atomics
-  therefore meet only on one line, and with two requests outstanding the
-  writeback-class retry is reached only in ``msg_lines``. In ``msg_resend`` a
-  third agent.
+  each two-line run the opcodes of the others, so forward-unique and atomics
+  meet only on one line. In ``msg_resend`` a third agent.
 
 Two table rows are never reached with agents that follow the rules:
 ReadShared finding the line owned by its own requester, and CleanUnique
@@ -372,17 +370,6 @@ Message protocol:
    write the line as soon as it has E, before the owner's dirty copy reaches
    the home.
 
-Line blocking, once the CompAck wait leaves the tracker:
-
-16. A ReadShared, ReadUnique or CleanUnique does not look up while a blocking
-    entry waits for a CompAck from its own requester with its own tracker's
-    home ID. The lookup is what sends its data, Comp or forward, so the
-    requester never holds two grants under one home ID. Keeping the freed
-    tracker from that requester would work as well but needs a compare at
-    every allocation and credit grant.
-17. The blocking entry is cleared by the CompAck alone. A request that waits
-    behind it looks up when it clears, even if every tracker is free by then.
-
 Directory pipeline:
 
 9. A source whose set matches one of the four lookups ahead is offered even in
@@ -406,6 +393,17 @@ Directory pipeline:
     (full-buffer replay) is not parked. Its tracker looks up again.
 15. A victim entry held for the oldest full-buffer replay and not used by that
     lookup at D3 goes to the next full-buffer replay, or becomes free.
+
+Line blocking, once the CompAck wait leaves the tracker:
+
+16. A ReadShared, ReadUnique or CleanUnique does not look up while a blocking
+    entry waits for a CompAck from its own requester with its own tracker's
+    home ID. The lookup is what sends its data, Comp or forward, so the
+    requester never holds two grants under one home ID. Keeping the freed
+    tracker from that requester would work as well but needs a compare at
+    every allocation and credit grant.
+17. The blocking entry is cleared by the CompAck alone. A request that waits
+    behind it looks up when it clears, even if every tracker is free by then.
 
 Counterexamples
 ---------------
@@ -508,28 +506,42 @@ Each trace below is the shortest the checker found. The variant names are the
 Results
 -------
 
-Times were measured by ``make model`` on the 8-core build machine while other
-jobs kept it loaded, so they are upper bounds for an idle machine. The time of
-a run is the checker alone. Generating and compiling the five checkers takes
-about two more minutes, and the whole ``make model`` took 5 minutes 34
-seconds.
+``make model`` runs every checker on three threads under a limit of five
+minutes. The times below were measured on the 8-core build machine while other
+jobs kept its load average between 40 and 70, so a checker got well under one
+core per thread. The time of a run is the checker alone, and generating and
+compiling each checker took another 5 to 15 minutes at that load. Runs that
+passed the limit were repeated without it on two or three threads, to learn
+whether the protocol holds at that size. Those runs found no error, but their
+times do not meet the limit, so ``make model`` fails.
 
-==================== ========== ======== ======================================
-Run                  States     Time (s) Result
-==================== ========== ======== ======================================
-``msg_agents``       3,515,488  74       no error
-``msg_lines``        3,067,314  121      no error
-``msg_resend``       223,543    5        no error
-``dirpipe_trackers`` 2,281,741  10       no error
-``dirpipe_ways``     8,388,398  34       no error
-==================== ========== ======== ======================================
+===================== ========== ========== ===================================
+Run                   States     Time (s)   Result
+===================== ========== ========== ===================================
+``msg_agents``        not done   past 300   no verdict, not repeated without
+                                            the limit
+``msg_lines``         not done   past 300   no verdict, not repeated without
+                                            the limit
+``msg_lines_unique``  4,107,337  2,788      no error without the limit
+``msg_lines_atomic``  6,524,301  3,390      no error without the limit
+``msg_resend``        223,543    95         no error, within the limit
+``msg_agents_table``  4,235,613  2,136      no error without the limit
+``msg_lines_table``   not done   past 300   no error in the first 3,020,000
+                                            states without the limit, not
+                                            finished
+``dirpipe_trackers``  2,281,741  138        no error within the limit on the
+                                            first of two ``make model`` runs,
+                                            past it on the second
+``dirpipe_ways``      not done   past 300   no verdict on either run
+===================== ========== ========== ===================================
 
-The message model takes 200 seconds over its three runs and the pipeline
-model 44 seconds. Each run reports the covers that its size cannot reach (for
-example ``snoop resent`` in ``msg_agents``), and ``make model`` fails on any
-other cover left unhit. Every variant of `Counterexamples`_ fails as
-described under ``make model-variants``, which runs the checkers on one thread
-so that the traces repeat.
+Every run that finished reported exactly its listed covers as unhit. Before
+the checkers were limited to three threads they used all eight cores, and on a
+lighter load ``msg_agents`` took 74 seconds for 3,515,488 states and
+``msg_lines`` 121 seconds for 3,067,314. The runs are therefore sized for a
+quiet machine, and go past the limit at the load measured here. Every variant
+of `Counterexamples`_ fails as described under ``make model-variants``, which
+runs the checkers on one thread so that the traces repeat.
 
 Directed tests from the models
 ------------------------------

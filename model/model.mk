@@ -42,7 +42,6 @@ MODEL_UNHIT_msg_lines_unique := atomic hits the line cache|line cache flushed|\
   clean-unique upgrade|clean-unique served as read-unique|\
   non-coherent read recalls the owner|recall met a waiting writeback|\
   repeated forward found a shared copy|snoop resent|late answer dropped|\
-  writeback-class request retried|writeback credit granted|\
   $(MODEL_TABLE_COVERS)
 
 MODEL_SRC_msg_lines_atomic := model/lhn_msg.m
@@ -50,7 +49,6 @@ MODEL_SET_msg_lines_atomic := $(MODEL_LINES) USE_READ_UNIQUE=0
 MODEL_UNHIT_msg_lines_atomic := forward-unique|unique invalidates sharers|\
   clean-unique upgrade|clean-unique served as read-unique|\
   repeated forward found a shared copy|snoop resent|late answer dropped|\
-  writeback-class request retried|writeback credit granted|\
   $(MODEL_TABLE_COVERS)
 
 MODEL_SRC_msg_resend := model/lhn_msg.m
