@@ -135,16 +135,23 @@ write taken. It leaves its line's chain, and it is freed or held for an owed
 credit at once, so it can serve another line straight away. A blocking entry
 takes over the line with the requester and the tracker's home ID, and the
 next tracker of the line looks up only once the CompAck has cleared the
-entry. The specification does not state this rule yet (Agent protocol still
-has the tracker hold the line until its CompAck), so the model follows the
-change as planned. It has one blocking entry per line. A tracker may also keep
-waiting for its CompAck, which stands for a full table.
+entry. It has one blocking entry per line. A tracker may also keep waiting for
+its CompAck, which stands for a full table.
+
+The model was written before the specification gained its Line blocks
+section, and it differs from that section in two ways. The model's blocking
+entry answers to the tracker's home ID, where a line block of the
+specification has a home ID of its own, carried by the data or Comp in place
+of the tracker's. The model also lets a request served by a forward retire
+into a blocking entry, which the specification never does. The checks above
+have not been run on the specification's version.
 
 A CompAck carries only its agent and the home ID it received. Once a home ID
 can be freed before its CompAck, the same agent can be sent a second data
 response with that home ID while its first CompAck is still on its way, and
 the CompAck then matches two waiters. The model therefore holds the lookup of
-such a request until the first CompAck has arrived (decision 16).
+such a request until the first CompAck has arrived (decision 16). The
+specification's own home IDs for line blocks remove the same ambiguity.
 
 Runs
 ~~~~
@@ -399,9 +406,8 @@ Line blocking, once the CompAck wait leaves the tracker:
 16. A ReadShared, ReadUnique or CleanUnique does not look up while a blocking
     entry waits for a CompAck from its own requester with its own tracker's
     home ID. The lookup is what sends its data, Comp or forward, so the
-    requester never holds two grants under one home ID. Keeping the freed
-    tracker from that requester would work as well but needs a compare at
-    every allocation and credit grant.
+    requester never holds two grants under one home ID. The specification
+    settles this instead by giving every line block a home ID of its own.
 17. The blocking entry is cleared by the CompAck alone. A request that waits
     behind it looks up when it clears, even if every tracker is free by then.
 
