@@ -126,9 +126,9 @@ it never gets there.
 Line blocking
 ~~~~~~~~~~~~~
 
-Today a ReadShared, ReadUnique or CleanUnique keeps its tracker until the
-CompAck arrives, and the tracker holds the line. The throughput work moves
-this wait into a small line-blocking table, and the model checks both rules.
+Without line blocks, a ReadShared, ReadUnique or CleanUnique keeps its
+tracker until the CompAck arrives, and the tracker holds the line. Line blocks
+move this wait into a small table, and the model checks both rules.
 With ``COMPACK_TABLE`` set, a tracker whose only remaining wait is the CompAck
 retires. Its data or Comp has been sent, every snoop answered and its memory
 write taken. It leaves its line's chain, and it is freed or held for an owed
@@ -143,8 +143,8 @@ section, and it differs from that section in two ways. The model's blocking
 entry answers to the tracker's home ID, where a line block of the
 specification has a home ID of its own, carried by the data or Comp in place
 of the tracker's. The model also lets a request served by a forward retire
-into a blocking entry, which the specification never does. The checks above
-have not been run on the specification's version.
+into a blocking entry, which the specification never does. The specification's
+version has not been modelled.
 
 A CompAck carries only its agent and the home ID it received. Once a home ID
 can be freed before its CompAck, the same agent can be sent a second data
