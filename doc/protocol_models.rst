@@ -532,9 +532,7 @@ Run                   States     Time (s)   Result
 ``msg_lines_atomic``  6,524,301  3,390      no error without the limit
 ``msg_resend``        223,543    95         no error, within the limit
 ``msg_agents_table``  4,235,613  2,136      no error without the limit
-``msg_lines_table``   not done   past 300   no error in the first 3,020,000
-                                            states without the limit, not
-                                            finished
+``msg_lines_table``   7,861,920  2,438      no error without the limit
 ``dirpipe_trackers``  2,281,741  138        no error within the limit on the
                                             first of two ``make model`` runs,
                                             past it on the second
