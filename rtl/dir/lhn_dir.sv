@@ -123,6 +123,7 @@ module lhn_dir
   row_addr_t             init_row_q;
   logic                  init_last;
   logic      [BANKS-1:0] init_bank_q;
+  logic       [WAYS:0] init_way_q;
 
   // D4 write slot
   bank_t                 bank_d4;
@@ -552,7 +553,12 @@ module lhn_dir
   end
 
   // D4 encode and write
-  assign encode_row = init_active ? '0 : row_d4;
+  for (genvar way = 0; way < WAYS; way++) begin : gen_init_way
+    assign encode_row.ways[way] = init_way_q[way] ? '0 : row_d4.ways[way];
+    assign encode_row.bad[way]  = !init_way_q[way] && row_d4.bad[way];
+  end
+
+  assign encode_row.plru = init_way_q[WAYS] ? '0 : row_d4.plru;
 
   for (genvar way = 0; way < WAYS; way++) begin : gen_encode
     logic [ENTRY_CHECK_W-1:0] check;
@@ -710,6 +716,16 @@ module lhn_dir
       init_bank_q <= '1;
     end else if (init_last) begin
       init_bank_q <= '0;
+    end
+  end
+
+  // The zeroing of the row written by the walk takes one copy per way and one for the
+  // pLRU field, so the flag does not fan out to every bit of the encoders.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_way_q <= '1;
+    end else if (init_last) begin
+      init_way_q <= '0;
     end
   end
 
