@@ -1,11 +1,12 @@
 # Synthesis of one build at the ASAP7 slow corner with gatesyn.
-# Usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS
+# Usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS [STAGES_DIR]
+# STAGES_DIR gets the inner stages that guide eqcheck.
 
-if {[llength $argv] != 5} {
-  puts stderr "usage: gatesyn synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS"
+if {[llength $argv] ni {5 6}} {
+  puts stderr "usage: gatesyn synth.tcl TOP FILE_LIST SDC OUT_DIR THREADS \[STAGES_DIR\]"
   exit 1
 }
-lassign $argv top file_list sdc_file out_dir threads
+lassign $argv top file_list sdc_file out_dir threads stages_dir
 
 if {![info exists ::env(FLOW_HOME)]} {
   puts stderr "synth.tcl: FLOW_HOME is not set"
@@ -81,7 +82,12 @@ set_design_rules -same_polarity -no_loops
 set_thread_count $threads
 
 read_sdc $sdc_file
-synthesize
+if {$stages_dir ne ""} {
+  file mkdir $stages_dir
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 
 file mkdir $out_dir
 write_netlist $out_dir/$top.v

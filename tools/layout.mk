@@ -1,0 +1,108 @@
+# Layout of the layout build: gatesyn, then the OpenROAD flow on laypnr, and
+# eqcheck of the netlist against the RTL. Needs FLOW_HOME.
+
+LAYOUT_MK := $(abspath $(lastword $(MAKEFILE_LIST)))
+LAYOUT_ROOT := $(abspath $(dir $(LAYOUT_MK))/..)
+
+ifndef SYNTH_SCRIPT
+include $(LAYOUT_ROOT)/tools/tools.mk
+endif
+
+LAYOUT_OUT ?= $(LAYOUT_ROOT)/build/pnr
+LAYOUT_SYNTH := $(LAYOUT_OUT)/synth
+LAYOUT_FLOW := $(LAYOUT_OUT)/flow
+LAYOUT_EQ := $(LAYOUT_OUT)/eq
+LAYOUT_TOP := lhn_top
+LAYOUT_FILE_LIST := rtl/lhn_layout.f
+LAYOUT_SDC := $(LAYOUT_ROOT)/syn/lhn_layout.sdc
+LAYOUT_CONFIG := $(LAYOUT_ROOT)/syn/config.mk
+LAYOUT_SYNTH_THREADS ?= 3
+NUM_CORES ?= 4
+EQCHECK_THREADS ?= 3
+EQCHECK_WALL ?= 3600
+
+LAYOUT_NETLIST := $(LAYOUT_SYNTH)/$(LAYOUT_TOP).v
+LAYOUT_SOURCES := $(shell find $(LAYOUT_ROOT)/rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
+
+# ASAP7 libraries at the slow corner, cells first, as synth.tcl reads them
+LAYOUT_PLATFORM = $(FLOW_HOME)/platforms/asap7
+LAYOUT_MACROS := fakeram7_256x256 fakeram7_64x256 fakeram7_64x28 fakeram7_64x25 \
+  fakeram7_64x21 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+LAYOUT_LIBS = $(addprefix $(LAYOUT_PLATFORM)/lib/NLDM/, \
+  asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz $(addsuffix .lib,$(LAYOUT_MACROS)))
+
+.PHONY: pnr eqcheck layout-env
+
+layout-env:
+	@test -n "$$FLOW_HOME" && test -f "$$FLOW_HOME/Makefile" || { echo "layout: FLOW_HOME is not set"; exit 1; }
+	@for tool in $(firstword $(SYNTH)) $(PNR) $(EQCHECK); do \
+	  command -v $$tool > /dev/null || { echo "layout: $$tool not found"; exit 1; }; \
+	done
+
+# gatesyn with registers kept in the RTL's polarity and the stages for eqcheck
+$(LAYOUT_NETLIST): $(LAYOUT_SOURCES) $(LAYOUT_SDC) $(LAYOUT_ROOT)/tools/synth.tcl | layout-env
+	@rm -rf $(LAYOUT_SYNTH)
+	@mkdir -p $(LAYOUT_SYNTH)
+	@echo "pnr: synthesis, log in $(LAYOUT_SYNTH)/synth.log"
+	@start=$$(date +%s); \
+	cd $(LAYOUT_ROOT) && $(SYNTH_SCRIPT) $(LAYOUT_TOP) $(LAYOUT_FILE_LIST) $(LAYOUT_SDC) \
+	  $(LAYOUT_SYNTH) $(LAYOUT_SYNTH_THREADS) $(LAYOUT_SYNTH)/stages > $(LAYOUT_SYNTH)/synth.log 2>&1; \
+	status=$$?; echo "pnr: synthesis $$(( $$(date +%s) - start )) s"; \
+	if test $$status -ne 0; then tail -n 20 $(LAYOUT_SYNTH)/synth.log; rm -f $@; echo "pnr: synthesis FAILED"; exit 1; fi
+	@grep -v '^path ' $(LAYOUT_SYNTH)/summary.txt
+
+# The flow runs from scratch into build/pnr/flow with laypnr as OpenROAD.
+pnr: $(LAYOUT_NETLIST) | layout-env
+	@rm -rf $(LAYOUT_FLOW)
+	@mkdir -p $(LAYOUT_FLOW)
+	@echo "pnr: flow on $(NUM_CORES) cores, log in $(LAYOUT_FLOW)/flow.log"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -C $(LAYOUT_FLOW) -f $$FLOW_HOME/Makefile \
+	  DESIGN_CONFIG=$(LAYOUT_CONFIG) WORK_HOME=$(LAYOUT_FLOW) \
+	  SYNTH_NETLIST_FILES=$(LAYOUT_NETLIST) OPENROAD_EXE=$$(command -v $(PNR)) \
+	  NUM_CORES=$(NUM_CORES) finish > $(LAYOUT_FLOW)/flow.log 2>&1; \
+	status=$$?; echo "pnr: flow $$(( $$(date +%s) - start )) s"; \
+	if test $$status -ne 0; then tail -n 30 $(LAYOUT_FLOW)/flow.log; echo "pnr: flow FAILED"; exit 1; fi
+	@python3 $(LAYOUT_ROOT)/syn/layout_summary.py $(LAYOUT_FLOW) > $(LAYOUT_FLOW)/summary.txt; \
+	status=$$?; cat $(LAYOUT_FLOW)/summary.txt; \
+	if test $$status -ne 0; then echo "pnr: FAILED"; exit 1; fi
+
+# eqcheck of the synthesized netlist against gatesyn's reference of the RTL,
+# with the macros as library cells compared at their pins. eqcheck runs in
+# build/pnr, as it takes no inputs from its working folder.
+LAYOUT_EQ_CANDIDATE ?= synth/$(LAYOUT_TOP).v
+LAYOUT_EQ_HINTS ?= synth/stages
+
+eqcheck: $(LAYOUT_NETLIST) | layout-env
+	@rm -rf $(LAYOUT_EQ)
+	@mkdir -p $(LAYOUT_EQ)
+	@echo "eqcheck: reference of the RTL, log in $(LAYOUT_EQ)/ref.log"
+	@cd $(LAYOUT_ROOT) && $(firstword $(SYNTH)) ref --top $(LAYOUT_TOP) $(addprefix --lib ,$(LAYOUT_LIBS)) \
+	  -D LHN_RAM_MACROS --threads $(EQCHECK_THREADS) -o $(LAYOUT_EQ)/ref.v \
+	  --findings $(LAYOUT_EQ)/findings.txt -f $(LAYOUT_FILE_LIST) > $(LAYOUT_EQ)/ref.log 2>&1 \
+	  || { tail -n 20 $(LAYOUT_EQ)/ref.log; echo "eqcheck: reference FAILED"; exit 1; }
+	@{ echo "input_paths:"; \
+	  echo "  - ['eq/ref.v', 'eq/ref.v.boxes']"; \
+	  echo "  - ['$(LAYOUT_EQ_CANDIDATE)', 'eq/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(LAYOUT_TOP)'"; \
+	  echo "verilog_design2_top: '$(LAYOUT_TOP)'"; \
+	  echo "liberty_files:"; \
+	  for lib in $(LAYOUT_LIBS); do echo "  - '$$lib'"; done; \
+	  echo "mode: replace"; \
+	  echo "golden_x: free"; \
+	  echo "coarse_cells: true"; \
+	  echo "clock: ['clk']"; \
+	  echo "hints: ['$(LAYOUT_EQ_HINTS)']"; \
+	  echo "threads: $(EQCHECK_THREADS)"; \
+	  echo "budget_wall_s: $(EQCHECK_WALL)"; \
+	  echo "report_json: eq/report.json"; \
+	  echo "log_file: eq/eqcheck.log"; \
+	} > $(LAYOUT_EQ)/job.yaml
+	@echo "eqcheck: $(LAYOUT_EQ_CANDIDATE) against the RTL, log in $(LAYOUT_EQ)/eqcheck.log"
+	@start=$$(date +%s); \
+	cd $(LAYOUT_OUT) && $(EQCHECK) --config eq/job.yaml > eq/eqcheck.out 2>&1; \
+	status=$$?; echo "eqcheck: $$(( $$(date +%s) - start )) s, exit $$status"; tail -n 5 eq/eqcheck.out; \
+	if test $$status -ne 0; then echo "eqcheck: FAILED"; exit 1; fi; \
+	echo "eqcheck: passed"
