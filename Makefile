@@ -6,7 +6,7 @@ BUILDS    := lhn36 lhn128 lhn_layout
 TOP       := lhn_top
 BUILD_DIR := build
 
-.PHONY: all lint elab test model synth pnr coverage mutants clean
+.PHONY: all lint elab test model synth pnr eqcheck coverage mutants clean
 
 all: lint elab test
 
@@ -42,6 +42,7 @@ include dv/unit/amo_alu/amo_alu_tests.mk
 include dv/tb/tb.mk
 include model/model.mk
 include syn/synth.mk
+include tools/layout.mk
 
 clean:
 	rm -rf $(BUILD_DIR)
