@@ -11,7 +11,8 @@ endif
 LAYOUT_OUT ?= $(LAYOUT_ROOT)/build/pnr
 LAYOUT_SYNTH := $(LAYOUT_OUT)/synth
 LAYOUT_FLOW := $(LAYOUT_OUT)/flow
-LAYOUT_EQ := $(LAYOUT_OUT)/eq
+LAYOUT_EQ_NAME ?= eq
+LAYOUT_EQ := $(LAYOUT_OUT)/$(LAYOUT_EQ_NAME)
 LAYOUT_TOP := lhn_top
 LAYOUT_FILE_LIST := rtl/lhn_layout.f
 LAYOUT_SDC := $(LAYOUT_ROOT)/syn/lhn_layout.sdc
@@ -19,7 +20,7 @@ LAYOUT_CONFIG := $(LAYOUT_ROOT)/syn/config.mk
 LAYOUT_SYNTH_THREADS ?= 3
 NUM_CORES ?= 4
 EQCHECK_THREADS ?= 3
-EQCHECK_WALL ?= 3600
+EQCHECK_WALL ?= 7200
 
 LAYOUT_NETLIST := $(LAYOUT_SYNTH)/$(LAYOUT_TOP).v
 LAYOUT_SOURCES := $(shell find $(LAYOUT_ROOT)/rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
@@ -74,6 +75,9 @@ pnr: $(LAYOUT_NETLIST) | layout-env
 # build/pnr, as it takes no inputs from its working folder.
 LAYOUT_EQ_CANDIDATE ?= synth/$(LAYOUT_TOP).v
 LAYOUT_EQ_HINTS ?= synth/stages
+LAYOUT_ROUTED := $(LAYOUT_FLOW)/results/asap7/lhn_layout/base/6_final.v
+
+.PHONY: eqcheck-routed
 
 eqcheck: $(LAYOUT_NETLIST) | layout-env
 	@rm -rf $(LAYOUT_EQ)
@@ -84,8 +88,8 @@ eqcheck: $(LAYOUT_NETLIST) | layout-env
 	  --findings $(LAYOUT_EQ)/findings.txt -f $(LAYOUT_FILE_LIST) > $(LAYOUT_EQ)/ref.log 2>&1 \
 	  || { tail -n 20 $(LAYOUT_EQ)/ref.log; echo "eqcheck: reference FAILED"; exit 1; }
 	@{ echo "input_paths:"; \
-	  echo "  - ['eq/ref.v', 'eq/ref.v.boxes']"; \
-	  echo "  - ['$(LAYOUT_EQ_CANDIDATE)', 'eq/ref.v.boxes']"; \
+	  echo "  - ['$(LAYOUT_EQ_NAME)/ref.v', '$(LAYOUT_EQ_NAME)/ref.v.boxes']"; \
+	  echo "  - ['$(LAYOUT_EQ_CANDIDATE)', '$(LAYOUT_EQ_NAME)/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(LAYOUT_TOP)'"; \
 	  echo "verilog_design2_top: '$(LAYOUT_TOP)'"; \
 	  echo "liberty_files:"; \
@@ -97,12 +101,20 @@ eqcheck: $(LAYOUT_NETLIST) | layout-env
 	  echo "hints: ['$(LAYOUT_EQ_HINTS)']"; \
 	  echo "threads: $(EQCHECK_THREADS)"; \
 	  echo "budget_wall_s: $(EQCHECK_WALL)"; \
-	  echo "report_json: eq/report.json"; \
-	  echo "log_file: eq/eqcheck.log"; \
+	  echo "report_json: $(LAYOUT_EQ_NAME)/report.json"; \
+	  echo "log_file: $(LAYOUT_EQ_NAME)/eqcheck.log"; \
 	} > $(LAYOUT_EQ)/job.yaml
 	@echo "eqcheck: $(LAYOUT_EQ_CANDIDATE) against the RTL, log in $(LAYOUT_EQ)/eqcheck.log"
 	@start=$$(date +%s); \
-	cd $(LAYOUT_OUT) && $(EQCHECK) --config eq/job.yaml > eq/eqcheck.out 2>&1; \
-	status=$$?; echo "eqcheck: $$(( $$(date +%s) - start )) s, exit $$status"; tail -n 5 eq/eqcheck.out; \
+	cd $(LAYOUT_OUT) && $(EQCHECK) --config $(LAYOUT_EQ_NAME)/job.yaml > $(LAYOUT_EQ_NAME)/eqcheck.out 2>&1; \
+	status=$$?; echo "eqcheck: $$(( $$(date +%s) - start )) s, exit $$status"; tail -n 5 $(LAYOUT_EQ_NAME)/eqcheck.out; \
 	if test $$status -ne 0; then echo "eqcheck: FAILED"; exit 1; fi; \
 	echo "eqcheck: passed"
+
+# The routed netlist of the last make pnr, with the same reference and hints
+eqcheck-routed: | layout-env
+	@test -f $(LAYOUT_ROUTED) || { echo "eqcheck: no routed netlist, run make pnr first"; exit 1; }
+	@rm -rf $(LAYOUT_OUT)/routed
+	@mkdir -p $(LAYOUT_OUT)/routed
+	@cp $(LAYOUT_ROUTED) $(LAYOUT_OUT)/routed/$(LAYOUT_TOP).v
+	@$(MAKE) --no-print-directory eqcheck LAYOUT_EQ_CANDIDATE=routed/$(LAYOUT_TOP).v LAYOUT_EQ_NAME=eq_routed
