@@ -1,0 +1,122 @@
+Layout
+======
+
+We take the layout build (lhn36 with 256 directory sets and 16 trackers,
+``rtl/lhn_layout.f``) through the OpenROAD flow on the ASAP7 platform at
+360 MHz, one clock of 2,780 ps. The RAM wrappers map every array over 4,096
+bits to the platform's fakeram7 and fakeregfile macros, and the rest is
+standard cells of the RVT library. Setup is signed off at the slow corner
+(WC) and hold at the fast corner (BC). The tools behind each step are listed
+in `tools/README.rst <../tools/README.rst>`_.
+
+Running the flow
+----------------
+
+``make pnr`` synthesizes the layout build with the RAM macros, then runs the
+stock flow from floorplan to GDS and prints the figures of the routed design.
+It needs ``FLOW_HOME`` and the tools on the path, and takes ``NUM_CORES``
+(4 by default). ``make eqcheck`` proves the synthesized netlist equal to its
+RTL. Both start from the same netlist, which is rebuilt only when a source,
+the constraints or the synthesis script change. Neither runs in CI.
+
+Everything is written below ``build/pnr``:
+
+======================= ===================================================
+Folder                  Contents
+======================= ===================================================
+``synth``               gate netlist, synthesis reports and the stages that
+                        guide the equivalence check
+``flow``                the flow's ``logs``, ``reports``, ``results`` and
+                        ``objects``, the flow log and ``summary.txt``
+``eq``                  reference of the RTL, job file, log and report of
+                        the equivalence check
+======================= ===================================================
+
+The routed design is ``flow/results/asap7/lhn_layout/base/6_final.gds``, with
+``6_final.def``, ``6_final.v`` and ``6_final.spef`` beside it. The fakeram and
+fakeregfile macros have no layout in the platform, so they are empty cells in
+the GDS (``GDS_ALLOW_EMPTY``).
+
+Settings
+--------
+
+The flow settings are in ``syn/config.mk``:
+
+========================= ===================================================
+Variable                  Value
+========================= ===================================================
+``CORNERS``               ``WC BC``, each with its cell libraries and the
+                          macro libraries, which exist at one corner only
+``CORE_UTILIZATION``      40%, on a square core
+``PLACE_DENSITY``         0.60
+``MACRO_PLACE_HALO``      2 um on each side
+``POST_FLOORPLAN_TCL``    ``syn/time_resets.tcl``
+``POST_FINAL_REPORT_TCL`` ``syn/final_checks.tcl``
+========================= ===================================================
+
+The constraints in ``syn/lhn_layout.sdc`` have the clock, the input and output
+delays (minimum and maximum on every port) and the ``rst_n`` exception of
+``syn/lhn36.sdc``, which ``make synth`` uses. They add one exception. The
+synchronized reset reaches over 10,000 flops on a single net, which synthesis
+leaves unbuffered, so its recovery and removal checks would fail by tens of
+nanoseconds until placement buffers it. The constraints therefore cut the
+paths to the flops' asynchronous pins, so that the floorplan's timing repair
+works on data paths alone, and ``time_resets.tcl`` takes the cut back at the
+end of the floorplan. From macro placement on, every stage times the reset
+pins.
+
+Reading the results
+-------------------
+
+``syn/layout_summary.py`` reads the flow's reports and prints the figures
+below. It fails when a stage result, a report or a section of one is missing,
+or when a line it needs cannot be read. The slacks by corner come from
+``final_checks.tcl``, which runs after the final report on the extracted
+parasitics of the routed design. Power is the flow's estimate at its default
+switching activity.
+
+========================================== ====================================
+Figure                                     Source
+========================================== ====================================
+setup worst and total negative slack, WC   ``6_setup_WC_worst.rpt``,
+                                           ``6_setup_WC_failing.rpt``
+hold worst and total negative slack, BC    ``6_hold_BC_worst.rpt``,
+                                           ``6_hold_BC_failing.rpt``
+instances and macros                       cell usage in ``6_report.log``
+core area                                  floorplan log
+instance area and utilization              design area in ``6_report.log``
+routing DRC violations                     last count in ``5_2_route.log``
+power at WC and BC                         ``6_finish.rpt``
+========================================== ====================================
+
+Results
+-------
+
+The first run did not reach the end of the flow. On a machine shared with
+other builds, clock tree synthesis was killed once for lack of memory and
+taken up again from the placed design, and detailed routing had not finished
+after 36 minutes. The figures below are therefore those of the global route,
+with parasitics estimated from the global routes, and not the sign-off
+figures, which come after detailed route. Routing DRCs were not counted.
+
+=================================== ===================== =================
+Figure                              Target                ``make pnr``, after
+                                                          global route
+=================================== ===================== =================
+setup worst slack, WC               0 ps or more          +462.9 ps
+setup total negative slack, WC      0 ps                  0 ps
+hold worst slack, BC                0 ps or more          +0.26 ps
+instances                                                 351,675
+RAM macros                                                38
+core area                                                 183,905 um2
+instance area and utilization                             78,418 um2, 42.6%
+routing DRC violations              0                     not reached
+power (default activity)                                  86.7 mW at WC,
+                                                          106 mW at BC
+=================================== ===================== =================
+
+The netlist had 285,852 cells and 57,724 registers before layout. The clock
+tree has 1,510 buffers with a latency of 480 to 504 ps and a skew of 24 ps at
+WC. Input ports reach their flops ahead of this latency, so hold repair added
+10,621 buffers after the clock tree and 9,611 after global route, most of them
+on input paths.
