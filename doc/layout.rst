@@ -97,15 +97,17 @@ other builds, clock tree synthesis was killed once for lack of memory and
 taken up again from the placed design, and detailed routing had not finished
 after 36 minutes. The figures below are therefore those of the global route,
 with parasitics estimated from the global routes, and not the sign-off
-figures, which come after detailed route. Routing DRCs were not counted.
+figures, which come after detailed route. The flow's global route report
+gives each slack as the worst over both corners. Routing DRCs were not
+counted.
 
 =================================== ===================== =================
 Figure                              Target                ``make pnr``, after
                                                           global route
 =================================== ===================== =================
-setup worst slack, WC               0 ps or more          +462.9 ps
-setup total negative slack, WC      0 ps                  0 ps
-hold worst slack, BC                0 ps or more          +0.26 ps
+setup worst slack                   0 ps or more at WC    +462.9 ps
+setup total negative slack          0 ps at WC            0 ps
+hold worst slack                    0 ps or more at BC    +0.26 ps
 instances                                                 351,675
 RAM macros                                                38
 core area                                                 183,905 um2
@@ -117,6 +119,5 @@ power (default activity)                                  86.7 mW at WC,
 
 The netlist had 285,852 cells and 57,724 registers before layout. The clock
 tree has 1,510 buffers with a latency of 480 to 504 ps and a skew of 24 ps at
-WC. Input ports reach their flops ahead of this latency, so hold repair added
-10,621 buffers after the clock tree and 9,611 after global route, most of them
-on input paths.
+WC. Hold repair found 1,861 failing endpoints after the clock tree and added
+10,621 buffers, and found 924 after global route and added 9,611.
