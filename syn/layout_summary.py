@@ -131,7 +131,7 @@ def unrouted_nets(lines, path):
         match = re.search(r"\[(?:WARNING|ERROR) (?:DRT|GRT)-\d+\].*\b(unrouted|open|not routed)\b", line, re.I)
         if match:
             opens += 1
-        if re.search(r"\[INFO DRT-0198\] Complete detail routing\.", line):
+        if re.search(r"Complete detail routing\.", line):
             seen = True
     if not seen:
         raise Missing(f"{path} does not show detailed routing complete")
