@@ -92,32 +92,31 @@ power at WC and BC                         ``6_finish.rpt``
 Results
 -------
 
-The first run did not reach the end of the flow. On a machine shared with
-other builds, clock tree synthesis was killed once for lack of memory and
-taken up again from the placed design, and detailed routing had not finished
-after 36 minutes. The figures below are therefore those of the global route,
-with parasitics estimated from the global routes, and not the sign-off
-figures, which come after detailed route. The flow's global route report
-gives each slack as the worst over both corners. Routing DRCs were not
-counted.
+The first run met every target after detailed route. On a machine shared
+with other builds, clock tree synthesis was killed once for lack of memory
+and taken up again from the placed design, so the run time below is the sum
+of the two parts.
 
 =================================== ===================== =================
-Figure                              Target                ``make pnr``, after
-                                                          global route
+Figure                              Target                ``make pnr``
 =================================== ===================== =================
-setup worst slack                   0 ps or more at WC    +462.9 ps
-setup total negative slack          0 ps at WC            0 ps
-hold worst slack                    0 ps or more at BC    +0.26 ps
-instances                                                 351,675
+setup worst slack, WC               0 ps or more          +438.4 ps
+setup total negative slack, WC      0 ps                  0 ps
+hold worst slack, BC                0 ps or more          +13.8 ps
+hold total negative slack, BC       0 ps                  0 ps
+routing DRC violations              0                     0
+instances without fill cells                              351,675
 RAM macros                                                38
 core area                                                 183,905 um2
-instance area and utilization                             78,418 um2, 42.6%
-routing DRC violations              0                     not reached
-power (default activity)                                  86.7 mW at WC,
-                                                          106 mW at BC
+instance area and utilization                             78,418 um2, 43%
+power (default activity)                                  86.4 mW at WC,
+                                                          105 mW at BC
+run time (NUM_CORES=4)                                    about 130 min
 =================================== ===================== =================
 
-The netlist had 285,852 cells and 57,724 registers before layout. The clock
-tree has 1,510 buffers with a latency of 480 to 504 ps and a skew of 24 ps at
+The netlist had 285,852 cells and 57,724 registers before layout. The
+worst setup path at WC ends at a read FIFO register of the AXI port, and the
+worst hold path at BC at a write data pin of a line buffer macro. The clock
+tree has 1,501 buffers with a latency of 480 to 504 ps and a skew of 24 ps at
 WC. Hold repair found 1,861 failing endpoints after the clock tree and added
 10,621 buffers, and found 924 after global route and added 9,611.
