@@ -120,3 +120,16 @@ worst hold path at BC at a write data pin of a line buffer macro. The clock
 tree has 1,501 buffers with a latency of 480 to 504 ps and a skew of 24 ps at
 WC. Hold repair found 1,861 failing endpoints after the clock tree and added
 10,621 buffers, and found 924 after global route and added 9,611.
+
+Equivalence
+-----------
+
+``make eqcheck`` compares the synthesized netlist with the RTL, flattened to
+word-level cells, with the 38 macros compared at their pins, and passes only
+on exit 0. It has not passed yet. The first run ran out of its one-hour budget
+(exit 2). The second, with 80 minutes, ended after 68 minutes with no answer
+(exit 2) because the control rule was not met: the netlist's reset
+synchronizer flop (``u_reset_sync.sync_q``) found no partner of its own in the
+RTL, and no compare point was checked. Both runs shared the machine with other
+builds and got under half a core. The routed netlist (``make eqcheck-routed``)
+was not checked.
