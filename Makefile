@@ -6,7 +6,7 @@ BUILDS    := lhn36 lhn128 lhn_layout
 TOP       := lhn_top
 BUILD_DIR := build
 
-.PHONY: all lint elab test model synth pnr coverage mutants formal clean
+.PHONY: all lint elab test model synth pnr eqcheck coverage mutants formal clean
 
 all: lint elab test
 
@@ -44,6 +44,7 @@ include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 include model/model.mk
 include syn/synth.mk
+include tools/layout.mk
 
 clean:
 	rm -rf $(BUILD_DIR)
