@@ -57,9 +57,9 @@ $(TB_BUILD)/sim_obj/Vlhn_top: $(TB_DEPS)
 	mkdir -p $(TB_BUILD)/sim_obj
 	$(SIM_VERILATE) $(TB_VFLAGS) --Mdir $(TB_BUILD)/sim_obj $(abspath $(TB_SRCS))
 
-# Line and branch counters only. They make a few generated functions too large to
-# optimize in time, so the coverage builds compile without optimization.
-TB_COV_VFLAGS := --coverage-line -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0
+# Line and branch counters only. The counters make the constructors and other slow-path
+# functions too large to optimize in time, so only the evaluation code is optimized.
+TB_COV_VFLAGS := --coverage-line -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 
 $(TB_BUILD)/cov_obj/Vlhn_top: $(TB_DEPS)
 	mkdir -p $(TB_BUILD)/cov_obj
@@ -79,8 +79,9 @@ test-fp:
 test-top-sim: $(TB_BUILD)/sim_obj/Vlhn_top
 	$(TB_RUN) --bin $< --logs $(TB_BUILD)/sim_logs
 
-# The suite with line and branch counters, one coverage file per test. It runs at -O0,
-# so a test gets a longer wall-clock limit than in test-top.
+# The suite with line and branch counters, one coverage file per test. The counters
+# slow a test down about twofold, so a test gets a longer wall-clock limit than in
+# test-top.
 TB_COV_TIMEOUT ?= 3600
 
 test-top-cov: $(TB_BUILD)/cov_obj/Vlhn_top
