@@ -425,7 +425,7 @@ Those that fail against the current RTL are listed with their reason in
        irq is low.
    * - ``linebuf_correctable_exact``
      - Six one-bit flips in line-buffer beats, each in the only read of its beat
-       (the data of a ReadShared from memory, or writeback data on its way to
+       (the data of a ReadNoSnp from memory, or writeback data on its way to
        memory), with other trackers held so the home IDs differ. ``LB_CE_COUNT``
        reads 6, and ``LB_ERR_LOG`` holds the first flip's syndrome and home ID with
        overflow set.

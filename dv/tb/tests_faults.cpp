@@ -345,8 +345,9 @@ std::vector<std::pair<int, int>> hold_trackers(Env& env, Lines& lines, int count
     return handles;
 }
 
-// Each flip lands in the one read of a beat: the data sent for a ReadShared from memory,
-// or the write data of a writeback on its way to memory.
+// Each flip lands in the one read of a beat: the data sent for a ReadNoSnp from memory,
+// or the write data of a writeback on its way to memory. A ReadNoSnp takes no line block,
+// so the home ID of its data names its line buffer.
 void test_linebuf_correctable_exact(Env& env) {
     Lines lines;
     lines.base_set = 800;
@@ -366,7 +367,7 @@ void test_linebuf_correctable_exact(Env& env) {
         const uint64_t armed = env.now;
         ram_flips.targets.push_back({RAM_LB_BEAT0 + beat, RAM_LB_BEAT0 + beat, -1, bit});
         const int handle =
-            complete(env, agent, writeback ? REQ_WRITEBACK_FULL : REQ_READ_SHARED, line);
+            complete(env, agent, writeback ? REQ_WRITEBACK_FULL : REQ_READ_NOSNP, line);
         for (auto [holder, held] : holders) wait_done(env, holder, held);
         env.quiesce();
         if (ram_flips.applied.size() != applied + 1) {
@@ -379,7 +380,7 @@ void test_linebuf_correctable_exact(Env& env) {
         check(env, hit.width == LB_RAM_BITS, "line-buffer beat RAM is %d bits wide, expected %d",
               hit.width, LB_RAM_BITS);
         env.report.info("flip %d: %s home ID %d, bit %d of beat %d in line buffer %d, %d reads "
-                        "of it since", i, writeback ? "WriteBackFull" : "ReadShared", home_id,
+                        "of it since", i, writeback ? "WriteBackFull" : "ReadNoSnp", home_id,
                         bit, beat, hit.addr, reads.since(hit.ram, hit.addr, armed));
         check(env, hit.addr == home_id, "flip %d landed in line buffer %d, the request had home "
               "ID %d", i, hit.addr, home_id);
