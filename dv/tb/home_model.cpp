@@ -44,7 +44,7 @@ void HomeModel::reset() {
     global_broadcast_ = false;
     by_key_.clear();
     by_home_id_.clear();
-    by_block_.clear();
+    block_holds_.clear();
     dropped_keys_.clear();
     quarantined_.clear();
     quarantine_cycle_.clear();
@@ -671,21 +671,34 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
 
 // The data or Comp of a ReadShared, ReadUnique or CleanUnique may carry a line block's
 // home ID, which the CompAck returns. The tracker's home ID is then free for the next
-// request, and the line block's until the CompAck.
-bool HomeModel::bind_line_block(Txn& txn, int home_id, const char* where) {
+// request, and the line block's until the CompAck. A line block frees the cycle after
+// its CompAck is taken, so a message that carries it again leaves after that cycle.
+bool HomeModel::bind_line_block(Txn& txn, int home_id, const char* where, uint64_t cycle) {
     if (!is_line_block(home_id)) return false;
     if (txn.victim || !txn.needs_compack)
         report_.error("%s of %s carries line block home ID %d, but no CompAck is owed", where,
                       name(txn).c_str(), home_id);
-    if (txn.block_id >= 0 && txn.block_id != home_id)
+    if (txn.block_id == home_id) return true;
+    if (txn.block_id >= 0)
         report_.error("%s of %s carries line block home ID %d, earlier messages carried %d",
                       where, name(txn).c_str(), home_id, txn.block_id);
-    auto held = by_block_.find(home_id);
-    if (held != by_block_.end() && held->second != &txn)
-        report_.error("%s of %s carries line block home ID %d, which %s still holds", where,
-                      name(txn).c_str(), home_id, name(*held->second).c_str());
-    by_block_[home_id] = &txn;
+
+    // the hold before this one must have ended, and the one after must start after
+    // this request's CompAck, which free_line_block checks
+    auto& holds = block_holds_[home_id];
+    auto next = holds.upper_bound(cycle);
+    if (next != holds.begin()) {
+        const BlockHold& earlier = std::prev(next)->second;
+        if (!earlier.acked || earlier.ack_cycle >= cycle)
+            report_.error("%s of %s carries line block home ID %d, which %s still holds", where,
+                          name(txn).c_str(), home_id, earlier.name.c_str());
+    }
+    BlockHold& hold = holds[cycle];
+    hold.txn = &txn;
+    hold.name = name(txn);
+    hold.acked = false;
     txn.block_id = home_id;
+    txn.block_cycle = cycle;
     if (txn.home_id >= 0) {
         auto it = by_home_id_.find(txn.home_id);
         if (it != by_home_id_.end() && it->second == &txn) by_home_id_.erase(it);
@@ -693,14 +706,22 @@ bool HomeModel::bind_line_block(Txn& txn, int home_id, const char* where) {
     return true;
 }
 
-void HomeModel::free_line_block(Txn& txn) {
+void HomeModel::free_line_block(Txn& txn, uint64_t cycle) {
     if (txn.block_id < 0) return;
-    auto it = by_block_.find(txn.block_id);
-    if (it != by_block_.end() && it->second == &txn) by_block_.erase(it);
+    auto& holds = block_holds_[txn.block_id];
+    auto it = holds.find(txn.block_cycle);
+    if (it == holds.end() || it->second.txn != &txn || it->second.acked) return;
+    it->second.txn = nullptr;
+    it->second.acked = true;
+    it->second.ack_cycle = cycle;
+    auto next = std::next(it);
+    if (next != holds.end() && next->first <= cycle)
+        report_.error("line block home ID %d went to %s before the CompAck of %s",
+                      txn.block_id, next->second.name.c_str(), it->second.name.c_str());
 }
 
 void HomeModel::bind_home_id(Txn& txn, int home_id, const char* where, uint64_t cycle) {
-    if (bind_line_block(txn, home_id, where)) return;
+    if (bind_line_block(txn, home_id, where, cycle)) return;
     if (txn.block_owed)
         report_.error("%s of %s carries home ID %d, which went to another request before it "
                       "left", where, name(txn).c_str(), home_id);
@@ -1018,7 +1039,7 @@ void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
             report_.error("%s for %s, home ID %d", describe(srsp).c_str(), name(txn).c_str(),
                           expected);
         txn.compack_seen = true;
-        free_line_block(txn);
+        free_line_block(txn, cycle);
         return;
     }
     auto snooped = txn.snoops.find(srsp.src);
@@ -1383,7 +1404,7 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         auto it = by_home_id_.find(txn->home_id);
         if (it != by_home_id_.end() && it->second == txn) by_home_id_.erase(it);
     }
-    free_line_block(*txn);
+    free_line_block(*txn, now_);
     line.order.pop_front();
     if (!txn->retired_early) by_key_.erase(Key{txn->req.src, txn->req.txn});
     if (atomic) settle_exits(line);

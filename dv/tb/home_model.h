@@ -217,6 +217,7 @@ private:
         int home_id = -1;
         uint64_t bind_cycle = 0;
         int block_id = -1;  // line block that waits for the CompAck, or -1
+        uint64_t block_cycle = 0;
         bool block_owed = false;  // its tracker's home ID was reused before its completion
 
         bool completed = false;
@@ -390,9 +391,18 @@ private:
     std::map<uint64_t, LineRec> lines_;
     std::map<Key, std::unique_ptr<Txn>> by_key_;
     std::map<int, Txn*> by_home_id_;
-    std::map<int, Txn*> by_block_;  // line block home ID -> request whose CompAck it awaits
-    bool bind_line_block(Txn& txn, int home_id, const char* where);
-    void free_line_block(Txn& txn);
+    // Holds of each line block home ID by the cycle of the first message that carried
+    // it. Events held behind an undecided head on one line are applied after later
+    // events of other lines, so holds are checked by cycle, not in the order applied.
+    struct BlockHold {
+        Txn* txn = nullptr;  // while the CompAck is outstanding
+        std::string name;
+        bool acked = false;
+        uint64_t ack_cycle = 0;
+    };
+    std::map<int, std::map<uint64_t, BlockHold>> block_holds_;
+    bool bind_line_block(Txn& txn, int home_id, const char* where, uint64_t cycle);
+    void free_line_block(Txn& txn, uint64_t cycle);
     std::set<Key> dropped_keys_;
     std::set<int> quarantined_;
     std::map<int, uint64_t> quarantine_cycle_;
