@@ -3,12 +3,15 @@ Design review
 
 The architecture was reviewed before design work by reviewers who saw only the
 requirements and the plan. They worked concrete cases through it and reported faults
-they could show. A second review of the plan added the cases marked R. The line blocks, which
-took the CompAck wait out of the trackers after the first release was built, were
-reviewed the same way against the requirements and the specification, and their cases
-are marked LB. Each fault
-below was fixed in the plan or in the specification, and the last column names the
-test or run that covers it, or says plainly that none is written yet.
+they could show. A second review of the plan added the cases marked R. The line
+blocks, which took the CompAck wait out of the trackers after the first release was
+built, were reviewed the same way against the requirements and the specification, and
+their cases are marked LB. Each fault below was fixed in the plan, the specification or
+the design, or its row says why it was not. The last column names the test or run that
+covers it, or says plainly that there is none. Every test named there passes in
+``make test`` on this tree unless its row says otherwise. The protocol models are the
+ones of ``make model``, whose larger runs did not finish within their five-minute limit
+on the final specification (see the protocol models document).
 
 .. list-table::
    :header-rows: 1
@@ -40,20 +43,20 @@ test or run that covers it, or says plainly that none is written yet.
      - high
      - The bypassed row carries the victim's tag and state.
      - directory pipeline model; ``dr03_evict_with_request_behind`` and
-       ``test_model_victim_bypass_chain`` (pass)
+       ``test_model_victim_bypass_chain``
    * - DR-04
      - A forward that crossed the owner's Evict was answered with no copy and
        nothing read memory, so the line hung.
      - high
      - A no-copy answer to a forward makes the home read memory and send the data.
-     - message model; ``dr04_evict_crosses_forward`` (pass)
+     - message model; ``dr04_evict_crosses_forward``
    * - DR-05
      - Two writes to one line on different AXI IDs could land out of order.
      - medium
      - A write to a line with a write in flight reuses its AXI ID, and a read
        goes to AR only once no write to its line is held or in flight.
      - ``dr05_write_after_write``, ``dr05_read_after_write`` and
-       ``dr05_read_behind_two_writes`` (pass)
+       ``dr05_read_behind_two_writes``
    * - DR-06
      - A replay for a full victim buffer waited for its own set, which never
        freed.
@@ -61,7 +64,7 @@ test or run that covers it, or says plainly that none is written yet.
      - The replay records its cause, and a full-buffer replay wakes on any victim
        entry freeing, the entry held for the oldest such replay.
      - directory pipeline model; ``dr06_victim_buffer_full`` and
-       ``test_model_reservation_released`` (pass)
+       ``test_model_reservation_released``
    * - DR-07
      - Credit grants handed every freed writeback tracker to owed reads until
        writebacks were retried.
@@ -69,7 +72,7 @@ test or run that covers it, or says plainly that none is written yet.
      - Held trackers count as taken, and a freed tracker goes to owed writebacks
        first.
      - ``ingress_dr07`` in the ingress testbench, ``dr07_reserve`` at the top level,
-       and the ingress checker's reserve assertion (pass)
+       and the ingress checker's reserve assertion
    * - DR-08
      - A quarantined owner's dirty line was later returned from memory as good, and
        a writeback whose data never came hung its tracker.
@@ -91,14 +94,18 @@ test or run that covers it, or says plainly that none is written yet.
      - high
      - Four banks, a same-set read skip with the bypassed row, and a D0 arbiter that
        offers only free banks.
-     - ``dir_same_set_burst`` (1.000 lookups per cycle), ``dr10_same_set_burst``,
-       ``random_throughput`` (see the README)
+     - ``dir_same_set_burst`` (1.000 lookups per cycle) and ``dr10_same_set_burst``.
+       ``random_throughput`` fails its target of 0.45 line requests per cycle with
+       0.446, limited by memory reads (see the README)
    * - DR-11
      - The compare stage held the bypass mux, tag compares, state update and the
        entry encode in series.
      - high
      - The encode moves to D4 and the bypass select comes from flops.
-     - ``make synth`` (worst setup slack +4.5 ps)
+     - ``make synth`` at 360 MHz on the slow corner fails on the final tree: the D3
+       stage's bypass source select into the D4 row and carry registers misses by up
+       to 110.5 ps before layout, and the whole design by 239.5 ps (see the README's
+       known issues)
    * - DR-12
      - Hot-line atomics serialized on the wait chain.
      - high
@@ -115,7 +122,7 @@ test or run that covers it, or says plainly that none is written yet.
        read port free.
      - medium
      - Merge reads take priority in their bank and data-in has a skid buffer.
-     - ``dr14_partial_recall_merge`` (pass)
+     - ``dr14_partial_recall_merge``
    * - R-1
      - An owner's writeback waited behind a ReadUnique. The owner answered the
        forward with no copy, the home served memory data, and the stale writeback
@@ -124,14 +131,12 @@ test or run that covers it, or says plainly that none is written yet.
      - An agent answers every snoop with its dirty data until its writeback
        completes. No-copy is allowed only without dirty data.
      - message model (the unfixed rule fails); ``review_writeback_crosses_forward``
-       (pass)
    * - R-2
      - The requester's CompAck arrived before the owner's dirty copy and settled the
        forward, so the copy was dropped as a duplicate and memory kept old data.
      - high
      - Only the owner's answer settles a forward. The tracker waits for both.
      - message model (the unfixed rule fails); ``review_compack_before_dirty_copy``
-       (pass)
    * - R-3
      - In lhn128 a coarse group bit made a requester whose copy had been invalidated
        look like a sharer, so its CleanUnique got ownership without data.

@@ -62,13 +62,18 @@ atomic line cache, and reaches memory over AXI4. The interface is specified in
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on lhn36, lhn128 and the layout build |
 | `make elab` | elaboration check for latches, loops, undriven and multiply driven nets |
-| `make test` | unit tests, top-level tests of lhn36, lhn128 and the layout build, and the FP check; ends with `N passed, N failed` |
+| `make test` | unit tests, the lhn36 and lhn128 top-level suites on their coverage builds, a rerun of a short lhn36 selection from two more random start states, the layout build's suite, the FP check and the coverage check per unit; ends with `N passed, N failed` |
+| `make coverage` | line and branch coverage of the RTL over the unit benches and the lhn36 and lhn128 suites, with a table per unit ([dv/coverage](dv/coverage)) |
 | `make mutants` | the planted faults of the units listed in `dv/mutants/units.txt`, every unit today |
+| `make formal` | SymbiYosys proofs on a reduced build ([doc/formal.rst](doc/formal.rst)) |
 | `make model` | Murphi models of the message protocol and the directory pipeline |
 | `make synth` | synthesis of lhn36 at full size at 360 MHz, slow corner |
+| `make pnr` | the layout build through synthesis and the OpenROAD flow on ASAP7 ([doc/layout.rst](doc/layout.rst)) |
+| `make eqcheck` | equivalence of the layout build's synthesized netlist with its RTL |
 
 The test command used by CI is `make test`, and `.ci/run` runs lint, elaboration,
-mutants and tests on a clean clone. The tools behind each step and their versions are
+mutants and tests on a clean clone. `make formal`, `make model`, `make synth`, `make pnr`
+and `make eqcheck` run outside CI. The tools behind each step and their versions are
 listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
