@@ -92,34 +92,32 @@ power at WC and BC                         ``6_finish.rpt``
 Results
 -------
 
-The first run met every target after detailed route. On a machine shared
-with other builds, clock tree synthesis was killed once for lack of memory
-and taken up again from the placed design, so the run time below is the sum
-of the two parts.
+The figures below are from ``make pnr`` on the final RTL of the release, which met
+every target after detailed route. An earlier run on the RTL before the line blocks
+and the poison merge change met them as well (+438.4 ps setup, +13.8 ps hold).
 
 =================================== ===================== =================
 Figure                              Target                ``make pnr``
 =================================== ===================== =================
-setup worst slack, WC               0 ps or more          +438.4 ps
+setup worst slack, WC               0 ps or more          +409.6 ps
 setup total negative slack, WC      0 ps                  0 ps
-hold worst slack, BC                0 ps or more          +13.8 ps
+hold worst slack, BC                0 ps or more          +9.5 ps
 hold total negative slack, BC       0 ps                  0 ps
 routing DRC violations              0                     0
-instances without fill cells                              351,675
+route warnings of open nets         0                     0
+instances without fill cells                              347,897
 RAM macros                                                38
-core area                                                 183,905 um2
-instance area and utilization                             78,418 um2, 43%
-power (default activity)                                  86.4 mW at WC,
-                                                          105 mW at BC
-run time (NUM_CORES=4)                                    about 130 min
+core area                                                 186,041 um2
+instance area and utilization                             78,681 um2, 42%
+power (default activity)                                  87 mW at WC,
+                                                          106 mW at BC
+run time (NUM_CORES=4)                                    20 min
 =================================== ===================== =================
 
-The netlist had 285,852 cells and 57,724 registers before layout. The
-worst setup path at WC ends at a read FIFO register of the AXI port, and the
-worst hold path at BC at a write data pin of a line buffer macro. The clock
-tree has 1,501 buffers with a latency of 480 to 504 ps and a skew of 24 ps at
-WC. Hold repair found 1,861 failing endpoints after the clock tree and added
-10,621 buffers, and found 924 after global route and added 9,611.
+The netlist had 292,573 cells and 58,554 registers before layout, with a worst setup
+slack of -186.5 ps by the synthesis timer and +10.6 ps by its layout estimate. The
+flow's repair and sizing close that gap. The count of open nets comes from the
+router's warnings, and no separate connectivity check was run.
 
 Equivalence
 -----------
