@@ -20,6 +20,8 @@ package lhn_cfg_pkg;
   localparam int TRK_W = 4;
   localparam int WB_RESERVE = 2;
   localparam int VICTIMS = 2;
+  // line blocks: the fewest the block unit takes
+  localparam int LINE_BLOCKS = 2;
   localparam int OWNER_W = 5;
 
   // request transaction IDs

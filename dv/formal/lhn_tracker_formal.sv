@@ -2,7 +2,8 @@
 // Every port the entry waits on answers within its stated delay: the head pulse,
 // each arbiter grant, the directory result, the snoop summary, memory, the output
 // credits, the CompAck and the write data. The entry must then retire within
-// RETIRE_BOUND cycles of its allocation.
+// RETIRE_BOUND cycles of its allocation. Once a line block is held, the CompAck is
+// no longer owed to the entry, which must retire within the bound without it.
 
 module lhn_tracker_formal
   import lhn_cfg_pkg::*;
@@ -32,6 +33,8 @@ module lhn_tracker_formal
     input set_t         wake_set,
     input logic         victim_wake_valid,
     input set_t         victim_wake_set,
+    input logic         block_wake_valid,
+    input set_t         block_wake_set,
     input logic         victim_grant,
     input victim_vec_t  victim_busy,
     input logic         snoop_done,
@@ -42,14 +45,15 @@ module lhn_tracker_formal
     input logic         data_done,
     input logic         rd_grant,
     input logic         rd_done,
-    input logic         rd_error,
     input logic         wr_grant,
     input logic         wr_taken,
     input logic         send_grant,
     input logic         send_done,
     input logic         rsp_grant,
     input logic         rsp_taken,
-    input logic         retire_grant
+    input logic         retire_grant,
+    input logic         block_take,
+    input block_t       block_index
 );
 
   localparam int AGE_W = $clog2(RETIRE_BOUND + 2);
@@ -85,7 +89,10 @@ module lhn_tracker_formal
   logic          record_valid;
   set_t          record_set;
   way_t          record_way;
+  block_t        block;
   // verilator lint_on UNUSEDSIGNAL
+  logic          block_want;
+  logic          block_held;
   logic          lookup_req;
   logic          rd_req;
   logic          wr_req;
@@ -108,6 +115,8 @@ module lhn_tracker_formal
       .wake_set           (wake_set),
       .victim_wake_valid  (victim_wake_valid),
       .victim_wake_set    (victim_wake_set),
+      .block_wake_valid   (block_wake_valid),
+      .block_wake_set     (block_wake_set),
       .victim_grant       (victim_grant),
       .victim_busy        (victim_busy),
       .snoop_done         (snoop_done),
@@ -120,7 +129,6 @@ module lhn_tracker_formal
       .ack_abort          (1'b0),
       .rd_grant           (rd_grant),
       .rd_done            (rd_done),
-      .rd_error           (rd_error),
       .wr_grant           (wr_grant),
       .wr_taken           (wr_taken),
       .send_grant         (send_grant),
@@ -128,6 +136,8 @@ module lhn_tracker_formal
       .rsp_grant          (rsp_grant),
       .rsp_taken          (rsp_taken),
       .retire_grant       (retire_grant),
+      .block_take         (block_take),
+      .block_index        (block_index),
       .queued             (1'b0),
       .exec_fired         (1'b0),
       .alc_hold           (1'b0),
@@ -158,6 +168,9 @@ module lhn_tracker_formal
       .data_wait          (data_wait),
       .ack_wait           (ack_wait),
       .ack_alone          (ack_alone),
+      .block_want         (block_want),
+      .block_held         (block_held),
+      .block              (block),
       .spoil              (spoil),
       .retire_ready       (retire_ready),
       .record_valid       (record_valid),
@@ -226,7 +239,7 @@ module lhn_tracker_formal
 
   assign owed = {active_q && !headed_q, lookup_req, lookup_owed_q, snoop_owed_q, rd_req,
                  read_owed_q, wr_req, write_owed_q, send_req, send_owed_q, rsp_req, rsp_owed_q,
-                 ack_alone || data_wait, retire_ready};
+                 (ack_alone && !block_held) || data_wait, retire_ready};
   assign event_seen = {head, lookup_grant, result_valid, snoop_done, rd_grant, rd_done,
                        wr_grant, wr_taken, send_grant, send_done, rsp_grant, rsp_taken,
                        ack_alone ? compack : data_done, retire_grant};
@@ -265,6 +278,7 @@ module lhn_tracker_formal
     assume (!rsp_taken || rsp_owed_q);
     assume (!retire_grant || retire_ready);
     assume (!compack || ack_wait);
+    assume (!block_take || ((send_grant || rsp_grant) && block_want));
     assume (!data_done || data_wait);
   end
 
@@ -280,6 +294,7 @@ module lhn_tracker_formal
       read_retires : cover (retire_grant && request_flow(request) == FLOW_READ);
       write_retires : cover (retire_grant && request_flow(request) == FLOW_WRITE);
       reject_retires : cover (retire_grant && request_flow(request) == FLOW_REJECT);
+      block_retires : cover (retire_grant && ack_alone && block_held);
     end
   end
 
