@@ -1,8 +1,10 @@
-// Proof harness for one active tracker per line in the hazard unit.
-// The harness plays the ingress, the trackers, the victim engine and the atomic
-// line cache, each bound by what that unit guarantees at the hazard ports. A
-// tracker heads its line from its head pulse until it retires or hands its line
-// to the line cache by installing it.
+// Proof harness for one head per line in the hazard unit.
+// The harness plays the ingress, the trackers with their line blocks, the victim
+// engine and the atomic line cache, each bound by what that unit guarantees at the
+// hazard ports. A tracker heads its line from its head pulse until it retires or
+// hands its line to the line cache by installing it. A line block heads its line
+// from the cycle after its tracker passes it the line until the cycle after its
+// release.
 
 module lhn_hazard_formal
   import lhn_cfg_pkg::*;
@@ -22,6 +24,9 @@ module lhn_hazard_formal
     input logic [LINE_BITS-1:0] alloc_line,
     input logic [          2:0] alloc_offset,
     input trk_vec_t             retire,
+    input logic                 pass_valid,
+    input block_t               pass_block,
+    input block_vec_t           block_release,
 
     input logic                 vic_alloc_valid,
     input victim_t              vic_alloc_index,
@@ -67,6 +72,8 @@ module lhn_hazard_formal
   end
 
   trk_vec_t             haz_trk_head;
+  trk_vec_t             free;
+  logic [LINE_BITS-1:0] pass_line;
   trk_vec_t             haz_trk_queued;
   // verilator lint_off UNUSEDSIGNAL
   logic                 enqueue_valid;
@@ -84,6 +91,11 @@ module lhn_hazard_formal
       .ing_alloc_req        (request),
       .trk_haz_retire       (retire),
       .haz_trk_head         (haz_trk_head),
+      .trk_haz_free         (free),
+      .trk_haz_pass_valid   (pass_valid),
+      .trk_haz_pass_block   (pass_block),
+      .trk_haz_pass_line    (line_t'(pass_line)),
+      .trk_haz_block_release(block_release),
       .vic_haz_alloc_valid  (vic_alloc_valid),
       .vic_haz_alloc_index  (vic_alloc_index),
       .vic_haz_alloc_line   (line_t'(vic_alloc_line)),
@@ -143,6 +155,47 @@ module lhn_hazard_formal
                                !retire[install_trk]));
   end
 
+  // Line blocks
+  // A retire passes its line to a line block only from a tracker that heads its line,
+  // one retire at a time, and the block is free until then. Such a retire does not
+  // free the tracker's place in its chain. A block is released only while it waits.
+  block_vec_t           block_busy_q;
+  logic [LINE_BITS-1:0] block_line_q [LINE_BLOCKS];
+  block_vec_t           pass_onehot;
+
+  assign pass_onehot = pass_valid ? block_vec_t'(1) << pass_block : '0;
+  assign free = pass_valid ? '0 : retire;
+
+  always_comb begin
+    pass_line = '0;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      pass_line |= retire[entry] ? line_q[entry] : '0;
+    end
+  end
+
+  always_comb begin
+    assume (!pass_valid || (retire != '0 && (retire & (retire - 1)) == '0 &&
+                            (retire & ~headed_q) == '0));
+    assume (!pass_valid || !block_busy_q[pass_block]);
+    assume ((block_release & ~block_busy_q) == '0);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_busy_q <= '0;
+    end else begin
+      block_busy_q <= (block_busy_q & ~block_release) | pass_onehot;
+    end
+  end
+
+  for (genvar block = 0; block < LINE_BLOCKS; block++) begin : gen_block
+    always_ff @(posedge clk) begin
+      if (pass_onehot[block]) begin
+        block_line_q[block] <= pass_line;
+      end
+    end
+  end
+
   // Victim entries
   victim_vec_t vic_busy_q;
 
@@ -181,6 +234,19 @@ module lhn_hazard_formal
           two_heads = 1'b1;
         end
       end
+      for (int block = 0; block < LINE_BLOCKS; block++) begin
+        if (headed_q[first] && block_busy_q[block] && line_q[first] == block_line_q[block]) begin
+          two_heads = 1'b1;
+        end
+      end
+    end
+    for (int first = 0; first < LINE_BLOCKS; first++) begin
+      for (int second = first + 1; second < LINE_BLOCKS; second++) begin
+        if (block_busy_q[first] && block_busy_q[second] &&
+            block_line_q[first] == block_line_q[second]) begin
+          two_heads = 1'b1;
+        end
+      end
     end
   end
 
@@ -191,24 +257,37 @@ module lhn_hazard_formal
   // at most one tail and one front among the active trackers.
   trk_vec_t front;
   logic     chain_broken;
+  logic     block_clash;
 
   assign front = u_hazard.active_q & ~u_hazard.waiting_q;
 
-  // Trackers with a waiting tracker linked behind them
-  trk_vec_t successor;
+  // Trackers and line blocks with a waiting tracker linked behind them
+  trk_vec_t   successor;
+  block_vec_t block_successor;
+  trk_vec_t   behind_other;
+
+  assign behind_other = u_hazard.behind_victim_q | u_hazard.behind_block_q;
 
   always_comb begin
-    successor = '0;
+    successor       = '0;
+    block_successor = '0;
     for (int entry = 0; entry < TRACKERS; entry++) begin
-      if (u_hazard.active_q[entry] && u_hazard.waiting_q[entry] &&
-          !u_hazard.behind_victim_q[entry]) begin
-        successor[u_hazard.prev_q[entry]] = 1'b1;
+      if (u_hazard.active_q[entry] && u_hazard.waiting_q[entry]) begin
+        if (u_hazard.behind_block_q[entry]) begin
+          block_successor[block_t'(u_hazard.prev_q[entry])] = 1'b1;
+        end else if (!u_hazard.behind_victim_q[entry]) begin
+          successor[u_hazard.prev_q[entry]] = 1'b1;
+        end
       end
     end
   end
 
   always_comb begin
     chain_broken = u_hazard.victim_active_q != vic_busy_q ||
+        u_hazard.block_active_q != block_busy_q ||
+        (u_hazard.block_tail_q & ~u_hazard.block_active_q) != '0 ||
+        (u_hazard.block_active_q & ~u_hazard.block_tail_q & ~block_successor) != '0 ||
+        (u_hazard.behind_victim_q & u_hazard.behind_block_q & u_hazard.active_q) != '0 ||
         (u_hazard.victim_tail_q & ~u_hazard.victim_active_q) != '0 ||
         ((u_hazard.waiting_q | u_hazard.tail_q) & ~u_hazard.active_q) != '0 ||
         (queued_q & (u_hazard.active_q | headed_q | ~busy_q)) != '0 ||
@@ -231,7 +310,15 @@ module lhn_hazard_formal
         chain_broken = 1'b1;
       end
       if (u_hazard.active_q[entry] && u_hazard.waiting_q[entry]) begin
-        if (u_hazard.behind_victim_q[entry]) begin
+        if (u_hazard.behind_block_q[entry]) begin
+          if (!u_hazard.block_active_q[block_t'(u_hazard.prev_q[entry])] ||
+              u_hazard.block_tail_q[block_t'(u_hazard.prev_q[entry])] ||
+              u_hazard.prev_onehot_q[entry] != '0 ||
+              u_hazard.block_line_q[block_t'(u_hazard.prev_q[entry])] != u_hazard.line_q[entry])
+          begin
+            chain_broken = 1'b1;
+          end
+        end else if (u_hazard.behind_victim_q[entry]) begin
           if (!vic_busy_q[victim_t'(u_hazard.prev_q[entry])] ||
               u_hazard.victim_tail_q[victim_t'(u_hazard.prev_q[entry])] ||
               u_hazard.victim_line_q[victim_t'(u_hazard.prev_q[entry])] != u_hazard.line_q[entry])
@@ -260,9 +347,34 @@ module lhn_hazard_formal
           end
           if (u_hazard.waiting_q[entry] && u_hazard.waiting_q[other] &&
               u_hazard.behind_victim_q[entry] == u_hazard.behind_victim_q[other] &&
+              u_hazard.behind_block_q[entry] == u_hazard.behind_block_q[other] &&
               u_hazard.prev_q[entry] == u_hazard.prev_q[other]) begin
             chain_broken = 1'b1;
           end
+        end
+      end
+    end
+  end
+
+  // A line block heads its line, so it shares it with no front tracker, no tracker
+  // tail while it is the tail itself, and no other line block.
+  always_comb begin
+    block_clash = 1'b0;
+    for (int block = 0; block < LINE_BLOCKS; block++) begin
+      if (block_busy_q[block] && u_hazard.block_line_q[block] != line_t'(block_line_q[block])) begin
+        block_clash = 1'b1;
+      end
+      for (int entry = 0; entry < TRACKERS; entry++) begin
+        if (u_hazard.block_active_q[block] && u_hazard.active_q[entry] &&
+            u_hazard.block_line_q[block] == u_hazard.line_q[entry] &&
+            (front[entry] || (u_hazard.block_tail_q[block] && u_hazard.tail_q[entry]))) begin
+          block_clash = 1'b1;
+        end
+      end
+      for (int other = block + 1; other < LINE_BLOCKS; other++) begin
+        if (u_hazard.block_active_q[block] && u_hazard.block_active_q[other] &&
+            u_hazard.block_line_q[block] == u_hazard.block_line_q[other]) begin
+          block_clash = 1'b1;
         end
       end
     end
@@ -272,6 +384,7 @@ module lhn_hazard_formal
     if (rst_n) begin
       one_head_per_line : assert (!two_heads);
       chain_intact : assert (!chain_broken);
+      block_heads_line : assert (!block_clash);
     end
   end
 
