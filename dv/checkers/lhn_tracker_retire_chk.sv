@@ -1,7 +1,8 @@
 // Retirement bound of one tracker entry. An allocation is checked when every port
 // the entry waited on answered within its limit, and it must then retire within
-// RETIRE_BOUND cycles. Atomics, replayed lookups, line cache flushes and watchdog
-// aborts leave the allocation unchecked.
+// RETIRE_BOUND cycles. Once a line block is held the CompAck is no longer owed.
+// Atomics, replayed lookups, line cache flushes and watchdog aborts leave the
+// allocation unchecked.
 
 module lhn_tracker_retire_chk
   import lhn_cfg_pkg::*;
@@ -42,6 +43,7 @@ module lhn_tracker_retire_chk
     input logic         rsp_taken,
     input logic         ack_wait,
     input logic         ack_alone,
+    input logic         block_held,
     input logic         compack,
     input logic         data_wait,
     input logic         data_done,
@@ -110,7 +112,7 @@ module lhn_tracker_retire_chk
 
   assign owed = {active_q && !headed_q, lookup_req, lookup_owed_q, snoop_owed_q, rd_req,
                  read_owed_q, wr_req, write_owed_q, send_req, send_owed_q, rsp_req, rsp_owed_q,
-                 ack_alone || data_wait, retire_ready};
+                 (ack_alone && !block_held) || data_wait, retire_ready};
   assign event_seen = {head, lookup_grant, result_valid, snoop_done, rd_grant, rd_done,
                        wr_grant, wr_taken, send_grant, send_done, rsp_grant, rsp_taken,
                        ack_alone ? compack : data_done, retire_grant};

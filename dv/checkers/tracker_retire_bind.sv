@@ -25,6 +25,7 @@ bind lhn_tracker_entry lhn_tracker_retire_chk u_lhn_tracker_retire_chk (
     .rsp_taken    (rsp_taken),
     .ack_wait     (ack_wait),
     .ack_alone    (ack_alone),
+    .block_held   (block_held),
     .compack      (compack),
     .data_wait    (data_wait),
     .data_done    (data_done),
