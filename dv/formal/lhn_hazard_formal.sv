@@ -380,6 +380,14 @@ module lhn_hazard_formal
     end
   end
 
+  // PDR proves each assertion alone, without the others, so its run joins them into one.
+`ifdef LHN_FORMAL_JOINED
+  always @(posedge clk) begin
+    if (rst_n) begin
+      one_head_chain_intact : assert (!two_heads && !chain_broken && !block_clash);
+    end
+  end
+`else
   always @(posedge clk) begin
     if (rst_n) begin
       one_head_per_line : assert (!two_heads);
@@ -387,5 +395,6 @@ module lhn_hazard_formal
       block_heads_line : assert (!block_clash);
     end
   end
+`endif
 
 endmodule
