@@ -356,6 +356,83 @@ module lhn_hazard_formal
     end
   end
 
+  // Rank of each tracker in its chain, the number of trackers ahead of it. It keeps
+  // the prev pointers free of cycles, which no local check of the pointers can see.
+  localparam int RANK_W = TRK_W + 1;
+
+  logic [RANK_W-1:0] rank_q [TRACKERS];
+  trk_vec_t          rank_shift;
+
+  always_comb begin
+    rank_shift = '0;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      for (int other = 0; other < TRACKERS; other++) begin
+        if (other != entry && u_hazard.active_q[other] && u_hazard.leave[other] &&
+            u_hazard.line_q[other] == u_hazard.line_q[entry]) begin
+          rank_shift[entry] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_rank
+    always_ff @(posedge clk) begin
+      if (alloc_onehot[entry]) begin
+        rank_q[entry] <= u_hazard.tail_found ? rank_q[u_hazard.tail_index] + RANK_W'(1) -
+            RANK_W'(rank_shift[u_hazard.tail_index]) : '0;
+      end else if (rank_shift[entry]) begin
+        rank_q[entry] <= rank_q[entry] - RANK_W'(1);
+      end
+    end
+  end
+
+  // Chain roots and tails. A root is a tracker at the front of its line or waiting on
+  // a victim entry or line block. These checks are local forms of the chain rule that
+  // every chain runs from one root to one tail, which induction would otherwise have to
+  // find by walking the prev pointers.
+  trk_vec_t   root;
+  logic       root_broken;
+  trk_vec_t   tail_on_line;
+  block_vec_t block_tail_on_line;
+
+  assign root = u_hazard.active_q & (~u_hazard.waiting_q | behind_other);
+
+  always_comb begin
+    root_broken        = 1'b0;
+    tail_on_line       = '0;
+    block_tail_on_line = '0;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      for (int other = 0; other < TRACKERS; other++) begin
+        if (u_hazard.active_q[other] && u_hazard.tail_q[other] &&
+            u_hazard.line_q[other] == u_hazard.line_q[entry]) begin
+          tail_on_line[entry] = 1'b1;
+        end
+        if (other != entry && u_hazard.active_q[entry] && u_hazard.active_q[other] &&
+            u_hazard.line_q[entry] == u_hazard.line_q[other] &&
+            (root[entry] && (root[other] || u_hazard.tail_q[entry]))) begin
+          root_broken = 1'b1;
+        end
+      end
+      for (int block = 0; block < LINE_BLOCKS; block++) begin
+        if (u_hazard.active_q[entry] && u_hazard.tail_q[entry] &&
+            u_hazard.line_q[entry] == u_hazard.block_line_q[block]) begin
+          block_tail_on_line[block] = 1'b1;
+        end
+      end
+    end
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      if (u_hazard.active_q[entry] &&
+          (root[entry] ? rank_q[entry] != '0 :
+           rank_q[entry] != rank_q[u_hazard.prev_q[entry]] + RANK_W'(1))) begin
+        root_broken = 1'b1;
+      end
+    end
+    if ((u_hazard.active_q & ~tail_on_line) != '0 ||
+        (u_hazard.block_active_q & ~u_hazard.block_tail_q & ~block_tail_on_line) != '0) begin
+      root_broken = 1'b1;
+    end
+  end
+
   // A line block heads its line, so it shares it with no front tracker, no tracker
   // tail while it is the tail itself, and no other line block.
   always_comb begin
@@ -380,19 +457,23 @@ module lhn_hazard_formal
     end
   end
 
+  // The assertions check the current state rather than the state at the last clock
+  // edge, so induction at depth 1 already assumes them in the step it starts from.
   // PDR proves each assertion alone, without the others, so its run joins them into one.
 `ifdef LHN_FORMAL_JOINED
-  always @(posedge clk) begin
+  always_comb begin
     if (rst_n) begin
-      one_head_chain_intact : assert (!two_heads && !chain_broken && !block_clash);
+      one_head_chain_intact : assert (!two_heads && !chain_broken && !block_clash &&
+                                      !root_broken);
     end
   end
 `else
-  always @(posedge clk) begin
+  always_comb begin
     if (rst_n) begin
       one_head_per_line : assert (!two_heads);
       chain_intact : assert (!chain_broken);
       block_heads_line : assert (!block_clash);
+      chain_rooted : assert (!root_broken);
     end
   end
 `endif
