@@ -1,10 +1,10 @@
 [options]
 mode prove
 timeout 1800
-depth 2
+depth 1
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -f lhn_formal_files.f lhn_hazard_formal.sv --top lhn_hazard_formal
