@@ -33,6 +33,8 @@ shipped builds, unchanged.
      - 16 (the hazard unit's line cache pick needs a power of two of at least 16)
    * - Victim entries
      - 2
+   * - Line blocks
+     - 2 (the fewest the line block unit accepts)
    * - Home ID and transaction ID widths
      - 5 and 2
 
@@ -54,23 +56,27 @@ Results
      - ``lhn_dir_decide``
      - smtbmc, bitwuzla
      - k-induction, depth 2
-     - 28 s to 46 s
-   * - One active tracker per line (``hazard_head``)
+     - PASS, 11 s
+   * - One head per line (``hazard_head``)
      - ``lhn_hazard``
-     - smtbmc, bitwuzla
-     - k-induction, depth 2
+     - smtbmc, yices
+     - k-induction, depth 1
      - undecided, see below
    * - Bounded retirement (``tracker_retire``)
      - ``lhn_tracker_entry``
      - abc pdr
      - PDR
-     - 5 min 19 s (a run with the cover statements left in the model timed out at
-       30 minutes)
+     - PASS, 2 min 51 s
+   * - Retirement flows reachable (``tracker_retire_cover``)
+     - ``lhn_tracker_entry``
+     - smtbmc, bitwuzla
+     - cover, 16 steps
+     - PASS, 14 s, every cover reached by step 9
 
-The run times were measured on a loaded machine (load average above 60 on eight
-cores), so they are upper figures. Each proof stops at 30 minutes, so ``make formal``
-takes longer than ten minutes while the hazard proof is open, and it runs outside
-CI.
+The run times were measured with other engineers' synthesis and simulation jobs on
+the machine (load average near 20 on eight cores), so they are upper figures. Each
+proof stops at 30 minutes. While the hazard proof is open, ``make formal``
+takes more than ten minutes and fails, so it is not part of CI.
 
 Exclusive ownership
 -------------------
@@ -108,18 +114,45 @@ The assumptions are:
 Checker: ``lhn_dir_owner_chk`` checks, at every lookup in D3 of lhn36, every enabled
 way of the row read and of the row written, and the E grant rule.
 
-One active tracker per line
----------------------------
+One head per line
+-----------------
 
-No two trackers head the same line. A tracker heads its line from its head pulse
-until it retires, or until it installs its line in the atomic line cache and so hands
-the line to the cache. The harness drives the hazard unit's ports and plays the
-ingress, the trackers, the victim engine and the atomic line cache. The assertion is
-``one_head_per_line``. Induction needs the chain invariant ``chain_intact``, which is
-proved with it: a head is at the front of its chain, every waiting tracker names an
-active predecessor on its own line (or an active victim entry), a predecessor has at
-most one successor, and a line has at most one tail and one front among the active
-trackers.
+No two heads share a line, counting trackers and line blocks. A tracker heads its
+line from its head pulse until it retires, or until it installs its line in the atomic
+line cache and so hands the line to the cache. A line block heads its line from the
+cycle after its tracker retires and passes it the CompAck wait until the cycle after
+its release reaches the hazard unit. The harness drives the hazard unit's ports and
+plays the ingress, the trackers with their line blocks, the victim engine and the
+atomic line cache. The assertion is ``one_head_per_line``.
+
+Victim entries are not counted. A victim entry takes a line out of the directory, and
+that line may already have a head tracker that has not looked up yet. The tracker's
+lookup then replays until the victim entry finishes, so a victim entry and a head
+tracker can share a line by design. Only new requests queue behind a victim entry.
+
+Induction needs three invariants, which are proved with the property:
+
+* ``chain_intact``: a head is at the front of its chain, every waiting tracker names
+  an active predecessor on its own line (a tracker, a victim entry or a line block
+  that is not a tail), a tracker or line block that is not a tail has a successor, a
+  predecessor has at most one successor, and a line has at most one tail and one
+  front among the active trackers.
+* ``block_heads_line``: an active line block keeps the line it was passed, and no
+  front tracker, no other active line block and, while the block is a tail, no
+  tracker tail is on its line.
+* ``chain_rooted``: each chain runs from one root to one tail. A root is an active
+  tracker at the front of its line or waiting on a victim entry or line block. A line
+  has at most one root among the trackers, a root that is also a tail is the only
+  active tracker of its line, and every active tracker, and every line block that is
+  not a tail, has a tracker tail on its line. The harness also keeps the rank of each
+  tracker, the number of trackers ahead of it in its chain (0 for a root, one more
+  than its predecessor otherwise), so the prev pointers cannot form a cycle.
+
+These clauses are local forms of facts that otherwise follow only from walking a chain
+through up to 16 prev pointers, and induction would have to find that walk itself.
+The assertions are checked on the current state (in ``always_comb``), so induction at
+depth 1 assumes them in the state it starts from. With assertions sampled at the clock
+edge, as in the first version of the harness, depth 2 was the least useful depth.
 
 The assumptions are:
 
@@ -128,20 +161,34 @@ The assumptions are:
   queue.
 * Only a head atomic installs its line.
 * A victim entry is moved in only when free and retires only when active.
+* A retire passes its line to a line block only from a tracker that heads its line,
+  with that tracker as the only retire of the cycle and the tracker's own line. Such a
+  retire does not free the tracker (``trk_haz_free`` stays low), while every other
+  retire does.
+* A line block is passed a line only while it is free to the hazard unit and is
+  released only while it waits. The block index is otherwise free.
 * A line sits in at most one line cache tag. The tags, the drops and the line cache
   ready are otherwise free in every cycle.
 
-The proof is not closed. Its base case passes, and the induction step was still open
-when the run was stopped (over 15 minutes at depth 2 and over 10 minutes at depth 3
-with bitwuzla). Earlier runs without the chain invariant, abc PDR for 20 minutes and
-k-induction with yices, did not decide either, and the counterexamples that k-induction
-returned on the way came from unreachable chain states, each now excluded by a clause
-of ``chain_intact``. No reachable violation has been found. Until the step closes,
-``make formal`` fails on this proof at its time limit (30 minutes), and the property
-rests on the checker below.
+The proof is not closed. Its base case passes. The induction step at depth 1 with
+yices was still open after 10 minutes on the proof build, and so was a run with
+requests narrowed to lines 0 to 63 (``LINE_BITS`` of 6). We take that narrowing to
+lose no case, because the unit only compares lines for equality and sees at most 39
+lines at once, but this argument is not part of the proof. abc PDR on the narrowed
+lines, with the assertions joined into one (``LHN_FORMAL_JOINED``), did not decide
+either. Every counterexample that
+induction returned came from an unreachable state. The last one, before the roots
+and ranks were added, had three waiting trackers whose prev pointers formed a loop
+beside a root that was the tail of the same line. Runs of the earlier harness, with
+assertions sampled at the clock edge, stayed open for 21 minutes (bitwuzla, depth 2)
+and 7 minutes (abc PDR). No reachable violation has been found. Until the step
+closes, ``make formal`` fails on this proof at its time limit (30 minutes), and the
+property rests on the checker below.
 
-Checker: ``lhn_hazard_head_chk`` tracks the head pulses at the hazard unit's ports
-in lhn36 and checks the same rule.
+Checker: ``lhn_hazard_head_chk`` tracks the head pulses, retires, line block passes
+and releases at the hazard unit's ports in lhn36 and checks the same rule. It also
+checks the two line block assumptions above (``block_pass_free`` and
+``block_release_busy``).
 
 Bounded retirement
 ------------------
@@ -181,9 +228,16 @@ these delays, counted in cycles:
 
 The bound is 8 + H + 5G + L + A + M + C + K cycles from the allocation to the retire
 grant, 50 cycles with the values above. The assertion is ``retire_in_bound``.
-Events arrive only while they are owed. A cover run (``tracker_retire_cover``) shows
-the retirement of a read, a write and a rejected atomic, so the assumptions leave
-the flows reachable. It is kept out of ``make formal`` because it is a bounded search.
+Events arrive only while they are owed.
+
+A read whose data or Comp takes a line block no longer waits for its CompAck. Once the
+entry holds a block, the CompAck is not owed to it any more, and the harness may hold
+it back for ever. The entry must then retire within the same bound without it. A block
+is taken only with a line send or response grant and only while the entry asks for
+one (``block_want``), and the block wake-ups of replays are free like the other
+wake-ups. A cover run (``tracker_retire_cover``) shows
+the retirement of a read, a write, a rejected atomic and a read that holds a line
+block with its CompAck still missing, so the assumptions leave the flows reachable. It is kept out of ``make formal`` because it is a bounded search.
 
 The proof leaves out what these delays cannot bound:
 
@@ -196,7 +250,7 @@ The proof leaves out what these delays cannot bound:
   line is the sum of their retirements.
 
 Checker: ``lhn_tracker_retire_chk`` is bound to every tracker entry of lhn36 with
-the same formula and larger limits (H 64, G 32, L 16, A 64, M 128, C 32, K 64, a
+the same formula, the same line block rule, and larger limits (H 64, G 32, L 16, A 64, M 128, C 32, K 64, a
 bound of 536 cycles). It checks only allocations whose waits all kept within these
 limits and that avoided the cases listed above. The formula is proved only at the
 values of the table.
