@@ -171,12 +171,12 @@ The assumptions are:
   ready are otherwise free in every cycle.
 
 The proof is not closed. Its base case passes. The induction step at depth 1 with
-yices was still open after 10 minutes on the proof build, and so was a run with
-requests narrowed to lines 0 to 63 (``LINE_BITS`` of 6). We take that narrowing to
+yices timed out at 30 minutes on the proof build, and a run with requests narrowed to
+lines 0 to 63 (``LINE_BITS`` of 6) was still open when it was stopped after 31 minutes. We take that narrowing to
 lose no case, because the unit only compares lines for equality and sees at most 39
 lines at once, but this argument is not part of the proof. abc PDR on the narrowed
-lines, with the assertions joined into one (``LHN_FORMAL_JOINED``), did not decide
-either. Every counterexample that
+lines, with the assertions joined into one (``LHN_FORMAL_JOINED``), was stopped
+undecided after 25 minutes. Every counterexample that
 induction returned came from an unreachable state. The last one, before the roots
 and ranks were added, had three waiting trackers whose prev pointers formed a loop
 beside a root that was the tail of the same line. Runs of the earlier harness, with
