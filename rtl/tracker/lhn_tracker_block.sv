@@ -1,14 +1,9 @@
-// Line blocks: CompAck waits taken over from retiring trackers.
-// A line block is taken by a read-class tracker when its data or Comp is loaded for
-// output, and that message carries the line block's home ID. While the tracker lives the
-// block is bound to it, and a CompAck with the block's home ID goes to the tracker. When
-// the tracker retires with only its CompAck missing, the block takes over the wait: it
-// keeps the tracker's directory way busy, the hazard unit keeps it as the head of the
-// line, and it frees at the CompAck from the requester or at the watchdog. A tracker that
-// retires otherwise frees its block with it.
-// Two blocks are offered per cycle, the lowest and the highest free one, one for the line
-// send port and one for the response port. A block frees at most once per cycle, so one
-// registered wake-up set serves the replays of its set.
+// Line blocks take over the CompAck wait of read-class trackers, so a tracker can retire
+// before its requester's CompAck. A block is bound to a tracker when its data or Comp is
+// loaded for output, and when the tracker retires with only the CompAck missing the block
+// stays the head of the line and keeps its directory way busy until the CompAck or the
+// watchdog frees it. We offer the lowest and the highest free block each cycle, one for
+// the line send port and one for the response port.
 module lhn_tracker_block
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
