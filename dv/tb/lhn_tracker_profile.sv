@@ -3,6 +3,7 @@
 // through DPI-C, and tracker_profile.cpp times the phases of every read-class tracker.
 // Vectors are widened to 64 bits, which holds every build's tracker count.
 
+// The monitor takes whole vectors and structs of the tracker and reads some of their bits.
 // verilator lint_off UNUSEDSIGNAL
 module lhn_tracker_profile
   import lhn_cfg_pkg::*;
