@@ -72,6 +72,10 @@ Directed tests
        Evicts of agents not in the set.
    * - ``order_same_line``, ``order_same_set``
      - Back-to-back requests from several agents on one line and on one set.
+   * - ``line_block_holds_line``
+     - A ReadUnique's CompAck is held for 200 to 320 cycles while an unsupported
+       atomic and another ReadUnique queue on its line. The atomic must not be answered,
+       and the first requester must not be snooped, before that CompAck leaves.
    * - ``dr05_write_after_write``, ``dr05_read_after_write``
      - A writeback then a partial non-coherent write of one line land in order with
        a reordering memory, and a read after a write returns the write.
@@ -462,6 +466,12 @@ ways and misses keep the victim engine and memory reads busy. The test prints th
 home's data-out lines per cycle beside the figure. ``random_flips`` runs the same
 traffic and flips one stored bit per 1,000 RAM reads through the RAM wrappers' hook,
 and reports the throughput against the same run without flips.
+``random_throughput_uniform`` counts the same figure on random traffic: each coherent
+agent has 160 lines of its own and shares a pool of 256, drawn uniformly over all
+2,048 sets, with an L2 model of 48 lines, so Evicts and writebacks run, and a fifth of
+the actions go to the shared lines so forwards and invalidations occur. It checks that
+every kind of request appears in its window. Both throughput tests print a profile of
+the read-class trackers' lifetime, phase by phase, which is informative only.
 ``random_mix_atomic``, ``random_backpressure_atomic``, ``random_errors_atomic`` and
 ``random_hot_atomic`` run the same shapes with a quarter of the actions turned into
 atomics on the hot lines, some of them reserved or misaligned. The earlier seeds
