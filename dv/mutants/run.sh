@@ -7,6 +7,7 @@ root=$(pwd)
 table=dv/mutants/mutants.tsv
 units=${MUTANT_UNITS:-dv/mutants/units.txt}
 waivers=dv/mutants/waivers.tsv
+equivalents=dv/mutants/equivalent.tsv
 work=build/mutants
 base=build/tb/obj
 cores=$(nproc)
@@ -90,6 +91,20 @@ run_top_tests() {
   done
 }
 
+# Proves a mutated module equal to the unmutated one with its row's SymbiYosys miter.
+# The miter instantiates the module and the module renamed with a _mutant suffix.
+prove_equivalent() {
+  local copy=$1 file=$2 proof=$3 dir=$1.proof module
+  module=$(basename "$file" .sv)
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp rtl/common/*.sv dv/mutants/equiv/*.sv "$dir"/
+  cp "$file" "$dir/gold.sv"
+  sed "s/^module $module\b/module ${module}_mutant/" "$copy/$file" >"$dir/gate.sv"
+  cp "$proof" "$dir"/
+  (cd "$dir" && timeout "$wall" sby -f -d run "$(basename "$proof")")
+}
+
 run_one() {
   local id=$1 unit file number old new test
   IFS=$'\t' read -r id unit file number _ old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$work/selected.tsv")
@@ -112,6 +127,19 @@ run_one() {
   [ "$found" -ne "$number" ] && where=", line $found"
   NEW_TEXT=$new awk -v n="$found" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
     "$copy/$file" >"$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
+
+  # A row listed as proved equivalent runs its proof instead of its tests
+  local proof
+  proof=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $2 }' "$equivalents")
+  if [ -n "$proof" ]; then
+    if prove_equivalent "$copy" "$file" "$proof" >"$log" 2>&1; then
+      echo "PASS mutant_$id (proved equivalent by $proof$where)"
+      rm -rf "$copy" "$copy".proof
+    else
+      echo "FAIL mutant_$id (not proved equivalent by $proof$where, see $log)"
+    fi
+    return
+  fi
 
   local kind=${test%%:*} names=${test#*:} status verdict=survived name
   case "$kind" in
@@ -205,8 +233,8 @@ run_one() {
     *) echo "FAIL mutant_$id ($verdict$where, not a kill)" ;;
   esac
 }
-export -f run_one build_top strip_user_dirs judge run_top_tests
-export root work base waivers build_jobs test_jobs wall verilate_rule lint_rule
+export -f run_one build_top strip_user_dirs judge run_top_tests prove_equivalent
+export root work base waivers equivalents build_jobs test_jobs wall verilate_rule lint_rule
 
 rm -rf "$work"
 mkdir -p "$work"

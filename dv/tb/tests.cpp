@@ -1220,11 +1220,74 @@ void test_line_block_holds_line(Env& env) {
     }
 }
 
+// With every line block free, the data or Comp of a ReadShared, ReadUnique or
+// CleanUnique that the home sends itself carries a line block's home ID, and a
+// ReadNoSnp's data carries its tracker's.
+void test_line_block_taken(Env& env) {
+    Lines lines;
+    lines.base_set = 760;
+    const int ops[] = {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_READ_NOSNP};
+    for (int round = 0; round < 6; ++round) {
+        const int op = ops[round % 3];
+        const int agent = op == REQ_READ_NOSNP ? 32 + round % 4 : round;
+        const uint64_t line = lines.fresh();
+        const auto& request = env.agent(agent).request(complete(env, agent, op, line));
+        env.quiesce();
+        if (op == REQ_READ_NOSNP)
+            check(env, request.home_id >= 0 && request.home_id < TRACKERS, "round %d: ReadNoSnp "
+                  "data carried home ID %d, not a tracker's", round, request.home_id);
+        else
+            check(env, is_line_block(request.home_id), "round %d: %s data carried home ID %d, "
+                  "not a line block's, with every line block free", round, req_op_name(op),
+                  request.home_id);
+    }
+    const uint64_t shared = lines.fresh();
+    share(env, {6, 7}, shared);
+    env.quiesce();
+    const auto& upgrade = env.agent(6).request(complete(env, 6, REQ_CLEAN_UNIQUE, shared));
+    check(env, upgrade.last_rsp == RSP_COMP, "CleanUnique of a sharer completed with %s",
+          rsp_op_name(upgrade.last_rsp));
+    check(env, is_line_block(upgrade.home_id), "CleanUnique Comp carried home ID %d, not a line "
+          "block's", upgrade.home_id);
+}
+
+// Writes pile up in the memory port while W is stalled nine cycles in ten, so its write
+// buffer runs full and its reservation must follow the beats that really leave.
+void test_axi_w_stall_writes(Env& env) {
+    env.ddr.config.w_stall = 0.9;
+    Lines lines;
+    lines.base_set = 1300;
+    std::vector<std::pair<int, int>> writes;
+    std::vector<uint64_t> written;
+    for (int round = 0; round < 3; ++round) {
+        for (int agent = 0; agent < 8; ++agent) {
+            written.push_back(lines.fresh());
+            own(env, agent, written.back(), true);
+        }
+    }
+    for (int round = 0; round < 3; ++round) {
+        for (int agent = 32; agent < AGENTS; ++agent) {
+            written.push_back(lines.fresh());
+            writes.push_back({agent, start(env, agent, REQ_WRITE_NOSNP, written.back(),
+                                           partial_write(env, 0xffffffffu, 0xffffffffu))});
+        }
+        for (int agent = 0; agent < 8; ++agent)
+            writes.push_back({agent, start(env, agent, REQ_WRITEBACK_FULL, written[round * 8 + agent])});
+    }
+    for (auto [agent, handle] : writes) wait_done(env, agent, handle, 20000);
+    env.ddr.config.w_stall = 0.0;
+    env.quiesce(100000);
+    // the model checks that every line reads back as written
+    for (uint64_t line : written) complete(env, 33, REQ_READ_NOSNP, line);
+}
+
 std::vector<TestCase> build_registry() {
     std::vector<TestCase> list = {
         {"reset_init", 1, 20000, test_reset_init},
         {"rows_read_shared", 1, 20000, test_rows_read_shared},
         {"line_block_holds_line", 1, 40000, test_line_block_holds_line},
+        {"line_block_taken", 1, 40000, test_line_block_taken},
+        {"axi_w_stall_writes", 1, 200000, test_axi_w_stall_writes},
         {"rows_read_unique", 1, 20000, test_rows_read_unique},
         {"rows_clean_unique", 1, 20000, test_rows_clean_unique},
         {"rows_writeback", 1, 20000, test_rows_writeback},
