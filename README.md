@@ -93,11 +93,11 @@ says otherwise, on the final tree.
 | atomic on a line owned dirty elsewhere | at most 14 cycles of home time | 14 cycles for FP32 and FP64 add, 12 for integer add, signed min and compare-and-swap, at most 14 over 104 atomics | `make test` (`atomic_home_time`, `dr13_home_time`) |
 | clock, full lhn36 | 360 MHz at the slow corner | worst setup slack -239.5 ps before layout, +19.9 ps by the layout estimate (549,709 cells, 52 RAM macros) (missed) | `make synth` |
 | layout build after detailed route (256 sets, 16 trackers) | setup met at WC, hold met at BC, no DRC | setup +409.6 ps at WC, hold +9.5 ps at BC, 0 DRCs, 347,897 instances and 38 macros, 42% utilization, 87 mW at WC | `make pnr` |
-| equivalence of the layout build's netlist with its RTL | proved (exit 0) | @EQ@ | `make eqcheck` |
+| equivalence of the layout build's netlist with its RTL | proved (exit 0) | not proved: exit 2 (no answer) in 822 s, because the control rule finds no partner for the netlist's reset synchronizer flop (missed) | `make eqcheck` |
 | line and branch coverage | 90% of lines and of branches, for the design and every unit | @COV@ | `make coverage` (checked in `make test`) |
 | formal proofs on a reduced build | every proof passes | exclusive ownership and bounded retirement proved, one head per line undecided after 30 minutes (fails) | `make formal` |
 | protocol models | each run under five minutes | one of nine runs passed in time, the others ran past the limit on a shared machine; four of them, rerun without the limit, found no error in 36 to 57 minutes | `make model` |
-| mutants of every unit | every mutant killed, at most two waived | @MUT@ | `make mutants` |
+| mutants of every unit | every mutant killed, at most two waived | @MUTFIG@ | `make mutants` |
 
 ## Known issues
 
@@ -107,11 +107,11 @@ says otherwise, on the final tree.
 | Random throughput below target | `random_throughput` measures 0.446 line requests per cycle and `random_throughput_uniform` 0.359, against 0.45. The tracker-lifetime profile that both tests print shows different limits. In the conflict test the read-class trackers spend 66% of their life between the memory read and its last beat (77 cycles on average against a 40-cycle memory) and 21% waiting for a read ID, with all 32 in use. A memory beat is refused while a data-in beat holds the same line-buffer bank, which is a likely cause of the slow reads but was not measured. In the uniform test only 25.5 read-class trackers are held on average, and the request port is the limit: new requests, an Evict for almost every line taken and resends after Retry come to about 0.93 messages per cycle against one. The line blocks took the CompAck wait off 5,702 of 9,130 read trackers in the conflict test and raised it from 0.444 to 0.446. |
 | The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, against the architecture's 3 and 5. The operation starts one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read makes up the difference. |
 | A quarantined requester keeps its line blocked | A line block, or a tracker, that waits for the CompAck of an agent that is then quarantined waits for the watchdog, and with `WATCHDOG` at 0 the line stays blocked (design review LB-3). A stale CompAck after a watchdog recovery and a release can also free a line block that was taken again for the same agent (LB-4). Neither is fixed, and no test lets the watchdog recover a CompAck wait. |
-| Equivalence not proved | @EQISSUE@ |
+| Equivalence not proved | `make eqcheck` ends with exit 2: the control rule, which checks for pulses on clocks and resets, finds no partner of its own in the RTL for the reset synchronizer's output flop (`u_reset_sync.sync_q`), which drives every asynchronous reset. Four runs ended this way, among them one that kept the synchronizer registers paired and one that allowed only plain clock and reset structures. A diagnostic run of the same job with the control rule off proved the netlist equal to the RTL in 215 s (exit 0, registers matched freely, 38 macros compared at their pins), so the logic is equal and only the reset structure is unproved. That run is not the make target, which stays failing. The routed netlist (`make eqcheck-routed`) was not checked. |
 | Formal proof of one head per line undecided | `make formal` proves exclusive ownership (k-induction) and bounded retirement (PDR, at the delay bounds given in the formal page, without atomics or replays), but the hazard unit's one-head proof ran out of its 30 minutes by induction, so the target fails and stays out of CI. Victim entries are not counted in that property. The same rules run as assertions in every top-level test. |
 | Protocol models past their time limit | On a shared machine with three checker threads, eight of the nine runs of `make model` went past five minutes. Four of them, rerun without the limit, checked 4 to 8 million states each with no error. The line-blocking rule is modelled with the tracker's home ID rather than a line block's own. CleanUnique, WriteNoSnp, silent drops and resends are not checked at two lines. |
 | Coverage | @COVISSUE@ |
 | Mutants | @MUTISSUE@ |
-| Simulator run of the lhn36 suite | @SIMISSUE@ |
+| Simulator run of the lhn36 suite | The simulator's verilate build ran the whole lhn36 suite once with a wall-clock limit of 5,400 s per test: 129 passed and 2 failed, the two throughput tests above, in 1,370 s on three jobs. That build was made before the last checker update and the two newest directed tests (`line_block_taken`, `axi_w_stall_writes`) were added, on the same RTL. The simulator builds of lhn128 and the layout build were not run. |
 | CI takes about an hour | @CIISSUE@ |
-| lhn128 and the layout build run shorter suites | lhn128 runs 18 tests and the layout build 15, on Verilator only. The simulator builds of lhn128 and the layout build were not run. |
+| lhn128 and the layout build run shorter suites | lhn128 runs 18 tests and the layout build 15, on Verilator only. |
