@@ -94,10 +94,10 @@ says otherwise, on the final tree.
 | clock, full lhn36 | 360 MHz at the slow corner | worst setup slack -239.5 ps before layout, +19.9 ps by the layout estimate (549,709 cells, 52 RAM macros) (missed) | `make synth` |
 | layout build after detailed route (256 sets, 16 trackers) | setup met at WC, hold met at BC, no DRC | setup +409.6 ps at WC, hold +9.5 ps at BC, 0 DRCs, 347,897 instances and 38 macros, 42% utilization, 87 mW at WC | `make pnr` |
 | equivalence of the layout build's netlist with its RTL | proved (exit 0) | not proved: exit 2 (no answer) in 822 s, because the control rule finds no partner for the netlist's reset synchronizer flop (missed) | `make eqcheck` |
-| line and branch coverage | 90% of lines and of branches, for the design and every unit | @COV@ | `make coverage` (checked in `make test`) |
+| line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.2% of lines (1,458 of 1,470) and 99.2% of branches (1,323 of 1,334); lowest unit amo with 94.1% of lines, tracker 97.9% of lines; 36 line and 2 branch points excluded with reasons | `make coverage` (checked in `make test`) |
 | formal proofs on a reduced build | every proof passes | exclusive ownership and bounded retirement proved, one head per line undecided after 30 minutes (fails) | `make formal` |
 | protocol models | each run under five minutes | one of nine runs passed in time, the others ran past the limit on a shared machine; four of them, rerun without the limit, found no error in 36 to 57 minutes | `make model` |
-| mutants of every unit | every mutant killed, at most two waived | @MUTFIG@ | `make mutants` |
+| mutants of every unit | every mutant killed, at most two waived | 46 of 48 rows killed or proved equivalent (one, row 54, proved equivalent), rows 35 and 36 survive and are waived | `make mutants` |
 
 ## Known issues
 
@@ -110,8 +110,8 @@ says otherwise, on the final tree.
 | Equivalence not proved | `make eqcheck` ends with exit 2: the control rule, which checks for pulses on clocks and resets, finds no partner of its own in the RTL for the reset synchronizer's output flop (`u_reset_sync.sync_q`), which drives every asynchronous reset. Four runs ended this way, among them one that kept the synchronizer registers paired and one that allowed only plain clock and reset structures. A diagnostic run of the same job with the control rule off proved the netlist equal to the RTL in 215 s (exit 0, registers matched freely, 38 macros compared at their pins), so the logic is equal and only the reset structure is unproved. That run is not the make target, which stays failing. The routed netlist (`make eqcheck-routed`) was not checked. |
 | Formal proof of one head per line undecided | `make formal` proves exclusive ownership (k-induction) and bounded retirement (PDR, at the delay bounds given in the formal page, without atomics or replays), but the hazard unit's one-head proof ran out of its 30 minutes by induction, so the target fails and stays out of CI. Victim entries are not counted in that property. The same rules run as assertions in every top-level test. |
 | Protocol models past their time limit | On a shared machine with three checker threads, eight of the nine runs of `make model` went past five minutes. Four of them, rerun without the limit, checked 4 to 8 million states each with no error. The line-blocking rule is modelled with the tracker's home ID rather than a line block's own. CleanUnique, WriteNoSnp, silent drops and resends are not checked at two lines. |
-| Coverage | @COVISSUE@ |
-| Mutants | @MUTISSUE@ |
+| Coverage | Verilator counts lines only inside procedural blocks, so continuous assignments are not in the line figures. The atomic ALU's six missed lines are in a function whose if-else arms end in `return`, which the tool does not count as taken. Counter saturation at 2^32 events and the ingress owed-credit saturation are reachable only after very long runs or with a protocol-breaking agent, and are neither excluded nor tested. The exclusion rows match source text, so an edit of an excluded line needs its row updated. |
+| Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Row 54 makes the single-beat response and snoop channels build the message lock of the data channel, which never engages for them, and a SymbiYosys miter proves it equivalent (`dv/mutants/equivalent.tsv`). Twelve rows were drawn for lines that changed since the table was drawn and for the units with fewer than three rows. Four of them first survived and got the test that kills them or the equivalence proof. The whole table was last run by `.ci/run` before that, and the tracker, memory port and RAS rows again after it (15 passed, 0 failed); egress was rerun with the proof (3 passed). |
 | Simulator run of the lhn36 suite | The simulator's verilate build ran the whole lhn36 suite once with a wall-clock limit of 5,400 s per test: 129 passed and 2 failed, the two throughput tests above, in 1,370 s on three jobs. That build was made before the last checker update and the two newest directed tests (`line_block_taken`, `axi_w_stall_writes`) were added, on the same RTL. The simulator builds of lhn128 and the layout build were not run. |
-| CI takes about an hour | @CIISSUE@ |
+| CI takes about an hour | On this tree `.ci/run` was run in parts: installation, lint, elaboration and the mutants took 2,054 s with other jobs on the machine, and `make test` took 1,644 s on a clean clone: 357 passed and 3 failed, the two listed throughput tests and the coverage check, whose exclusion rows still named the line cache file from before its split. With the rows corrected the coverage check passes (15 of 15), and the two directed tests added after that run (`line_block_taken`, `axi_w_stall_writes`) pass on their own. The whole `.ci/run` was not rerun after these last changes. That is about an hour against the half hour first aimed at. The lhn36 and lhn128 suites run on coverage builds, so `make test` counts coverage while it tests, and `make formal`, `make model`, `make synth`, `make pnr` and `make eqcheck` stay outside CI. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 18 tests and the layout build 15, on Verilator only. |
