@@ -114,4 +114,5 @@ says otherwise, on the final tree.
 | Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Row 54 makes the single-beat response and snoop channels build the message lock of the data channel, which never engages for them, and a SymbiYosys miter proves it equivalent (`dv/mutants/equivalent.tsv`). Twelve rows were drawn for lines that changed since the table was drawn and for the units with fewer than three rows. Four of them first survived and got the test that kills them or the equivalence proof. The whole table was last run by `.ci/run` before that, and the tracker, memory port and RAS rows again after it (15 passed, 0 failed); egress was rerun with the proof (3 passed). |
 | Simulator run of the lhn36 suite | The simulator's verilate build ran the whole lhn36 suite once with a wall-clock limit of 5,400 s per test: 129 passed and 2 failed, the two throughput tests above, in 1,370 s on three jobs. That build was made before the last checker update and the two newest directed tests (`line_block_taken`, `axi_w_stall_writes`) were added, on the same RTL. The simulator builds of lhn128 and the layout build were not run. |
 | CI takes about an hour | On this tree `.ci/run` was run in parts: installation, lint, elaboration and the mutants took 2,054 s with other jobs on the machine, and `make test` took 1,644 s on a clean clone: 357 passed and 3 failed, the two listed throughput tests and the coverage check, whose exclusion rows still named the line cache file from before its split. With the rows corrected the coverage check passes (15 of 15), and the two directed tests added after that run (`line_block_taken`, `axi_w_stall_writes`) pass on their own. The whole `.ci/run` was not rerun after these last changes. That is about an hour against the half hour first aimed at. The lhn36 and lhn128 suites run on coverage builds, so `make test` counts coverage while it tests, and `make formal`, `make model`, `make synth`, `make pnr` and `make eqcheck` stay outside CI. |
+| Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The home model still accepts either status for an atomic, and skips the memory poison check of a ReadNoSnp's dirty bytes, when a failed memory read cannot be tied to one request. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 18 tests and the layout build 15, on Verilator only. |
