@@ -975,6 +975,16 @@ counted. Its snoop answers, CompAcks and data beats are dropped, and each is cou
 as a message dropped from a quarantined agent. Its owed credits are dropped, and
 trackers held for its granted credits are freed.
 
+A quarantine also releases every CompAck wait on the agent in the cycle it takes
+effect. A line block whose requester is the agent frees, and a tracker that waits for
+the agent's CompAck stops waiting and retires as soon as its other conditions hold, as
+if the CompAck had arrived. The same holds for an agent quarantined while its data or
+Comp is still queued for output, whose wait is released when it starts. Each released
+wait is counted once in ``QUARANTINE_RELEASE_COUNT``. The next request for the line
+then looks up as usual: a line that the agent held in S is served from memory, and a
+line that it was granted in E is a lost line (below). A CompAck that the agent sends
+later is dropped while it is quarantined and unexpected after its release.
+
 Every waiter on a quarantined agent completes with poison:
 
 * A job whose pending agent is quarantined, by this job or by another one, is reported
@@ -1253,10 +1263,9 @@ tracker of the set retires.
   requester, or arrives while the line block is free, is unexpected: it is logged and
   counted as an unexpected CompAck and dropped, and changes nothing.
 * A CompAck from a quarantined agent is dropped and counted as a message dropped from
-  a quarantined agent (see Quarantine), also when a line block waits for it. The line
-  block then stays active and its line blocked until the watchdog recovers the wait. A
-  quarantine never frees a line block by itself, so with ``WATCHDOG`` at 0 the line
-  stays blocked, as a tracker would stay held.
+  a quarantined agent (see Quarantine), also when a line block waits for it. The
+  quarantine itself releases the wait, so the line does not stay blocked (see
+  Quarantine).
 * The watchdog watches a line block's CompAck wait like a tracker's (see Tracker
   watchdog): when it is overdue, the line block frees as if the CompAck had arrived,
   the recovery is counted and logged with cause CompAck overdue, the requester and the
@@ -1680,7 +1689,7 @@ Map
      - 0x0
      - 0 whole-directory broadcast mode, set by a ninth broadcast set. Software
        writes 1 to leave the mode after flushing the caches
-   * - 0x100 + 4k, k = 0 to 26
+   * - 0x100 + 4k, k = 0 to 27
      - event counters
      - RC
      - 0x0
@@ -1865,6 +1874,10 @@ transfer, memory response or RAM read that caused them.
      - 0x168
      - ``BCAST_OVERFLOW_COUNT``
      - uncorrectable error that found the broadcast-set table full
+   * - 27
+     - 0x16C
+     - ``QUARANTINE_RELEASE_COUNT``
+     - CompAck wait of a tracker or line block released by a quarantine
 
 Logs
 ^^^^

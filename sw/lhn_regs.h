@@ -152,7 +152,7 @@
 
 /* event counters, saturating, any write clears */
 #define LHN_COUNT(k)                 (0x100u + 4u * (unsigned)(k))
-#define LHN_COUNTERS                 27
+#define LHN_COUNTERS                 28
 #define LHN_CNT_DIR_CE               0
 #define LHN_CNT_DIR_UE               1
 #define LHN_CNT_LB_CE                2
@@ -180,5 +180,6 @@
 #define LHN_CNT_CREDIT_RECLAIM       24
 #define LHN_CNT_LOST_LINE            25
 #define LHN_CNT_BCAST_OVERFLOW       26
+#define LHN_CNT_QUARANTINE_RELEASE   27
 
 #endif
