@@ -4,7 +4,13 @@
 module lhn_hazard_chk
   import lhn_pkg::*;
   import lhn_cfg_pkg::*;
-(
+#(
+    // width of a chain link, as in the hazard unit
+    localparam int VICTIM_W = $bits(victim_t),
+    localparam int LINK_W = (TRK_W > VICTIM_W) ? ((TRK_W > BLOCK_W) ? TRK_W : BLOCK_W) :
+        ((VICTIM_W > BLOCK_W) ? VICTIM_W : BLOCK_W)
+) (
+
     input logic     clk,
     input logic     rst_n,
     input logic     ing_alloc_valid,
@@ -27,7 +33,7 @@ module lhn_hazard_chk
     input trk_vec_t tail_q,
     input trk_vec_t waiting_q,
     input line_t    line_q         [TRACKERS],
-    input trk_t     prev_q         [TRACKERS],
+    input logic [LINK_W-1:0] prev_q [TRACKERS],
 
     // victim entries
     input logic        vic_haz_alloc_valid,
@@ -155,12 +161,14 @@ module lhn_hazard_chk
         if (victim_successors[victim_t'(prev_q[entry])] != 0) found_two_successors = 1'b1;
         victim_successors[victim_t'(prev_q[entry])] = 1;
       end else if (active_q[entry] && waiting_q[entry]) begin
-        if (!active_q[prev_q[entry]] || line_q[prev_q[entry]] != line_q[entry] ||
-            accepted_q[prev_q[entry]] >= accepted_q[entry]) begin
+        trk_t prev;
+        prev = trk_t'(prev_q[entry]);
+        if (!active_q[prev] || line_q[prev] != line_q[entry] ||
+            accepted_q[prev] >= accepted_q[entry]) begin
           found_bad_link = 1'b1;
         end
-        if (successors[prev_q[entry]] != 0) found_two_successors = 1'b1;
-        successors[prev_q[entry]] = 1;
+        if (successors[prev] != 0) found_two_successors = 1'b1;
+        successors[prev] = 1;
       end
     end
     return {found_two_heads, found_two_tails, found_two_successors, found_bad_link};

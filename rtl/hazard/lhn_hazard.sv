@@ -55,6 +55,14 @@ module lhn_hazard
     output logic         [ALC_LINES-1:0] haz_alc_slot_busy
 );
 
+  // A waiting tracker's predecessor is a tracker, a victim entry or a line block, so the
+  // link index is as wide as the widest of the three.
+  localparam int VICTIM_W = $bits(victim_t);
+  localparam int LINK_W = (TRK_W > VICTIM_W) ? ((TRK_W > BLOCK_W) ? TRK_W : BLOCK_W) :
+      ((VICTIM_W > BLOCK_W) ? VICTIM_W : BLOCK_W);
+
+  typedef logic [LINK_W-1:0] link_t;
+
   // Chain state per tracker
   trk_vec_t       active_q;
   trk_vec_t       tail_q;
@@ -65,7 +73,7 @@ module lhn_hazard
   trk_vec_t       alc_wait_q;
   alc_tag_index_t wait_tag_q          [TRACKERS];
   line_t          line_q              [TRACKERS];
-  trk_t           prev_q              [TRACKERS];
+  link_t          prev_q              [TRACKERS];
   trk_vec_t       prev_onehot_q       [TRACKERS];
   trk_vec_t       head_q;
   trk_vec_t       queued_q;
@@ -327,8 +335,9 @@ module lhn_hazard
   // One line cache action per cycle, the others try again next cycle
   assign cache_want = candidate & cache_hit & ~cache_flushing;
 
-  // Lowest wanting tracker, found in groups of eight to keep the pick shallow
-  localparam int PICK_GROUP = 8;
+  // Lowest wanting tracker, found in groups of eight to keep the pick shallow. Builds
+  // of fewer than 16 trackers split them into two groups.
+  localparam int PICK_GROUP = (TRACKERS >= 16) ? 8 : TRACKERS / 2;
   localparam int PICK_GROUP_W = $clog2(PICK_GROUP);
   localparam int PICK_GROUPS = TRACKERS / PICK_GROUP;
   localparam int PICK_GROUPS_W = TRK_W - PICK_GROUP_W;
@@ -340,8 +349,9 @@ module lhn_hazard
   logic [  PICK_GROUPS-1:0][PICK_GROUP_W-1:0] member_index;
   logic [ PICK_GROUP_W-1:0]                   pick_member;
 
-  if (PICK_GROUPS * PICK_GROUP != TRACKERS || 2 ** PICK_GROUPS_W != PICK_GROUPS) begin : gen_pick_size
-    $error("lhn_hazard: the pick needs a power of two of at least %0d trackers", 2 * PICK_GROUP);
+  if (TRACKERS < 4 || 2 ** TRK_W != TRACKERS || PICK_GROUPS * PICK_GROUP != TRACKERS ||
+      2 ** PICK_GROUPS_W != PICK_GROUPS) begin : gen_pick_size
+    $error("lhn_hazard: the pick needs a power of two of at least 4 trackers");
   end
 
   for (genvar group = 0; group < PICK_GROUPS; group++) begin : gen_pick_group
@@ -429,15 +439,15 @@ module lhn_hazard
     always_ff @(posedge clk) begin
       if (alloc_onehot[entry]) begin
         line_q[entry] <= alloc_line;
-        prev_q[entry] <= tail_found ? tail_index :
-            behind_new_block ? trk_t'(link_block) : trk_t'(victim_index);
+        prev_q[entry] <= tail_found ? link_t'(tail_index) :
+            behind_new_block ? link_t'(link_block) : link_t'(victim_index);
         prev_onehot_q[entry] <= tail_onehot;
         behind_victim_q[entry] <= !tail_found && !behind_new_block;
         behind_block_q[entry] <= behind_new_block;
         atomic_q[entry] <= alloc_atomic;
         bypass_q[entry] <= alloc_bypass;
       end else if (repoint[entry]) begin
-        prev_q[entry] <= trk_t'(trk_haz_pass_block);
+        prev_q[entry] <= link_t'(trk_haz_pass_block);
         prev_onehot_q[entry] <= '0;
         behind_block_q[entry] <= 1'b1;
       end

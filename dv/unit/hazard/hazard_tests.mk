@@ -1,6 +1,7 @@
 # Unit tests of the line hazard unit, included from the top Makefile. Every test runs on
-# the simulator in the lhn36 and 16-tracker layout builds and on Verilator in lhn36, and
-# prints one PASS or FAIL line with the tool, build and test name.
+# the simulator in the lhn36 and 16-tracker layout builds and in a 4-tracker bench build,
+# and on Verilator in lhn36, and prints one PASS or FAIL line with the tool, build and
+# test name.
 
 HAZARD_TESTS_MK := $(abspath $(lastword $(MAKEFILE_LIST)))
 HAZARD_TESTS_DIR := $(patsubst %/,%,$(dir $(HAZARD_TESTS_MK)))
@@ -15,7 +16,7 @@ HAZARD_TESTS_SEED ?= 1
 HAZARD_TESTS_JOBS ?= $(shell nproc)
 
 hazard_tests := hazard_directed hazard_random hazard_one_line hazard_reset hazard_cache hazard_victim
-hazard_sim_configs := lhn36 lhn_layout
+hazard_sim_configs := lhn36 lhn_layout hazard4
 hazard_verilator_config := lhn36
 
 # The runs are short, so the C++ is built without optimization to save build time
@@ -64,7 +65,9 @@ $(hazard_results_dir)/sim-%.result: hazard-tests-force
 	@mkdir -p $(@D) $(HAZARD_TESTS_BUILD)/sim
 	@config=$$(echo $* | sed 's/__.*//'); test=$$(echo $* | sed 's/.*__//'); \
 	log=$(HAZARD_TESTS_BUILD)/sim/$*.log; \
-	if cd $(HAZARD_TESTS_DIR) && $(SIM) $(HAZARD_TESTS_ROOT)/rtl/pkg/$${config}_cfg_pkg.sv \
+	cfg=$(HAZARD_TESTS_ROOT)/rtl/pkg/$${config}_cfg_pkg.sv; \
+	test -f $$cfg || cfg=$(HAZARD_TESTS_DIR)/$${config}_cfg_pkg.sv; \
+	if cd $(HAZARD_TESTS_DIR) && $(SIM) $$cfg \
 	  -F hazard.f --top tb_hazard --seed $(HAZARD_TESTS_SEED) +test=$$test > $$log 2>&1 \
 	  && grep -q "^PASS $$test$$" $$log; \
 	then echo "PASS sim/$$config/$$test"; else echo "FAIL sim/$$config/$$test"; fi > $@

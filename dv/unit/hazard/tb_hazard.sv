@@ -5,6 +5,8 @@ module tb_hazard;
   import lhn_cfg_pkg::*;
 
   localparam int LINES_MAX = 16;
+  // chain length counted as long, and the directed cases' tracker numbers, fit every build
+  localparam int LONG_CHAIN = (TRACKERS < 8) ? TRACKERS : 8;
 
   typedef enum int {
     IDLE,
@@ -218,7 +220,7 @@ module tb_hazard;
         end else if (chain[alloc_line].size() == 1) begin
           next_head[alloc_entry] = 1'b1;
         end
-        if (chain[alloc_line].size() >= 8) seen_long_chain++;
+        if (chain[alloc_line].size() >= LONG_CHAIN) seen_long_chain++;
         state[alloc_entry]   = LINKED;
         line_of[alloc_entry] = alloc_line;
       end
@@ -418,55 +420,65 @@ module tb_hazard;
     release_pending = 1'b1;
   endtask
 
+  function automatic int tracker(int number);
+    return number % TRACKERS;
+  endfunction
+
   // Directed cases, each followed by a check of the tracker states the pulses gave
   task automatic directed_cases();
     model.hold_max   = 1;
     model.retire_pct = 0;
 
     // Back-to-back allocations on one line, each head retired right after its pulse
-    for (int entry = 0; entry < 8; entry++) step(1'b1, entry, 0, '0);
-    for (int entry = 0; entry < 8; entry++) begin
+    for (int entry = 0; entry < LONG_CHAIN; entry++) step(1'b1, entry, 0, '0);
+    for (int entry = 0; entry < LONG_CHAIN; entry++) begin
       idle_cycle();
       retire_one(entry);
     end
     idle_cycle();
 
     // Allocation in the cycle the only tracker of the line retires
-    step(1'b1, 1, 1, '0);
+    step(1'b1, tracker(1), 1, '0);
     idle_cycle();
-    step(1'b1, 2, 1, trk_vec_t'(1) << 1);
+    step(1'b1, tracker(2), 1, trk_vec_t'(1) << tracker(1));
     idle_cycle();
-    if (model.state[2] != HEAD) model.fail("allocation beside the tail retire is not head");
+    if (model.state[tracker(2)] != HEAD) begin
+      model.fail("allocation beside the tail retire is not head");
+    end
 
     // Allocation in the cycle the head retires with a successor linked
-    step(1'b1, 3, 1, '0);
-    step(1'b1, 4, 1, trk_vec_t'(1) << 2);
+    step(1'b1, tracker(3), 1, '0);
+    step(1'b1, tracker(4), 1, trk_vec_t'(1) << tracker(2));
     idle_cycle();
-    if (model.state[3] != HEAD || model.state[4] != LINKED) model.fail("head retire with link");
-    retire_one(3);
+    if (model.state[tracker(3)] != HEAD || model.state[tracker(4)] != LINKED) begin
+      model.fail("head retire with link");
+    end
+    retire_one(tracker(3));
     idle_cycle();
-    retire_one(4);
+    retire_one(tracker(4));
 
     // A tracker reused in the cycle after its retire, on its old line and on another
-    step(1'b1, 5, 2, '0);
+    step(1'b1, tracker(5), 2, '0);
     idle_cycle();
-    retire_one(5);
-    step(1'b1, 5, 2, '0);
+    retire_one(tracker(5));
+    step(1'b1, tracker(5), 2, '0);
     idle_cycle();
-    retire_one(5);
-    step(1'b1, 5, 3, '0);
+    retire_one(tracker(5));
+    step(1'b1, tracker(5), 3, '0);
     idle_cycle();
-    retire_one(5);
+    retire_one(tracker(5));
 
     // Two lines retiring in one cycle, each waking its successor
-    step(1'b1, 6, 4, '0);
-    step(1'b1, 7, 5, '0);
-    step(1'b1, 8, 4, '0);
-    step(1'b1, 9, 5, '0);
-    step(1'b0, 0, 0, (trk_vec_t'(1) << 6) | (trk_vec_t'(1) << 7));
+    step(1'b1, tracker(6), 4, '0);
+    step(1'b1, tracker(7), 5, '0);
+    step(1'b1, tracker(8), 4, '0);
+    step(1'b1, tracker(9), 5, '0);
+    step(1'b0, 0, 0, (trk_vec_t'(1) << tracker(6)) | (trk_vec_t'(1) << tracker(7)));
     idle_cycle();
-    if (model.state[8] != HEAD || model.state[9] != HEAD) model.fail("double wake");
-    step(1'b0, 0, 0, (trk_vec_t'(1) << 8) | (trk_vec_t'(1) << 9));
+    if (model.state[tracker(8)] != HEAD || model.state[tracker(9)] != HEAD) begin
+      model.fail("double wake");
+    end
+    step(1'b0, 0, 0, (trk_vec_t'(1) << tracker(8)) | (trk_vec_t'(1) << tracker(9)));
     idle_cycle();
   endtask
 
