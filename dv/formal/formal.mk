@@ -7,13 +7,13 @@ FORMAL_PROOFS := tracker_retire dir_exclusive hazard_head
 
 .PHONY: formal
 
-# the proof file list, with the build's paths made absolute
-$(FORMAL_BUILD)/lhn_formal_files.f: dv/formal/lhn_formal.f rtl/lhn_rtl.f
+# the proof file lists, with the build's paths made absolute
+$(FORMAL_BUILD)/%_files.f: dv/formal/%.f rtl/lhn_rtl.f
 	mkdir -p $(FORMAL_BUILD)
-	{ grep -v '^-f' dv/formal/lhn_formal.f; cat rtl/lhn_rtl.f; } | sed 's|^|$(CURDIR)/|' > $@
+	{ grep -v '^-f' $<; cat rtl/lhn_rtl.f; } | sed 's|^|$(CURDIR)/|' > $@
 
 # Two proofs run at once; a k-induction proof runs two solvers.
-formal: $(FORMAL_BUILD)/lhn_formal_files.f
+formal: $(FORMAL_BUILD)/lhn_formal_files.f $(FORMAL_BUILD)/lhn_hazard_formal_files.f
 	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} sh -c \
 	  '$(FORMAL_SBY) -f -d $(FORMAL_BUILD)/{} dv/formal/{}.sby > $(FORMAL_BUILD)/{}.log 2>&1; \
 	   echo "formal {}: $$(cat $(FORMAL_BUILD)/{}/status 2>/dev/null || echo ERROR)"'

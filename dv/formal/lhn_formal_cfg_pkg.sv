@@ -1,4 +1,4 @@
-// Build configuration: reduced build for the formal proofs
+// Build configuration: reduced build for the ownership and retirement proofs
 // Every build names its package lhn_cfg_pkg, so the file list alone picks the build.
 /* verilator lint_off DECLFILENAME */
 package lhn_cfg_pkg;
@@ -15,7 +15,6 @@ package lhn_cfg_pkg;
   localparam int SET_W = 3;
 
   // trackers
-  // The hazard unit's line cache pick needs a power of two of at least 16 trackers.
   localparam int TRACKERS = 16;
   localparam int TRK_W = 4;
   localparam int WB_RESERVE = 2;
