@@ -1,10 +1,4 @@
-// Proof harness for one head per line in the hazard unit.
-// The harness plays the ingress, the trackers with their line blocks, the victim
-// engine and the atomic line cache, each bound by what that unit guarantees at the
-// hazard ports. A tracker heads its line from its head pulse until it retires or
-// hands its line to the line cache by installing it. A line block heads its line
-// from the cycle after its tracker passes it the line until the cycle after its
-// release.
+// Proof harness for one head per line in the hazard unit
 
 module lhn_hazard_formal
   import lhn_cfg_pkg::*;
@@ -75,10 +69,10 @@ module lhn_hazard_formal
   trk_vec_t             free;
   logic [LINE_BITS-1:0] pass_line;
   trk_vec_t             haz_trk_queued;
-  // verilator lint_off UNUSEDSIGNAL
   logic                 enqueue_valid;
   logic                 flush_valid;
   trk_t                 alc_trk;
+  // verilator lint_off UNUSEDSIGNAL
   alc_slot_t            alc_slot;
   logic [ALC_LINES-1:0] slot_busy;
   // verilator lint_on UNUSEDSIGNAL
@@ -197,21 +191,102 @@ module lhn_hazard_formal
   end
 
   // Victim entries
-  victim_vec_t vic_busy_q;
+  victim_vec_t          vic_busy_q;
+  victim_vec_t          vic_alloc_onehot;
+  logic [LINE_BITS-1:0] vic_line_q      [VICTIMS];
+
+  assign vic_alloc_onehot = vic_alloc_valid ? victim_vec_t'(1) << vic_alloc_index : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       vic_busy_q <= '0;
     end else begin
-      vic_busy_q <= (vic_busy_q & ~vic_retire) |
-          (vic_alloc_valid ? victim_vec_t'(1) << vic_alloc_index : '0);
+      vic_busy_q <= (vic_busy_q & ~vic_retire) | vic_alloc_onehot;
     end
   end
 
+  for (genvar victim = 0; victim < VICTIMS; victim++) begin : gen_victim
+    always_ff @(posedge clk) begin
+      if (vic_alloc_onehot[victim]) begin
+        vic_line_q[victim] <= vic_alloc_line;
+      end
+    end
+  end
+
+  // A line held by a victim entry has no directory entry until the entry finishes,
+  // because every lookup of the line replays, so it never becomes a second victim.
   always_comb begin
     assume (!vic_alloc_valid || !vic_busy_q[vic_alloc_index]);
     assume ((vic_retire & ~vic_busy_q) == '0);
+    for (int victim = 0; victim < VICTIMS; victim++) begin
+      assume (!(vic_alloc_valid && vic_busy_q[victim] && vic_line_q[victim] == vic_alloc_line));
+    end
   end
+
+  // Victim entries ahead of each tracker
+  // A new request on a line with trackers waits with their chain, and one that finds
+  // only a line block waits for the block. Otherwise it waits for the active victim
+  // entry of its line, if there is one.
+  trk_vec_t    staying;
+  trk_vec_t    alloc_on_line;
+  victim_vec_t alloc_inherited;
+  logic        alloc_block;
+  victim_vec_t alloc_victims;
+  victim_vec_t victims_ahead_q [TRACKERS];
+  trk_vec_t    victim_waiting;
+
+  assign staying = busy_q & ~queued_q & ~retire & ~haz_trk_queued & ~install_onehot;
+
+  always_comb begin
+    alloc_on_line   = '0;
+    alloc_inherited = '0;
+    alloc_block     = pass_valid && pass_line == alloc_line;
+    alloc_victims   = '0;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      if (staying[entry] && line_q[entry] == alloc_line) begin
+        alloc_on_line[entry] = 1'b1;
+        alloc_inherited |= victims_ahead_q[entry];
+      end
+    end
+    for (int block = 0; block < LINE_BLOCKS; block++) begin
+      if (block_busy_q[block] && !block_release[block] && block_line_q[block] == alloc_line) begin
+        alloc_block = 1'b1;
+      end
+    end
+    for (int victim = 0; victim < VICTIMS; victim++) begin
+      if (vic_busy_q[victim] && vic_line_q[victim] == alloc_line) begin
+        alloc_victims[victim] = 1'b1;
+      end
+    end
+    if (alloc_on_line != '0) begin
+      alloc_victims = alloc_inherited;
+    end else if (alloc_block) begin
+      alloc_victims = '0;
+    end
+    alloc_victims &= ~vic_retire;
+  end
+
+  for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_victims_ahead
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        victims_ahead_q[entry] <= '0;
+      end else if (alloc_onehot[entry]) begin
+        victims_ahead_q[entry] <= alloc_victims;
+      end else begin
+        victims_ahead_q[entry] <= victims_ahead_q[entry] & ~vic_retire;
+      end
+    end
+
+    assign victim_waiting[entry] = victims_ahead_q[entry] != '0;
+  end
+
+  // A tracker with a victim entry ahead gets no head pulse and no line cache action.
+  // The line cache takes an op or a flush at the clock edge, so one may be picked in
+  // the cycle its victim entry finishes.
+  logic victim_overtaken;
+
+  assign victim_overtaken = (haz_trk_head & victim_waiting) != '0 ||
+      ((enqueue_valid || flush_valid) && (victims_ahead_q[alc_trk] & ~vic_retire) != '0);
 
   // A line sits in at most one line cache tag
   always_comb begin
@@ -258,8 +333,13 @@ module lhn_hazard_formal
   trk_vec_t front;
   logic     chain_broken;
   logic     block_clash;
+  trk_t     prev_trk     [TRACKERS];
 
   assign front = u_hazard.active_q & ~u_hazard.waiting_q;
+
+  for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_prev
+    assign prev_trk[entry] = trk_t'(u_hazard.prev_q[entry]);
+  end
 
   // Trackers and line blocks with a waiting tracker linked behind them
   trk_vec_t   successor;
@@ -276,7 +356,7 @@ module lhn_hazard_formal
         if (u_hazard.behind_block_q[entry]) begin
           block_successor[block_t'(u_hazard.prev_q[entry])] = 1'b1;
         end else if (!u_hazard.behind_victim_q[entry]) begin
-          successor[u_hazard.prev_q[entry]] = 1'b1;
+          successor[prev_trk[entry]] = 1'b1;
         end
       end
     end
@@ -325,11 +405,12 @@ module lhn_hazard_formal
           begin
             chain_broken = 1'b1;
           end
-        end else if (!u_hazard.active_q[u_hazard.prev_q[entry]] ||
-                     u_hazard.tail_q[u_hazard.prev_q[entry]] ||
-                     u_hazard.prev_q[entry] == trk_t'(entry) ||
-                     u_hazard.prev_onehot_q[entry] != trk_vec_t'(1) << u_hazard.prev_q[entry] ||
-                     u_hazard.line_q[u_hazard.prev_q[entry]] != u_hazard.line_q[entry]) begin
+        end else if (u_hazard.prev_q[entry] != prev_trk[entry] ||
+                     !u_hazard.active_q[prev_trk[entry]] ||
+                     u_hazard.tail_q[prev_trk[entry]] ||
+                     prev_trk[entry] == trk_t'(entry) ||
+                     u_hazard.prev_onehot_q[entry] != trk_vec_t'(1) << prev_trk[entry] ||
+                     u_hazard.line_q[prev_trk[entry]] != u_hazard.line_q[entry]) begin
           chain_broken = 1'b1;
         end
       end
@@ -423,7 +504,7 @@ module lhn_hazard_formal
     for (int entry = 0; entry < TRACKERS; entry++) begin
       if (u_hazard.active_q[entry] &&
           (root[entry] ? rank_q[entry] != '0 :
-           rank_q[entry] != rank_q[u_hazard.prev_q[entry]] + RANK_W'(1))) begin
+           rank_q[entry] != rank_q[prev_trk[entry]] + RANK_W'(1))) begin
         root_broken = 1'b1;
       end
     end
@@ -457,23 +538,82 @@ module lhn_hazard_formal
     end
   end
 
+  // Victim entries and the trackers that wait for them. Every active tracker of a line
+  // waits for the same victim entries, and a tracker linked behind a victim entry waits
+  // for that entry alone.
+  logic        victim_broken;
+  victim_vec_t victim_successor;
+
+  always_comb begin
+    victim_successor = '0;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      if (u_hazard.active_q[entry] && u_hazard.waiting_q[entry] &&
+          u_hazard.behind_victim_q[entry]) begin
+        victim_successor[victim_t'(u_hazard.prev_q[entry])] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    victim_broken = u_hazard.active_q != (busy_q & ~queued_q) ||
+        (u_hazard.victim_active_q & ~u_hazard.victim_tail_q & ~victim_successor) != '0;
+    for (int victim = 0; victim < VICTIMS; victim++) begin
+      if (vic_busy_q[victim] && u_hazard.victim_line_q[victim] != line_t'(vic_line_q[victim])) begin
+        victim_broken = 1'b1;
+      end
+      for (int other = victim + 1; other < VICTIMS; other++) begin
+        if (vic_busy_q[victim] && vic_busy_q[other] && vic_line_q[victim] == vic_line_q[other]) begin
+          victim_broken = 1'b1;
+        end
+      end
+    end
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      if (victim_waiting[entry] && !(u_hazard.active_q[entry] && u_hazard.waiting_q[entry])) begin
+        victim_broken = 1'b1;
+      end
+      for (int victim = 0; victim < VICTIMS; victim++) begin
+        if (victims_ahead_q[entry][victim] &&
+            !(vic_busy_q[victim] && vic_line_q[victim] == line_q[entry])) begin
+          victim_broken = 1'b1;
+        end
+      end
+      if (u_hazard.active_q[entry] && u_hazard.waiting_q[entry]) begin
+        if (u_hazard.behind_block_q[entry] && victim_waiting[entry]) begin
+          victim_broken = 1'b1;
+        end
+        if (u_hazard.behind_victim_q[entry] && !u_hazard.behind_block_q[entry] &&
+            victims_ahead_q[entry] != victim_vec_t'(1) << victim_t'(u_hazard.prev_q[entry])) begin
+          victim_broken = 1'b1;
+        end
+      end
+      for (int other = entry + 1; other < TRACKERS; other++) begin
+        if (u_hazard.active_q[entry] && u_hazard.active_q[other] &&
+            line_q[entry] == line_q[other] && victims_ahead_q[entry] != victims_ahead_q[other]) begin
+          victim_broken = 1'b1;
+        end
+      end
+    end
+  end
+
   // The assertions check the current state rather than the state at the last clock
   // edge, so induction at depth 1 already assumes them in the step it starts from.
   // PDR proves each assertion alone, without the others, so its run joins them into one.
 `ifdef LHN_FORMAL_JOINED
   always_comb begin
     if (rst_n) begin
-      one_head_chain_intact : assert (!two_heads && !chain_broken && !block_clash &&
-                                      !root_broken);
+      one_head_chain_intact : assert (!two_heads && !victim_overtaken && !chain_broken &&
+                                      !block_clash && !root_broken && !victim_broken);
     end
   end
 `else
   always_comb begin
     if (rst_n) begin
       one_head_per_line : assert (!two_heads);
+      victim_entry_first : assert (!victim_overtaken);
       chain_intact : assert (!chain_broken);
       block_heads_line : assert (!block_clash);
       chain_rooted : assert (!root_broken);
+      victims_kept : assert (!victim_broken);
     end
   end
 `endif
