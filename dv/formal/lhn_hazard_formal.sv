@@ -223,6 +223,19 @@ module lhn_hazard_formal
     end
   end
 
+  // A line block's way is busy, so no victim is taken from it, and a head whose line is
+  // in the victim buffer replays its lookup, so it takes no line block before the entry
+  // finishes.
+  always_comb begin
+    assume (!(vic_alloc_valid && pass_valid && vic_alloc_line == pass_line));
+    for (int victim = 0; victim < VICTIMS; victim++) begin
+      assume (!(pass_valid && vic_busy_q[victim] && vic_line_q[victim] == pass_line));
+    end
+    for (int block = 0; block < LINE_BLOCKS; block++) begin
+      assume (!(vic_alloc_valid && block_busy_q[block] && block_line_q[block] == vic_alloc_line));
+    end
+  end
+
   // Victim entries ahead of each tracker
   // A new request on a line with trackers waits with their chain, and one that finds
   // only a line block waits for the block. Otherwise it waits for the active victim
@@ -563,6 +576,11 @@ module lhn_hazard_formal
       end
       for (int other = victim + 1; other < VICTIMS; other++) begin
         if (vic_busy_q[victim] && vic_busy_q[other] && vic_line_q[victim] == vic_line_q[other]) begin
+          victim_broken = 1'b1;
+        end
+      end
+      for (int block = 0; block < LINE_BLOCKS; block++) begin
+        if (vic_busy_q[victim] && block_busy_q[block] && vic_line_q[victim] == block_line_q[block]) begin
           victim_broken = 1'b1;
         end
       end
