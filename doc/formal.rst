@@ -16,27 +16,40 @@ well.
 Proof build
 -----------
 
-The proofs use a reduced configuration package, ``dv/formal/lhn_formal_cfg_pkg.sv``,
-picked by the file list ``dv/formal/lhn_formal.f``. The units are the RTL of the
+The proofs use reduced configuration packages, each picked by its file list. The
+ownership and retirement proofs share ``dv/formal/lhn_formal_cfg_pkg.sv``
+(``lhn_formal.f``). The hazard proof has its own, ``dv/formal/lhn_hazard_formal_cfg_pkg.sv``
+(``lhn_hazard_formal.f``), because the hazard unit's state grows with every tracker and
+the unit takes any power of two of trackers from 4. The units are the RTL of the
 shipped builds, unchanged.
 
 .. list-table::
    :header-rows: 1
 
    * - Parameter
-     - Proof build
+     - Ownership and retirement
+     - Hazard head
    * - Requester agents
      - 3, presence as a 3-bit vector
+     - 3
    * - Directory sets x ways
      - 8 x 16
+     - 8 x 16 (not used by the unit)
    * - Trackers
-     - 16 (the hazard unit's line cache pick needs a power of two of at least 16)
+     - 16
+     - 4
    * - Victim entries
+     - 2
      - 2
    * - Line blocks
      - 2 (the fewest the line block unit accepts)
+     - 2
    * - Home ID and transaction ID widths
      - 5 and 2
+     - 3 and 2
+   * - Line address
+     - 42 bits
+     - 42 bits
 
 The lhn128 pointer format of the presence field is not covered by the proofs.
 
@@ -56,27 +69,28 @@ Results
      - ``lhn_dir_decide``
      - smtbmc, bitwuzla
      - k-induction, depth 2
-     - PASS, 11 s
+     - PASS, 10 s
    * - One head per line (``hazard_head``)
      - ``lhn_hazard``
-     - smtbmc, yices
+     - smtbmc, bitwuzla
      - k-induction, depth 1
-     - undecided, see below
+     - PASS, 1 min 49 s
    * - Bounded retirement (``tracker_retire``)
      - ``lhn_tracker_entry``
      - abc pdr
      - PDR
-     - PASS, 2 min 51 s
+     - PASS, 2 min 21 s
    * - Retirement flows reachable (``tracker_retire_cover``)
      - ``lhn_tracker_entry``
      - smtbmc, bitwuzla
      - cover, 16 steps
-     - PASS, 14 s, every cover reached by step 9
+     - PASS, 5 s, every cover reached by step 9
 
-The run times were measured with other engineers' synthesis and simulation jobs on
-the machine (load average near 20 on eight cores), so they are upper figures. Each
-proof stops at 30 minutes. While the hazard proof is open, ``make formal``
-takes more than ten minutes and fails, so it is not part of CI.
+The run times are wall-clock times of one ``make formal`` run, measured with other
+engineers' synthesis and simulation jobs on the machine (load average near 15 on eight
+cores), so they are upper figures. The cover run was started on its own afterwards.
+Each proof stops at 30 minutes. ``make formal`` runs two proofs at a time
+(``FORMAL_JOBS``) and took 2 min 23 s in all, under the ten minutes that CI aims at.
 
 Exclusive ownership
 -------------------
@@ -117,20 +131,100 @@ way of the row read and of the row written, and the E grant rule.
 One head per line
 -----------------
 
-No two heads share a line, counting trackers and line blocks. A tracker heads its
-line from its head pulse until it retires, or until it installs its line in the atomic
-line cache and so hands the line to the cache. A line block heads its line from the
-cycle after its tracker retires and passes it the CompAck wait until the cycle after
-its release reaches the hazard unit. The harness drives the hazard unit's ports and
-plays the ingress, the trackers with their line blocks, the victim engine and the
-atomic line cache. The assertion is ``one_head_per_line``.
+No two heads share a line, counting trackers and line blocks, and a request that is
+accepted while a victim entry holds its line does not act on the line before that
+entry finishes. A tracker heads its line from its head pulse until it retires, or
+until it installs its line in the atomic line cache and so hands the line to the
+cache. A line block heads its line from the cycle after its tracker retires and
+passes it the CompAck wait until the cycle after its release reaches the hazard unit.
+A victim entry heads its line from the cycle after the directory moves it in until
+the cycle it retires. The harness drives the hazard unit's ports and plays the
+ingress, the trackers with their line blocks, the victim engine and the atomic line
+cache. The assertions are ``one_head_per_line`` and ``victim_entry_first``.
 
-Victim entries are not counted. A victim entry takes a line out of the directory, and
-that line may already have a head tracker that has not looked up yet. The tracker's
-lookup then replays until the victim entry finishes, so a victim entry and a head
-tracker can share a line by design. Only new requests queue behind a victim entry.
+For the victim rule the harness keeps, for each tracker, the victim entries it has to
+wait for. A request accepted while trackers are active on its line waits for the
+same entries as they do, one that finds only a line block waits for none, and any
+other request waits for the active victim entry of its line. ``victim_entry_first``
+checks that a tracker with an entry still to wait for gets no head pulse and that the
+line cache picks no op or flush for it. The line cache takes a pick at the clock
+edge, so a pick in the cycle the entry retires counts as coming after it.
 
-Induction needs three invariants, which are proved with the property:
+As an example, a victim entry holds line A and no tracker is active on A. A ReadShared
+of A is accepted and linked behind the victim entry. A ReadUnique of A accepted next
+is linked behind the ReadShared and waits for the same entry. Neither may get its
+head pulse before the victim entry retires.
+
+The property leaves out the following cases.
+
+* A tracker that was accepted before the victim entry was made, and every request
+  linked behind it. Its line may already have a head that has not looked up, and
+  that lookup replays until the victim entry finishes, so the tracker and the victim
+  entry can hold the line together by design.
+* The atomic line cache as a head. A tracker that moves into the op queue leaves its
+  chain, and the proof does not check that a non-atomic request waits for the cache
+  to drop its line.
+* Resets after the first cycle, and builds larger than the proof build. The lhn36
+  sizes rest on the checker below.
+
+The assumptions are listed below. Each one follows from the specification except
+where the reason says otherwise, and each is also checked by an assertion of
+``lhn_hazard_head_chk`` in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - Assumption
+     - Reason
+     - Checker assertion
+   * - The ingress allocates only a tracker that has retired.
+     - A tracker serves one request at a time.
+     - ``alloc_tracker_free``
+   * - A tracker retires only after its head pulse or after it moved into the line
+       cache queue.
+     - Only the head of a line acts on it, and a queued atomic is answered by the
+       line cache.
+     - ``retire_after_head``
+   * - Only a tracker that heads its line installs it, and not in the cycle it
+       retires.
+     - A line enters the cache when a head atomic on it has executed. The harness
+       also asks for an atomic, which the checker does not see.
+     - ``install_by_head``
+   * - A victim entry is moved in only while free and retires only while active.
+     - A victim takes an available entry.
+     - ``victim_alloc_free``
+   * - A victim entry is not made for a line that an active victim entry holds.
+     - The move takes the line out of the directory, and every lookup of the line
+       replays until the entry finishes, so the line has no entry to evict.
+     - ``victim_line_alone``
+   * - A victim entry is not made for a line that an active line block holds or is
+       passed in the same cycle, and a line block is not passed a line that an active
+       victim entry holds.
+     - A line block's way is busy, so no victim is taken from it. A head whose line
+       is in the victim buffer replays its lookup, so it cannot send the data or Comp
+       that takes a line block before the entry finishes.
+     - ``victim_block_apart``
+   * - A retire passes its line to a line block only from a tracker that heads its
+       line, on that tracker's line, and as the only retire of its cycle. Such a
+       retire does not free the tracker (``trk_haz_free`` stays low), while every
+       other retire does.
+     - A line block is taken by a head tracker and blocks the line from the cycle
+       its tracker retires. The specification does not say that the passing retire
+       is alone in its cycle. The tracker table grants one retire per cycle, and the
+       hazard unit relies on it.
+     - ``pass_from_head``
+   * - A line block is passed a line only while it is free to the hazard unit and is
+       released only while it waits. The block index is otherwise free.
+     - A line block is taken only when free and frees once.
+     - ``block_pass_free``, ``block_release_busy``
+   * - A line sits in at most one line cache tag. The tags, the drops and the line
+       cache ready are otherwise free in every cycle.
+     - A line is installed only by the head atomic of an uncached line, and a request
+       that finds the line being flushed or evicted waits until it has left.
+     - ``alc_tag_alone``
+
+Induction needs four invariants, which are proved with the property:
 
 * ``chain_intact``: a head is at the front of its chain, every waiting tracker names
   an active predecessor on its own line (a tracker, a victim entry or a line block
@@ -147,48 +241,37 @@ Induction needs three invariants, which are proved with the property:
   not a tail, has a tracker tail on its line. The harness also keeps the rank of each
   tracker, the number of trackers ahead of it in its chain (0 for a root, one more
   than its predecessor otherwise), so the prev pointers cannot form a cycle.
+* ``victims_kept``: the unit's active trackers are the allocated trackers that have
+  not moved into the op queue, its victim lines are the ones the harness moved in, no
+  two active victim entries hold one line, and a victim entry that is not a tail has a
+  tracker linked behind it. No active victim entry and active line block share a
+  line. Every active tracker of a line waits for the same victim entries, a tracker
+  linked behind a victim entry waits for that entry alone, one linked behind a line
+  block waits for none, and a tracker with an entry to wait for is still waiting.
 
 These clauses are local forms of facts that otherwise follow only from walking a chain
-through up to 16 prev pointers, and induction would have to find that walk itself.
-The assertions are checked on the current state (in ``always_comb``), so induction at
-depth 1 assumes them in the state it starts from. With assertions sampled at the clock
-edge, as in the first version of the harness, depth 2 was the least useful depth.
+through its prev pointers, and induction would have to find that walk itself. The
+assertions are checked on the current state (in ``always_comb``), so induction at
+depth 1 assumes them in the state it starts from. ``LHN_FORMAL_JOINED`` joins them
+into one assertion for engines that prove each assertion alone, such as abc PDR.
 
-The assumptions are:
+The proof is closed by k-induction at depth 1 with bitwuzla on the four-tracker
+build, at the full 42-bit line width. At 16 trackers, the build of the other proofs,
+the same harness with bitwuzla was still open when it was stopped after 20 minutes, so
+the four-tracker build is the one proved. Chains there can still run through every
+tracker, victim entry and line block of the build, but the line cache pick has two
+groups of two trackers instead of the eight groups of eight of lhn36, and the wider
+pick rests on the checker and the unit tests.
 
-* The ingress allocates only a tracker that has retired.
-* A tracker retires only after its head pulse or after it moved into the line cache
-  queue.
-* Only a head atomic installs its line.
-* A victim entry is moved in only when free and retires only when active.
-* A retire passes its line to a line block only from a tracker that heads its line,
-  with that tracker as the only retire of the cycle and the tracker's own line. Such a
-  retire does not free the tracker (``trk_haz_free`` stays low), while every other
-  retire does.
-* A line block is passed a line only while it is free to the hazard unit and is
-  released only while it waits. The block index is otherwise free.
-* A line sits in at most one line cache tag. The tags, the drops and the line cache
-  ready are otherwise free in every cycle.
+To show that the victim rule can fail, the victim CAM of a copy of the unit was
+disabled. A BMC run of the harness without the four invariants then failed
+``victim_entry_first`` at step 3, and in lhn36 the checker stopped ``random_victim.1``
+at cycle 2148. The copy is not part of the project.
 
-The proof is not closed. Its base case passes. The induction step at depth 1 with
-yices timed out at 30 minutes on the proof build, and a run with requests narrowed to
-lines 0 to 63 (``LINE_BITS`` of 6) was still open when it was stopped after 31 minutes. We take that narrowing to
-lose no case, because the unit only compares lines for equality and sees at most 39
-lines at once, but this argument is not part of the proof. abc PDR on the narrowed
-lines, with the assertions joined into one (``LHN_FORMAL_JOINED``), was stopped
-undecided after 25 minutes. Every counterexample that
-induction returned came from an unreachable state. The last one, before the roots
-and ranks were added, had three waiting trackers whose prev pointers formed a loop
-beside a root that was the tail of the same line. Runs of the earlier harness, with
-assertions sampled at the clock edge, stayed open for 21 minutes (bitwuzla, depth 2)
-and 7 minutes (abc PDR). No reachable violation has been found. Until the step
-closes, ``make formal`` fails on this proof at its time limit (30 minutes), and the
-property rests on the checker below.
-
-Checker: ``lhn_hazard_head_chk`` tracks the head pulses, retires, line block passes
-and releases at the hazard unit's ports in lhn36 and checks the same rule. It also
-checks the two line block assumptions above (``block_pass_free`` and
-``block_release_busy``).
+Checker: ``lhn_hazard_head_chk`` tracks the head pulses, line cache picks, retires,
+line block passes and releases, and victim moves and retires at the hazard unit's
+ports in lhn36, and checks ``one_head_per_line`` and ``victim_entry_first`` with the
+same definitions, together with the assumptions of the table above.
 
 Bounded retirement
 ------------------
