@@ -271,7 +271,10 @@ at cycle 2148. The copy is not part of the project.
 Checker: ``lhn_hazard_head_chk`` tracks the head pulses, line cache picks, retires,
 line block passes and releases, and victim moves and retires at the hazard unit's
 ports in lhn36, and checks ``one_head_per_line`` and ``victim_entry_first`` with the
-same definitions, together with the assumptions of the table above.
+same definitions, together with the assumptions of the table above. It held in 23
+lhn36 top-level tests on atomics, victim entries, line blocks and reset in traffic, on
+the Verilator build and on the simulator's, and in 7 tests of the layout build on the
+simulator. The full suites and the lhn128 build were not run with this version.
 
 Bounded retirement
 ------------------
