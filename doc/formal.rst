@@ -261,7 +261,8 @@ the same harness with bitwuzla was still open when it was stopped after 20 minut
 the four-tracker build is the one proved. Chains there can still run through every
 tracker, victim entry and line block of the build, but the line cache pick has two
 groups of two trackers instead of the eight groups of eight of lhn36, and the wider
-pick rests on the checker and the unit tests.
+pick rests on the checker and the unit tests. PDR on the joined assertion and yices
+were not run on this version of the harness.
 
 To show that the victim rule can fail, the victim CAM of a copy of the unit was
 disabled. A BMC run of the harness without the four invariants then failed
