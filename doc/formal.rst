@@ -74,23 +74,24 @@ Results
      - ``lhn_hazard``
      - smtbmc, bitwuzla
      - k-induction, depth 1
-     - PASS, 1 min 49 s
+     - PASS, 1 min 12 s to 1 min 49 s
    * - Bounded retirement (``tracker_retire``)
      - ``lhn_tracker_entry``
      - abc pdr
      - PDR
-     - PASS, 2 min 21 s
+     - PASS, 2 min 21 s to 3 min 14 s
    * - Retirement flows reachable (``tracker_retire_cover``)
      - ``lhn_tracker_entry``
      - smtbmc, bitwuzla
      - cover, 16 steps
      - PASS, 5 s, every cover reached by step 9
 
-The run times are wall-clock times of one ``make formal`` run, measured with other
-engineers' synthesis and simulation jobs on the machine (load average near 15 on eight
-cores), so they are upper figures. The cover run was started on its own afterwards.
-Each proof stops at 30 minutes. ``make formal`` runs two proofs at a time
-(``FORMAL_JOBS``) and took 2 min 23 s in all, under the ten minutes that CI aims at.
+The run times are wall-clock times from two ``make formal`` runs, measured with other
+engineers' synthesis and simulation jobs on the machine (load average 14 to 17 on
+eight cores), so they are upper figures. The cover run was started on its own
+afterwards. Each proof stops at 30 minutes. ``make formal`` runs two proofs at a time
+(``FORMAL_JOBS``) and took 2 min 23 s and 3 min 15 s in all, under the ten minutes
+that CI aims at.
 
 Exclusive ownership
 -------------------
