@@ -1492,6 +1492,17 @@ new operation per cycle, and each completes as it leaves the ALU. An integer ope
 on the same word as the one before it finishes one cycle later, and an FP add three
 cycles later, because the result is forwarded.
 
+The hazard unit steers the front request of each line. In every cycle it compares the
+line of each tracker that reaches the front of its line with the 16 cache lines and
+the line being evicted, and picks one such tracker (the lowest number) for the
+operation queue or for a flush. The pick settles late in its cycle, so an operation
+waits one cycle in a staging register before it enters the queue. It counts as
+queued from the pick on, both for the eviction choice and for a flush. A request that
+follows the last queued atomic of its line therefore asks for its flush while that
+atomic is still staged, and the flush waits for it. The staging cycle adds one cycle
+to the answer of a queued atomic and leaves the rate of one new operation per cycle
+unchanged.
+
 A non-atomic request for a cached line, of any type, makes the cache finish the
 operations queued ahead of it, write the whole line to memory (all strobes, poison
 kept) and drop it. The request then proceeds as an ordinary request from directory

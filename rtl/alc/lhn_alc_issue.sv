@@ -9,6 +9,8 @@
 // directly, in a cycle with no queue operation. It takes the ALU to itself, so no
 // result is forwarded between it and the queue, and its new word is kept for the
 // install instead of going to the data store.
+// The hazard unit's pick settles late in its cycle, so a push waits one cycle in a
+// staging register and enters the queue from there.
 
 module lhn_alc_issue
   import lhn_pkg::*;
@@ -126,7 +128,10 @@ module lhn_alc_issue
     end
   end
 
-  // Queue, one entry per tracker at most
+  // Queue, one entry per tracker at most, the staged push included
+  logic                                  stage_valid_q;
+  trk_t                                  stage_trk_q;
+  logic         [             ROW_W-1:0] stage_row_q;
   queue_entry_t                          queue_push;
   queue_entry_t                          queue_head;
   logic                                  queue_valid;
@@ -152,7 +157,6 @@ module lhn_alc_issue
       .wr_data(ing_alloc_req.amo_operand)
   );
 
-  // A new atomic can be queued in its allocation cycle, before its fields are kept
   assign alloc_ctl = '{
           src: ing_alloc_req.src,
           txn: ing_alloc_req.txn,
@@ -162,11 +166,29 @@ module lhn_alc_issue
           word: ing_alloc_req.addr[LINE_OFFSET_W-1:3],
           upper: ing_alloc_req.addr[2]
       };
-  assign push_ctl = (ing_alloc_valid && ing_alloc_id == push_trk) ? alloc_ctl : ctl_q[push_trk];
+
+  // Staged push
+  // A staged tracker was allocated at least two cycles before, so its fields are kept.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid_q <= 1'b0;
+    end else if (push_valid || stage_valid_q) begin
+      stage_valid_q <= push_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid) begin
+      stage_trk_q <= push_trk;
+      stage_row_q <= push_row;
+    end
+  end
+
+  assign push_ctl = ctl_q[stage_trk_q];
 
   assign queue_push = '{
-          trk: push_trk,
-          row: push_row,
+          trk: stage_trk_q,
+          row: stage_row_q,
           op: push_ctl.op,
           size64: push_ctl.size64,
           word: push_ctl.word,
@@ -179,7 +201,7 @@ module lhn_alc_issue
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(push_valid),
+      .push_valid(stage_valid_q),
       .push_ready(queue_push_ready),
       .push_data (queue_push),
       .pop_valid (queue_valid),
