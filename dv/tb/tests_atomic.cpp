@@ -634,6 +634,136 @@ void test_dr12_hot_line_chain(Env& env) {
     flush_atomic_lines(env);
 }
 
+// Atomics queued back to back on a cached line, with a request of another type accepted
+// in the next cycle. That request asks for its flush while the last atomic still waits
+// to enter the operation queue, so the line written to memory must hold every result.
+void test_alc_flush_behind_queued_ops(Env& env) {
+    env.random_arbitration = false;
+    Lines lines;
+    lines.base_set = 1860;
+    const std::vector<int> others = {REQ_READ_SHARED, REQ_READ_NOSNP, REQ_READ_UNIQUE,
+                                     REQ_EVICT};
+    int rounds = 0, back_to_back = 0;
+    for (int op : others) {
+        for (int burst : {1, 2, 5}) {
+            const uint64_t line = lines.fresh();
+            const uint64_t base = 0x1000ull * static_cast<uint64_t>(rounds + 1);
+            atomic(env, 0, line, amo(AMO_CODE_SWAP, true, false, 0, base));
+            check(env, env.model.line_cached(line), "the line was not installed");
+            const int writes = env.model.atomic_cache_writes;
+            env.run(20);
+
+            uint64_t expected = base;
+            const uint64_t first = env.now + 4;
+            std::vector<int> handles;
+            for (int index = 0; index < burst; ++index) {
+                IssueOptions options = amo(AMO_CODE_ADD, true, index % 2, 0,
+                                           static_cast<uint64_t>(index + 1));
+                options.not_before = first + static_cast<uint64_t>(index);
+                handles.push_back(start(env, 1 + index, REQ_ATOMIC, line, options));
+                expected += static_cast<uint64_t>(index + 1);
+            }
+            const int agent = op == REQ_READ_NOSNP ? 33 : 20;
+            IssueOptions options;
+            options.not_before = first + static_cast<uint64_t>(burst);
+            const int other = start(env, agent, op, line, options);
+
+            uint64_t last_atomic = 0;
+            for (int index = 0; index < burst; ++index) {
+                wait_done(env, 1 + index, handles[index], WAIT);
+                const auto& request = env.agent(1 + index).request(handles[index]);
+                expect_ok(env, request, "queued atomic ahead of a flush");
+                last_atomic = std::max(last_atomic, request.accept_cycle);
+            }
+            wait_done(env, agent, other, WAIT);
+            const auto& request = env.agent(agent).request(other);
+            check(env, request.accept_cycle > last_atomic, "the %s was accepted ahead of an atomic",
+                  req_op_name(op));
+            back_to_back += request.accept_cycle == last_atomic + 1;
+            env.run(50);
+            check(env, env.model.atomic_cache_writes == writes + 1,
+                  "%s behind %d queued atomics wrote the line %d times", req_op_name(op), burst,
+                  env.model.atomic_cache_writes - writes);
+            check(env, !env.model.line_cached(line), "the line stayed in the line cache");
+            if (env.agent(agent).state(line) != Agent::I)
+                complete(env, agent, REQ_EVICT, line, {}, WAIT);
+            const uint64_t seen = peek(env, 30, line, 0, true);
+            check(env, seen == expected, "%s behind %d queued atomics: the word reads 0x%llx, "
+                  "expected 0x%llx", req_op_name(op), burst, hex(seen), hex(expected));
+            ++rounds;
+        }
+    }
+    env.report.info("%d rounds, %d with the request accepted in the cycle after the last "
+                    "atomic", rounds, back_to_back);
+    check(env, back_to_back * 2 >= rounds, "only %d of %d requests came right behind the "
+          "last atomic", back_to_back, rounds);
+    flush_atomic_lines(env);
+}
+
+// A stream of atomics on a cached line while head atomics on lines outside the cache
+// execute. Each head atomic takes the ALU in a cycle in which queue pushes go on.
+void test_alc_queue_beside_head_atomic(Env& env) {
+    Lines lines;
+    lines.base_set = 1870;
+    const uint64_t hot = lines.fresh();
+    atomic(env, 0, hot, amo(AMO_CODE_SWAP, true, false, 0, 0));
+    constexpr int STREAM = 8;
+    constexpr int HEADS = 24;
+    auto sum = std::make_shared<uint64_t>(0);
+    auto stopped = std::make_shared<bool>(false);
+    auto handles = std::make_shared<std::vector<int>>(STREAM, -1);
+    auto operands = std::make_shared<std::vector<uint64_t>>(STREAM, 0);
+    env.on_cycle = [&env, hot, sum, stopped, handles, operands]() {
+        for (int agent = 0; agent < STREAM; ++agent) {
+            Agent& requester = env.agent(agent);
+            int& handle = (*handles)[agent];
+            if (handle >= 0) {
+                if (!requester.done(handle)) continue;
+                expect_ok(env, requester.request(handle), "stream atomic");
+                *sum += (*operands)[agent];
+                handle = -1;
+            }
+            if (*stopped) continue;
+            (*operands)[agent] = static_cast<uint64_t>(env.rng.range(1, 1000));
+            handle = requester.issue(REQ_ATOMIC, hot,
+                                     amo(AMO_CODE_ADD, true, env.rng.chance(0.5), 0,
+                                         (*operands)[agent]));
+        }
+    };
+    env.run(200);
+
+    std::vector<uint64_t> fresh;
+    std::vector<std::pair<int, int>> heads;
+    for (int index = 0; index < HEADS; ++index) {
+        fresh.push_back(lines.fresh());
+        const int agent = 16 + index % 16;
+        heads.push_back({agent, start(env, agent, REQ_ATOMIC, fresh.back(),
+                                      amo(AMO_CODE_SWAP, true, false, 8,
+                                          0x5000ull + static_cast<uint64_t>(index)))});
+        env.run(3 + index % 5);
+    }
+    for (auto [agent, handle] : heads) {
+        wait_done(env, agent, handle, WAIT);
+        expect_ok(env, env.agent(agent).request(handle), "head atomic beside the stream");
+    }
+    *stopped = true;
+    env.run_until([handles] {
+        return std::all_of(handles->begin(), handles->end(), [](int handle) { return handle < 0; });
+    }, WAIT, "the stream draining");
+    env.on_cycle = nullptr;
+
+    const uint64_t seen = peek(env, 30, hot, 0, true);
+    check(env, seen == *sum, "the stream line reads 0x%llx, expected 0x%llx", hex(seen),
+          hex(*sum));
+    for (int index = 0; index < HEADS; ++index) {
+        const uint64_t value = peek(env, 31, fresh[index], 8, true);
+        check(env, value == 0x5000ull + static_cast<uint64_t>(index),
+              "head atomic line %d reads 0x%llx", index, hex(value));
+    }
+    print_atomic_stats(env);
+    flush_atomic_lines(env);
+}
+
 // home time of atomics on a line owned dirty elsewhere, recall answered before and
 // after the memory data
 int64_t measure_home_time(Env& env, Lines& lines, int op, bool size64, int rounds,
@@ -1089,6 +1219,8 @@ void add_atomic_tests(std::vector<TestCase>& list) {
         {"dr01_posted_after_acks", 1, 40000, test_dr01_posted_after_acks},
         {"dr02_read_behind_install", 1, 60000, test_dr02_read_behind_install},
         {"dr12_hot_line_chain", 1, 40000, test_dr12_hot_line_chain},
+        {"alc_flush_behind_queued_ops", 1, 60000, test_alc_flush_behind_queued_ops},
+        {"alc_queue_beside_head_atomic", 1, 60000, test_alc_queue_beside_head_atomic},
         {"dr13_home_time", 1, 60000, test_dr13_home_time, true},
         {"r6_poisoned_line_not_installed", 1, 40000, test_r6_poisoned_line_not_installed},
         {"atomic_descriptor_handoff", 1, 400000, test_descriptor_handoff},
