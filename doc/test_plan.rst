@@ -192,6 +192,16 @@ touched before the end, so memory is current when it is compared.
    * - ``dr12_hot_line_chain``
      - DR-12. 32 atomics issued together on one cached line complete within two cycles
        each.
+   * - ``alc_flush_behind_queued_ops``
+     - One, two or five atomics on a cached line, accepted back to back, with a
+       ReadShared, ReadNoSnp, ReadUnique or Evict accepted in the next cycle. The
+       request asks for its flush while the last atomic is staged for the queue. The
+       line is written once, and a fetch-or of zero reads the swapped value plus every
+       operand.
+   * - ``alc_queue_beside_head_atomic``
+     - Eight agents keep atomics going on one cached line while 24 head atomics on
+       fresh lines execute. Both the stream line and every fresh line read back their
+       expected values.
    * - ``dr13_home_time``, ``atomic_home_time``
      - DR-13 and the home-time target, see below.
    * - ``r6_poisoned_line_not_installed``
