@@ -189,6 +189,7 @@ module lhn_top
   evt_t alc_ras_evt;
   evt_count_t alc_ras_evt_count;
   evt_count_t trk_ras_evt_count;
+  release_count_t trk_ras_release_count;
 
   // directory
   logic dir_init_done;
@@ -467,7 +468,8 @@ module lhn_top
       .ras_watchdog_tick     (ras_watchdog_tick),
       .trk_ras_evt_valid     (trk_ras_evt_valid),
       .trk_ras_evt           (trk_ras_evt),
-      .trk_ras_evt_count     (trk_ras_evt_count)
+      .trk_ras_evt_count     (trk_ras_evt_count),
+      .trk_ras_release_count (trk_ras_release_count)
   );
 
   lhn_dir u_dir (
@@ -867,6 +869,7 @@ module lhn_top
       .apb_pslverr              (apb_pslverr),
       .irq                      (irq),
       .src_ras                  (src_ras),
+      .trk_ras_release_count    (trk_ras_release_count),
       .snp_ras_quarantine_valid (snp_ras_quarantine_valid),
       .snp_ras_quarantine       (snp_ras_quarantine),
       .ras_quarantine           (ras_quarantine),

@@ -25,8 +25,9 @@ module lhn_ras
 
     output logic irq,
 
-    // events from every unit
-    input ras_src_t [RAS_SOURCES-1:0] src_ras,
+    // events from every unit, and the CompAck waits released by a quarantine
+    input ras_src_t       [RAS_SOURCES-1:0] src_ras,
+    input release_count_t                   trk_ras_release_count,
 
     // quarantine
     input  logic       snp_ras_quarantine_valid,
@@ -175,6 +176,7 @@ module lhn_ras
       .clk               (clk),
       .rst_n             (rst_n),
       .src_ras           (src_ras),
+      .release_count     (trk_ras_release_count),
       .counter_clear     (counter_clear),
       .log_clear         (log_clear),
       .log_overflow_clear(log_overflow_clear),

@@ -1,7 +1,8 @@
 // RAS event collector: saturating counters, first-error logs and interrupt causes.
 // Source records and strobes are registered at the input (R1). In R2 every counter
-// adds the strobes of its kinds over all sources, and every log captures the record
-// of the first source that reported its group while the log is empty.
+// adds the strobes of its kinds over all sources, the release counter adds the
+// tracker's count, and every log captures the record of the first source that
+// reported its group while the log is empty.
 module lhn_ras_events
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -10,7 +11,8 @@ module lhn_ras_events
     input logic clk,
     input logic rst_n,
 
-    input ras_src_t [RAS_SOURCES-1:0] src_ras,
+    input ras_src_t       [RAS_SOURCES-1:0] src_ras,
+    input release_count_t                   release_count,
 
     // software clears from the register file
     input logic [COUNTERS-1:0] counter_clear,
@@ -29,8 +31,14 @@ module lhn_ras_events
   typedef logic [LOG_COUNT_W-1:0] log_count_t;
 
   // Input register (R1)
-  ras_src_t [RAS_SOURCES-1:0] src_r1_q;
-  logic     [RAS_SOURCES-1:0] valid_r1_q;
+  ras_src_t       [RAS_SOURCES-1:0] src_r1_q;
+  logic           [RAS_SOURCES-1:0] valid_r1_q;
+  release_count_t                   release_r1_q;
+
+  if (RELEASE_COUNT_W > INCREMENT_W) begin : gen_release_size_check
+    $error("lhn_ras_events: %0d-bit release count exceeds the %0d-bit increment",
+           RELEASE_COUNT_W, INCREMENT_W);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,6 +58,14 @@ module lhn_ras_events
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_r1_q <= '0;
+    end else if (release_count != '0 || release_r1_q != '0) begin
+      release_r1_q <= release_count;
+    end
+  end
+
   // Strobes of a source count only while its register holds them.
   evt_count_t count_r2[RAS_SOURCES];
 
@@ -59,17 +75,22 @@ module lhn_ras_events
 
   // Counters
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : gen_counter
-    localparam evt_count_t MASK = counter_mask(counter);
-
     increment_t             increment;
     logic       [COUNT_W:0] sum;
 
-    always_comb begin
-      increment = '0;
-      for (int source = 0; source < RAS_SOURCES; source++) begin
-        for (int kind = 0; kind < EVT_KINDS; kind++) begin
-          if (MASK[kind]) begin
-            increment = increment + increment_t'(count_r2[source][kind]);
+    // No event kind feeds the release counter, which adds the tracker's count.
+    if (counter == int'(CNT_QUARANTINE_RELEASE)) begin : gen_release
+      assign increment = increment_t'(release_r1_q);
+    end else begin : gen_kinds
+      localparam evt_count_t MASK = counter_mask(counter);
+
+      always_comb begin
+        increment = '0;
+        for (int source = 0; source < RAS_SOURCES; source++) begin
+          for (int kind = 0; kind < EVT_KINDS; kind++) begin
+            if (MASK[kind]) begin
+              increment = increment + increment_t'(count_r2[source][kind]);
+            end
           end
         end
       end

@@ -27,10 +27,16 @@ package lhn_ras_pkg;
   localparam int EVT_DIN_BIT = 2;
 
   // event counters
-  localparam int COUNTERS = 27;
+  localparam int COUNTERS = 28;
   localparam int COUNTER_INDEX_W = 5;
   localparam int COUNT_W = 32;
-  localparam int INCREMENT_W = 6;
+  localparam int INCREMENT_W = 7;
+
+  // A quarantine can release the CompAck wait of every tracker and line block at once,
+  // so the tracker reports a count rather than a strobe.
+  localparam int RELEASE_COUNT_W = $clog2(TRACKERS + LINE_BLOCKS + 1);
+
+  typedef logic [RELEASE_COUNT_W-1:0] release_count_t;
 
   typedef enum logic [COUNTER_INDEX_W-1:0] {
     CNT_DIR_CE             = 5'd0,
@@ -59,7 +65,8 @@ package lhn_ras_pkg;
     CNT_WATCHDOG           = 5'd23,
     CNT_CREDIT_RECLAIM     = 5'd24,
     CNT_LOST_LINE          = 5'd25,
-    CNT_BCAST_OVERFLOW     = 5'd26
+    CNT_BCAST_OVERFLOW     = 5'd26,
+    CNT_QUARANTINE_RELEASE = 5'd27
   } counter_e;
 
   // interrupt causes

@@ -111,9 +111,10 @@ module lhn_tracker
     // RAS
     input  agent_vec_t ras_trk_quarantine,
     input  logic       ras_watchdog_tick,
-    output logic       trk_ras_evt_valid,
-    output evt_t       trk_ras_evt,
-    output evt_count_t trk_ras_evt_count
+    output logic                        trk_ras_evt_valid,
+    output evt_t                        trk_ras_evt,
+    output evt_count_t                  trk_ras_evt_count,
+    output lhn_ras_pkg::release_count_t trk_ras_release_count
 );
 
   localparam int AXI_REQ_W = $bits(axi_req_t);
@@ -309,6 +310,9 @@ module lhn_tracker
   logic                   abort_valid;
   trk_vec_t               data_abort;
   trk_vec_t               ack_abort;
+  trk_vec_t               entry_quarantined;
+  trk_vec_t               entry_ack_release;
+  trk_vec_t               tracker_release;
   logic                   watchdog_evt;
   logic                   watchdog_ack;
   logic                   din_quarantine_evt;
@@ -432,6 +436,7 @@ module lhn_tracker
         .data_done     (data_done[index]),
         .data_abort    (data_abort[index]),
         .ack_abort     (ack_abort[index]),
+        .quarantined   (entry_quarantined[index]),
         .rd_grant      (rd_grant[index]),
         .rd_done       (rd_done_hit[index]),
         .wr_grant      (wr_grant[index]),
@@ -473,6 +478,7 @@ module lhn_tracker
         .data_wait     (entry_data_wait[index]),
         .ack_wait      (entry_ack_wait[index]),
         .ack_alone     (entry_ack_alone[index]),
+        .ack_release   (entry_ack_release[index]),
         .block_want    (entry_block_want[index]),
         .block_held    (entry_block_held[index]),
         .block         (entry_block[index]),
@@ -532,6 +538,7 @@ module lhn_tracker
     logic watched;
 
     assign watched = entry_data_wait[index] || entry_ack_alone[index];
+    assign entry_quarantined[index] = agent_in(ras_trk_quarantine, entry_request[index].src);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -547,8 +554,7 @@ module lhn_tracker
       if (!rst_n) begin
         writer_quarantined_q[index] <= 1'b0;
       end else begin
-        writer_quarantined_q[index] <= entry_data_wait[index] &&
-            agent_in(ras_trk_quarantine, entry_request[index].src);
+        writer_quarantined_q[index] <= entry_data_wait[index] && entry_quarantined[index];
       end
     end
 
@@ -809,9 +815,11 @@ module lhn_tracker
   assign owner_block = block_t'(snp_trk_compack_owner - OWNER_W'(BLOCK_BASE));
 
   // An entry that retires with only its CompAck missing passes the wait to its block,
-  // unless the CompAck or the watchdog ends the wait in this very cycle.
+  // unless the CompAck, the watchdog or a quarantine ends the wait in this very cycle.
+  // A wait that the CompAck or the watchdog ends is not counted as released.
   assign retire_pass = |(retire_grant & entry_ack_alone & entry_block_held & ~compack_accept &
-                         ~ack_abort);
+                         ~ack_abort & ~entry_ack_release);
+  assign tracker_release = entry_ack_release & ~compack_accept & ~ack_abort;
   assign block_recover_allowed = !abort_valid;
 
   lhn_tracker_block u_block (
@@ -832,6 +840,9 @@ module lhn_tracker
       .compack_owner   (snp_trk_compack_owner),
       .compack_agent   (snp_trk_compack_agent),
       .compack_accept  (block_compack_accept),
+      .quarantine      (ras_trk_quarantine),
+      .tracker_release (tracker_release),
+      .release_count_q (trk_ras_release_count),
       .watchdog_tick   (ras_watchdog_tick),
       .recover_allowed (block_recover_allowed),
       .recover_fire    (block_recover_fire),

@@ -2,8 +2,8 @@
 // before its requester's CompAck. A block is bound to a tracker when its data or Comp is
 // loaded for output, and when the tracker retires with only the CompAck missing the block
 // stays the head of the line and keeps its directory way busy until the CompAck or the
-// watchdog frees it. We offer the lowest and the highest free block each cycle, one for
-// the line send port and one for the response port.
+// watchdog frees it, or until its requester is quarantined. We offer the lowest and the
+// highest free block each cycle, one for the line send port and one for the response port.
 module lhn_tracker_block
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -32,6 +32,10 @@ module lhn_tracker_block
     input  agent_t compack_agent,
     output logic   compack_accept,
 
+    // quarantine mask, and the trackers whose CompAck wait it released in this cycle
+    input agent_vec_t quarantine,
+    input trk_vec_t   tracker_release,
+
     // watchdog: one overdue block recovered in a cycle without another recovery
     input  logic   watchdog_tick,
     input  logic   recover_allowed,
@@ -47,7 +51,10 @@ module lhn_tracker_block
     // registered: blocks that freed, toward the hazard unit, and the set they free
     output block_vec_t release_q,
     output logic       wake_valid_q,
-    output set_t       wake_set_q
+    output set_t       wake_set_q,
+
+    // CompAck waits of trackers and blocks released by a quarantine, per cycle
+    output lhn_ras_pkg::release_count_t release_count_q
 );
 
   localparam int AGE_W = 2;
@@ -82,6 +89,24 @@ module lhn_tracker_block
   block_vec_t             release_now;
   logic                   owner_in_range;
   block_t                 owner_block;
+  block_vec_t             quarantine_hit;
+  block_vec_t             quarantine_release;
+  block_vec_t             wake_want;
+  block_vec_t             wake_pending_q;
+  block_vec_t             wake_onehot;
+  block_t                 wake_index;
+  logic                   wake_found;
+  set_t                   release_set;
+
+  // Agent IDs past AGENTS decode to nothing.
+  function automatic logic agent_in(agent_vec_t agents, agent_t agent);
+    logic found;
+    found = 1'b0;
+    for (int index = 0; index < AGENTS; index++) begin
+      found |= agents[index] && agent == AGENT_W'(index);
+    end
+    return found;
+  endfunction
 
   if (BLOCK_BASE + LINE_BLOCKS > 2 ** OWNER_W || LINE_BLOCKS < 2 ||
       2 ** BLOCK_W != LINE_BLOCKS) begin : gen_size_check
@@ -90,7 +115,8 @@ module lhn_tracker_block
   end
 
   // Offers
-  assign free_vec = ~(bound_q | waiting_q);
+  // A block whose wake-up is still pending stays out of the offers, so its set is kept.
+  assign free_vec = ~(bound_q | waiting_q | wake_pending_q);
 
   lhn_ffs #(
       .N(LINE_BLOCKS)
@@ -134,6 +160,7 @@ module lhn_tracker_block
     assign ack_hit[entry] = compack_valid && owner_in_range && owner_block == block_t'(entry) &&
         waiting_q[entry] && src_q[entry] == compack_agent;
     assign overdue[entry] = waiting_q[entry] && age_q[entry] == AGE_OVERDUE;
+    assign quarantine_hit[entry] = waiting_q[entry] && agent_in(quarantine, src_q[entry]);
   end
 
   assign compack_accept = |ack_hit;
@@ -150,7 +177,12 @@ module lhn_tracker_block
 
   assign recover_fire   = overdue_found && recover_allowed && !compack_accept;
   assign recover_onehot = recover_fire ? overdue_onehot : '0;
-  assign release_now    = ack_hit | recover_onehot;
+
+  // Quarantine
+  // Every block that waits for a quarantined requester frees in the same cycle. One that
+  // the CompAck or the watchdog frees at the same time is counted by them instead.
+  assign quarantine_release = quarantine_hit & ~ack_hit & ~recover_onehot;
+  assign release_now        = ack_hit | recover_onehot | quarantine_hit;
 
   always_comb begin
     recover_agent = '0;
@@ -201,29 +233,88 @@ module lhn_tracker_block
   end
 
   // Releases
-  set_t release_set;
+  // A CompAck or the watchdog frees one block a cycle, but a quarantine can free several,
+  // so the sets to wake take turns and the rest stay pending.
+  assign wake_want = wake_pending_q | (release_now & way_valid_q);
+
+  lhn_rr_arb #(
+      .N(LINE_BLOCKS)
+  ) u_wake_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (wake_want),
+      .advance    (1'b1),
+      .grant      (wake_onehot),
+      .grant_index(wake_index),
+      .grant_valid(wake_found)
+  );
 
   always_comb begin
     release_set = '0;
     for (int entry = 0; entry < LINE_BLOCKS; entry++) begin
-      release_set |= release_now[entry] ? set_q[entry] : '0;
+      release_set |= wake_onehot[entry] ? set_q[entry] : '0;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      release_q    <= '0;
-      wake_valid_q <= 1'b0;
+      release_q      <= '0;
+      wake_valid_q   <= 1'b0;
+      wake_pending_q <= '0;
     end else begin
-      release_q    <= release_now;
-      wake_valid_q <= |(release_now & way_valid_q);
+      release_q      <= release_now;
+      wake_valid_q   <= wake_found;
+      wake_pending_q <= wake_want & ~wake_onehot;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (|release_now) begin
+    if (wake_found) begin
       wake_set_q <= release_set;
     end
   end
+
+  // Release count
+  // The released waits are registered and counted in the next cycle, in a balanced tree.
+  localparam int COUNT_INPUTS = TRACKERS + LINE_BLOCKS;
+  localparam int COUNT_LEAVES = 2 ** $clog2(COUNT_INPUTS);
+
+  logic                        [COUNT_INPUTS-1:0] released_q;
+  lhn_ras_pkg::release_count_t                    count_node     [2*COUNT_LEAVES];
+  logic                                           count_any;
+
+  assign count_any = tracker_release != '0 || quarantine_release != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q <= '0;
+    end else if (count_any || released_q != '0) begin
+      released_q <= {quarantine_release, tracker_release};
+    end
+  end
+
+  always_comb begin
+    count_node[0] = '0;
+    for (int leaf = 0; leaf < COUNT_LEAVES; leaf++) begin
+      count_node[COUNT_LEAVES+leaf] = leaf < COUNT_INPUTS ?
+          lhn_ras_pkg::release_count_t'(released_q[leaf]) : '0;
+    end
+    for (int node = COUNT_LEAVES - 1; node > 0; node--) begin
+      count_node[node] = count_node[2*node] + count_node[2*node+1];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_count_q <= '0;
+    end else if (released_q != '0 || release_count_q != '0) begin
+      release_count_q <= count_node[1];
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_wake_index;
+  assign unused_wake_index = ^wake_index;
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -36,6 +36,8 @@ module lhn_tracker_entry
     input logic data_done,
     input logic data_abort,
     input logic ack_abort,
+    // the requester is quarantined
+    input logic quarantined,
     input logic rd_grant,
     input logic rd_done,
     input logic wr_grant,
@@ -81,6 +83,7 @@ module lhn_tracker_entry
     output logic          data_wait,
     output logic          ack_wait,
     output logic          ack_alone,
+    output logic          ack_release,
     output logic          block_want,
     output logic          block_held,
     output block_t        block,
@@ -329,6 +332,7 @@ module lhn_tracker_entry
       .snoop_fwd_done(snoop_fwd_done),
       .snoop_lost    (snoop_lost),
       .compack       (compack || ack_abort),
+      .quarantined   (quarantined),
       .rd_grant      (rd_grant),
       .rd_done       (rd_done),
       .wr_grant      (wr_grant),
@@ -345,6 +349,7 @@ module lhn_tracker_entry
       .send_poison   (send_poison),
       .ack_wait      (ack_wait),
       .ack_alone     (ack_alone),
+      .ack_release   (ack_release),
       .block_want    (read_block_want),
       .spoil         (read_spoil),
       .finished      (read_finished)

@@ -26,6 +26,7 @@ module lhn_tracker_read_fsm
     input logic snoop_fwd_done,
     input logic snoop_lost,
     input logic compack,
+    input logic quarantined,
     input logic rd_grant,
     input logic rd_done,
     input logic wr_grant,
@@ -43,6 +44,7 @@ module lhn_tracker_read_fsm
     output logic          send_poison,
     output logic          ack_wait,
     output logic          ack_alone,
+    output logic          ack_release,
     output logic          block_want,
     output logic          spoil,
     output logic          finished
@@ -174,10 +176,16 @@ module lhn_tracker_read_fsm
 
   // CompAck
   // A tracker that retires with its wait handed to a line block drops the wait here.
+  // The wait counts as started once the data or Comp that needs it has left the
+  // arbiter, or once the owner's answer shows that it forwarded the line. A quarantined
+  // requester ends it from then on.
+  assign ack_release = ack_wait_q && quarantined && state_q == READ_CLOSE && !send_req_q &&
+      !rsp_req_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ack_wait_q <= 1'b0;
-    end else if (start || compack || retire) begin
+    end else if (start || compack || ack_release || retire) begin
       ack_wait_q <= start && request_needs_compack(op);
     end
   end
