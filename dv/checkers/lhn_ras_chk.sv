@@ -1,5 +1,5 @@
-// RAS unit rules: the APB handshake, saturating counters, the interrupt level,
-// the quarantine mask and the scrub request handshake.
+// RAS unit rules: the APB handshake, saturating counters, the count of released CompAck
+// waits, the interrupt level, the quarantine mask and the scrub request handshake.
 
 // verilator lint_off UNUSEDSIGNAL
 module lhn_ras_chk
@@ -25,6 +25,7 @@ module lhn_ras_chk
     input logic [IRQ_BITS-1:0] irq_set_r2,
     input logic [COUNT_W-1:0] counter_q[COUNTERS],
     input logic [COUNTERS-1:0] counter_clear,
+    input release_count_t trk_ras_release_count,
 
     input logic       snp_ras_quarantine_valid,
     input agent_vec_t snp_ras_quarantine,
@@ -99,6 +100,38 @@ module lhn_ras_chk
       !clear_prev_q && value_prev_q == SATURATED |-> value == SATURATED)
     else $error("ras: counter %0d wrapped", counter);
   end
+
+  // The release counter adds the tracker's count two cycles later
+  localparam int RELEASE = int'(CNT_QUARANTINE_RELEASE);
+
+  release_count_t     release_q             [2];
+  logic [COUNT_W-1:0] release_value_prev_q;
+  logic               release_clear_prev_q;
+  logic [  COUNT_W:0] release_sum;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      release_q[0] <= '0;
+      release_q[1] <= '0;
+    end else begin
+      release_q[0] <= trk_ras_release_count;
+      release_q[1] <= release_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_value_prev_q <= counter_q[RELEASE];
+    release_clear_prev_q <= counter_clear[RELEASE];
+  end
+
+  assign release_sum = {1'b0, release_value_prev_q} + (COUNT_W + 1)'(release_q[1]);
+
+  release_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    counter_q[RELEASE] == (release_clear_prev_q ? COUNT_W'(release_q[1]) :
+                           release_sum[COUNT_W] ? SATURATED : release_sum[COUNT_W-1:0]))
+  else $error("ras: release counter %0d, expected %0d more than %0d", counter_q[RELEASE],
+              release_q[1], release_value_prev_q);
 
   // Quarantine mask grows only by a quarantine from the snoop unit
   quarantine_from_snoop :

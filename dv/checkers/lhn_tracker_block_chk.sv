@@ -1,5 +1,6 @@
 // Line block rules of lhn_tracker_block: a block is taken only when free, is bound to one
-// tracker or waits for one CompAck, and frees only from the wait, once.
+// tracker or waits for one CompAck, and frees only from the wait, once. A quarantine frees
+// every block of its agents at once, and every wait it releases is counted.
 
 // verilator lint_off UNUSEDSIGNAL
 module lhn_tracker_block_chk
@@ -18,11 +19,25 @@ module lhn_tracker_block_chk
     input block_vec_t recover_onehot,
     input block_vec_t bound_q,
     input block_vec_t waiting_q,
-    input block_vec_t release_q
+    input block_vec_t release_q,
+
+    input agent_vec_t                  quarantine,
+    input agent_t                      src_q         [LINE_BLOCKS],
+    input agent_t                      retire_src,
+    input block_vec_t                  pass,
+    input trk_vec_t                    tracker_release,
+    input lhn_ras_pkg::release_count_t release_count_q,
+    input block_vec_t                  way_valid_q,
+    input block_vec_t                  wake_pending_q,
+    input logic                        wake_valid_q
 );
 
   // Assertions are disabled by the asynchronous reset on purpose
   // verilator lint_off SYNCASYNCNET
+
+  function automatic logic agent_in(agent_vec_t agents, agent_t agent);
+    return int'(agent) < AGENTS && agents[agent];
+  endfunction
 
   block_take_offered :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -60,6 +75,76 @@ module lhn_tracker_block_chk
   block_freed :
   assert property (@(posedge clk) disable iff (!rst_n) (release_q & waiting_q) == '0)
   else $error("line block: %0h still waits after its release", release_q & waiting_q);
+
+  block_pending_not_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (take[0] |-> !wake_pending_q[offer_index[0]]) and
+    (take[1] |-> !wake_pending_q[offer_index[1]]))
+  else $error("line block: taken while its wake-up is pending");
+
+  // Quarantine
+  block_vec_t released;
+  block_vec_t counted;
+
+  for (genvar entry = 0; entry < LINE_BLOCKS; entry++) begin : gen_quarantine
+    localparam int PENDING_W = $clog2(LINE_BLOCKS + 2);
+
+    logic [PENDING_W-1:0] pending_cycles_q;
+
+    assign released[entry] = waiting_q[entry] && agent_in(quarantine, src_q[entry]);
+    assign counted[entry]  = released[entry] && !ack_hit[entry] && !recover_onehot[entry];
+
+    block_quarantine_frees :
+    assert property (@(posedge clk) disable iff (!rst_n) released[entry] |=> !waiting_q[entry])
+    else $error("line block %0d: still waits for quarantined agent %0d", entry, src_q[entry]);
+
+    block_no_quarantined_wait :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pass[entry] && agent_in(quarantine, retire_src) |=> !waiting_q[entry])
+    else $error("line block %0d: took the wait of quarantined agent %0d", entry, retire_src);
+
+    // The wake-ups take turns, so none waits longer than one round.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pending_cycles_q <= '0;
+      end else if (!wake_pending_q[entry]) begin
+        pending_cycles_q <= '0;
+      end else if (pending_cycles_q != '1) begin
+        pending_cycles_q <= pending_cycles_q + PENDING_W'(1);
+      end
+    end
+
+    block_wake_in_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pending_cycles_q <= PENDING_W'(LINE_BLOCKS))
+    else $error("line block %0d: wake-up pending for %0d cycles", entry, pending_cycles_q);
+  end
+
+  block_wake_for_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (release_q & way_valid_q) != '0 |-> wake_valid_q)
+  else $error("line block: %0h freed with its way and no wake-up", release_q & way_valid_q);
+
+  // Every released wait is counted once, two cycles later
+  int unsigned expected_count;
+  int unsigned expected_q[2];
+
+  assign expected_count = $countones(tracker_release) + $countones(counted);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_q[0] <= 0;
+      expected_q[1] <= 0;
+    end else begin
+      expected_q[0] <= expected_count;
+      expected_q[1] <= expected_q[0];
+    end
+  end
+
+  block_release_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(release_count_q) == expected_q[1])
+  else $error("line block: %0d released waits counted, %0d released", release_count_q,
+              expected_q[1]);
 
 endmodule
 // verilator lint_on UNUSEDSIGNAL

@@ -1,8 +1,8 @@
 // Retirement bound of one tracker entry. An allocation is checked when every port
 // the entry waited on answered within its limit, and it must then retire within
-// RETIRE_BOUND cycles. Once a line block is held the CompAck is no longer owed.
-// Atomics, replayed lookups, line cache flushes and watchdog aborts leave the
-// allocation unchecked.
+// RETIRE_BOUND cycles. Once a line block is held the CompAck is no longer owed, and a
+// quarantine of the requester ends the wait like the CompAck. Atomics, replayed lookups,
+// line cache flushes and watchdog aborts leave the allocation unchecked.
 
 module lhn_tracker_retire_chk
   import lhn_cfg_pkg::*;
@@ -45,6 +45,8 @@ module lhn_tracker_retire_chk
     input logic         ack_alone,
     input logic         block_held,
     input logic         compack,
+    input logic         quarantined,
+    input logic         ack_release,
     input logic         data_wait,
     input logic         data_done,
     input logic         data_abort,
@@ -115,7 +117,7 @@ module lhn_tracker_retire_chk
                  (ack_alone && !block_held) || data_wait, retire_ready};
   assign event_seen = {head, lookup_grant, result_valid, snoop_done, rd_grant, rd_done,
                        wr_grant, wr_taken, send_grant, send_done, rsp_grant, rsp_taken,
-                       ack_alone ? compack : data_done, retire_grant};
+                       ack_alone ? compack || ack_release : data_done, retire_grant};
   assign limit = {WAIT_W'(HEAD_WAIT), WAIT_W'(GRANT_WAIT), WAIT_W'(LOOKUP_WAIT),
                   WAIT_W'(SNOOP_WAIT), WAIT_W'(GRANT_WAIT), WAIT_W'(MEMORY_WAIT),
                   WAIT_W'(GRANT_WAIT), WAIT_W'(MEMORY_WAIT), WAIT_W'(GRANT_WAIT),
@@ -160,5 +162,34 @@ module lhn_tracker_retire_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     !(active_q && checked_q && !outside && age_q > AGE_W'(RETIRE_BOUND)))
   else $error("tracker: allocation not retired within %0d cycles", RETIRE_BOUND);
+
+  // Quarantine release
+  // The wait has started once the data or Comp that needs it has been granted, or when
+  // nothing but the CompAck is left.
+  logic handed_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      handed_q <= 1'b0;
+    end else if (alloc || retire_grant) begin
+      handed_q <= 1'b0;
+    end else if ((send_grant || rsp_grant) && ack_wait) begin
+      handed_q <= 1'b1;
+    end
+  end
+
+  ack_quarantine_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ack_wait && quarantined && (handed_q || ack_alone) |=> !ack_wait)
+  else $error("tracker: CompAck wait kept on a quarantined requester");
+
+  ack_release_quarantined :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_release |-> ack_wait && quarantined)
+  else $error("tracker: CompAck wait released without a quarantine");
+
+  ack_release_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ack_release |-> !send_req && !rsp_req && !lookup_req)
+  else $error("tracker: CompAck wait released before its data or Comp was granted");
 
 endmodule

@@ -17,6 +17,7 @@ bind lhn_ras lhn_ras_chk ras_chk (
     .irq_set_r2              (irq_set_r2),
     .counter_q               (counter_q),
     .counter_clear           (counter_clear),
+    .trk_ras_release_count   (trk_ras_release_count),
     .snp_ras_quarantine_valid(snp_ras_quarantine_valid),
     .snp_ras_quarantine      (snp_ras_quarantine),
     .ras_quarantine          (ras_quarantine),

@@ -59,5 +59,14 @@ bind lhn_tracker_block lhn_tracker_block_chk tracker_block_chk (
     .recover_onehot(recover_onehot),
     .bound_q       (bound_q),
     .waiting_q     (waiting_q),
-    .release_q     (release_q)
+    .release_q     (release_q),
+    .quarantine    (quarantine),
+    .src_q         (src_q),
+    .retire_src    (retire_src),
+    .pass          (pass),
+    .tracker_release(tracker_release),
+    .release_count_q(release_count_q),
+    .way_valid_q   (way_valid_q),
+    .wake_pending_q(wake_pending_q),
+    .wake_valid_q  (wake_valid_q)
 );

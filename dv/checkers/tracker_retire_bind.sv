@@ -27,6 +27,8 @@ bind lhn_tracker_entry lhn_tracker_retire_chk u_lhn_tracker_retire_chk (
     .ack_alone    (ack_alone),
     .block_held   (block_held),
     .compack      (compack),
+    .quarantined  (quarantined),
+    .ack_release  (ack_release),
     .data_wait    (data_wait),
     .data_done    (data_done),
     .data_abort   (data_abort),

@@ -42,6 +42,7 @@ module lhn_tracker_formal
     input logic         snoop_fwd_done,
     input logic         snoop_lost,
     input logic         compack,
+    input logic         quarantined,
     input logic         data_done,
     input logic         rd_grant,
     input logic         rd_done,
@@ -85,6 +86,7 @@ module lhn_tracker_formal
   grant_e        send_state;
   logic          send_poison;
   logic          ack_wait;
+  logic          ack_release;
   logic          spoil;
   logic          record_valid;
   set_t          record_set;
@@ -127,6 +129,7 @@ module lhn_tracker_formal
       .data_done          (data_done),
       .data_abort         (1'b0),
       .ack_abort          (1'b0),
+      .quarantined        (quarantined),
       .rd_grant           (rd_grant),
       .rd_done            (rd_done),
       .wr_grant           (wr_grant),
@@ -168,6 +171,7 @@ module lhn_tracker_formal
       .data_wait          (data_wait),
       .ack_wait           (ack_wait),
       .ack_alone          (ack_alone),
+      .ack_release        (ack_release),
       .block_want         (block_want),
       .block_held         (block_held),
       .block              (block),
