@@ -980,10 +980,12 @@ effect. A line block whose requester is the agent frees, and a tracker that wait
 the agent's CompAck stops waiting and retires as soon as its other conditions hold, as
 if the CompAck had arrived. The same holds for an agent quarantined while its data or
 Comp is still queued for output, whose wait is released when it starts. Each released
-wait is counted once in ``QUARANTINE_RELEASE_COUNT``. The next request for the line
-then looks up as usual: a line that the agent held in S is served from memory, and a
-line that it was granted in E is a lost line (below). A CompAck that the agent sends
-later is dropped while it is quarantined and unexpected after its release.
+wait is counted once in ``QUARANTINE_RELEASE_COUNT``. A wait that its CompAck or the
+watchdog ends in that same cycle is not counted there, and a watchdog recovery stays
+counted in ``WATCHDOG_COUNT``. The next request for the line then looks up as usual: a
+line that the agent held in S is served from memory, and a line that it was granted in
+E is a lost line (below). A CompAck that the agent sends later is dropped while it is
+quarantined and unexpected after its release.
 
 Every waiter on a quarantined agent completes with poison:
 
