@@ -60,7 +60,11 @@ module lhn_tracker_chk
     // the tracker of the response in the output register, and retires that leave their
     // line (the others pass their CompAck wait to a line block)
     input trk_t     rsp_out_index,
-    input trk_vec_t trk_haz_free
+    input trk_vec_t trk_haz_free,
+
+    // a CompAck wait also ends by the watchdog or by a quarantine of the requester
+    input trk_vec_t   ack_abort,
+    input agent_vec_t ras_trk_quarantine
 );
 
   // Assertions are disabled by the asynchronous reset on purpose
@@ -171,6 +175,7 @@ module lhn_tracker_chk
     logic    send_open_q;
     logic    completed_q;
     logic    compack_q;
+    logic    ack_excused_q;
     logic    write_owed_q;
     logic    write_taken_q;
     logic    sent_q;
@@ -220,6 +225,7 @@ module lhn_tracker_chk
         send_open_q   <= 1'b0;
         completed_q   <= 1'b0;
         compack_q     <= 1'b0;
+        ack_excused_q <= 1'b0;
         write_owed_q  <= 1'b0;
         write_taken_q <= 1'b0;
         sent_q        <= 1'b0;
@@ -232,6 +238,7 @@ module lhn_tracker_chk
         send_open_q   <= 1'b0;
         completed_q   <= 1'b0;
         compack_q     <= 1'b0;
+        ack_excused_q <= 1'b0;
         write_owed_q  <= 1'b0;
         write_taken_q <= 1'b0;
       end else begin
@@ -252,6 +259,10 @@ module lhn_tracker_chk
 
         if (completion_here) completed_q <= 1'b1;
         if (compack_here) compack_q <= 1'b1;
+        if (ack_abort[index] || (allocated_q && int'(src_q) < AGENTS &&
+                                 ras_trk_quarantine[src_q])) begin
+          ack_excused_q <= 1'b1;
+        end
         if ((send_fire && trk_lb_send.line_index == OWNER) || rsp_here) sent_q <= 1'b1;
 
         if ((result_here && !dir_trk_result.replay && !dir_trk_result.stale &&
@@ -333,7 +344,8 @@ module lhn_tracker_chk
     retire_compack :
     assert property (@(posedge clk) disable iff (!rst_n)
       trk_retire[index] && trk_haz_free[index] &&
-        op_q inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE} |-> compack_q)
+        op_q inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE} |->
+        compack_q || ack_excused_q)
     else $error("tracker %0d: retired before its CompAck", index);
 
     // Only a tracker whose message carried a line block's home ID passes its wait.

@@ -43,7 +43,9 @@ bind lhn_tracker lhn_tracker_chk tracker_chk (
     .alc_trk_installed_writeback(alc_trk_installed_writeback),
     .lookup_valid_q        (lookup_valid_q),
     .rsp_out_index         (rsp_out_index),
-    .trk_haz_free          (trk_haz_free)
+    .trk_haz_free          (trk_haz_free),
+    .ack_abort             (ack_abort),
+    .ras_trk_quarantine    (ras_trk_quarantine)
 );
 
 bind lhn_tracker_block lhn_tracker_block_chk tracker_block_chk (
