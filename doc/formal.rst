@@ -66,12 +66,12 @@ Results
      - ``lhn_tracker_entry``
      - abc pdr
      - PDR
-     - PASS, 2 min 51 s
+     - PASS, 55 s
    * - Retirement flows reachable (``tracker_retire_cover``)
      - ``lhn_tracker_entry``
      - smtbmc, bitwuzla
      - cover, 16 steps
-     - PASS, 14 s, every cover reached by step 9
+     - PASS, 5 s, every cover reached by step 9
 
 The run times were measured with other engineers' synthesis and simulation jobs on
 the machine (load average near 20 on eight cores), so they are upper figures. Each
@@ -235,7 +235,8 @@ entry holds a block, the CompAck is not owed to it any more, and the harness may
 it back for ever. The entry must then retire within the same bound without it. A block
 is taken only with a line send or response grant and only while the entry asks for
 one (``block_want``), and the block wake-ups of replays are free like the other
-wake-ups. A cover run (``tracker_retire_cover``) shows
+wake-ups. The input that says the requester is quarantined is free as well, so a
+quarantine can end the CompAck wait in any cycle. A cover run (``tracker_retire_cover``) shows
 the retirement of a read, a write, a rejected atomic and a read that holds a line
 block with its CompAck still missing, so the assumptions leave the flows reachable. It is kept out of ``make formal`` because it is a bounded search.
 
