@@ -323,7 +323,8 @@ entry holds a block, the CompAck is not owed to it any more, and the harness may
 it back for ever. The entry must then retire within the same bound without it. A block
 is taken only with a line send or response grant and only while the entry asks for
 one (``block_want``), and the block wake-ups of replays are free like the other
-wake-ups. A cover run (``tracker_retire_cover``) shows
+wake-ups. The input that says the requester is quarantined is free as well, so a
+quarantine can end the CompAck wait in any cycle. A cover run (``tracker_retire_cover``) shows
 the retirement of a read, a write, a rejected atomic and a read that holds a line
 block with its CompAck still missing, so the assumptions leave the flows reachable. It is kept out of ``make formal`` because it is a bounded search.
 

@@ -43,7 +43,9 @@ bind lhn_tracker lhn_tracker_chk tracker_chk (
     .alc_trk_installed_writeback(alc_trk_installed_writeback),
     .lookup_valid_q        (lookup_valid_q),
     .rsp_out_index         (rsp_out_index),
-    .trk_haz_free          (trk_haz_free)
+    .trk_haz_free          (trk_haz_free),
+    .ack_abort             (ack_abort),
+    .ras_trk_quarantine    (ras_trk_quarantine)
 );
 
 bind lhn_tracker_block lhn_tracker_block_chk tracker_block_chk (
@@ -59,5 +61,14 @@ bind lhn_tracker_block lhn_tracker_block_chk tracker_block_chk (
     .recover_onehot(recover_onehot),
     .bound_q       (bound_q),
     .waiting_q     (waiting_q),
-    .release_q     (release_q)
+    .release_q     (release_q),
+    .quarantine    (quarantine),
+    .src_q         (src_q),
+    .retire_src    (retire_src),
+    .pass          (pass),
+    .tracker_release(tracker_release),
+    .release_count_q(release_count_q),
+    .way_valid_q   (way_valid_q),
+    .wake_pending_q(wake_pending_q),
+    .wake_valid_q  (wake_valid_q)
 );
