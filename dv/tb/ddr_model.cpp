@@ -2,6 +2,8 @@
 
 namespace lhn {
 
+DdrReadStats ddr_read_stats;
+
 namespace {
 constexpr int AXI_BURST_INCR = 1;
 constexpr int AXI_SIZE_32B = 5;
@@ -79,6 +81,10 @@ void Ddr::start_read_burst() {
     const int id = rng_.pick(candidates);
     ReadTxn txn = reads_[id].front();
     reads_[id].pop_front();
+    ddr_read_stats.due_wait += now_ - txn.ready_at;
+    ddr_read_stats.due_waits.push_back(now_ - txn.ready_at);
+    r_issued_ = txn.issued;
+    r_started_ = now_;
     r_active_ = true;
     r_id_ = id;
     r_line_ = txn.line;
@@ -135,6 +141,14 @@ void Ddr::sample(const AxiFromHome& in, const AxiToHome& out) {
     b_fire_ = out.bvalid && in.bready;
     r_shown_ = out.rvalid && !r_fire_;
     b_shown_ = out.bvalid && !b_fire_;
+
+    // reads due and not started, counted before this cycle's burst start
+    ++ddr_read_stats.cycles;
+    for (auto& [id, queue] : reads_)
+        for (const ReadTxn& txn : queue)
+            if (txn.ready_at <= now_) ++ddr_read_stats.due_queue;
+    if (out.rvalid) ++ddr_read_stats.r_valid_cycles;
+    if (out.rvalid && !in.rready) ++ddr_read_stats.r_refused_cycles;
 }
 
 void Ddr::update() {
@@ -146,7 +160,8 @@ void Ddr::update() {
             report_.error("AXI AR id %d line 0x%llx issued while a write to the line waits for "
                           "its response", in_.arid, static_cast<unsigned long long>(line));
         reads_[in_.arid].push_back(
-            {in_.arid, line, now_ + config.latency + static_cast<uint64_t>(rng_.range(0, config.jitter))});
+            {in_.arid, line, now_ + config.latency + static_cast<uint64_t>(rng_.range(0, config.jitter)),
+             now_});
         if (on_read) on_read(line);
         ++reads_outstanding_;
         if (reads_outstanding_ > max_reads_outstanding) max_reads_outstanding = reads_outstanding_;
@@ -215,6 +230,9 @@ void Ddr::update() {
 
     if (r_fire_) {
         if (++r_beat_ == BEATS) {
+            ++ddr_read_stats.reads;
+            ddr_read_stats.burst += now_ - r_started_;
+            ddr_read_stats.issue_to_last += now_ - r_issued_;
             if (on_read_done) on_read_done(r_line_);
             r_active_ = false;
             --reads_outstanding_;

@@ -50,6 +50,24 @@ struct DdrConfig {
     double write_error = 0.0; // per write burst
 };
 
+// Read queueing inside the model, summed since the last clear: the wait of a read that
+// is due (its latency has passed) until its burst starts, the time from burst start to
+// its last beat taken, and the cycles in which R is shown without RREADY.
+struct DdrReadStats {
+    uint64_t reads = 0;
+    uint64_t due_wait = 0;
+    uint64_t burst = 0;
+    uint64_t issue_to_last = 0;
+    uint64_t r_valid_cycles = 0;
+    uint64_t r_refused_cycles = 0;
+    uint64_t due_queue = 0;  // reads due and waiting, summed over cycles
+    uint64_t cycles = 0;
+    std::vector<uint64_t> due_waits;
+    void clear() { *this = DdrReadStats{}; }
+};
+
+extern DdrReadStats ddr_read_stats;
+
 class Ddr {
 public:
     Ddr(Report& report, Rng& rng, const uint64_t& now) : report_(report), rng_(rng), now_(now) {}
@@ -92,6 +110,7 @@ private:
         int id;
         uint64_t line;
         uint64_t ready_at;
+        uint64_t issued;
     };
     struct WriteAddr {
         int id;
@@ -137,6 +156,7 @@ private:
     int r_id_ = 0;
     uint64_t r_line_ = 0;
     int r_beat_ = 0;
+    uint64_t r_issued_ = 0, r_started_ = 0;
     LineData r_data_;
     int r_resp_[BEATS] = {0, 0};
 

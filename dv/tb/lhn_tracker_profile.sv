@@ -1,6 +1,6 @@
 // Tracker-lifetime profile monitor of the top-level testbench (not part of the design).
 // Bound into lhn_tracker, it hands the per-tracker events of each cycle to the harness
-// through DPI-C, and tracker_profile.cpp times the phases of every read-class tracker.
+// through DPI-C, and tracker_profile.cpp times the phases of every tracker class.
 // Vectors are widened to 64 bits, which holds every build's tracker count.
 
 // The monitor takes whole vectors and structs of the tracker and reads some of their bits.
@@ -29,7 +29,15 @@ module lhn_tracker_profile
     // cycle and its block, and the blocks that freed in the cycle before
     input trk_vec_t ack_handoff,
     input int       ack_handoff_block,
-    input logic [63:0] ack_release
+    input logic [63:0] ack_release,
+    // every class
+    input req_op_e  alloc_op,
+    input logic     result_forward,
+    input trk_vec_t snoop_done,
+    input trk_vec_t data_done,
+    input trk_vec_t wr_grant,
+    input trk_vec_t wr_taken,
+    input trk_vec_t alc_done
 );
 
   import "DPI-C" function void lhn_trk_profile_cycle(
@@ -49,6 +57,18 @@ module lhn_tracker_profile
     input longint unsigned release_
   );
   import "DPI-C" function void lhn_trk_profile_reset();
+  import "DPI-C" function void lhn_trk_class_cycle(
+    input longint unsigned now,
+    input longint unsigned alloc,
+    input int              alloc_op,
+    input longint unsigned result_final,
+    input int              result_forward,
+    input longint unsigned snoop_done,
+    input longint unsigned data_done,
+    input longint unsigned wr_grant,
+    input longint unsigned wr_taken,
+    input longint unsigned alc_done
+  );
 
   function automatic longint unsigned wide(trk_vec_t vec);
     return longint'(64'(vec));
@@ -57,6 +77,9 @@ module lhn_tracker_profile
   logic read_class;
   trk_vec_t alloc_read;
   logic any;
+  logic any_class;
+  trk_vec_t alloc_any;
+  trk_vec_t result_final;
   longint unsigned now_q;
 
   always_ff @(posedge clk) begin
@@ -69,11 +92,20 @@ module lhn_tracker_profile
   assign any = |{alloc_read, haz_trk_head, lookup_grant, result_hit, rd_grant, rd_done_hit,
       send_grant, rsp_grant, compack, retire_grant, ack_handoff, ack_release};
 
+  assign alloc_any = ing_alloc_valid ? trk_vec_t'(1) << ing_alloc_id : '0;
+  assign result_final = result_replay ? '0 : result_hit;
+  assign any_class = |{alloc_any, result_final, snoop_done, data_done, wr_grant, wr_taken,
+      alc_done};
+
   // the kind of a lookup result: 0 final, 1 to 3 the replay cause
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       lhn_trk_profile_reset();
-    end else if (any) begin
+    end else if (any || any_class) begin
+      // class events first, the retire in the call below closes their records
+      lhn_trk_class_cycle(now_q, wide(alloc_any), int'(alloc_op), wide(result_final),
+          int'(result_forward), wide(snoop_done), wide(data_done), wide(wr_grant),
+          wide(wr_taken), wide(alc_done));
       lhn_trk_profile_cycle(now_q, wide(alloc_read), wide(haz_trk_head), wide(lookup_grant),
           wide(result_hit), result_replay ? int'(result_cause) : 0, wide(rd_grant),
           wide(rd_done_hit), wide(send_grant | rsp_grant), wide(compack),
@@ -103,5 +135,13 @@ bind lhn_tracker lhn_tracker_profile tracker_profile (
     .retire_grant (retire_grant),
     .ack_handoff  (retire_pass ? retire_grant : '0),
     .ack_handoff_block(int'(entry_block[retire_index])),
-    .ack_release  (64'(trk_haz_block_release))
+    .ack_release  (64'(trk_haz_block_release)),
+    .alloc_op     (ing_alloc_req.op),
+    .result_forward(dir_trk_result.snoop && lhn_tracker_pkg::snoop_is_forward(
+        dir_trk_result.snoop_op)),
+    .snoop_done   (snoop_done_hit),
+    .data_done    (data_done),
+    .wr_grant     (wr_grant),
+    .wr_taken     (wr_taken_hit),
+    .alc_done     (alc_done_hit)
 );

@@ -7,7 +7,8 @@ TB_FILELIST ?= rtl/lhn36.f
 TB_CHECKERS ?= $(sort $(wildcard dv/checkers/*.sv))
 VERILATOR_COVERAGE ?= verilator_coverage
 # testbench monitors bound into the design, beside the checkers
-TB_MONITORS := $(TB_DIR)/lhn_tracker_profile.sv
+TB_MONITORS := $(addprefix $(TB_DIR)/,lhn_tracker_profile.sv lhn_linebuf_profile.sv \
+  lhn_ingress_profile.sv)
 
 TB_SRCS := $(addprefix $(TB_DIR)/,tb_main.cpp env.cpp agent.cpp home_model.cpp \
   ddr_model.cpp msg.cpp common.cpp tests.cpp ram_flip.cpp ras_regs.cpp ras_account.cpp \
