@@ -470,6 +470,18 @@ it. Memory keeps one poison bit per beat. A beat written with all 32 strobes tak
 ``SLVERR`` or ``DECERR`` is an error (see Errors). Responses with different IDs may
 come back in any order.
 
+The home takes one R beat per cycle into a queue of two, and ``RREADY`` is low only
+while that queue is full. Each beat is then written into its line buffer bank, where a
+data-in beat takes the bank's write port first. A memory beat that meets a data-in
+beat in its bank waits in the bank's memory skid register and is written in the next
+cycle without data-in there. The queue stops only while a beat of that bank already
+waits and data-in still holds the bank, and, for beat 1, while beat 0 still waits. A
+read counts as done for its tracker once its beat 1 is written, so a line is never
+sent or merged ahead of its memory data. For example, when a recall's beat 0 and a
+memory beat 0 meet, the recall beat is written first and the memory beat one cycle
+later, and no ready drops. ``random_throughput`` prints how often a memory beat
+waits, and the line buffer checker asserts that no read is done while its beat waits.
+
 Register port
 ^^^^^^^^^^^^^
 

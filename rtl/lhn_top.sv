@@ -254,6 +254,8 @@ module lhn_top
   logic lb_egr_dout_valid;
   dout_t lb_egr_dout;
   logic lb_axi_rbeat_ready;
+  logic lb_axi_rlast_skid;
+  logic lb_axi_rlast_release;
   logic lb_axi_wread_ready;
   logic lb_axi_wdata_valid;
   lb_wdata_t lb_axi_wdata;
@@ -554,6 +556,8 @@ module lhn_top
       .axi_lb_rbeat_valid    (axi_lb_rbeat_valid),
       .lb_axi_rbeat_ready    (lb_axi_rbeat_ready),
       .axi_lb_rbeat          (axi_lb_rbeat),
+      .lb_axi_rlast_skid     (lb_axi_rlast_skid),
+      .lb_axi_rlast_release  (lb_axi_rlast_release),
       .axi_lb_rd_done_valid  (axi_trk_rd_done_valid),
       .axi_lb_rd_done_owner  (axi_trk_rd_done_owner),
       .axi_lb_rd_done_error  (axi_trk_rd_done_error),
@@ -609,6 +613,8 @@ module lhn_top
       .axi_lb_rbeat_valid    (axi_lb_rbeat_valid),
       .lb_axi_rbeat_ready    (lb_axi_rbeat_ready),
       .axi_lb_rbeat          (axi_lb_rbeat),
+      .lb_axi_rlast_skid     (lb_axi_rlast_skid),
+      .lb_axi_rlast_release  (lb_axi_rlast_release),
       .axi_lb_wread_valid    (axi_lb_wread_valid),
       .lb_axi_wread_ready    (lb_axi_wread_ready),
       .axi_lb_wread          (axi_lb_wread),

@@ -17,9 +17,16 @@ module lhn_linebuf_chk
     input logic din_beat_a,
     input logic din_applied_a,
 
-    // memory beats
-    input logic rbeat_fire,
-    input logic rbeat_beat,
+    // memory beats, their skid registers and the read done
+    input logic               rbeat_fire,
+    input logic               rbeat_beat,
+    input logic   [BEATS-1:0] rskid_valid,
+    input owner_t [BEATS-1:0] rskid_owner,
+    input logic   [BEATS-1:0] rskid_load,
+    input logic   [BEATS-1:0] rskid_drain,
+    input logic   [BEATS-1:0] rbeat_write,
+    input logic               rd_done_valid,
+    input owner_t             rd_done_owner,
 
     // per bank: apply, write pipe and read port
     input logic   [BEATS-1:0] apply_valid,
@@ -86,10 +93,31 @@ module lhn_linebuf_chk
   assert property (@(posedge clk) disable iff (!rst_n) din_applied_a |-> apply_valid[din_beat_a])
   else $error("linebuf: applied data-in beat did not reach its bank");
 
-  rbeat_bank_free :
+  // A memory beat is written only where data-in is not, it never overwrites a waiting
+  // beat, and a last beat is taken only once beat 0 has left its skid.
+  for (genvar b = 0; b < BEATS; b++) begin : gen_rskid
+    rbeat_bank_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rbeat_write[b] |-> !(din_valid_a && (din_beat_a == 1'(b))))
+    else $error("linebuf: memory beat written in bank %0d held by data-in", b);
+
+    rskid_no_overwrite :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rskid_load[b] && rskid_valid[b] |-> rskid_drain[b])
+    else $error("linebuf: bank %0d memory skid overwritten", b);
+
+    // The done goes to the tracker, which may read the line two cycles later
+    rd_done_after_skid :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_done_valid |-> !(rskid_valid[b] && rskid_owner[b] == rd_done_owner))
+    else $error("linebuf: read done for line %0d while its beat waits in bank %0d skid",
+                rd_done_owner, b);
+  end
+
+  rlast_behind_beat0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rbeat_fire |-> !(din_valid_a && (din_beat_a == rbeat_beat)))
-  else $error("linebuf: memory beat taken in a bank held by data-in");
+      rbeat_fire && rbeat_beat |-> !rskid_valid[0] || rskid_drain[0])
+  else $error("linebuf: last memory beat taken while beat 0 waits");
 
   // Sends and W reads never both
   one_reader :

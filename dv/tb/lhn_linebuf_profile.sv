@@ -16,12 +16,14 @@ module lhn_linebuf_profile
     input lb_rbeat_t  rbeat,
     input logic       din_valid,
     input din_t       din,
-    input logic [BEATS-1:0] merge_busy
+    input logic [BEATS-1:0] merge_busy,
+    input logic [BEATS-1:0] rskid_valid
 );
 
   import "DPI-C" function void lhn_lb_rbeat_cycle(input int state);
 
-  // 0 taken, 1 data-in beat on the bank, 2 merge read in the bank, 3 anything else
+  // 0 taken, 1 data-in beat on the bank, 2 merge read in the bank, 3 beat 1 behind a
+  // beat 0 in its skid register, 4 anything else
   int state;
 
   always_comb begin
@@ -31,8 +33,10 @@ module lhn_linebuf_profile
       state = 1;
     end else if (merge_busy[rbeat.beat]) begin
       state = 2;
-    end else begin
+    end else if (rbeat.beat && rskid_valid[0]) begin
       state = 3;
+    end else begin
+      state = 4;
     end
   end
 
@@ -54,5 +58,6 @@ bind lhn_linebuf lhn_linebuf_profile linebuf_profile (
     .rbeat      (axi_lb_rbeat),
     .din_valid  (din_valid_a_q),
     .din        (din_a),
-    .merge_busy (merge_busy)
+    .merge_busy (merge_busy),
+    .rskid_valid(rskid_valid_q)
 );

@@ -208,7 +208,7 @@ ClassProfile classes;
 
 // R beats offered to the line buffers, by what happened to them
 struct BeatProfile {
-    std::array<uint64_t, 4> cycles{};
+    std::array<uint64_t, 5> cycles{};
     void clear() { cycles = {}; }
 };
 
@@ -286,16 +286,18 @@ void print_class_profile(const char* title) {
 }
 
 void print_memory_profile(const char* title) {
-    const uint64_t offered =
-        beats.cycles[0] + beats.cycles[1] + beats.cycles[2] + beats.cycles[3];
+    uint64_t offered = 0;
+    for (uint64_t count : beats.cycles) offered += count;
     std::printf("memory profile, %s: %llu R beats taken by the line buffers, %llu cycles "
                 "waiting (%llu on a data-in beat in the bank, %llu on a merge read, %llu "
-                "other), %.1f%% of offered cycles\n",
+                "for beat 1 behind beat 0 in its skid, %llu other), %.1f%% of offered "
+                "cycles\n",
                 title, static_cast<unsigned long long>(beats.cycles[0]),
                 static_cast<unsigned long long>(offered - beats.cycles[0]),
                 static_cast<unsigned long long>(beats.cycles[1]),
                 static_cast<unsigned long long>(beats.cycles[2]),
                 static_cast<unsigned long long>(beats.cycles[3]),
+                static_cast<unsigned long long>(beats.cycles[4]),
                 offered ? 100.0 * static_cast<double>(offered - beats.cycles[0]) /
                               static_cast<double>(offered)
                         : 0.0);
@@ -460,7 +462,7 @@ extern "C" void lhn_trk_class_cycle(uint64_t now, uint64_t alloc, int alloc_op,
 }
 
 extern "C" void lhn_lb_rbeat_cycle(int state) {
-    if (state >= 0 && state < 4) ++lhn::beats.cycles[state];
+    if (state >= 0 && state < 5) ++lhn::beats.cycles[state];
 }
 
 extern "C" void lhn_ing_cycle(int free_count, int held_count, int grant_agent, int grant_class,

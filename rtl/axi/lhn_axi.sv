@@ -27,6 +27,8 @@ module lhn_axi
     output logic      axi_lb_rbeat_valid,
     input  logic      lb_axi_rbeat_ready,
     output lb_rbeat_t axi_lb_rbeat,
+    input  logic      lb_axi_rlast_skid,
+    input  logic      lb_axi_rlast_release,
 
     output logic      axi_lb_wread_valid,
     input  logic      lb_axi_wread_ready,
@@ -131,6 +133,8 @@ module lhn_axi
       .axi_lb_rbeat_valid   (axi_lb_rbeat_valid),
       .lb_axi_rbeat_ready   (lb_axi_rbeat_ready),
       .axi_lb_rbeat         (axi_lb_rbeat),
+      .lb_axi_rlast_skid    (lb_axi_rlast_skid),
+      .lb_axi_rlast_release (lb_axi_rlast_release),
       .read_check_line      (read_check_line),
       .read_check_busy      (read_check_busy),
       .read_check_hit       (read_check_hit),

@@ -3,7 +3,8 @@
 // against every write the port holds. A clear candidate moves on to AR, and a
 // blocked one goes back to its slot to wait until the write ID of its line is idle.
 // R beats find their slot by RID and go to the line buffers with the slot's owner,
-// and the second beat frees the slot with a read-done pulse.
+// and the second beat frees the slot. The read-done pulse follows once the line
+// buffers have written that beat, which is later when it waited in their skid.
 
 module lhn_axi_read
   import lhn_pkg::*;
@@ -28,6 +29,8 @@ module lhn_axi_read
     output logic      axi_lb_rbeat_valid,
     input  logic      lb_axi_rbeat_ready,
     output lb_rbeat_t axi_lb_rbeat,
+    input  logic      lb_axi_rlast_skid,
+    input  logic      lb_axi_rlast_release,
 
     // ordering check against the write side
     output line_t                  read_check_line,
@@ -274,10 +277,13 @@ module lhn_axi_read
   assign m_axi_rready = port_enable && r_push_ready;
 
   // Beats to the line buffers
-  // No beat is offered while a read error event waits, to avoid a second error
-  // overwriting it.
+  // No beat is offered while a read error event waits, or while a failed read's last
+  // beat waits in the line buffers' skid, to avoid a second error overwriting it.
+  logic late_valid_q;
+  logic late_error_q;
+
   assign r_error = r_entry.resp[1];
-  assign axi_lb_rbeat_valid = r_valid && !evt_valid;
+  assign axi_lb_rbeat_valid = r_valid && !evt_valid && !(late_valid_q && late_error_q);
   assign axi_lb_rbeat = '{
           owner: r_entry.owner,
           beat: r_entry.last,
@@ -355,19 +361,58 @@ module lhn_axi_read
     end
   end
 
+  // Last beats held in the line buffers' skid
+  // The slot is free already, so the done keeps its own copy of the owner, response
+  // and line. The skid holds one last beat, and it is written in a cycle in which no
+  // last beat goes straight to the RAM, so at most one done is formed per cycle.
+  logic       r_last_direct;
+  logic       done_fire;
+  owner_t     done_owner;
+  logic [1:0] done_resp;
+  line_t      done_line;
+  owner_t     late_owner_q;
+  logic [1:0] late_resp_q;
+  line_t      late_line_q;
+  logic       late_load;
+
+  assign r_last_direct = r_last_take && !lb_axi_rlast_skid;
+  assign late_load     = r_last_take && lb_axi_rlast_skid;
+  assign done_fire     = r_last_direct || (late_valid_q && lb_axi_rlast_release);
+  assign done_owner    = r_last_direct ? r_entry.owner : late_owner_q;
+  assign done_resp     = r_last_direct ? r_entry.resp : late_resp_q;
+  assign done_line     = r_last_direct ? slot_line_q[r_entry.slot] : late_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_valid_q <= 1'b0;
+      late_error_q <= 1'b0;
+    end else if (late_load || lb_axi_rlast_release) begin
+      late_valid_q <= late_load;
+      late_error_q <= late_load && r_error;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (late_load) begin
+      late_owner_q <= r_entry.owner;
+      late_resp_q  <= r_entry.resp;
+      late_line_q  <= slot_line_q[r_entry.slot];
+    end
+  end
+
   // Read done
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axi_trk_rd_done_valid <= 1'b0;
     end else begin
-      axi_trk_rd_done_valid <= r_last_take;
+      axi_trk_rd_done_valid <= done_fire;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (r_last_take) begin
-      axi_trk_rd_done_owner <= r_entry.owner;
-      axi_trk_rd_done_error <= r_error;
+    if (done_fire) begin
+      axi_trk_rd_done_owner <= done_owner;
+      axi_trk_rd_done_error <= done_resp[1];
     end
   end
 
@@ -375,22 +420,22 @@ module lhn_axi_read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_valid <= 1'b0;
-    end else if (r_last_take || evt_taken) begin
-      evt_valid <= r_last_take && r_error;
+    end else if (done_fire || evt_taken) begin
+      evt_valid <= done_fire && done_resp[1];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (r_last_take) begin
+    if (done_fire) begin
       evt <= '{
           kind: EVT_AXI_READ_ERROR,
           agent: '0,
-          owner: r_entry.owner,
+          owner: done_owner,
           set: '0,
           way: '0,
           syndrome: '0,
-          detail: r_entry.resp,
-          line: slot_line_q[r_entry.slot]
+          detail: done_resp,
+          line: done_line
       };
     end
   end

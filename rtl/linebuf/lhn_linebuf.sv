@@ -1,7 +1,8 @@
 // Line buffers: one line per tracker and victim entry, two beats each, held in two beat
 // banks. Data-in beats (registered at din_fire, applied on the owner's accept) and AXI
 // R beats are ranked byte by byte, so write data wins over snoop-dirty data, which wins
-// over memory data, whatever the arrival order. A send reads both beats in one cycle
+// over memory data, whatever the arrival order. An R beat that meets data-in in its
+// bank waits in that bank's memory skid register. A send reads both beats in one cycle
 // into an output slot and goes to egress as one two-beat message. A W read returns its
 // beat to the memory port exactly three cycles after the handshake.
 
@@ -32,6 +33,8 @@ module lhn_linebuf
     input  logic      axi_lb_rbeat_valid,
     output logic      lb_axi_rbeat_ready,
     input  lb_rbeat_t axi_lb_rbeat,
+    output logic      lb_axi_rlast_skid,
+    output logic      lb_axi_rlast_release,
     input  logic      axi_lb_rd_done_valid,
     input  owner_t    axi_lb_rd_done_owner,
     input  logic      axi_lb_rd_done_error,
@@ -129,18 +132,58 @@ module lhn_linebuf
   assign unused_din_header_parity = din_msg.header_parity;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Memory beats. A registered data-in beat holds its bank whether or not it is
-  // accepted, so the late accept signals stay off this ready. The ready depends on the
-  // beat number of the offered beat.
-  logic rbeat_fire;
+  // Memory beats
+  // A registered data-in beat holds its bank whether or not it is accepted, so the late
+  // accept signals stay off these paths. A memory beat that finds its bank taken by
+  // data-in, or its skid register full, goes into the skid register, which is written
+  // in the next cycle without data-in in the bank. R is refused only while the skid is
+  // full and data-in still holds the bank. A last beat is also refused while beat 0
+  // waits in its skid, so both beats are in the RAM pipe when the last one is.
+  logic      [BEATS-1:0] din_bank;
+  logic      [BEATS-1:0] rskid_valid_q;
+  lb_rbeat_t             rskid_q       [BEATS];
+  logic      [BEATS-1:0] rskid_drain;
+  logic      [BEATS-1:0] rskid_load;
+  logic      [BEATS-1:0] rbeat_direct;
+  logic                  rbeat_fire;
 
-  assign lb_axi_rbeat_ready = active_q && !(din_valid_a_q && (din_a.beat == axi_lb_rbeat.beat));
+  for (genvar b = 0; b < BEATS; b++) begin : gen_rskid
+    assign din_bank[b]     = din_valid_a_q && (din_a.beat == 1'(b));
+    assign rskid_drain[b]  = rskid_valid_q[b] && !din_bank[b];
+    assign rbeat_direct[b] = rbeat_fire && (axi_lb_rbeat.beat == 1'(b)) && !din_bank[b] &&
+        !rskid_valid_q[b];
+    assign rskid_load[b]   = rbeat_fire && (axi_lb_rbeat.beat == 1'(b)) &&
+        (din_bank[b] || rskid_valid_q[b]);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rskid_valid_q[b] <= 1'b0;
+      end else if (rskid_load[b] || rskid_drain[b]) begin
+        rskid_valid_q[b] <= rskid_load[b];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rskid_load[b]) begin
+        rskid_q[b] <= axi_lb_rbeat;
+      end
+    end
+  end
+
+  assign lb_axi_rbeat_ready = active_q &&
+      !(rskid_valid_q[axi_lb_rbeat.beat] && din_bank[axi_lb_rbeat.beat]) &&
+      !(axi_lb_rbeat.beat && rskid_valid_q[0] && din_bank[0]);
   assign rbeat_fire = axi_lb_rbeat_valid && lb_axi_rbeat_ready;
 
-  // Line cache copies take a bank only when neither a data-in nor a memory beat wants it
+  // The memory port sends a read's done once its last beat (beat 1) is written
+  assign lb_axi_rlast_skid    = rskid_load[1];
+  assign lb_axi_rlast_release = rskid_drain[1];
+
+  // Line cache copies take a bank only when no data-in or memory beat wants it
   logic copy_fire;
 
-  assign lb_alc_copy_ready = active_q && !(din_valid_a_q && (din_a.beat == alc_lb_copy.beat)) &&
+  assign lb_alc_copy_ready = active_q && !din_bank[alc_lb_copy.beat] &&
+      !rskid_valid_q[alc_lb_copy.beat] &&
       !(axi_lb_rbeat_valid && (axi_lb_rbeat.beat == alc_lb_copy.beat));
   assign copy_fire = alc_lb_copy_valid && lb_alc_copy_ready;
 
@@ -199,14 +242,20 @@ module lhn_linebuf
   logic       [OWNERS-1:0] line_dirty_full[BEATS];
 
   for (genvar b = 0; b < BEATS; b++) begin : gen_bank
-    logic din_here;
-    logic rbeat_here;
-    logic copy_here;
-    logic apply_valid;
-    logic read_valid;
+    logic       din_here;
+    logic       rbeat_here;
+    owner_t     rbeat_owner;
+    beat_data_t rbeat_data;
+    logic       rbeat_poison;
+    logic       copy_here;
+    logic       apply_valid;
+    logic       read_valid;
 
-    assign din_here = din_valid_a_q && (din_a.beat == 1'(b));
-    assign rbeat_here = rbeat_fire && (axi_lb_rbeat.beat == 1'(b));
+    assign din_here = din_bank[b];
+    assign rbeat_here = rskid_drain[b] || rbeat_direct[b];
+    assign rbeat_owner = rskid_valid_q[b] ? rskid_q[b].owner : axi_lb_rbeat.owner;
+    assign rbeat_data = rskid_valid_q[b] ? rskid_q[b].data : axi_lb_rbeat.data;
+    assign rbeat_poison = rskid_valid_q[b] ? rskid_q[b].poison : axi_lb_rbeat.poison;
     assign copy_here = copy_fire && (alc_lb_copy.beat == 1'(b));
     assign apply_valid = din_here ? din_applied_a : (rbeat_here || copy_here);
     assign read_valid = send_fire || (wread_fire && (axi_lb_wread.beat == 1'(b))) || install_fire;
@@ -226,13 +275,13 @@ module lhn_linebuf
         .read_error_valid    (axi_lb_rd_done_valid && axi_lb_rd_done_error),
         .read_error_line     (axi_lb_rd_done_owner),
         .apply_valid         (apply_valid),
-        .apply_line          (din_here ? din_a.owner : rbeat_here ? axi_lb_rbeat.owner :
+        .apply_line          (din_here ? din_a.owner : rbeat_here ? rbeat_owner :
                               alc_lb_copy.line),
         .apply_rank          (din_here ? din_rank_a : rbeat_here ? RANK_MEMORY : RANK_WRITE),
         .apply_mask          (din_here ? din_a.mask : '1),
-        .apply_data          (din_here ? din_a.data : rbeat_here ? axi_lb_rbeat.data :
+        .apply_data          (din_here ? din_a.data : rbeat_here ? rbeat_data :
                               alc_lb_copy.data),
-        .apply_poison        (din_here ? din_a.poison : rbeat_here ? axi_lb_rbeat.poison :
+        .apply_poison        (din_here ? din_a.poison : rbeat_here ? rbeat_poison :
                               alc_lb_copy.poison),
         .apply_poison_force  (din_here && din_payload_bad_a),
         .merge_busy          (merge_busy[b]),
@@ -255,7 +304,7 @@ module lhn_linebuf
     assign lb_alc_dirty_full[b] = line_dirty_full[b][TRACKERS-1:0];
   end
 
-  // Snoop and memory beats as they are applied
+  // Snoop beats as they are applied, memory beats as they are taken
   assign lb_alc_din_valid   = din_applied_a && din_a.kind != DIN_WRITE;
   assign lb_alc_din         = din_a;
   assign lb_alc_rbeat_valid = rbeat_fire;
