@@ -33,7 +33,8 @@ bind lhn_ingress lhn_ingress_chk ingress_chk (
     .reclaim_class_take(u_credit.reclaim_class_take),
     .reclaim_onehot    (u_credit.reclaim_onehot),
     .owed              (u_credit.owed_q),
-    .held              (u_credit.held_q)
+    .held              (u_credit.held_q),
+    .read_granted_q    (read_granted_q)
 );
 
 bind lhn_ingress lhn_handshake_chk #(

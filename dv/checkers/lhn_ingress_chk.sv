@@ -49,7 +49,8 @@ module lhn_ingress_chk
     input logic          [CLASSES-1:0] reclaim_class_take,
     input agent_vec_t                  reclaim_onehot    [CLASSES],
     input logic          [ OWED_W-1:0] owed              [CLASSES][AGENTS],
-    input logic          [ HELD_W-1:0] held              [CLASSES][AGENTS]
+    input logic          [ HELD_W-1:0] held              [CLASSES][AGENTS],
+    input logic          [COUNT_W-1:0] read_granted_q
 );
 
   // Assertions are disabled by the asynchronous reset on purpose
@@ -66,6 +67,7 @@ module lhn_ingress_chk
   int     writebacks_in_flight;
   int     writeback_credits_held;
   int     held_total;
+  int     read_credits_held;
   logic   writeback_owed;
   agent_t grant_agent;
   logic   writeback_i1;
@@ -78,9 +80,11 @@ module lhn_ingress_chk
   always_comb begin
     writeback_credits_held = 0;
     held_total             = 0;
+    read_credits_held      = 0;
     writeback_owed         = 1'b0;
     for (int agent = 0; agent < AGENTS; agent++) begin
       writeback_credits_held += int'(held[CLASS_WRITEBACK][agent]);
+      read_credits_held += int'(held[CLASS_READ][agent]);
       held_total += int'(held[CLASS_WRITEBACK][agent]) + int'(held[CLASS_READ][agent]);
       if (owed[CLASS_WRITEBACK][agent] != '0 && !ras_ing_quarantine[agent]) writeback_owed = 1'b1;
     end
@@ -190,6 +194,12 @@ module lhn_ingress_chk
   grant_has_tracker :
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> available >= 1)
   else $error("ingress: grant without an available tracker");
+
+  // Granted read credits, counted apart for the grant limit of one per eight trackers
+  read_granted_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    int'(read_granted_q) == read_credits_held && read_credits_held <= TRACKERS / 8)
+  else $error("ingress: %0d read credits counted, %0d held", read_granted_q, read_credits_held);
 
   read_grant_after_writebacks :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -233,9 +233,32 @@ module lhn_ingress
   credit_class_e grant_class;
   rsp_t          grant_rsp;
 
+  // Read grants also stop while READ_GRANTS_MAX read credits are granted and unused. A
+  // granted tracker idles until its requester resends, which takes about a hundred
+  // cycles when the request port is full. Without the limit the idle trackers turn new
+  // requests away, and the retries keep the port full and the trackers idle.
+  localparam int READ_GRANTS_MAX = TRACKERS / 8;
+
+  count_t read_granted_q;
+  logic   read_grant_room;
+  logic   read_credit_spent;
+
+  assign read_grant_room = read_granted_q < count_t'(READ_GRANTS_MAX);
+  assign read_credit_spent = (credit_consume_i1 && !writeback_i1) ||
+      (reclaim_fire && reclaim_class == CLASS_READ);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_granted_q <= '0;
+    end else if (grant_take[CLASS_READ] != read_credit_spent) begin
+      read_granted_q <= grant_take[CLASS_READ] ? read_granted_q + count_t'(1) :
+          read_granted_q - count_t'(1);
+    end
+  end
+
   assign grant_writeback_want = candidate_valid[CLASS_WRITEBACK] && available_one;
   assign grant_read_want = candidate_valid[CLASS_READ] && !writeback_owed && available_one &&
-      headroom_one;
+      headroom_one && read_grant_room;
   assign grant_want = grant_writeback_want || grant_read_want;
   assign grant_fire = grant_want && !out_valid_q;
   assign grant_class = grant_writeback_want ? CLASS_WRITEBACK : CLASS_READ;

@@ -15,7 +15,7 @@ INGRESS_TESTS_SEED ?= 1
 INGRESS_TESTS_JOBS ?= $(shell nproc)
 
 ingress_tests := ingress_random ingress_saturate ingress_reserve ingress_errors \
-  ingress_quarantine ingress_reset ingress_dr07
+  ingress_quarantine ingress_reset ingress_dr07 ingress_grant_limit
 ingress_sim_configs := lhn36 lhn128 lhn_layout
 ingress_verilator_config := lhn36
 

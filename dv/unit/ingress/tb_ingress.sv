@@ -11,6 +11,8 @@ module tb_ingress;
   // at most this many cycles with the output register empty.
   localparam int FREE_LATENCY = 3;
   localparam int GRANT_WAIT_MAX = 3;
+  // Read credits granted and not yet used, at most one per eight trackers
+  localparam int READ_GRANTS_MAX = TRACKERS / 8;
 
   logic       clk;
   logic       rst_n;
@@ -162,6 +164,13 @@ module tb_ingress;
       return total;
     endfunction
 
+    function int read_held_total();
+      int total;
+      total = 0;
+      for (int agent = 0; agent < AGENTS; agent++) total += held[CLASS_READ][agent];
+      return total;
+    endfunction
+
     function bit owed_any(int class_index);
       for (int agent = 0; agent < AGENTS; agent++) if (owed[class_index][agent] != 0) return 1'b1;
       return 1'b0;
@@ -236,7 +245,8 @@ module tb_ingress;
       loaded = next.rsp_valid && (!now.rsp_valid || now.rsp_ready);
       grant = loaded && next.rsp.op == RSP_CREDIT_GRANT;
       eligible = !now.rsp_valid && free_count >= 1 && (
-          owed_any(CLASS_WRITEBACK) || (owed_any(CLASS_READ) && read_room(free_count, writebacks)));
+          owed_any(CLASS_WRITEBACK) || (owed_any(CLASS_READ) && read_room(free_count, writebacks)
+          && read_held_total() < READ_GRANTS_MAX));
       if (grant) begin
         rsp_t          shape;
         int            agent;
@@ -259,6 +269,9 @@ module tb_ingress;
           if (grant_class == CLASS_READ) begin
             if (owed_any(CLASS_WRITEBACK)) fail("READ grant while a writeback credit is owed");
             if (!read_room(free_count, writebacks)) fail("READ grant broke the reserve");
+            if (read_held_total() >= READ_GRANTS_MAX) begin
+              fail($sformatf("READ grant with %0d read credits held", read_held_total()));
+            end
           end else if (owed_any(CLASS_READ)) begin
             writeback_grant_ahead_of_read++;
           end
@@ -444,6 +457,7 @@ module tb_ingress;
     int     payload_error_pct;
     int     misuse_pct;
     int     resend_delay_max;
+    int     resend_delay_min;
 
     function new();
       lines = new[64];
@@ -457,6 +471,7 @@ module tb_ingress;
       payload_error_pct = 0;
       misuse_pct        = 0;
       resend_delay_max  = 10;
+      resend_delay_min  = 0;
       clear();
     endfunction
 
@@ -594,8 +609,8 @@ module tb_ingress;
           if (!by_txn[agent].exists(txn)) return;
           if (banked[agent][rsp.credit_class] > 0) begin
             banked[agent][rsp.credit_class]--;
-            queue_send(agent, by_txn[agent][txn], 1'b1, now, int'($urandom_range(resend_delay_max
-                       )));
+            queue_send(agent, by_txn[agent][txn], 1'b1, now,
+                       resend_delay_min + int'($urandom_range(resend_delay_max)));
           end else begin
             waiting[agent][rsp.credit_class].push_back(by_txn[agent][txn]);
           end
@@ -603,7 +618,7 @@ module tb_ingress;
         RSP_CREDIT_GRANT: begin
           if (waiting[agent][rsp.credit_class].size() != 0) begin
             queue_send(agent, waiting[agent][rsp.credit_class].pop_front(), 1'b1, now,
-                       int'($urandom_range(resend_delay_max)));
+                       resend_delay_min + int'($urandom_range(resend_delay_max)));
           end else begin
             banked[agent][rsp.credit_class]++;
           end
@@ -877,6 +892,78 @@ module tb_ingress;
     end
   endtask
 
+  // Read trackers free while the owed requesters are slow to resend. Once one read
+  // credit per eight trackers is granted and unused, further freed trackers go to new
+  // requests instead of waiting for resends, and the rest of the owed credits are
+  // granted as the resends come in.
+  task automatic grant_limit_case();
+    int owed_agents;
+    int newcomers;
+    int read_grants;
+    int read_retries;
+    int allocs;
+
+    owed_agents             = AGENTS < 16 ? AGENTS / 2 : 16;
+    newcomers               = 4;
+    hold_trackers           = 1'b1;
+    traffic_on              = 1'b0;
+    ready_pct               = 100;
+    agents.outstanding_max  = 2 ** TXN_W;
+    agents.resend_delay_min = 300;
+    agents.resend_delay_max = 0;
+
+    for (int index = 0; index < TRACKERS - WB_RESERVE; index++) begin
+      send(index % AGENTS, REQ_READ_SHARED);
+    end
+    run(3 * TRACKERS + 20);
+    for (int index = 0; index < owed_agents; index++) send(index, REQ_READ_SHARED);
+    run(owed_agents + 20);
+    if (model.retries[CLASS_READ] != owed_agents) begin
+      model.fail($sformatf("%0d reads retried, expected %0d", model.retries[CLASS_READ],
+                           owed_agents));
+    end
+
+    // Free the limit and a few more, faster than any resend comes back
+    read_grants = model.grants[CLASS_READ];
+    for (int index = 0; index < READ_GRANTS_MAX + newcomers; index++) begin
+      free_one(1'b0);
+      run(4);
+    end
+    run(20);
+    if (model.grants[CLASS_READ] - read_grants != READ_GRANTS_MAX) begin
+      model.fail($sformatf("%0d read grants with no resend back, expected %0d",
+                           model.grants[CLASS_READ] - read_grants, READ_GRANTS_MAX));
+    end
+
+    // New reads take the trackers that no grant may hold
+    read_retries = model.retries[CLASS_READ];
+    allocs       = model.allocs;
+    for (int index = 0; index < newcomers; index++) send(AGENTS - 1 - index, REQ_READ_UNIQUE);
+    run(newcomers + 20);
+    if (model.retries[CLASS_READ] != read_retries || model.allocs - allocs != newcomers) begin
+      model.fail($sformatf("%0d of %0d new reads allocated, %0d retried",
+                           model.allocs - allocs, newcomers,
+                           model.retries[CLASS_READ] - read_retries));
+    end
+
+    // The resends come back and the other owed credits follow
+    hold_trackers       = 1'b0;
+    agents.lifetime_min = 20;
+    agents.lifetime_max = 60;
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      if (agents.free_due[entry] == -2) agents.free_due[entry] = now + 1 + entry;
+    end
+    // Each round of grants waits for one round of resends
+    for (int count = 0; count < (owed_agents / READ_GRANTS_MAX + 2) * 400; count += 100) begin
+      if (model.grants[CLASS_READ] - read_grants >= owed_agents) break;
+      run(100);
+    end
+    if (model.grants[CLASS_READ] - read_grants != owed_agents) begin
+      model.fail($sformatf("%0d read grants, expected %0d",
+                           model.grants[CLASS_READ] - read_grants, owed_agents));
+    end
+  endtask
+
   task automatic quarantine_phase(int cycles);
     for (int count = 0; count < cycles; count++) begin
       if ($urandom_range(39) == 0) begin
@@ -927,7 +1014,7 @@ module tb_ingress;
     reset_request  = 1'b0;
 
     // Requests wait at the port until the init walk ends
-    traffic_on     = test_name != "ingress_dr07";
+    traffic_on     = test_name != "ingress_dr07" && test_name != "ingress_grant_limit";
     agents.new_pct = 100;
     run(30);
     init_done_next = 1'b1;
@@ -996,6 +1083,10 @@ module tb_ingress;
       end
       "ingress_dr07": begin
         dr07_case();
+        drain(20000);
+      end
+      "ingress_grant_limit": begin
+        grant_limit_case();
         drain(20000);
       end
       default: model.fail($sformatf("unknown test %s", test_name));
