@@ -25,6 +25,7 @@ module lhn_linebuf_chk
     input logic   [BEATS-1:0] rskid_load,
     input logic   [BEATS-1:0] rskid_drain,
     input logic   [BEATS-1:0] rbeat_write,
+    input logic   [BEATS-1:0] rbank_blocked,
     input logic               rd_done_valid,
     input owner_t             rd_done_owner,
 
@@ -113,6 +114,12 @@ module lhn_linebuf_chk
     else $error("linebuf: read done for line %0d while its beat waits in bank %0d skid",
                 rd_done_owner, b);
   end
+
+  // The early blocked flags match the skid and data-in state they stand for
+  rbank_blocked_matches :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rbank_blocked == (rskid_valid & {din_valid_a && din_beat_a, din_valid_a && !din_beat_a}))
+  else $error("linebuf: memory bank blocked flags %b do not match", rbank_blocked);
 
   rlast_behind_beat0 :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -15,6 +15,7 @@ bind lhn_linebuf lhn_linebuf_chk u_linebuf_chk (
     .rskid_load(rskid_load),
     .rskid_drain(rskid_drain),
     .rbeat_write({gen_bank[1].rbeat_here, gen_bank[0].rbeat_here}),
+    .rbank_blocked(rbank_blocked_q),
     .rd_done_valid(axi_lb_rd_done_valid),
     .rd_done_owner(axi_lb_rd_done_owner),
     .apply_valid({gen_bank[1].apply_valid, gen_bank[0].apply_valid}),

@@ -278,12 +278,13 @@ module lhn_axi_read
 
   // Beats to the line buffers
   // No beat is offered while a read error event waits, or while a failed read's last
-  // beat waits in the line buffers' skid, to avoid a second error overwriting it.
+  // beat waits in the line buffers' skid (late_error_q, which implies late_valid_q), to
+  // avoid a second error overwriting it.
   logic late_valid_q;
   logic late_error_q;
 
   assign r_error = r_entry.resp[1];
-  assign axi_lb_rbeat_valid = r_valid && !evt_valid && !(late_valid_q && late_error_q);
+  assign axi_lb_rbeat_valid = r_valid && !evt_valid && !late_error_q;
   assign axi_lb_rbeat = '{
           owner: r_entry.owner,
           beat: r_entry.last,

@@ -170,9 +170,28 @@ module lhn_linebuf
     end
   end
 
-  assign lb_axi_rbeat_ready = active_q &&
-      !(rskid_valid_q[axi_lb_rbeat.beat] && din_bank[axi_lb_rbeat.beat]) &&
-      !(axi_lb_rbeat.beat && rskid_valid_q[0] && din_bank[0]);
+  // A bank is blocked while its skid is full and data-in holds it. The flag is formed
+  // a cycle early from the data-in port, because the ready also reaches the line
+  // cache's operand registers and must come from flops.
+  logic [BEATS-1:0] din_bank_next;
+  logic [BEATS-1:0] rskid_valid_next;
+  logic [BEATS-1:0] rbank_blocked_q;
+
+  for (genvar b = 0; b < BEATS; b++) begin : gen_rbank_blocked
+    assign din_bank_next[b]    = din_fire && (din_msg.din.beat == 1'(b));
+    assign rskid_valid_next[b] = rskid_load[b] || (rskid_valid_q[b] && !rskid_drain[b]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rbank_blocked_q <= '0;
+    end else if ((rbank_blocked_q != '0) || (din_bank_next != '0)) begin
+      rbank_blocked_q <= rskid_valid_next & din_bank_next;
+    end
+  end
+
+  assign lb_axi_rbeat_ready = active_q && !rbank_blocked_q[0] &&
+      !(axi_lb_rbeat.beat && rbank_blocked_q[1]);
   assign rbeat_fire = axi_lb_rbeat_valid && lb_axi_rbeat_ready;
 
   // The memory port sends a read's done once its last beat (beat 1) is written
