@@ -562,9 +562,8 @@ tracker goes first to an owed writeback-class credit, and to a read-class credit
 while the reserve rule still holds after holding it and fewer than one read-class
 credit per eight trackers (8 in lhn36 and lhn128, 2 in the layout build) is granted
 and not yet used. A freed tracker that no grant may take is free for any request. A
-requester that receives a
-CreditGrant resends one retried request of that class with ``credit_used`` set. That
-request consumes the held tracker and is never retried. A request that sets
+requester that receives a CreditGrant resends one retried request of that class with
+``credit_used`` set. That request consumes the held tracker and is never retried. A request that sets
 ``credit_used`` without holding a credit of its class is logged and counted as credit
 misuse, and is then handled as an uncredited request.
 
@@ -579,9 +578,11 @@ granted twice.
 The limit on read-class grants is there because a held tracker does no work until its
 requester resends, and on a busy request port that takes about a hundred cycles. For
 example, with 28 read-class trackers held in this way, only a few trackers are left
-for new requests, most of them are retried, and the retries and resends keep the port
+for new requests, many of them are retried, and the retries and resends keep the port
 busy and the resends slow. With the limit, at most 8 trackers wait for resends in
 lhn36, and the owed credits beyond them are granted as the earlier grants are used.
+The limit changes when grants go out but not their order, so the round-robin bound
+above holds.
 The ingress testbench checks the limit against its reference model, and
 ``random_throughput_uniform`` measures retries per completed request.
 
