@@ -95,8 +95,8 @@ on the final specification (see the protocol models document).
      - Four banks, a same-set read skip with the bypassed row, and a D0 arbiter that
        offers only free banks.
      - ``dir_same_set_burst`` (1.000 lookups per cycle) and ``dr10_same_set_burst``.
-       ``random_throughput`` fails its target of 0.45 line requests per cycle with
-       0.446, limited by memory reads (see the README)
+       ``random_throughput`` meets its target of 0.45 line requests per cycle with
+       0.472 (see the README)
    * - DR-11
      - The compare stage held the bypass mux, tag compares, state update and the
        entry encode in series.

@@ -83,9 +83,9 @@ says otherwise, on the final tree.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| random traffic, 32 requesters, 40-cycle memory, each agent's lines in the same 64 sets (conflict stress) | at least 0.45 line requests per cycle | 0.446 line requests per cycle, 5,046 victims (missed) | `make test` (`random_throughput`) |
-| random traffic, 32 requesters, 40-cycle memory, lines uniform over all 2,048 sets | at least 0.45 line requests per cycle | 0.359 line requests per cycle (missed) | `make test` (`random_throughput_uniform`) |
-| single-bit RAM flips, one per 1,000 reads | no mismatch, under 5% throughput loss | no mismatch, 0.446 with flips against 0.447 without | `make test` (`random_flips`) |
+| random traffic, 32 requesters, 40-cycle memory, each agent's lines in the same 64 sets (conflict stress) | at least 0.45 line requests per cycle | 0.472 line requests per cycle, 5,297 victims | `make test` (`random_throughput`) |
+| random traffic, 32 requesters, 40-cycle memory, lines uniform over all 2,048 sets | at least 0.45 line requests per cycle | 0.486 line requests per cycle, 2.5 retries per 100 allocated requests in the measurement window | `make test` (`random_throughput_uniform`) |
+| single-bit RAM flips, one per 1,000 reads | no mismatch, under 5% throughput loss | no mismatch, 0.480 with flips against 0.473 without | `make test` (`random_flips`) |
 | same-set burst of directory hits | one lookup per cycle | 1.000 lookups per cycle | `make test` (`dir_same_set_burst` in `test-dir`) |
 | 32 requesters on one fetch-add line, integer | an atomic every two cycles | 1.000 atomics per cycle | `make test` (`atomic_hot_int`) |
 | 32 requesters on one fetch-add line, FP64 add | an FP64 add every four cycles | 0.463 atomics per cycle | `make test` (`atomic_hot_fp64`) |
@@ -104,7 +104,6 @@ says otherwise, on the final tree.
 | issue | reason |
 | --- | --- |
 | Timing is not met for the complete design | `make synth` gives -239.5 ps before layout and +19.9 ps by the layout estimate on the final tree. The paths named before were cut: the tracker's bank mask is registered a cycle ahead of the lookup pick, every directory bank and way has its own copy of the initialization flag, the head candidate's readiness is picked from a one-hot register, the first-set searches and round-robin arbiters use a prefix-OR tree, and the FP adder's exponent subtract uses the carry-tree adder. With those alone the design reached -8.0 ps before layout (531,361 cells). The line blocks and the poison merge change then moved the worst paths. The ten worst endpoints, all at logic depth 36, run from a line cache tag (`u_alc.slot_line_q`) through the hazard unit's tag compare and line cache pick into the operation queue (`u_alc.u_issue.u_queue.storage_q`, -231.1 to -239.5 ps). The next groups are the ingress request register into the head atomic's operand word (`u_alc.u_head.word_q`), the line cache's eviction line into its writeback job, the memory port's read-done flag into the FP32 adder's first stage, and the directory's D3 source select into its D4 row (-110.5 ps). The layout build, which has the same units at smaller sizes, meets 360 MHz after layout (`make pnr`). |
-| Random throughput below target | `random_throughput` measures 0.446 line requests per cycle and `random_throughput_uniform` 0.359, against 0.45. The tracker-lifetime profile that both tests print shows different limits. In the conflict test the read-class trackers spend 66% of their life between the memory read and its last beat (77 cycles on average against a 40-cycle memory) and 21% waiting for a read ID, with all 32 in use. A memory beat is refused while a data-in beat holds the same line-buffer bank, which is a likely cause of the slow reads but was not measured. In the uniform test only 25.5 read-class trackers are held on average, and the request port is the limit: new requests, an Evict for almost every line taken and resends after Retry come to about 0.93 messages per cycle against one. The line blocks took the CompAck wait off 5,702 of 9,130 read trackers in the conflict test and raised it from 0.444 to 0.446. |
 | The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, against the architecture's 3 and 5. The operation starts one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read makes up the difference. |
 | A quarantined requester keeps its line blocked | A line block, or a tracker, that waits for the CompAck of an agent that is then quarantined waits for the watchdog, and with `WATCHDOG` at 0 the line stays blocked (design review LB-3). A stale CompAck after a watchdog recovery and a release can also free a line block that was taken again for the same agent (LB-4). Neither is fixed, and no test lets the watchdog recover a CompAck wait. |
 | Equivalence not proved | `make eqcheck` ends with exit 2: the control rule, which checks for pulses on clocks and resets, finds no partner of its own in the RTL for the reset synchronizer's output flop (`u_reset_sync.sync_q`), which drives every asynchronous reset. Four runs ended this way, among them one that kept the synchronizer registers paired and one that allowed only plain clock and reset structures. A diagnostic run of the same job with the control rule off proved the netlist equal to the RTL in 215 s (exit 0, registers matched freely, 38 macros compared at their pins), so the logic is equal and only the reset structure is unproved. That run is not the make target, which stays failing. The routed netlist (`make eqcheck-routed`) was not checked. |
