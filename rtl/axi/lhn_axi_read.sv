@@ -366,15 +366,15 @@ module lhn_axi_read
   // The slot is free already, so the done keeps its own copy of the owner, response
   // and line. The skid holds one last beat, and it is written in a cycle in which no
   // last beat goes straight to the RAM, so at most one done is formed per cycle.
-  logic       r_last_direct;
-  logic       done_fire;
-  owner_t     done_owner;
-  logic [1:0] done_resp;
-  line_t      done_line;
-  owner_t     late_owner_q;
-  logic [1:0] late_resp_q;
-  line_t      late_line_q;
-  logic       late_load;
+  logic         r_last_direct;
+  logic         done_fire;
+  owner_t       done_owner;
+  logic   [1:0] done_resp;
+  line_t        done_line;
+  owner_t       late_owner_q;
+  logic   [1:0] late_resp_q;
+  line_t        late_line_q;
+  logic         late_load;
 
   assign r_last_direct = r_last_take && !lb_axi_rlast_skid;
   assign late_load     = r_last_take && lb_axi_rlast_skid;

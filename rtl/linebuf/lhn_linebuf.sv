@@ -148,8 +148,8 @@ module lhn_linebuf
   logic                  rbeat_fire;
 
   for (genvar b = 0; b < BEATS; b++) begin : gen_rskid
-    assign din_bank[b]     = din_valid_a_q && (din_a.beat == 1'(b));
-    assign rskid_drain[b]  = rskid_valid_q[b] && !din_bank[b];
+    assign din_bank[b] = din_valid_a_q && (din_a.beat == 1'(b));
+    assign rskid_drain[b] = rskid_valid_q[b] && !din_bank[b];
     assign rbeat_direct[b] = rbeat_fire && (axi_lb_rbeat.beat == 1'(b)) && !din_bank[b] &&
         !rskid_valid_q[b];
     assign rskid_load[b]   = rbeat_fire && (axi_lb_rbeat.beat == 1'(b)) &&
@@ -195,7 +195,7 @@ module lhn_linebuf
   assign rbeat_fire = axi_lb_rbeat_valid && lb_axi_rbeat_ready;
 
   // The memory port sends a read's done once its last beat (beat 1) is written
-  assign lb_axi_rlast_skid    = rskid_load[1];
+  assign lb_axi_rlast_skid = rskid_load[1];
   assign lb_axi_rlast_release = rskid_drain[1];
 
   // Line cache copies take a bank only when no data-in or memory beat wants it
