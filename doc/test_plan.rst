@@ -585,8 +585,8 @@ Unit testbenches
      - init walk, table rows, same-set burst (lookups per cycle), busy-way replay,
        random lookups against the model, single and double bit flips, reset
    * - ``test-ingress``
-     - random traffic, saturation, the reserve rule and DR-07, parity errors,
-       quarantine, reset
+     - random traffic, saturation, the reserve rule and DR-07, the limit on unused
+       read-class grants, parity errors, quarantine, reset
    * - ``test-hazard``
      - directed chains, random same-line traffic with random retire order, reset
    * - ``test-amo-alu``
