@@ -470,6 +470,18 @@ it. Memory keeps one poison bit per beat. A beat written with all 32 strobes tak
 ``SLVERR`` or ``DECERR`` is an error (see Errors). Responses with different IDs may
 come back in any order.
 
+The home takes one R beat per cycle into a queue of two, and ``RREADY`` is low only
+while that queue is full. Each beat is then written into its line buffer bank, where a
+data-in beat takes the bank's write port first. A memory beat that meets a data-in
+beat in its bank waits in the bank's memory skid register and is written in the next
+cycle without data-in there. The queue stops only while a beat of that bank already
+waits and data-in still holds the bank, and, for beat 1, while beat 0 still waits. A
+read counts as done for its tracker once its beat 1 is written, so a line is never
+sent or merged ahead of its memory data. For example, when a recall's beat 0 and a
+memory beat 0 meet, the recall beat is written first and the memory beat one cycle
+later, and no ready drops. ``random_throughput`` prints how often a memory beat
+waits, and the line buffer checker asserts that no read is done while its beat waits.
+
 Register port
 ^^^^^^^^^^^^^
 
@@ -547,9 +559,11 @@ transaction ID, and one owed credit is added for its requester and class. When a
 tracker frees and a requester is owed a credit, the tracker is held for the next owed
 requester in round-robin order and a CreditGrant with the class is sent to it. A freed
 tracker goes first to an owed writeback-class credit, and to a read-class credit only
-while the reserve rule still holds after holding it. A requester that receives a
-CreditGrant resends one retried request of that class with ``credit_used`` set. That
-request consumes the held tracker and is never retried. A request that sets
+while the reserve rule still holds after holding it and fewer than one read-class
+credit per eight trackers (8 in lhn36 and lhn128, 2 in the layout build) is granted
+and not yet used. A freed tracker that no grant may take is free for any request. A
+requester that receives a CreditGrant resends one retried request of that class with
+``credit_used`` set. That request consumes the held tracker and is never retried. A request that sets
 ``credit_used`` without holding a credit of its class is logged and counted as credit
 misuse, and is then handled as an uncredited request.
 
@@ -560,6 +574,17 @@ so the requester counts grants per class and spends one when its Retry arrives. 
 behind, and the tracker later held for that credit would stay idle. The round robin
 over owed credits visits every requester with an owed credit before any requester is
 granted twice.
+
+The limit on read-class grants is there because a held tracker does no work until its
+requester resends, and on a busy request port that takes about a hundred cycles. For
+example, with 28 read-class trackers held in this way, only a few trackers are left
+for new requests, many of them are retried, and the retries and resends keep the port
+busy and the resends slow. With the limit, at most 8 trackers wait for resends in
+lhn36, and the owed credits beyond them are granted as the earlier grants are used.
+The limit changes when grants go out but not their order, so the round-robin bound
+above holds.
+The ingress testbench checks the limit against its reference model, and
+``random_throughput_uniform`` measures retries per completed request.
 
 A request from a quarantined agent is answered with Comp of status error and is not
 applied.
