@@ -17,6 +17,9 @@ const
   AGENT_REQUEST_LIMIT: 2;
   SILENT_DROP: 1;
   DRAIN_CHECK: 1;
+  -- RETRY: 0 holds a request at ingress until it fits, in place of a Retry
+  -- and a credited resend.
+  RETRY: 1;
 
   -- Protocol fixes. Setting one to 0 brings back the rule that the fix replaced.
   FIX_WRITEBACK_SNOOP: 1;
@@ -25,12 +28,13 @@ const
   FIX_NOCOPY_WAIT: 1;
   FIX_FORWARD_REPEAT: 1;
 
-  -- COMPACK_TABLE: 0 the tracker is held until its CompAck, 1 the tracker
-  -- frees once its data is sent and a line-blocking entry waits for the
-  -- CompAck. LINE_BLOCK: 0 lets later requests act while the entry waits.
-  -- FIX_COMPACK_ID: 0 lets a tracker's home ID serve a new request of the
-  -- agent whose CompAck to the last use of that ID is still awaited.
+  -- COMPACK_TABLE: 1 lets a line block wait for the CompAck of data or a
+  -- Comp that the home sends, so the tracker can free first.
+  -- LINE_BLOCK: 0 lets later requests act while a line block waits.
+  -- FIX_COMPACK_ID: 0 gives a line block the tracker's home ID instead of
+  -- its own.
   COMPACK_TABLE: 0;
+  BLOCK_COUNT: 1;
   LINE_BLOCK: 1;
   FIX_COMPACK_ID: 1;
 
@@ -38,6 +42,7 @@ type
   Agent: scalarset(AGENT_COUNT);
   Line: scalarset(LINE_COUNT);
   Tracker: scalarset(TRACKER_COUNT);
+  Block: scalarset(BLOCK_COUNT);
   Attempt: 0..ATTEMPT_COUNT-1;
   ChainIndex: 0..TRACKER_COUNT-1;
   ChainLength: 0..TRACKER_COUNT;
@@ -57,6 +62,7 @@ type
   SnoopKind: enum {SnpNone, SnpInv, SnpRecall, SnpFwdShared, SnpFwdUnique};
   AnswerKind: enum {AnsNone, AnsInvAck, AnsNoCopy, AnsFwdDone, AnsData};
   TrackerState: enum {TrackerFree, TrackerHeld, TrackerBusy};
+  BlockState: enum {BlockFree, BlockTaken, BlockWaiting};
 
   -- fresh: the copy holds the last write of its line in home order
   AgentLine: record
@@ -68,16 +74,19 @@ type
     wb_fresh: boolean;
   end;
 
+  -- A home ID names either a tracker (home) or a line block (block).
   ResponseSlot: record
     kind: ResponseKind;
     grant: CacheState;
     fresh: boolean;
     home: Tracker;
+    block: Block;
   end;
 
   UpSlot: record
     kind: UpKind;
     home: Tracker;
+    block: Block;
     fresh: boolean;
   end;
 
@@ -111,6 +120,7 @@ type
     wait_data: boolean;
     wait_ack: boolean;
     done: boolean;
+    block: Block;
   end;
 
   DirEntry: record
@@ -123,9 +133,12 @@ type
     entry: array [ChainIndex] of Tracker;
   end;
 
+  -- home: the tracker that took the entry, kept while it waits only when
+  -- the entry answers to that tracker's home ID
   BlockEntry: record
-    valid: boolean;
+    state: BlockState;
     agent: Agent;
+    line: Line;
     home: Tracker;
   end;
 
@@ -145,7 +158,7 @@ var
   mem_fresh: array [Line] of boolean;
   alc_valid: array [Line] of boolean;
   alc_fresh: array [Line] of boolean;
-  block: array [Line] of BlockEntry;
+  block: array [Block] of BlockEntry;
   draining: boolean;
 
 -- Helpers
@@ -178,7 +191,7 @@ function quiet(): boolean;
 begin
   return (forall a: Agent do forall l: Line do agent[a][l].phase = PhaseIdle end end) &
          (forall t: Tracker do tracker[t].state != TrackerBusy end) &
-         (forall l: Line do !block[l].valid end) &
+         (forall b: Block do block[b].state = BlockFree end) &
          (forall a: Agent do forall c: RequestClass do grants[a][c] = 0 end end);
 end;
 
@@ -333,8 +346,8 @@ begin
   return exists a: Agent do exists c: RequestClass do grant_eligible(x, a, c) end end;
 end;
 
--- With the line-blocking table the tracker may free before its CompAck,
--- and the line's entry waits for it instead.
+-- A tracker that took a line block may free before its CompAck, and the
+-- line block waits for it instead.
 function can_retire(t: Tracker): boolean;
 begin
   if tracker[t].state != TrackerBusy then
@@ -343,8 +356,7 @@ begin
   if !tracker[t].looked | !tracker[t].done | tracker[t].wait_data then
     return false;
   end;
-  if tracker[t].wait_ack &
-     (COMPACK_TABLE = 0 | block[tracker[t].line].valid) then
+  if tracker[t].wait_ack & isundefined(tracker[t].block) then
     return false;
   end;
   if any_pending(t) then
@@ -471,14 +483,21 @@ begin
 end;
 
 procedure leave_chain(t: Tracker);
-var l: Line;
+var l: Line; b: Block;
 begin
   l := tracker[t].line;
-  if tracker[t].wait_ack then
-    block[l].valid := true;
-    block[l].agent := tracker[t].owner;
-    block[l].home := t;
-    cover "tracker freed before its CompAck" true;
+  if !isundefined(tracker[t].block) then
+    b := tracker[t].block;
+    if tracker[t].wait_ack then
+      cover "tracker freed before its CompAck" true;
+      block[b].state := BlockWaiting;
+      if FIX_COMPACK_ID = 1 then
+        undefine block[b].home;
+      end;
+    else
+      undefine block[b];
+      block[b].state := BlockFree;
+    end;
   end;
   assert chain[l].entry[0] = t "retiring tracker is not the head";
   for i: ChainIndex do
@@ -488,6 +507,45 @@ begin
   end;
   chain[l].length := chain[l].length - 1;
   undefine chain[l].entry[chain[l].length];
+end;
+
+-- Line blocks
+
+function line_blocked(l: Line): boolean;
+begin
+  return exists b: Block do block[b].state = BlockWaiting & block[b].line = l end;
+end;
+
+-- The home's data or Comp takes a free line block, if there is one, and
+-- then carries its home ID.
+procedure send_granted(t: Tracker; kind: ResponseKind; grant: CacheState;
+                       fresh: boolean);
+var l: Line; r: Agent; found: boolean;
+begin
+  l := tracker[t].line;
+  r := tracker[t].owner;
+  send_response(r, l, kind, grant, fresh, t);
+  if COMPACK_TABLE = 0 then
+    return;
+  end;
+  found := false;
+  for b: Block do
+    if !found & block[b].state = BlockFree then
+      found := true;
+      block[b].state := BlockTaken;
+      block[b].agent := r;
+      block[b].line := l;
+      block[b].home := t;
+      tracker[t].block := b;
+      if FIX_COMPACK_ID = 1 then
+        undefine response[r][l].home;
+        response[r][l].block := b;
+      end;
+    end;
+  end;
+  if !found then
+    cover "line blocks all taken" true;
+  end;
 end;
 
 -- Final action once every snoop answer and the write data are in.
@@ -504,12 +562,12 @@ begin
     if tracker[t].served then
       cover "owner served the forward" true;
     elsif tracker[t].dataless then
-      send_response(r, l, RspComp, CacheE, true, t);
+      send_granted(t, RspComp, CacheE, true);
     else
       if tracker[t].job = SnpFwdShared | tracker[t].job = SnpFwdUnique then
         cover "forward answered with no copy" true;
       end;
-      send_response(r, l, RspData, tracker[t].grant, mem_fresh[l], t);
+      send_granted(t, RspData, tracker[t].grant, mem_fresh[l]);
     end;
   case ReadNoSnp:
     assert mem_fresh[l] "non-coherent read returns stale data";
@@ -609,6 +667,18 @@ begin
   up[a][l].home := t;
 end;
 
+-- The CompAck returns the home ID that the data or Comp carried.
+procedure send_ack(a: Agent; l: Line; rsp: ResponseSlot);
+begin
+  assert up[a][l].kind = UpNone "second upstream message in flight for one request";
+  up[a][l].kind := UpCompAck;
+  if isundefined(rsp.block) then
+    up[a][l].home := rsp.home;
+  else
+    up[a][l].block := rsp.block;
+  end;
+end;
+
 procedure answer_snoop(t: Tracker; a: Agent; k: Attempt; kind: AnswerKind;
                        l: Line; fresh: boolean);
 begin
@@ -639,7 +709,7 @@ begin
   l := tracker[t].line;
   r := tracker[t].owner;
   tracker[t].looked := true;
-  assert LINE_BLOCK = 0 | !block[l].valid "request acted before its line's CompAck";
+  assert LINE_BLOCK = 0 | !line_blocked(l) "request acted before its line's CompAck";
 
   -- atomic line cache
   if alc_valid[l] then
@@ -739,26 +809,12 @@ end;
   progress(t);
 end;
 
--- A CompAck names only its agent and home ID, so a home ID whose last
--- CompAck is still awaited must not be named again to the same agent.
-function id_blocked(t: Tracker; a: Agent): boolean;
-begin
-  return exists l: Line do
-    block[l].valid & block[l].agent = a & block[l].home = t
-  end;
-end;
-
 function lookup_ready(t: Tracker): boolean;
 begin
   if !is_head(t) | tracker[t].looked then
     return false;
   end;
-  if LINE_BLOCK = 1 & block[tracker[t].line].valid then
-    return false;
-  end;
-  if FIX_COMPACK_ID = 1 & grants_state(tracker[t].op) &
-     id_blocked(t, tracker[t].owner) then
-    cover "lookup waits for the CompAck of its home ID" true;
+  if LINE_BLOCK = 1 & line_blocked(tracker[t].line) then
     return false;
   end;
   return FIX_OWNER_HOLD = 1 | snoop_slots_free(t, 0);
@@ -814,8 +870,10 @@ begin
     mem_fresh[l] := true;
     alc_valid[l] := false;
     undefine alc_fresh[l];
-    undefine block[l];
-    block[l].valid := false;
+  end;
+  for b: Block do
+    undefine block[b];
+    block[b].state := BlockFree;
   end;
   draining := false;
 end;
@@ -914,7 +972,7 @@ ruleset a: Agent; l: Line do
             me.cache := CacheM;
             me.fresh := true;
           end;
-          send_up(a, l, UpCompAck, rsp.home);
+          send_ack(a, l, rsp);
           me.phase := PhaseIdle;
           undefine me.op;
         elsif me.op = ReadNoSnp then
@@ -935,7 +993,7 @@ ruleset a: Agent; l: Line do
             me.cache := CacheM;
             me.fresh := true;
           end;
-          send_up(a, l, UpCompAck, rsp.home);
+          send_ack(a, l, rsp);
         case Evict:
           assert me.phase = PhaseSent "unexpected completion";
         case WriteBack:
@@ -1067,7 +1125,7 @@ end;
 ruleset a: Agent; l: Line do
 
   rule "home retries request"
-    request[a][l] = ReqPlain & !accept_fits(op_class(agent[a][l].op))
+    RETRY = 1 & request[a][l] = ReqPlain & !accept_fits(op_class(agent[a][l].op))
   ==>
   var c: RequestClass;
   begin
@@ -1251,39 +1309,63 @@ ruleset a: Agent; l: Line do
   rule "home takes upstream message"
     up[a][l].kind != UpNone
   ==>
-  var msg: UpSlot; t: Tracker; matches: 0..LINE_COUNT + 1; blocked: Line;
+  var msg: UpSlot; t: Tracker; waiting: Block;
+      matches: 0..TRACKER_COUNT + BLOCK_COUNT;
   begin
-    undefine blocked;
+    undefine t;
+    undefine waiting;
     msg := up[a][l];
     undefine up[a][l];
     up[a][l].kind := UpNone;
-    t := msg.home;
 
     -- The home matches a CompAck by its agent and home ID alone.
     if msg.kind = UpCompAck & COMPACK_TABLE = 1 then
       matches := 0;
-      if tracker[t].state = TrackerBusy & tracker[t].owner = a & tracker[t].wait_ack then
-        matches := matches + 1;
-      end;
-      for b: Line do
-        if block[b].valid & block[b].agent = a & block[b].home = t then
-          matches := matches + 1;
-          blocked := b;
+      for u: Tracker do
+        if tracker[u].state = TrackerBusy & tracker[u].owner = a & tracker[u].wait_ack then
+          if isundefined(msg.block) then
+            if u = msg.home & (FIX_COMPACK_ID = 0 | isundefined(tracker[u].block)) then
+              matches := matches + 1;
+              t := u;
+            end;
+          elsif !isundefined(tracker[u].block) then
+            if tracker[u].block = msg.block then
+              cover "CompAck reached a line block before its tracker retired" true;
+              matches := matches + 1;
+              t := u;
+            end;
+          end;
         end;
       end;
-      assert matches = 1 "CompAck matches more than one waiter";
-      if !isundefined(blocked) then
-        assert blocked = l "CompAck released another line";
+      for b: Block do
+        if block[b].state = BlockWaiting & block[b].agent = a then
+          if FIX_COMPACK_ID = 0 then
+            if block[b].home = msg.home then
+              matches := matches + 1;
+              waiting := b;
+            end;
+          elsif !isundefined(msg.block) then
+            if b = msg.block then
+              matches := matches + 1;
+              waiting := b;
+            end;
+          end;
+        end;
+      end;
+      assert matches <= 1 "CompAck matches more than one waiter";
+      assert matches = 1 "CompAck matches no waiter";
+      if !isundefined(waiting) then
+        assert block[waiting].line = l "CompAck released another line";
         if forall u: Tracker do tracker[u].state = TrackerFree end then
           cover "CompAck releases a line with every tracker free" true;
         end;
-        undefine block[l];
-        block[l].valid := false;
-        for b: Line do
-          try_lookup(b);
-        end;
+        undefine block[waiting];
+        block[waiting].state := BlockFree;
+        try_lookup(l);
         return;
       end;
+    else
+      t := msg.home;
     end;
 
     assert tracker[t].state = TrackerBusy "message for an idle tracker";
