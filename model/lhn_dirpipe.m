@@ -177,7 +177,7 @@ begin
   end;
   if FIX_REPLAY_WAKE = 1 then
     for i: Stage do
-      if stage[i].valid then
+      if stage[i].valid & !isundefined(stage[i].saw_set_free) then
         if stage[i].set = s then
           stage[i].saw_set_free := true;
         end;
@@ -193,7 +193,7 @@ var t: Tracker;
 begin
   if FIX_REPLAY_WAKE = 1 then
     for i: Stage do
-      if stage[i].valid then
+      if stage[i].valid & !isundefined(stage[i].saw_victim_free) then
         stage[i].saw_victim_free := true;
       end;
     end;
@@ -434,6 +434,24 @@ begin
         end;
       end;
     end;
+
+    -- fields that neither D4 nor a bypass from D4 reads
+    undefine x.tag;
+    undefine x.kind;
+    undefine x.bypass;
+    undefine x.busy;
+    undefine x.victim_seen;
+    if !x.touched then
+      undefine x.way;
+    end;
+    if x.moved | VICTIM_CARRY != 2 then
+      x.carry := false;
+      undefine x.carry_tag;
+    end;
+    if x.result != ResReplayBusy & x.result != ResReplayFull then
+      undefine x.saw_set_free;
+      undefine x.saw_victim_free;
+    end;
   end;
 end;
 
@@ -456,9 +474,11 @@ begin
       tracker[t].state := TrkActive;
       tracker[t].holds_way := true;
       tracker[t].way := x.way;
+      undefine tracker[t].kind;
     case ResHitFree, ResMissFree:
       tracker[t].state := TrkActive;
       tracker[t].holds_way := false;
+      undefine tracker[t].kind;
     case ResInVictim:
       tracker[t].state := TrkWaitVictim;
     case ResReplayBusy:
@@ -628,7 +648,7 @@ begin
     hand_victim_entry();
   elsif FIX_REPLAY_WAKE = 1 then
     for i: Stage do
-      if stage[i].valid then
+      if stage[i].valid & !isundefined(stage[i].saw_victim_free) then
         stage[i].saw_victim_free := true;
       end;
     end;
