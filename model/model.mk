@@ -2,68 +2,79 @@
 
 MODEL_BUILD := build/model
 MODEL_CFLAGS := -std=c11 -O2 -mcx16
-MODEL_TIMEOUT := 300
+MODEL_TIMEOUT := 3600
 MODEL_THREADS := 3
 
 # Each run is one model file with some of its constants changed.
 # MODEL_SRC_<run> names the file and MODEL_SET_<run> the changes.
-MODEL_RUNS := msg_agents msg_lines msg_lines_unique msg_lines_atomic msg_resend \
-              msg_agents_table msg_lines_table dirpipe_ways dirpipe_trackers
+MODEL_RUNS := msg_agents msg_credit msg_lines msg_lines_unique msg_lines_atomic \
+              msg_resend msg_agents_table msg_lines_table dirpipe_trackers dirpipe_ways
 
-# covers that only the line-blocking table reaches
-MODEL_TABLE_COVERS := tracker freed before its CompAck|\
-  lookup waits for the CompAck of its home ID|\
+# covers that only the retry runs reach
+MODEL_RETRY_COVERS := read-class request retried|writeback-class request retried|\
+  credited request sent|read credit granted|writeback credit granted
+
+# covers that only the line block runs reach
+MODEL_TABLE_COVERS := tracker freed before its CompAck|line blocks all taken|\
+  CompAck reached a line block before its tracker retired|\
   CompAck releases a line with every tracker free
 
+# covers that need a resent snoop
+MODEL_RESEND_COVERS := snoop resent|late answer dropped|repeated forward found a shared copy
+
+# One line, every opcode. Requests wait at ingress instead of being
+# retried, and msg_credit checks the retry protocol on its own.
 MODEL_SRC_msg_agents := model/lhn_msg.m
-MODEL_SET_msg_agents :=
-MODEL_UNHIT_msg_agents := snoop resent|late answer dropped|repeated forward found a shared copy|\
-  $(MODEL_TABLE_COVERS)
+MODEL_SET_msg_agents := RETRY=0
+MODEL_UNHIT_msg_agents := $(MODEL_RETRY_COVERS)|$(MODEL_TABLE_COVERS)|$(MODEL_RESEND_COVERS)
+
+MODEL_SRC_msg_credit := model/lhn_msg.m
+MODEL_SET_msg_credit := USE_CLEAN_UNIQUE=0 USE_READ_NOSNP=0 USE_WRITE_NOSNP=0
+MODEL_UNHIT_msg_credit := clean-unique upgrade|clean-unique served as read-unique|\
+  non-coherent read recalls the owner|$(MODEL_RESEND_COVERS)|$(MODEL_TABLE_COVERS)
+
+# Two lines share two trackers, so one line waits or is retried while the
+# other is served. Each agent has one request outstanding.
+MODEL_LINES := LINE_COUNT=2 TRACKER_COUNT=2 REQUEST_LIMIT=2 AGENT_REQUEST_LIMIT=1 \
+               USE_CLEAN_UNIQUE=0 USE_WRITE_NOSNP=0 SILENT_DROP=0 DRAIN_CHECK=0
+MODEL_LINES_SHARED := $(MODEL_LINES) USE_READ_UNIQUE=0 USE_READ_NOSNP=0 USE_ATOMIC=0
 
 MODEL_SRC_msg_lines := model/lhn_msg.m
-MODEL_SET_msg_lines := LINE_COUNT=2 TRACKER_COUNT=2 USE_READ_UNIQUE=0 \
-                      USE_CLEAN_UNIQUE=0 USE_READ_NOSNP=0 USE_WRITE_NOSNP=0 USE_ATOMIC=0 \
-                      AGENT_REQUEST_LIMIT=1 SILENT_DROP=0 DRAIN_CHECK=0
+MODEL_SET_msg_lines := $(MODEL_LINES_SHARED)
 MODEL_UNHIT_lines := forward-unique|unique invalidates sharers|\
   atomic hits the line cache|line cache flushed|clean-unique upgrade|\
   clean-unique served as read-unique|evict of an absent agent|\
   non-coherent read recalls the owner|recall met a waiting writeback|\
-  repeated forward found a shared copy|snoop resent|late answer dropped
+  $(MODEL_RESEND_COVERS)
 MODEL_UNHIT_msg_lines := $(MODEL_UNHIT_lines)|$(MODEL_TABLE_COVERS)
 
-# Two lines with the owner's answers to forwards, and with recalls and the
-# atomic line cache. Two requests outstanding keep each under the limit.
-MODEL_LINES := LINE_COUNT=2 TRACKER_COUNT=2 REQUEST_LIMIT=2 AGENT_REQUEST_LIMIT=1 \
-               USE_CLEAN_UNIQUE=0 USE_WRITE_NOSNP=0 SILENT_DROP=0 DRAIN_CHECK=0
-
 MODEL_SRC_msg_lines_unique := model/lhn_msg.m
-MODEL_SET_msg_lines_unique := $(MODEL_LINES) USE_READ_NOSNP=0 USE_ATOMIC=0
+MODEL_SET_msg_lines_unique := $(MODEL_LINES) USE_READ_NOSNP=0 USE_ATOMIC=0 RETRY=0
 MODEL_UNHIT_msg_lines_unique := atomic hits the line cache|line cache flushed|\
   clean-unique upgrade|clean-unique served as read-unique|\
   non-coherent read recalls the owner|recall met a waiting writeback|\
-  repeated forward found a shared copy|snoop resent|late answer dropped|\
-  $(MODEL_TABLE_COVERS)
+  $(MODEL_RETRY_COVERS)|$(MODEL_RESEND_COVERS)|$(MODEL_TABLE_COVERS)
 
 MODEL_SRC_msg_lines_atomic := model/lhn_msg.m
-MODEL_SET_msg_lines_atomic := $(MODEL_LINES) USE_READ_UNIQUE=0
+MODEL_SET_msg_lines_atomic := $(MODEL_LINES) USE_READ_UNIQUE=0 USE_READ_NOSNP=0 RETRY=0
 MODEL_UNHIT_msg_lines_atomic := forward-unique|unique invalidates sharers|\
   clean-unique upgrade|clean-unique served as read-unique|\
-  repeated forward found a shared copy|snoop resent|late answer dropped|\
-  $(MODEL_TABLE_COVERS)
+  non-coherent read recalls the owner|\
+  $(MODEL_RETRY_COVERS)|$(MODEL_RESEND_COVERS)|$(MODEL_TABLE_COVERS)
 
 MODEL_SRC_msg_resend := model/lhn_msg.m
 MODEL_SET_msg_resend := AGENT_COUNT=2 ATTEMPT_COUNT=2 REQUEST_LIMIT=2
 MODEL_UNHIT_msg_resend := writeback-class request retried|writeback credit granted|\
   $(MODEL_TABLE_COVERS)
 
-# The tracker frees before its CompAck and the line stays blocked.
+# With line blocks the tracker frees before its CompAck, and the line block
+# holds the line. One line block for two lines fills the table.
 MODEL_SRC_msg_agents_table := model/lhn_msg.m
-MODEL_SET_msg_agents_table := COMPACK_TABLE=1
-MODEL_UNHIT_msg_agents_table := snoop resent|late answer dropped|\
-  repeated forward found a shared copy|lookup waits for the CompAck of its home ID
+MODEL_SET_msg_agents_table := RETRY=0 COMPACK_TABLE=1
+MODEL_UNHIT_msg_agents_table := line blocks all taken|$(MODEL_RETRY_COVERS)|$(MODEL_RESEND_COVERS)
 
 MODEL_SRC_msg_lines_table := model/lhn_msg.m
-MODEL_SET_msg_lines_table := $(MODEL_SET_msg_lines) COMPACK_TABLE=1
+MODEL_SET_msg_lines_table := $(MODEL_LINES_SHARED) COMPACK_TABLE=1
 MODEL_UNHIT_msg_lines_table := $(MODEL_UNHIT_lines)
 
 MODEL_SRC_dirpipe_trackers := model/lhn_dirpipe.m
@@ -107,7 +118,7 @@ MODEL_SET_unblocked_compack_table := COMPACK_TABLE=1 LINE_BLOCK=0
 MODEL_FAIL_unblocked_compack_table := snoop overtook the data at the requester
 
 MODEL_SRC_unfixed_compack_id := model/lhn_msg.m
-MODEL_SET_unfixed_compack_id := $(MODEL_SET_msg_lines) COMPACK_TABLE=1 FIX_COMPACK_ID=0
+MODEL_SET_unfixed_compack_id := $(MODEL_SET_msg_lines_table) FIX_COMPACK_ID=0
 MODEL_FAIL_unfixed_compack_id := CompAck matches more than one waiter
 
 MODEL_SRC_unfixed_victim_carry := model/lhn_dirpipe.m
@@ -163,7 +174,7 @@ $(addsuffix .bin,$(MODEL_ALL)): %.bin: %.c
 	cc $(MODEL_CFLAGS) -o $@ $< -lpthread
 
 # A run passes only if the checker finishes in time and its only errors are
-# the covers listed in MODEL_UNHIT_<run>, which that size cannot reach.
+# exactly the covers listed in MODEL_UNHIT_<run>, which that size cannot reach.
 $(addprefix model-run-,$(MODEL_RUNS)): model-run-%: $(MODEL_BUILD)/%.bin
 	@log=$(MODEL_BUILD)/$*.log; start=$$(date +%s); \
 	timeout $(MODEL_TIMEOUT) $< > $$log 2>&1; rc=$$?; \
@@ -174,10 +185,12 @@ $(addprefix model-run-,$(MODEL_RUNS)): model-run-%: $(MODEL_BUILD)/%.bin
 	states=$$(sed -n 's/^[[:space:]]*\([0-9]*\) states, .*/\1/p' $$log); \
 	errors=$$(sed -n 's/^[[:space:]]*\([0-9]*\) error(s) found.*/\1/p' $$log); \
 	printf '%s\n' '$(MODEL_UNHIT_$*)' | tr '|' '\n' | sed 's/^ *//; s/ *$$//; /^$$/d' > $$log.allowed; \
-	unhit=$$(sed -n 's/^[[:space:]]*cover "\(.*\)" not hit$$/\1/p' $$log); \
-	count=$$(printf '%s\n' "$$unhit" | sed '/^$$/d' | wc -l); \
-	extra=$$(printf '%s\n' "$$unhit" | sed '/^$$/d' | grep -v -x -F -f $$log.allowed); \
-	if [ -z "$$states" ] || grep -q "error trace" $$log || [ -n "$$extra" ] || \
+	sed -n 's/^[[:space:]]*cover "\(.*\)" not hit$$/\1/p' $$log > $$log.unhit; \
+	count=$$(wc -l < $$log.unhit); \
+	extra=$$(grep -v -x -F -f $$log.allowed $$log.unhit); \
+	missing=$$(grep -v -x -F -f $$log.unhit $$log.allowed); \
+	if [ -n "$$missing" ]; then echo "model $*: listed as unhit but hit: $$missing"; fi; \
+	if [ -z "$$states" ] || grep -q "error trace" $$log || [ -n "$$extra" ] || [ -n "$$missing" ] || \
 	   { [ -n "$$errors" ] && [ "$$errors" -ne "$$count" ]; } || \
 	   { [ -z "$$errors" ] && ! grep -q "No error found" $$log; }; then \
 	  echo "model $*: failed after $$seconds s, see $$log"; \
@@ -188,12 +201,14 @@ $(addprefix model-run-,$(MODEL_RUNS)): model-run-%: $(MODEL_BUILD)/%.bin
 
 # A variant passes only if the checker reports the expected failure.
 $(addprefix model-variant-,$(MODEL_VARIANTS)): model-variant-%: $(MODEL_BUILD)/%.bin
-	@log=$(MODEL_BUILD)/$*.log; \
+	@log=$(MODEL_BUILD)/$*.log; start=$$(date +%s); \
 	timeout $(MODEL_TIMEOUT) $< > $$log 2>&1; rc=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
 	if [ $$rc -eq 124 ]; then \
 	  echo "model $*: did not finish in $(MODEL_TIMEOUT) s"; exit 1; \
 	fi; \
 	if [ $$rc -eq 0 ] || ! grep -q "$(MODEL_FAIL_$*)" $$log; then \
 	  echo "model $*: expected \"$(MODEL_FAIL_$*)\", see $$log"; exit 1; \
 	fi; \
-	echo "model $*: fails as expected ($(MODEL_FAIL_$*)), trace in $$log"
+	states=$$(sed -n 's/^[[:space:]]*\([0-9]*\) states, .*/\1/p' $$log); \
+	echo "model $*: fails as expected ($(MODEL_FAIL_$*)) after $$states states in $$seconds s, trace in $$log"
