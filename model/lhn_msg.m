@@ -133,8 +133,8 @@ type
     entry: array [ChainIndex] of Tracker;
   end;
 
-  -- home: the tracker that took the entry, kept while it waits only when
-  -- the entry answers to that tracker's home ID
+  -- home: the tracker that took the line block, kept once the line block
+  -- waits only if it answers to that tracker's home ID
   BlockEntry: record
     state: BlockState;
     agent: Agent;

@@ -8,7 +8,8 @@ MODEL_THREADS := 3
 # Each run is one model file with some of its constants changed.
 # MODEL_SRC_<run> names the file and MODEL_SET_<run> the changes.
 MODEL_RUNS := msg_agents msg_credit msg_lines msg_lines_unique msg_lines_atomic \
-              msg_resend msg_agents_table msg_lines_table dirpipe_trackers dirpipe_ways
+              msg_lines_clean msg_lines_write msg_resend msg_lines_resend \
+              msg_agents_table msg_lines_table dirpipe_trackers dirpipe_ways
 
 # covers that only the retry runs reach
 MODEL_RETRY_COVERS := read-class request retried|writeback-class request retried|\
@@ -35,9 +36,9 @@ MODEL_UNHIT_msg_credit := clean-unique upgrade|clean-unique served as read-uniqu
 
 # Two lines share two trackers, so one line waits or is retried while the
 # other is served. Each agent has one request outstanding.
-MODEL_LINES := LINE_COUNT=2 TRACKER_COUNT=2 REQUEST_LIMIT=2 AGENT_REQUEST_LIMIT=1 \
-               USE_CLEAN_UNIQUE=0 USE_WRITE_NOSNP=0 SILENT_DROP=0 DRAIN_CHECK=0
-MODEL_LINES_SHARED := $(MODEL_LINES) USE_READ_UNIQUE=0 USE_READ_NOSNP=0 USE_ATOMIC=0
+MODEL_LINES := LINE_COUNT=2 TRACKER_COUNT=2 REQUEST_LIMIT=2 AGENT_REQUEST_LIMIT=1 DRAIN_CHECK=0
+MODEL_LINES_FEW := $(MODEL_LINES) USE_CLEAN_UNIQUE=0 USE_WRITE_NOSNP=0 SILENT_DROP=0
+MODEL_LINES_SHARED := $(MODEL_LINES_FEW) USE_READ_UNIQUE=0 USE_READ_NOSNP=0 USE_ATOMIC=0
 
 MODEL_SRC_msg_lines := model/lhn_msg.m
 MODEL_SET_msg_lines := $(MODEL_LINES_SHARED)
@@ -49,23 +50,46 @@ MODEL_UNHIT_lines := forward-unique|unique invalidates sharers|\
 MODEL_UNHIT_msg_lines := $(MODEL_UNHIT_lines)|$(MODEL_TABLE_COVERS)
 
 MODEL_SRC_msg_lines_unique := model/lhn_msg.m
-MODEL_SET_msg_lines_unique := $(MODEL_LINES) USE_READ_NOSNP=0 USE_ATOMIC=0 RETRY=0
+MODEL_SET_msg_lines_unique := $(MODEL_LINES_FEW) USE_READ_NOSNP=0 USE_ATOMIC=0 RETRY=0
 MODEL_UNHIT_msg_lines_unique := atomic hits the line cache|line cache flushed|\
   clean-unique upgrade|clean-unique served as read-unique|\
   non-coherent read recalls the owner|recall met a waiting writeback|\
   $(MODEL_RETRY_COVERS)|$(MODEL_RESEND_COVERS)|$(MODEL_TABLE_COVERS)
 
 MODEL_SRC_msg_lines_atomic := model/lhn_msg.m
-MODEL_SET_msg_lines_atomic := $(MODEL_LINES) USE_READ_UNIQUE=0 USE_READ_NOSNP=0 RETRY=0
+MODEL_SET_msg_lines_atomic := $(MODEL_LINES_FEW) USE_READ_UNIQUE=0 USE_READ_NOSNP=0 RETRY=0
 MODEL_UNHIT_msg_lines_atomic := forward-unique|unique invalidates sharers|\
   clean-unique upgrade|clean-unique served as read-unique|\
   non-coherent read recalls the owner|\
+  $(MODEL_RETRY_COVERS)|$(MODEL_RESEND_COVERS)|$(MODEL_TABLE_COVERS)
+
+MODEL_SRC_msg_lines_clean := model/lhn_msg.m
+MODEL_SET_msg_lines_clean := $(MODEL_LINES) USE_READ_UNIQUE=0 USE_READ_NOSNP=0 \
+                             USE_WRITE_NOSNP=0 USE_ATOMIC=0 RETRY=0
+MODEL_UNHIT_msg_lines_clean := atomic hits the line cache|line cache flushed|\
+  non-coherent read recalls the owner|recall met a waiting writeback|\
+  $(MODEL_RETRY_COVERS)|$(MODEL_RESEND_COVERS)|$(MODEL_TABLE_COVERS)
+
+MODEL_SRC_msg_lines_write := model/lhn_msg.m
+MODEL_SET_msg_lines_write := $(MODEL_LINES) SILENT_DROP=0 USE_READ_UNIQUE=0 \
+                             USE_CLEAN_UNIQUE=0 USE_READ_NOSNP=0 USE_ATOMIC=0 RETRY=0
+MODEL_UNHIT_msg_lines_write := forward-unique|unique invalidates sharers|\
+  atomic hits the line cache|line cache flushed|clean-unique upgrade|\
+  clean-unique served as read-unique|non-coherent read recalls the owner|\
   $(MODEL_RETRY_COVERS)|$(MODEL_RESEND_COVERS)|$(MODEL_TABLE_COVERS)
 
 MODEL_SRC_msg_resend := model/lhn_msg.m
 MODEL_SET_msg_resend := AGENT_COUNT=2 ATTEMPT_COUNT=2 REQUEST_LIMIT=2
 MODEL_UNHIT_msg_resend := writeback-class request retried|writeback credit granted|\
   $(MODEL_TABLE_COVERS)
+
+MODEL_SRC_msg_lines_resend := model/lhn_msg.m
+MODEL_SET_msg_lines_resend := $(MODEL_LINES_FEW) AGENT_COUNT=2 ATTEMPT_COUNT=2 \
+                              USE_READ_NOSNP=0 USE_ATOMIC=0 RETRY=0
+MODEL_UNHIT_msg_lines_resend := atomic hits the line cache|line cache flushed|\
+  clean-unique upgrade|clean-unique served as read-unique|\
+  non-coherent read recalls the owner|recall met a waiting writeback|\
+  $(MODEL_RETRY_COVERS)|$(MODEL_TABLE_COVERS)
 
 # With line blocks the tracker frees before its CompAck, and the line block
 # holds the line. One line block for two lines fills the table.
