@@ -34,7 +34,8 @@ Agents                cache state I, S, E or M per line, one outstanding request
 Requests              ReadShared, ReadUnique, CleanUnique, WriteBack, Evict,
                       ReadNoSnp, WriteNoSnp and one atomic executed at home
 Ingress               retry, owed credits per requester and class, credit
-                      grants, the writeback reserve, credited requests
+                      grants, the writeback reserve, credited requests, or
+                      in runs without Retry a request held until it fits
 Hazard chains         one chain per line in acceptance order, only the head
                       acts
 Directory             I, S or O with a presence vector, written by the lookup
@@ -45,8 +46,9 @@ Atomic line cache     one slot per line, in which the home holds the line
                       while the directory is I, flushed by any other request
                       and evicted at any time when no tracker holds the line
 Memory                one copy per line, read and written at once
-Line blocking         with ``COMPACK_TABLE`` set, one entry per line that
-                      holds the line for a CompAck after its tracker has freed
+Line blocks           with ``COMPACK_TABLE`` set, ``BLOCK_COUNT`` line blocks,
+                      each with a home ID of its own, that hold a line for a
+                      CompAck after its tracker has freed
 ===================== =========================================================
 
 The network is a set of unordered bags, one per channel. Each bag is split by
@@ -105,12 +107,12 @@ Snoop never overtakes the data         assertion that no snoop reaches an
                                        agent while the data or Comp of its
                                        ReadShared, ReadUnique or CleanUnique
                                        is still on its way
-No request acts before the CompAck     assertion at the lookup that its line
-                                       has no blocking entry
+No request acts before the CompAck     assertion at the lookup that no line
+                                       block waits on its line
 CompAck finds one waiter               assertion that a CompAck, matched by
                                        agent and home ID alone, names exactly
-                                       one busy tracker or blocking entry,
-                                       and that it is its own line's
+                                       one busy tracker or waiting line
+                                       block, and that it is its own line's
 Deadlock                               rumur stuttering deadlock check
 Progress                               liveness: from every state, once new
                                        requests stop, every request completes
@@ -121,102 +123,141 @@ For the progress check a ghost flag stops new requests at any point, and
 requests resume only when everything is idle. This keeps later traffic from
 unsticking a request that would otherwise wait forever. Cover statements on
 every table row and every race the model is meant to reach make a run fail if
-it never gets there.
+it never gets there. Each run lists the covers that its size cannot reach,
+and it also fails if one of those is hit, so the lists below stay exact.
 
-Line blocking
-~~~~~~~~~~~~~
+Line blocks
+~~~~~~~~~~~
 
 Without line blocks, a ReadShared, ReadUnique or CleanUnique keeps its
-tracker until the CompAck arrives, and the tracker holds the line. Line blocks
-move this wait into a small table, and the model checks both rules.
-With ``COMPACK_TABLE`` set, a tracker whose only remaining wait is the CompAck
-retires. Its data or Comp has been sent, every snoop answered and its memory
-write taken. It leaves its line's chain, and it is freed or held for an owed
-credit at once, so it can serve another line straight away. A blocking entry
-takes over the line with the requester and the tracker's home ID, and the
-next tracker of the line looks up only once the CompAck has cleared the
-entry. It has one blocking entry per line. A tracker may also keep waiting for
-its CompAck, which stands for a full table.
+tracker until the CompAck arrives, and the tracker holds the line. With
+``COMPACK_TABLE`` set the model has ``BLOCK_COUNT`` line blocks, and each has a
+home ID of its own, as in the specification. When the home sends the data or
+the dataless Comp of such a request itself and a line block is free, the
+tracker takes the line block, and the data or Comp carries the line block's
+home ID in place of the tracker's. The CompAck returns it. A request served by
+a forward never takes a line block, because the owner sends the data with the
+tracker's home ID. When every line block is taken, the tracker waits for the
+CompAck itself.
 
-The model was written before the specification gained its Line blocks
-section, and it differs from that section in two ways. The model's blocking
-entry answers to the tracker's home ID, where a line block of the
-specification has a home ID of its own, carried by the data or Comp in place
-of the tracker's. The model also lets a request served by a forward retire
-into a blocking entry, which the specification never does. The specification's
-version has not been modelled.
+A tracker with a line block retires once everything but the CompAck is done.
+If the CompAck has arrived by then, the line block frees with the tracker.
+Otherwise the line block stays the head of the line and frees when the
+CompAck arrives, and the next tracker of the line looks up only then. The
+retired tracker is free at once, for another line or for an owed credit.
 
-A CompAck carries only its agent and the home ID it received. Once a home ID
-can be freed before its CompAck, the same agent can be sent a second data
-response with that home ID while its first CompAck is still on its way, and
-the CompAck then matches two waiters. The model therefore holds the lookup of
-such a request until the first CompAck has arrived (decision 16). The
-specification's own home IDs for line blocks remove the same ambiguity.
+A CompAck carries only its agent and the home ID it received. The home
+matches it against every busy tracker and every waiting line block, and the
+model asserts that exactly one of them answers to it. Because a line block's
+home ID is never a tracker's, the tracker's home ID can serve the same agent
+again while the line block still waits. The ``unfixed_compack_id`` variant gives
+the line block the tracker's home ID instead, and the CompAck then matches two
+waiters (see `Counterexamples`_).
 
 Runs
 ~~~~
 
-The full model at three agents and two lines did not finish in five minutes.
-With five opcodes and no resend it still had more than 18 million states after
-19 minutes, and with ReadShared, ReadNoSnp, WriteBack and Evict alone it ran
-past 500 seconds. ``make model`` therefore checks it in several
-configurations, each aimed at one part of the protocol. Agents, lines and
-trackers are scalarsets, so the checker folds states that differ only by a
-renaming of them.
+The model at three agents and one line, with every opcode and Retry, has
+3,515,488 states, and the two-line runs with Retry had up to 7.9 million. Most
+of these states come from the retry protocol, because a Retry, its owed credit,
+the tracker held for the grant and the credited resend multiply every
+interleaving of the line protocol. The runs therefore check the two apart. In a
+run without Retry (``RETRY`` at 0), a request that does not fit waits at
+ingress until it does, under the same writeback reserve. To the line this is
+the same as any number of retries followed by a credited resend, except that no
+tracker is held for a grant meanwhile. The runs with Retry check the retry
+protocol with fewer opcodes or fewer requests in flight.
 
-===================== ====== ===== ========= ======== ===========================
-Run                   Agents Lines Trackers  Attempts Requests
+Agents, lines, trackers and line blocks are scalarsets, so the checker folds
+states that differ only by a renaming of them. Fields that no later step reads
+are undefined, so that they never tell two states apart.
+
+===================== ====== ===== ========= ======== ===== ======================
+Run                   Agents Lines Trackers  Attempts Retry Requests
                                    (reserve)
-===================== ====== ===== ========= ======== ===========================
-``msg_agents``        3      1     3 (1)     1        every opcode, at most three
-                                                      outstanding
-``msg_lines``         3      2     2 (1)     1        ReadShared, WriteBack and
-                                                      Evict, at most three
-                                                      outstanding
-``msg_lines_unique``  3      2     2 (1)     1        ReadShared, ReadUnique,
-                                                      WriteBack and Evict, at
-                                                      most two outstanding
-``msg_lines_atomic``  3      2     2 (1)     1        ReadShared, ReadNoSnp,
-                                                      atomics, WriteBack and
-                                                      Evict, at most two
-                                                      outstanding
-``msg_resend``        2      1     3 (1)     2        every opcode, at most two
-                                                      outstanding
-``msg_agents_table``  3      1     3 (1)     1        as ``msg_agents``, with the
-                                                      line-blocking table
-``msg_lines_table``   3      2     2 (1)     1        as ``msg_lines``, with the
-                                                      line-blocking table
-===================== ====== ===== ========= ======== ===========================
+===================== ====== ===== ========= ======== ===== ======================
+``msg_agents``        3      1     3 (1)     1        no    every opcode, at most
+                                                            three outstanding
+``msg_credit``        3      1     3 (1)     1        yes   ReadShared,
+                                                            ReadUnique, WriteBack,
+                                                            Evict and atomics, at
+                                                            most three outstanding
+``msg_lines``         3      2     2 (1)     1        yes   ReadShared, WriteBack
+                                                            and Evict, at most two
+                                                            outstanding
+``msg_lines_unique``  3      2     2 (1)     1        no    ReadShared,
+                                                            ReadUnique, WriteBack
+                                                            and Evict, at most two
+                                                            outstanding
+``msg_lines_atomic``  3      2     2 (1)     1        no    ReadShared, atomics,
+                                                            WriteBack and Evict,
+                                                            at most two
+                                                            outstanding
+``msg_lines_clean``   3      2     2 (1)     1        no    ReadShared,
+                                                            CleanUnique, WriteBack
+                                                            and Evict, at most two
+                                                            outstanding, silent
+                                                            drops
+``msg_lines_write``   3      2     2 (1)     1        no    ReadShared,
+                                                            WriteNoSnp, WriteBack
+                                                            and Evict, at most two
+                                                            outstanding
+``msg_resend``        2      1     3 (1)     2        yes   every opcode, at most
+                                                            two outstanding
+``msg_lines_resend``  2      2     2 (1)     2        no    ReadShared,
+                                                            ReadUnique, WriteBack
+                                                            and Evict, at most two
+                                                            outstanding
+``msg_agents_table``  3      1     3 (1)     1        no    as ``msg_agents``, with
+                                                            one line block
+``msg_lines_table``   3      2     2 (1)     1        yes   as ``msg_lines``, with
+                                                            one line block
+===================== ====== ===== ========= ======== ===== ======================
 
-In every two-line run an agent has one request outstanding, and no agent drops
-a shared copy silently.
+In every two-line run an agent has one request outstanding, and only in
+``msg_lines_clean`` does an agent drop a shared copy silently.
 
 ``msg_agents`` covers the three-party cases: forwards crossing Evicts and
-writebacks, invalidations of two sharers, CleanUnique races, recalls, non-
-coherent requests and atomics against owners and sharers, and read and
-writeback retries with credit grants. ``msg_lines`` shares two trackers between
-two lines for the retry and credit rules, the writeback reserve included, with
-forwards (ReadShared of an owned line) crossing writebacks and Evicts.
-``msg_lines_unique`` adds forward-unique and the invalidation of sharers, with
-every answer of the owner (data, FwdDone, NoCopy when its Evict crossed the
-forward, and the dirty data of a writeback that crossed it), while the other
-line takes the second tracker or is retried. ``msg_lines_atomic`` adds recalls
-by ReadNoSnp and by head atomics, the line installed in the atomic line cache,
-atomics that hit it, and its flush by a non-atomic request. The progress check
-of the two-line runs is the weaker one (the system can always become idle, with
-new requests allowed), because the drain flag doubles the states.
+writebacks, invalidations of two sharers, CleanUnique races, recalls,
+non-coherent requests and atomics against owners and sharers. ``msg_credit``
+checks read and writeback retries, credit grants and the writeback reserve
+while forwards, invalidations and atomics with their recalls hold the trackers.
+
+``msg_lines`` shares two trackers between two lines for the retry and credit
+rules, with forwards (ReadShared of an owned line) crossing writebacks and
+Evicts. ``msg_lines_unique`` adds forward-unique and the invalidation of
+sharers, with every answer of the owner (data, FwdDone, NoCopy when its Evict
+crossed the forward, and the dirty data of a writeback that crossed it), while
+the other line waits for the second tracker. ``msg_lines_atomic`` adds recalls
+by head atomics, the line installed in the atomic line cache, atomics that hit
+it, and its flush by a non-atomic request. ``msg_lines_clean`` adds CleanUnique
+upgrades that invalidate the other sharer, and CleanUnique served as ReadUnique
+once a silent drop or an invalidation took the copy. ``msg_lines_write`` adds
+WriteNoSnp, with its invalidations and its recall of an owner whose writeback
+crossed it. The progress check of the two-line runs is the weaker one (the
+system can always become idle, with new requests allowed), because the drain
+flag doubles the states.
+
 ``msg_resend`` sends every snoop up to twice, with every answer free to arrive
-late, for the attempt and owner ID rules. The ``_table`` runs repeat two runs
-with the CompAck wait moved into the line-blocking table.
+late, for the attempt and owner ID rules, and ``msg_lines_resend`` does the
+same with the other line taking the second tracker.
+
+``msg_agents_table`` repeats ``msg_agents`` with one line block. In
+``msg_lines_table`` one line block serves two lines, so the table is full
+whenever the line block waits, and a tracker that retires into the line block
+can be held for an owed credit at once.
 
 What the message model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - Beats, byte masks, poison and the line buffers. Partial writes are merged
   whole.
-- Timeouts as time, the third resend and quarantine. A resend may happen at
-  any moment while an agent is pending, at most once per job, and every snoop
-  is answered in the end.
+- Timeouts as time and the third resend. A resend may happen at any moment
+  while an agent is pending, at most once per job, and every snoop is
+  answered in the end.
+- Quarantine and the tracker watchdog. The model has neither, so the release
+  of every CompAck wait on a quarantined agent, in trackers and line blocks,
+  and the recovery of an overdue CompAck wait are not checked.
 - The AXI port. Memory is read and written at once, so per-line memory
   ordering is assumed.
 - The atomic line cache op queue. Atomics on a cached line take a tracker and
@@ -227,17 +268,22 @@ What the message model leaves out
   check only asks that completion stays reachable. That every owed requester
   is granted before any is granted twice is a property of the arbiter and is
   left to its tests.
-- A full line-blocking table. The model has one entry per line, and a tracker
-  may also keep its CompAck wait, as it would with the table full.
+- More than one line block. ``msg_agents_table`` never fills its one line
+  block, and ``msg_lines_table`` fills it whenever it waits.
+- The tracker held for a credit in the runs without Retry. A request waits at
+  ingress instead, so these runs never see a held tracker delay other
+  requests. The runs with Retry leave out CleanUnique, ReadNoSnp and
+  WriteNoSnp at three agents, and meet them only in ``msg_resend``.
 - Credit misuse by an agent, request parity errors and CompAck or write data
   from a faulty agent.
 - Requests issued while the requester holds the line, for ReadUnique from S
   and for the non-coherent requests and atomics. The table rows for them are
   reached in ``msg_agents`` only through a copy the requester lost meanwhile.
-- In ``msg_agents`` and ``msg_resend`` a second line. At two lines
-  CleanUnique, WriteNoSnp, silent drops, resends and the drain flag, and in
-  each two-line run the opcodes of the others, so forward-unique and atomics
-  meet only on one line. In ``msg_resend`` a third agent.
+- In the one-line runs a second line. At two lines ReadNoSnp and the drain
+  flag, and in each two-line run the opcodes of the others, so forward-unique,
+  CleanUnique, WriteNoSnp and atomics meet only on one line. Resends at two
+  lines only with ReadShared, ReadUnique, WriteBack and Evict. In the resend
+  runs a third agent.
 
 Two table rows are never reached with agents that follow the rules:
 ReadShared finding the line owned by its own requester, and CleanUnique
@@ -332,6 +378,9 @@ What the pipeline model leaves out
   write-back is the same row write as a tracker hit, and with the scrubber the
   smaller run did not finish in 400 seconds.
 - SECDED errors, the broadcast-set table and the quarantine mask.
+- Line blocks. A line block keeps its tracker's way busy after the tracker
+  has retired, which the model shows only as an active tracker that retires
+  later.
 - Entry states and presence vectors. A row holds only tags, and every tracker
   hit counts as a change.
 - More than one bank. All sets share one bank, which is the harder case for
@@ -401,15 +450,17 @@ Directory pipeline:
 15. A victim entry held for the oldest full-buffer replay and not used by that
     lookup at D3 goes to the next full-buffer replay, or becomes free.
 
-Line blocking, once the CompAck wait leaves the tracker:
+Line blocks, once the CompAck wait leaves the tracker:
 
-16. A ReadShared, ReadUnique or CleanUnique does not look up while a blocking
-    entry waits for a CompAck from its own requester with its own tracker's
-    home ID. The lookup is what sends its data, Comp or forward, so the
-    requester never holds two grants under one home ID. The specification
-    settles this instead by giving every line block a home ID of its own.
-17. The blocking entry is cleared by the CompAck alone. A request that waits
-    behind it looks up when it clears, even if every tracker is free by then.
+16. A line block answers to a home ID of its own, which the data or Comp
+    carries in place of the tracker's. With the tracker's home ID, the same
+    agent can be sent a second data response under that ID while its first
+    CompAck is still on its way, and the CompAck then matches two waiters.
+17. A line block is cleared by the CompAck alone. A request that waits behind
+    it looks up when it clears, even if every tracker is free by then.
+18. Only data or a Comp that the home sends takes a line block. A request
+    served by a forward keeps its tracker until the CompAck, and so does a
+    request that finds every line block taken.
 
 Counterexamples
 ---------------
@@ -463,23 +514,24 @@ Each trace below is the shortest the checker found. The variant names are the
   ID.
 
 ``unblocked_compack_table`` (the line is released with the tracker)
-  This runs the line-blocking table with the block left out. A1 and A2 send
+  This runs line blocks that do not hold their line. A1 and A2 send
   ReadShared X. A1's request takes T0, finds X in I and sends A1 the data in
-  E. T0 now waits only for the CompAck, so it retires. A2's request, next on
-  X, looks up at once, finds X owned by A1 and forwards to it, and the forward
-  reaches A1 while A1's data is still on its way. Agent protocol rules this
-  out by holding the tracker until the CompAck, so the table must hold the
-  line in its place.
+  E with a line block's home ID. T0 now waits only for the CompAck, so it
+  retires. A2's request, next on X, looks up at once, finds X owned by A1 and
+  forwards to it, and the forward reaches A1 while A1's data is still on its
+  way. Without line blocks this is ruled out by holding the tracker until the
+  CompAck, so the line block must hold the line in its place.
 
-``unfixed_compack_id`` (a freed home ID serves its agent again at once)
-  A1 sends ReadShared Y, which takes T0 and gets the data in E. A1 sends its
-  CompAck, T0 retires into the blocking entry of Y, and A1 then sends
-  ReadShared X. That request takes T0 as well and gets its data with the same
-  home ID. A1's first CompAck now arrives and matches both the blocking entry
-  of Y and T0's wait for X's CompAck, and the home cannot tell which one it
-  answers. Taken as X's, it would free X early and leave Y blocked behind a
-  CompAck that A1 has already sent for X. With the table the home ID alone no
-  longer names the request, so decision 16 holds the second lookup back.
+``unfixed_compack_id`` (a line block answers to its tracker's home ID)
+  A1 sends ReadShared Y, which takes T0 and gets the data in E. The data
+  takes the only line block, which in this variant keeps T0's home ID. A1
+  sends its CompAck, T0 retires and the line block waits for the CompAck on
+  Y. A1 then sends ReadShared X, which takes T0 again and gets its data under
+  the same home ID, with no line block free. A1's first CompAck now arrives
+  and matches both the line block of Y and T0's wait for X's CompAck, and the
+  home cannot tell which one it answers. Taken as X's, it would free X early
+  and leave Y blocked behind a CompAck that A1 has already sent. A line
+  block's own home ID (decision 16) removes the ambiguity.
 
 ``unfixed_victim_carry`` (DR-03, no victim tag in the bypassed row)
   T1 holds V in set 1 and retires just after T2's lookup for A in set 1
@@ -512,40 +564,66 @@ Each trace below is the shortest the checker found. The variant names are the
 Results
 -------
 
-``make model`` runs every checker on three threads under a limit of five
-minutes. The times below were measured on the 8-core build machine while other
-jobs kept its load average between 40 and 70, so a checker got well under one
-core per thread. The time of a run is the checker alone, and generating and
-compiling each checker took another 5 to 15 minutes at that load. Runs that
-passed the limit were repeated without it on two or three threads, to learn
-whether the protocol holds at that size. Those runs found no error, but their
-times do not meet the limit, so ``make model`` fails.
+``make model`` runs every checker on three threads under a limit of one hour,
+and ``make model-variants`` runs each variant on one thread, so that the search
+and its trace repeat. The figures below come from one run of each on the final
+model files, on the 8-core build machine while other jobs kept its load
+average between 8 and 17, so a checker thread got less than a core. The time
+of a run is the checker alone. Generating and compiling each checker took
+another 6 to 20 seconds, and the whole ``make model`` took 11 minutes.
 
-===================== ========== ========== ===================================
-Run                   States     Time (s)   Result
-===================== ========== ========== ===================================
-``msg_agents``        not done   past 300   no verdict, not repeated without
-                                            the limit
-``msg_lines``         not done   past 300   no verdict, not repeated without
-                                            the limit
-``msg_lines_unique``  4,107,337  2,788      no error without the limit
-``msg_lines_atomic``  6,524,301  3,390      no error without the limit
-``msg_resend``        223,543    95         no error, within the limit
-``msg_agents_table``  4,235,613  2,136      no error without the limit
-``msg_lines_table``   7,861,920  2,438      no error without the limit
-``dirpipe_trackers``  2,281,741  138        no error within the limit on the
-                                            first of two ``make model`` runs,
-                                            past it on the second
-``dirpipe_ways``      not done   past 300   no verdict on either run
-===================== ========== ========== ===================================
+===================== ========== ======== ====================================
+Run                   States     Time (s) Result
+===================== ========== ======== ====================================
+``msg_agents``        709,550    31       no error, listed covers unhit
+``msg_credit``        638,757    25       no error, listed covers unhit
+``msg_lines``         600,545    35       no error, listed covers unhit
+``msg_lines_unique``  781,326    61       no error, listed covers unhit
+``msg_lines_atomic``  625,033    43       no error, listed covers unhit
+``msg_lines_clean``   1,476,074  74       no error, listed covers unhit
+``msg_lines_write``   729,303    39       no error, listed covers unhit
+``msg_resend``        223,543    9        no error, listed covers unhit
+``msg_lines_resend``  300,535    12       no error, listed covers unhit
+``msg_agents_table``  771,630    39       no error, listed covers unhit
+``msg_lines_table``   1,231,247  61       no error, listed covers unhit
+``dirpipe_trackers``  1,444,309  7        no error, listed covers unhit
+``dirpipe_ways``      5,607,414  24       no error, listed covers unhit
+===================== ========== ======== ====================================
 
-Every run that finished reported exactly its listed covers as unhit. Before
-the checkers were limited to three threads they used all eight cores, and on a
-lighter load ``msg_agents`` took 74 seconds for 3,515,488 states and
-``msg_lines`` 121 seconds for 3,067,314. The runs are therefore sized for a
-quiet machine, and go past the limit at the load measured here. Every variant
-of `Counterexamples`_ fails as described under ``make model-variants``, which
-runs the checkers on one thread so that the traces repeat.
+Each run reported exactly the covers listed for it in ``model/model.mk`` as
+unhit. For comparison, the one-line model with every opcode and Retry had
+3,515,488 states, which took 108 seconds at a load average of about 8. The
+earlier runs with Retry at two lines, and with line blocks at one line, had
+4.1 to 7.9 million states each and took 36 to 57 minutes at a load average
+between 40 and 70. The pipeline runs lost about a third of their states when
+the lookup fields that D4 no longer reads were undefined.
+
+Every variant failed with the message recorded for it in ``model/model.mk``.
+The checker stops at the first error, so the states are those searched
+before the counterexample was found.
+
+============================ ======================= ======= ======== ==========================
+Variant                      Configuration           States  Time (s) Fails with
+============================ ======================= ======= ======== ==========================
+``unfixed_writeback_snoop``  full model, one line    21,504  1        stale data
+``unfixed_forward_ack``      full model, one line    102,781 6        stale data
+``unfixed_nocopy_wait``      ``msg_resend``          4,297   0        second response in flight
+``unfixed_forward_repeat``   ``msg_resend``          3,044   0        second response in flight
+``unfixed_owner_hold``       ``msg_resend``          20,535  1        snoop overtook the data
+``unblocked_compack_table``  full model, line block  1,199   0        snoop overtook the data
+``unfixed_compack_id``       ``msg_lines_table``     546     1        CompAck matches more than
+                                                                      one waiter
+``unfixed_victim_carry``     ``dirpipe_trackers``    56,789  1        lookup missed its line in
+                                                                      the victim buffer
+``partial_victim_carry``     see below               309,424 4        lookup missed its line in
+                                                                      the victim buffer
+``unfixed_full_replay``      ``dirpipe_trackers``    508,162 6        deadlock
+``unfixed_replay_wake``      ``dirpipe_trackers``    15,144  0        deadlock
+============================ ======================= ======= ======== ==========================
+
+The full model is the one-line model with every opcode and Retry, as the model
+file sets it. ``partial_victim_carry`` runs ``dirpipe_trackers`` with three
+lines per set.
 
 Directed tests from the models
 ------------------------------
@@ -608,13 +686,14 @@ resent set a short snoop timeout.
      - A1 sends ReadShared X, and the testbench holds A1's CompAck. A2 then
        sends ReadShared X and A0 sends ReadShared Y.
      - The forward of X reaches A1 only after A1's CompAck has been taken.
-       With the line-blocking table A1's tracker may serve Y meanwhile.
+       With a line block free, A1's tracker may serve Y meanwhile.
    * - test_model_compack_id_reuse
      - With every tracker but one busy on other lines, A1 sends ReadShared Y
        and the testbench holds A1's CompAck. A1 then sends ReadShared X, which
        gets the same tracker.
-     - X's data or forward leaves only after A1's CompAck for Y has been
-       taken, and the CompAck for X then unblocks X alone.
+     - Y's data carries a line block's home ID, and X's data the tracker's
+       or another line block's. X is served without waiting for Y's CompAck,
+       and each CompAck frees its own line alone, in either order.
    * - test_model_victim_behind_eviction
      - Fill X's directory set, then send a request for a line of the set that
        evicts V while a request for V follows one, two, three and four cycles
