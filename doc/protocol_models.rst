@@ -456,8 +456,9 @@ Line blocks, once the CompAck wait leaves the tracker:
     carries in place of the tracker's. With the tracker's home ID, the same
     agent can be sent a second data response under that ID while its first
     CompAck is still on its way, and the CompAck then matches two waiters.
-17. A line block is cleared by the CompAck alone. A request that waits behind
-    it looks up when it clears, even if every tracker is free by then.
+17. A waiting line block is cleared by its CompAck, never by a tracker that
+    retires. A request that waits behind it looks up when it clears, even if
+    every tracker is free by then.
 18. Only data or a Comp that the home sends takes a line block. A request
     served by a forward keeps its tracker until the CompAck, and so does a
     request that finds every line block taken.
