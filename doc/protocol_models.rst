@@ -169,8 +169,12 @@ tracker is held for a grant meanwhile. The runs with Retry check the retry
 protocol with fewer opcodes or fewer requests in flight.
 
 Agents, lines, trackers and line blocks are scalarsets, so the checker folds
-states that differ only by a renaming of them. Fields that no later step reads
-are undefined, so that they never tell two states apart.
+states that differ only by a renaming of them. We keep rumur's default,
+heuristic symmetry reduction. The exhaustive one folds more states but is
+much slower per state. On the full one-line model it had searched 1.23
+million states in 290 seconds and was stopped there, where the default
+finished all 3.5 million in 108. Fields that no later step reads are
+undefined, so that they never tell two states apart.
 
 ===================== ====== ===== ========= ======== ===== ======================
 Run                   Agents Lines Trackers  Attempts Retry Requests
@@ -592,12 +596,15 @@ Run                   States     Time (s) Result
 ===================== ========== ======== ====================================
 
 Each run reported exactly the covers listed for it in ``model/model.mk`` as
-unhit. For comparison, the one-line model with every opcode and Retry had
-3,515,488 states, which took 108 seconds at a load average of about 8. The
-earlier runs with Retry at two lines, and with line blocks at one line, had
-4.1 to 7.9 million states each and took 36 to 57 minutes at a load average
-between 40 and 70. The pipeline runs lost about a third of their states when
-the lookup fields that D4 no longer reads were undefined.
+unhit. Outside ``make model``, the full one-line model with every opcode and
+Retry was also checked once on the final model file, at a load average between
+7 and 15, and found no error. It had 3,515,488 states and took 84 seconds, and
+with one line block it had 3,922,534 states and took 108 seconds. These two
+stay out of ``make model``, because the earlier runs of that size (4.1 to 7.9
+million states, with Retry at two lines or with line blocks at one line) took
+36 to 57 minutes each at a load average between 40 and 70. The pipeline runs
+lost about a third of their states when the lookup fields that D4 no longer
+reads were undefined.
 
 Every variant failed with the message recorded for it in ``model/model.mk``.
 The checker stops at the first error, so the states are those searched
