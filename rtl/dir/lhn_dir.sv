@@ -94,7 +94,6 @@ module lhn_dir
   carry_list_t           carry_d3;
   way_vec_t              ram_bad_d3;
   row_source_e           source_d3;
-  logic                  ahead_d3;
   way_vec_t              busy_d3;
   logic                  superseded_d3;
   dir_row_t              row_d3;
@@ -370,6 +369,14 @@ module lhn_dir
     end
   end
 
+  // A lookup one place behind its set's last lookup takes that lookup's new row,
+  // pLRU, victims and touched way as they enter D4, so D3 works on flops alone
+  // and no late bypass select sits in front of the tag compare.
+  dir_row_t    row_next_d3;
+  carry_list_t carry_next_d3;
+  way_vec_t    touched_next_d3;
+  logic        write_next_d3;
+
   always_ff @(posedge clk) begin
     if (valid_d2) begin
       work_d3 <= work_d2;
@@ -379,15 +386,17 @@ module lhn_dir
       in_victim_index_d3 <= in_victim_index_d2;
       ram_bad_d3 <= from_ram_d2 ? ecc_row_d2.bad : '0;
       unique case (source_d2)
+        ROW_FROM_AHEAD1: carry_d3 <= carry_next_d3;
         ROW_FROM_AHEAD2: carry_d3 <= carry_age(carry_d4);
         ROW_FROM_AHEAD3: carry_d3 <= carry_age(carry_d2);
         default:         carry_d3 <= '0;
       endcase
-      ahead_d3  <= ahead_d2[0];
-      busy_d3   <= busy_d2 | (ahead_d2[1] ? touched_d4 : '0);
+      busy_d3 <= busy_d2 | (ahead_d2[1] ? touched_d4 : '0) |
+          (ahead_d2[0] ? touched_next_d3 : '0);
       fixed_d3  <= from_ram_d2 && ecc_fixed_d2;
       report_d3 <= from_ram_d2 ? ecc_report_d2 : '0;
       unique case (source_d2)
+        ROW_FROM_AHEAD1: row_d3 <= row_next_d3;
         ROW_FROM_AHEAD2: row_d3 <= row_d4;
         ROW_FROM_AHEAD3: row_d3 <= unpack_ahead_row(ram_row_d2);
         default:         row_d3 <= ecc_row_d2;
@@ -396,9 +405,7 @@ module lhn_dir
   end
 
   // D3 decision
-  dir_row_t    row_in_d3;
   way_vec_t    busy_in_d3;
-  carry_list_t carry_in_d3;
   victim_vec_t victim_mine_d3;
   victim_vec_t victim_taken_d4;
   victim_vec_t victim_free_d3;
@@ -415,9 +422,7 @@ module lhn_dir
   evt_t        evt_d3;
   logic        global_bcast;
 
-  assign row_in_d3   = (source_d3 == ROW_FROM_AHEAD1) ? row_d4 : row_d3;
-  assign busy_in_d3  = busy_d3 | (ahead_d3 ? touched_d4 : '0);
-  assign carry_in_d3 = (source_d3 == ROW_FROM_AHEAD1) ? carry_d4 : carry_d3;
+  assign busy_in_d3  = busy_d3;
 
   // Victim entries this lookup may take: the free ones while no full-buffer
   // replay waits, and the one held for it. The entry taken by the lookup in D4
@@ -433,10 +438,10 @@ module lhn_dir
 
   lhn_dir_decide u_decide (
       .lookup         (lookup_d3),
-      .row            (row_in_d3),
+      .row            (row_d3),
       .busy           (busy_in_d3),
       .quarantine     (ras_dir_quarantine),
-      .carry          (carry_in_d3),
+      .carry          (carry_d3),
       .in_victim      (in_victim_d3),
       .in_victim_index(in_victim_index_d3),
       .victim_free    (victim_free_d3),
@@ -457,9 +462,9 @@ module lhn_dir
   dir_row_t row_clear_d3;
 
   always_comb begin
-    row_clear_d3 = row_in_d3;
+    row_clear_d3 = row_d3;
     for (int way = 0; way < WAYS; way++) begin
-      if (row_in_d3.bad[way] || rewrite_mask[way]) begin
+      if (row_d3.bad[way] || rewrite_mask[way]) begin
         row_clear_d3.ways[way] = '0;
         row_clear_d3.bad[way]  = 1'b0;
       end
@@ -524,6 +529,25 @@ module lhn_dir
 
   // A row taken from a lookup ahead must be written, because that lookup left
   // its write to this one.
+  always_comb begin
+    if (work_d3 == WORK_CLEAR) begin
+      row_next_d3     = row_clear_d3;
+      touched_next_d3 = '0;
+      carry_next_d3   = carry_age(carry_d3);
+      write_next_d3   = 1'b1;
+    end else if (work_d3 == WORK_SCRUB) begin
+      row_next_d3     = row_d3;
+      touched_next_d3 = '0;
+      carry_next_d3   = carry_age(carry_d3);
+      write_next_d3   = (source_d3 != ROW_FROM_RAM) || fixed_d3;
+    end else begin
+      row_next_d3     = row_new_d3;
+      touched_next_d3 = touched_d3;
+      carry_next_d3   = carry_age(carry_new_d3);
+      write_next_d3   = (source_d3 != ROW_FROM_RAM) || fixed_d3 || (|touched_d3);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_d3) begin
       work_d4        <= work_d3;
@@ -533,22 +557,10 @@ module lhn_dir
       evict_index_d4 <= evict_index_d3;
       evict_entry_d4 <= evict_entry_d3;
       disabled_d4    <= (work_d3 != WORK_CLEAR) ? disabled_d3 : '0;
-      if (work_d3 == WORK_CLEAR) begin
-        row_d4     <= row_clear_d3;
-        touched_d4 <= '0;
-        carry_d4   <= carry_age(carry_in_d3);
-        write_d4   <= 1'b1;
-      end else if (work_d3 == WORK_SCRUB) begin
-        row_d4     <= row_in_d3;
-        touched_d4 <= '0;
-        carry_d4   <= carry_age(carry_in_d3);
-        write_d4   <= (source_d3 != ROW_FROM_RAM) || fixed_d3;
-      end else begin
-        row_d4     <= row_new_d3;
-        touched_d4 <= touched_d3;
-        carry_d4   <= carry_age(carry_new_d3);
-        write_d4   <= (source_d3 != ROW_FROM_RAM) || fixed_d3 || (|touched_d3);
-      end
+      row_d4         <= row_next_d3;
+      touched_d4     <= touched_next_d3;
+      carry_d4       <= carry_next_d3;
+      write_d4       <= write_next_d3;
     end
   end
 
