@@ -39,5 +39,19 @@ bind lhn_alc lhn_alc_chk alc_chk (
     .cand_poison          (cand_poison),
     .install_trk          (install_trk),
     .trk_alc_line_poison  (trk_alc_line_poison),
-    .lb_alc_poison        (lb_alc_poison)
+    .lb_alc_poison        (lb_alc_poison),
+    .ing_alloc_valid      (ing_alloc_valid),
+    .ing_alloc_id         (ing_alloc_id),
+    .lb_alc_din_valid     (lb_alc_din_valid),
+    .lb_alc_din           (lb_alc_din),
+    .lb_alc_rbeat_valid   (lb_alc_rbeat_valid),
+    .lb_alc_rbeat         (lb_alc_rbeat),
+    .head_result_valid    (head_result_valid),
+    .head_result_trk      (head_result_trk),
+    .evict_request        (evict_request),
+    .evict_slot           (evict_slot),
+    .alc_haz_ready        (alc_haz_ready),
+    .slot_valid_q         (slot_valid_q),
+    .slot_flushing_q      (slot_flushing_q),
+    .flush_pending_q      (flush_pending_q)
 );

@@ -50,7 +50,25 @@ module lhn_alc_chk
     input logic                               cand_poison,
     input trk_t                               install_trk,
     input trk_vec_t                           trk_alc_line_poison,
-    input logic     [BEATS-1:0][TRACKERS-1:0] lb_alc_poison
+    input logic     [BEATS-1:0][TRACKERS-1:0] lb_alc_poison,
+
+    // allocation and the events that reach a tracker's operand word
+    input logic      ing_alloc_valid,
+    input trk_t      ing_alloc_id,
+    input logic      lb_alc_din_valid,
+    input din_t      lb_alc_din,
+    input logic      lb_alc_rbeat_valid,
+    input lb_rbeat_t lb_alc_rbeat,
+    input logic      head_result_valid,
+    input trk_t      head_result_trk,
+
+    // eviction handed to the writeback engine
+    input logic                   evict_request,
+    input alc_slot_t              evict_slot,
+    input logic                   alc_haz_ready,
+    input logic [ALC_LINES-1:0]   slot_valid_q,
+    input logic [ALC_LINES-1:0]   slot_flushing_q,
+    input logic [ALC_LINES-1:0]   flush_pending_q
 );
 
   localparam logic [$clog2(ROWS)-1:0] SCRATCH_ROW = $clog2(ROWS)'(ALC_LINES);
@@ -218,6 +236,39 @@ module lhn_alc_chk
       !(valid_1_q && op_1_q.op == AMO_FADD && op_1_q.tag == alc_alu_op.tag) &&
       !(valid_2_q && op_2_q.op == AMO_FADD && op_2_q.tag == alc_alu_op.tag))
   else $error("alc: operation on a word whose FP add is still in the ALU");
+
+  // The operand words clear one cycle after the allocation, so nothing may reach a
+  // tracker's word in that cycle.
+  logic alloc_q;
+  trk_t alloc_trk_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q <= 1'b0;
+    end else begin
+      alloc_q <= ing_alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_trk_q <= ing_alloc_id;
+  end
+
+  no_beat_after_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_q |->
+      !(lb_alc_din_valid && lb_alc_din.owner == OWNER_W'(alloc_trk_q)) &&
+      !(lb_alc_rbeat_valid && lb_alc_rbeat.owner == OWNER_W'(alloc_trk_q)) &&
+      !(head_result_valid && head_result_trk == alloc_trk_q))
+  else $error("alc: beat or result for tracker %0d in the cycle after its allocation",
+              alloc_trk_q);
+
+  // An eviction takes an open slot with nothing queued, while the hazard unit is held
+  evict_of_idle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    evict_request |-> slot_valid_q[evict_slot] && !slot_flushing_q[evict_slot] &&
+      !flush_pending_q[evict_slot] && row_count_q[evict_slot] == '0 && !alc_haz_ready)
+  else $error("alc: eviction of slot %0d, which is not idle", evict_slot);
 
   // verilator lint_on SYNCASYNCNET
 

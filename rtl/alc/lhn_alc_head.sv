@@ -124,15 +124,38 @@ module lhn_alc_head
       lb_alc_rbeat.beat == rbeat_index[LANE_W];
   assign rbeat_word = lb_alc_rbeat.data[rbeat_index[LANE_W-1:0]*64+:64];
 
-  // A beat landing in an allocation cycle belongs to the previous owner. Once the
-  // operation is done the word holds its result, and no beat can follow it.
+  // Registered allocation
+  // The allocation decision settles late in the ingress cycle, so the words are
+  // cleared one cycle after it. A tracker sees no beat and no result in that cycle,
+  // because its memory read and snoops leave only after its directory lookup.
+  logic                   alloc_valid_q;
+  trk_t                   alloc_trk_q;
+  logic [LINE_WORD_W-1:0] alloc_word_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_valid_q <= 1'b0;
+    end else begin
+      alloc_valid_q <= ing_alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing_alloc_valid) begin
+      alloc_trk_q  <= ing_alloc_id;
+      alloc_word_q <= ing_alloc_word;
+    end
+  end
+
+  // A beat landing before the registered allocation belongs to the previous owner.
+  // Once the operation is done the word holds its result, and no beat can follow it.
   for (genvar trk = 0; trk < TRACKERS; trk++) begin : gen_word
     logic alloc_here;
     logic din_here;
     logic rbeat_here;
     logic result_here;
 
-    assign alloc_here  = ing_alloc_valid && ing_alloc_id == trk_t'(trk);
+    assign alloc_here  = alloc_valid_q && alloc_trk_q == trk_t'(trk);
     assign din_here    = din_hit && din_trk == trk_t'(trk);
     assign rbeat_here  = rbeat_hit && rbeat_trk == trk_t'(trk);
     assign result_here = result_valid && result_trk == trk_t'(trk);
@@ -155,7 +178,7 @@ module lhn_alc_head
 
     always_ff @(posedge clk) begin
       if (alloc_here) begin
-        index_q[trk] <= ing_alloc_word;
+        index_q[trk] <= alloc_word_q;
       end else if (result_here) begin
         word_q[trk] <= result_word;
       end else if (din_here || rbeat_here) begin
@@ -278,22 +301,23 @@ module lhn_alc_head
 
   assign read_now = rd_done_valid && rd_done_owner == OWNER_W'(cand_trk);
 
-  // Readiness is found for every tracker and picked with the one-hot candidate, so
-  // the fire decision does not wait for a 64-way mux behind the candidate index.
-  trk_vec_t trk_ready;
+  // The candidate's tracker flags are picked with its one-hot copy while the done
+  // events are compared with its index, so a done event passes a single compare on
+  // its way to the fire decision.
+  logic snoop_now;
+  logic cand_gather;
+  logic cand_snoop_wait;
+  logic cand_read_wait;
+  logic cand_read_last;
 
-  for (genvar trk = 0; trk < TRACKERS; trk++) begin : gen_ready
-    logic snoop_here;
-    logic read_here;
+  assign snoop_now       = snp_done_valid && snp_done_owner == OWNER_W'(cand_trk);
+  assign cand_gather     = |(cand_onehot_q & trk_alc_gather);
+  assign cand_snoop_wait = |(cand_onehot_q & trk_alc_snoop_wait);
+  assign cand_read_wait  = |(cand_onehot_q & trk_alc_read_wait);
+  assign cand_read_last  = |(cand_onehot_q & trk_alc_read_last);
 
-    assign snoop_here = snp_done_valid && snp_done_owner == OWNER_W'(trk);
-    assign read_here  = rd_done_valid && rd_done_owner == OWNER_W'(trk);
-    assign trk_ready[trk] = trk_alc_gather[trk] &&
-        (!trk_alc_snoop_wait[trk] || snoop_here) &&
-        (!trk_alc_read_wait[trk] || (trk_alc_read_last[trk] && read_here));
-  end
-
-  assign cand_ready = cand_valid && |(cand_onehot_q & trk_ready);
+  assign cand_ready = cand_valid && cand_gather && (!cand_snoop_wait || snoop_now) &&
+      (!cand_read_wait || (cand_read_last && read_now));
 
   // The line buffer takes a read error with the read's done event, in the cycle the
   // operation may fire, so the error is added here. It poisons the operand's beat

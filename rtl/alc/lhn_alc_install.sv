@@ -77,15 +77,16 @@ module lhn_alc_install
   localparam logic [ROW_W-1:0] SCRATCH_ROW = ROW_W'(ALC_LINES);
   localparam int BEAT_WORDS = LINE_WORDS / BEATS;
 
-  typedef enum logic [2:0] {
-    INSTALL_IDLE   = 3'd0,
-    INSTALL_READ   = 3'd1,
-    INSTALL_WAIT   = 3'd2,
-    INSTALL_PLACE  = 3'd3,
-    INSTALL_EVICT  = 3'd4,
-    INSTALL_WRITE  = 3'd5,
-    INSTALL_DONE   = 3'd6,
-    INSTALL_RESULT = 3'd7
+  typedef enum logic [3:0] {
+    INSTALL_IDLE   = 4'd0,
+    INSTALL_READ   = 4'd1,
+    INSTALL_WAIT   = 4'd2,
+    INSTALL_PLACE  = 4'd3,
+    INSTALL_CLAIM  = 4'd4,
+    INSTALL_EVICT  = 4'd5,
+    INSTALL_WRITE  = 4'd6,
+    INSTALL_DONE   = 4'd7,
+    INSTALL_RESULT = 4'd8
   } install_state_e;
 
   install_state_e                      install_state_q;
@@ -164,6 +165,20 @@ module lhn_alc_install
   assign place_free = !install_poisoned && free_found;
   assign place_evict = !install_poisoned && !free_found && victim_found && engine_idle;
 
+  // Eviction claim
+  // The victim chosen in PLACE is registered and handed to the writeback engine in
+  // CLAIM, so the hazard unit's busy slots and the pLRU pick stay off the engine's
+  // job registers. The hazard unit is held in both cycles. A request allocated in
+  // PLACE is not counted busy, and it finds the line evicting when it checks after
+  // CLAIM, as in the allocation cycle of a single-cycle claim. If the engine took
+  // another job in PLACE, or the slot is no longer idle, the install places again.
+  alc_slot_t claim_slot;
+  logic      claim_ok;
+
+  assign claim_slot = alc_slot_t'(install_row_q);
+  assign claim_ok = engine_idle && slot_valid[claim_slot] && !slot_flushing[claim_slot] &&
+      !flush_pending[claim_slot] && row_count[install_row_q] == '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       install_state_q <= INSTALL_IDLE;
@@ -181,9 +196,10 @@ module lhn_alc_install
           if (place_free || place_scratch) begin
             install_state_q <= INSTALL_WRITE;
           end else if (place_evict) begin
-            install_state_q <= INSTALL_EVICT;
+            install_state_q <= INSTALL_CLAIM;
           end
         end
+        INSTALL_CLAIM: install_state_q <= claim_ok ? INSTALL_EVICT : INSTALL_PLACE;
         INSTALL_EVICT: if (engine_read_done) install_state_q <= INSTALL_WRITE;
         INSTALL_WRITE: if ((install_left_q & ~line_wr_done) == '0) install_state_q <= INSTALL_DONE;
         INSTALL_DONE: install_state_q <= INSTALL_IDLE;
@@ -266,11 +282,11 @@ module lhn_alc_install
   end
 
   // Eviction of the victim slot by the writeback engine
-  assign evict_request   = install_state_q == INSTALL_PLACE && place_evict && !place_free;
-  assign evict_slot      = victim_index;
+  assign evict_request   = install_state_q == INSTALL_CLAIM && claim_ok;
+  assign evict_slot      = claim_slot;
 
   // Installed line
-  assign install_placing = install_state_q == INSTALL_PLACE;
+  assign install_placing = install_state_q == INSTALL_PLACE || install_state_q == INSTALL_CLAIM;
   assign install_trk     = install_q.trk;
   assign install_line    = install_q.line;
   assign install_row     = install_row_q;
