@@ -122,7 +122,6 @@ module lhn_dir
   row_addr_t             init_row_q;
   logic                  init_last;
   logic      [BANKS-1:0] init_bank_q;
-  logic       [WAYS:0] init_way_q;
 
   // D4 write slot
   bank_t                 bank_d4;
@@ -253,16 +252,17 @@ module lhn_dir
   end
 
   // RAM banks
-  dir_row_t     encode_row;
-  dir_ram_row_t ram_wdata;
-  dir_ram_row_t ram_rdata  [BANKS];
+  // Every bank encodes the D4 row on its own, so no encoder output drives the
+  // write pins of all four banks.
+  dir_ram_row_t ram_rdata[BANKS];
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
-    logic      write_here;
-    logic      read_here;
-    logic      ram_en;
-    logic      ram_we;
-    row_addr_t ram_addr;
+    logic         write_here;
+    logic         read_here;
+    logic         ram_en;
+    logic         ram_we;
+    row_addr_t    ram_addr;
+    dir_ram_row_t ram_wdata;
 
     assign write_here = write_now_d4 && (bank_d4 == bank_t'(bank));
     assign read_here  = read_d0 && (lookup_bank_d0 == bank_t'(bank));
@@ -291,6 +291,29 @@ module lhn_dir
         .wdata(ram_wdata),
         .rdata(ram_rdata[bank])
     );
+
+    for (genvar way = 0; way < WAYS; way++) begin : gen_encode
+      logic [ENTRY_CHECK_W-1:0] check;
+
+      lhn_secded_enc #(
+          .DATA_W(ENTRY_W)
+      ) u_enc (
+          .data (row_d4.ways[way]),
+          .check(check)
+      );
+
+      assign ram_wdata.ways[way].entry = row_d4.ways[way];
+      assign ram_wdata.ways[way].check = row_d4.bad[way] ? (check ^ CHECK_POISON) : check;
+    end
+
+    lhn_secded_enc #(
+        .DATA_W(PLRU_W)
+    ) u_plru_enc (
+        .data (row_d4.plru),
+        .check(ram_wdata.plru_check)
+    );
+
+    assign ram_wdata.plru = row_d4.plru;
   end
 
   // D1 victim-buffer check
@@ -557,43 +580,22 @@ module lhn_dir
       evict_index_d4 <= evict_index_d3;
       evict_entry_d4 <= evict_entry_d3;
       disabled_d4    <= (work_d3 != WORK_CLEAR) ? disabled_d3 : '0;
-      row_d4         <= row_next_d3;
       touched_d4     <= touched_next_d3;
       carry_d4       <= carry_next_d3;
       write_d4       <= write_next_d3;
     end
   end
 
-  // D4 encode and write
-  for (genvar way = 0; way < WAYS; way++) begin : gen_init_way
-    assign encode_row.ways[way] = init_way_q[way] ? '0 : row_d4.ways[way];
-    assign encode_row.bad[way]  = !init_way_q[way] && row_d4.bad[way];
+  // The D4 row is cleared by reset and holds still during the init walk, which has
+  // every bank, so the walk writes the code of an empty row with no mask in front
+  // of the encoders.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_d4 <= '0;
+    end else if (valid_d3) begin
+      row_d4 <= row_next_d3;
+    end
   end
-
-  assign encode_row.plru = init_way_q[WAYS] ? '0 : row_d4.plru;
-
-  for (genvar way = 0; way < WAYS; way++) begin : gen_encode
-    logic [ENTRY_CHECK_W-1:0] check;
-
-    lhn_secded_enc #(
-        .DATA_W(ENTRY_W)
-    ) u_enc (
-        .data (encode_row.ways[way]),
-        .check(check)
-    );
-
-    assign ram_wdata.ways[way].entry = encode_row.ways[way];
-    assign ram_wdata.ways[way].check = encode_row.bad[way] ? (check ^ CHECK_POISON) : check;
-  end
-
-  lhn_secded_enc #(
-      .DATA_W(PLRU_W)
-  ) u_plru_enc (
-      .data (encode_row.plru),
-      .check(ram_wdata.plru_check)
-  );
-
-  assign ram_wdata.plru       = encode_row.plru;
 
   assign dir_trk_result_valid = valid_d4 && (work_d4 == WORK_LOOKUP);
   assign dir_trk_result       = result_d4;
@@ -721,23 +723,12 @@ module lhn_dir
   end
 
   // Each bank has its own copy of the flag for its RAM enables and its bank_free,
-  // because the flag itself reaches every D4 encoder and the fan-out would sit on
-  // the D0 read path.
+  // to keep its fan-out off the D0 read path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_bank_q <= '1;
     end else if (init_last) begin
       init_bank_q <= '0;
-    end
-  end
-
-  // The zeroing of the row written by the walk takes one copy per way and one for the
-  // pLRU field, so the flag does not fan out to every bit of the encoders.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_way_q <= '1;
-    end else if (init_last) begin
-      init_way_q <= '0;
     end
   end
 
