@@ -2,9 +2,9 @@
 // Every operation reads its old word through a forwarding network over the results of
 // the last three cycles, so dependent operations on one word need no wait for the
 // cache RAM. Integer operations and FP min and max finish in the acceptance cycle and
-// FP add takes two more stages. Both paths share the one result register. The FP
-// adders take the forwarded word straight, without the lane select of the one-stage
-// operations, because their first stage is the longest path from the cache.
+// FP add takes two more stages. Both paths share the one result register. The
+// integer unit, the FP64 adder and the FP64 min and max take the forwarded word
+// without a lane select, because they hold the longest paths from the cache RAM.
 
 module lhn_amo_alu
   import lhn_pkg::*;
@@ -109,40 +109,37 @@ module lhn_amo_alu
   // Operands
   logic [HALF_W-1:0] old_half_s0;
   logic [      63:0] old_lane_s0;
-  logic [      63:0] operand_lane_s0;
-  logic [      63:0] compare_lane_s0;
   logic              opcode_bad_s0;
   logic              error_s0;
   logic              is_fadd_s0;
 
   assign old_half_s0 = alc_alu_op.upper ? old_word_s0[63:HALF_W] : old_word_s0[HALF_W-1:0];
   assign old_lane_s0 = alc_alu_op.size64 ? old_word_s0 : {{HALF_W{1'b0}}, old_half_s0};
-  assign operand_lane_s0 = alc_alu_op.size64 ? alc_alu_op.operand :
-      {{HALF_W{1'b0}}, alc_alu_op.operand[HALF_W-1:0]};
-  assign compare_lane_s0 = alc_alu_op.size64 ? alc_alu_op.compare :
-      {{HALF_W{1'b0}}, alc_alu_op.compare[HALF_W-1:0]};
-
   assign opcode_bad_s0 = alc_alu_op.op > AMO_FMAX;
   assign error_s0 = old_poison_s0 || opcode_bad_s0;
   assign is_fadd_s0 = alc_alu_op.op == AMO_FADD;
 
   // One-stage operations
-  logic  [      63:0] int_value_s0;
+  // The integer unit and the FP64 min and max take the word as it comes from the
+  // forwarding, and only the FP32 min and max wait for the half select.
+  word_t              int_word_s0;
   logic               compare_hit_s0;
   logic  [      63:0] fp64_minmax_s0;
   logic  [HALF_W-1:0] fp32_minmax_s0;
   logic               select_max_s0;
-  logic  [      63:0] new_lane_s0;
+  logic               fp_minmax_s0;
+  logic  [      63:0] fp_lane_s0;
   word_t              new_word_s0;
   logic               write_s0;
 
   lhn_amo_int u_int (
       .op         (alc_alu_op.op),
       .size64     (alc_alu_op.size64),
-      .old_value  (old_lane_s0),
-      .operand    (operand_lane_s0),
-      .compare    (compare_lane_s0),
-      .new_value  (int_value_s0),
+      .upper      (alc_alu_op.upper),
+      .old_word   (old_word_s0),
+      .operand    (alc_alu_op.operand),
+      .compare    (alc_alu_op.compare),
+      .new_word   (int_word_s0),
       .compare_hit(compare_hit_s0)
   );
 
@@ -153,8 +150,8 @@ module lhn_amo_alu
       .FRAC_W(FP64_FRAC_W)
   ) u_fminmax64 (
       .select_max(select_max_s0),
-      .old_value (old_lane_s0),
-      .operand   (operand_lane_s0),
+      .old_value (old_word_s0),
+      .operand   (alc_alu_op.operand),
       .new_value (fp64_minmax_s0)
   );
 
@@ -163,20 +160,15 @@ module lhn_amo_alu
       .FRAC_W(FP32_FRAC_W)
   ) u_fminmax32 (
       .select_max(select_max_s0),
-      .old_value (old_lane_s0[HALF_W-1:0]),
-      .operand   (operand_lane_s0[HALF_W-1:0]),
+      .old_value (old_half_s0),
+      .operand   (alc_alu_op.operand[HALF_W-1:0]),
       .new_value (fp32_minmax_s0)
   );
 
-  always_comb begin
-    if ((alc_alu_op.op == AMO_FMIN) || (alc_alu_op.op == AMO_FMAX)) begin
-      new_lane_s0 = alc_alu_op.size64 ? fp64_minmax_s0 : {{HALF_W{1'b0}}, fp32_minmax_s0};
-    end else begin
-      new_lane_s0 = int_value_s0;
-    end
-  end
-
-  assign new_word_s0 = merge_lane(old_word_s0, new_lane_s0, alc_alu_op.size64, alc_alu_op.upper);
+  assign fp_minmax_s0 = (alc_alu_op.op == AMO_FMIN) || (alc_alu_op.op == AMO_FMAX);
+  assign fp_lane_s0 = alc_alu_op.size64 ? fp64_minmax_s0 : {{HALF_W{1'b0}}, fp32_minmax_s0};
+  assign new_word_s0 = fp_minmax_s0 ?
+      merge_lane(old_word_s0, fp_lane_s0, alc_alu_op.size64, alc_alu_op.upper) : int_word_s0;
   assign write_s0 = !error_s0 && ((alc_alu_op.op != AMO_CAS) || compare_hit_s0);
 
   // FP add pipeline

@@ -1,88 +1,144 @@
-// Integer atomic operations on one 32-bit or 64-bit lane
+// Integer atomic operations on the whole 64-bit word. The operand of a 32-bit
+// operation is placed in its lane beforehand, from flops, so the old word goes into
+// every operator without a lane select and each result already holds the old half
+// outside the lane.
 
 module lhn_amo_int
   import lhn_pkg::*;
 (
     input  amo_op_e        op,
     input  logic           size64,
-    input  logic    [63:0] old_value,
+    input  logic           upper,
+    input  word_t          old_word,
     input  logic    [63:0] operand,
     input  logic    [63:0] compare,
-    output logic    [63:0] new_value,
+    output word_t          new_word,
     output logic           compare_hit
 );
 
-  localparam int LANE_W = 64;
   localparam int HALF_W = 32;
 
-  logic              is_signed;
-  logic [  LANE_W:0] old_extended;
-  logic [  LANE_W:0] operand_extended;
-  logic [  LANE_W:0] difference;
-  logic              old_less;
-  logic [LANE_W-1:0] sum;
-  logic              sum_carry;
-  logic              difference_carry;
-  logic [LANE_W-1:0] smaller;
-  logic [LANE_W-1:0] larger;
-
-  // Min and max compare on a sign- or zero-extended lane, one bit wider than 64
-  assign is_signed = (op == AMO_SMIN) || (op == AMO_SMAX);
+  // Operand in its lane
+  logic [63:0] lane_mask;
+  logic [63:0] operand_placed;
 
   always_comb begin
     if (size64) begin
-      old_extended     = {is_signed && old_value[LANE_W-1], old_value};
-      operand_extended = {is_signed && operand[LANE_W-1], operand};
+      lane_mask      = '1;
+      operand_placed = operand;
+    end else if (upper) begin
+      lane_mask      = {{HALF_W{1'b1}}, {HALF_W{1'b0}}};
+      operand_placed = {operand[HALF_W-1:0], {HALF_W{1'b0}}};
     end else begin
-      old_extended     = {{(HALF_W + 1) {is_signed && old_value[HALF_W-1]}}, old_value[HALF_W-1:0]};
-      operand_extended = {{(HALF_W + 1) {is_signed && operand[HALF_W-1]}}, operand[HALF_W-1:0]};
+      lane_mask      = {{HALF_W{1'b0}}, {HALF_W{1'b1}}};
+      operand_placed = {{HALF_W{1'b0}}, operand[HALF_W-1:0]};
     end
   end
 
-  lhn_amo_add #(
-      .WIDTH(LANE_W + 1)
-  ) u_compare (
-      .a        (old_extended),
-      .b        (~operand_extended),
-      .carry_in (1'b1),
-      .sum      (difference),
-      .carry_out(difference_carry)
-  );
+  // Logic operations and swap
+  word_t and_word;
+  word_t or_word;
+  word_t xor_word;
+  word_t swap_word;
 
-  assign old_less = difference[LANE_W];
-  assign smaller  = old_less ? old_value : operand;
-  assign larger   = old_less ? operand : old_value;
+  assign and_word  = old_word & (operand_placed | ~lane_mask);
+  assign or_word   = old_word | operand_placed;
+  assign xor_word  = old_word ^ operand_placed;
+  assign swap_word = operand_placed | (old_word & ~lane_mask);
 
-  // Adder, the top half is dropped for 32 bits
+  // Add
+  // A bit is inserted between the halves: it passes the carry for 64 bits and stops
+  // it for 32, so a lower-lane sum leaves the upper half as it was.
+  logic [64:0] add_sum;
+  logic        add_carry;
+
   lhn_amo_add #(
-      .WIDTH(LANE_W)
+      .WIDTH(65)
   ) u_add (
-      .a        (old_value),
-      .b        (operand),
+      .a        ({old_word[63:HALF_W], 1'b0, old_word[HALF_W-1:0]}),
+      .b        ({operand_placed[63:HALF_W], size64, operand_placed[HALF_W-1:0]}),
       .carry_in (1'b0),
-      .sum      (sum),
-      .carry_out(sum_carry)
+      .sum      (add_sum),
+      .carry_out(add_carry)
   );
+
+  // Min and max
+  // Each lane is compared on its own, one bit wider for the sign, and the lane's
+  // result is picked afterwards.
+  logic        is_signed;
+  logic [64:0] full_difference;
+  logic [32:0] low_difference;
+  logic [32:0] high_difference;
+  logic        full_carry;
+  logic        low_carry;
+  logic        high_carry;
+  logic        old_less;
+  logic        keep_old;
+  word_t       minmax_word;
+
+  assign is_signed = (op == AMO_SMIN) || (op == AMO_SMAX);
+
+  lhn_amo_add #(
+      .WIDTH(65)
+  ) u_full_compare (
+      .a        ({is_signed && old_word[63], old_word}),
+      .b        (~{is_signed && operand[63], operand}),
+      .carry_in (1'b1),
+      .sum      (full_difference),
+      .carry_out(full_carry)
+  );
+
+  lhn_amo_add #(
+      .WIDTH(HALF_W + 1)
+  ) u_low_compare (
+      .a        ({is_signed && old_word[HALF_W-1], old_word[HALF_W-1:0]}),
+      .b        (~{is_signed && operand[HALF_W-1], operand[HALF_W-1:0]}),
+      .carry_in (1'b1),
+      .sum      (low_difference),
+      .carry_out(low_carry)
+  );
+
+  lhn_amo_add #(
+      .WIDTH(HALF_W + 1)
+  ) u_high_compare (
+      .a        ({is_signed && old_word[63], old_word[63:HALF_W]}),
+      .b        (~{is_signed && operand[HALF_W-1], operand[HALF_W-1:0]}),
+      .carry_in (1'b1),
+      .sum      (high_difference),
+      .carry_out(high_carry)
+  );
+
+  assign old_less = size64 ? full_difference[64] :
+      upper ? high_difference[HALF_W] : low_difference[HALF_W];
+  assign keep_old = ((op == AMO_SMIN) || (op == AMO_UMIN)) ? old_less : !old_less;
+  assign minmax_word = keep_old ? old_word : swap_word;
 
   // Compare-and-swap
-  assign compare_hit = size64 ? (old_value == compare) :
-      (old_value[HALF_W-1:0] == compare[HALF_W-1:0]);
+  logic low_equal;
+  logic high_equal;
+  logic upper_equal;
+
+  assign low_equal   = old_word[HALF_W-1:0] == compare[HALF_W-1:0];
+  assign high_equal  = old_word[63:HALF_W] == compare[63:HALF_W];
+  assign upper_equal = old_word[63:HALF_W] == compare[HALF_W-1:0];
+  assign compare_hit = size64 ? (low_equal && high_equal) : upper ? upper_equal : low_equal;
 
   always_comb begin
     unique case (op)
-      AMO_ADD: new_value = sum;
-      AMO_AND: new_value = old_value & operand;
-      AMO_OR: new_value = old_value | operand;
-      AMO_XOR: new_value = old_value ^ operand;
-      AMO_SMIN, AMO_UMIN: new_value = smaller;
-      AMO_SMAX, AMO_UMAX: new_value = larger;
-      default: new_value = operand;
+      AMO_ADD: new_word = {add_sum[64:HALF_W+1], add_sum[HALF_W-1:0]};
+      AMO_AND: new_word = and_word;
+      AMO_OR: new_word = or_word;
+      AMO_XOR: new_word = xor_word;
+      AMO_SMIN, AMO_UMIN, AMO_SMAX, AMO_UMAX: new_word = minmax_word;
+      default: new_word = swap_word;
     endcase
   end
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_carries;
-  assign unused_carries = ^{sum_carry, difference_carry, difference[LANE_W-1:0]};
+  assign unused_carries = ^{add_carry, add_sum[HALF_W], full_carry, full_difference[63:0],
+                            low_carry, low_difference[HALF_W-1:0], high_carry,
+                            high_difference[HALF_W-1:0]};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
