@@ -1,7 +1,7 @@
 // IEEE 754 adder for one format, round to nearest even, subnormals kept.
 // Stage 0 aligns each operand against the other's exponent at once, with two shifters
-// driven straight from the two exponent differences, and keeps the one that turns out
-// smaller. Stage 1 forms the sticky bit and adds or subtracts the significands. Stage 2
+// driven straight from the two exponent differences. Stage 1 keeps the one that turned
+// out smaller, forms the sticky bit and adds or subtracts the significands. Stage 2
 // normalizes and rounds on parallel paths: a cancellation path that shifts left by the
 // leading zero count, whose result is exact, and one rounding path for each of the
 // three shifts of at most one bit.
@@ -123,13 +123,28 @@ module lhn_amo_fadd #(
   // With equal exponents the operand taken as small can have the larger significand,
   // and its difference then is negative. We find that case here, beside the exponent
   // subtract, so that stage 1 can pick its result without waiting for a carry out.
-  logic swap_s0;
+  // The significand compare is a carry-tree subtract too, because synthesis builds a
+  // plain compare as a ripple chain.
+  logic [MANT_W-1:0] mant_difference_s0;
+  logic              old_mant_not_less_s0;
+  logic              swap_s0;
 
-  assign swap_s0 = (old_exp_s0 == operand_exp_s0) && (operand_mant_s0 > old_mant_s0);
+  lhn_amo_add #(
+      .WIDTH(MANT_W)
+  ) u_mant_compare (
+      .a        (old_mant_s0),
+      .b        (~operand_mant_s0),
+      .carry_in (1'b1),
+      .sum      (mant_difference_s0),
+      .carry_out(old_mant_not_less_s0)
+  );
+
+  assign swap_s0 = (old_exp_s0 == operand_exp_s0) && !old_mant_not_less_s0;
 
   // Align
   // Both operands are shifted, each by its own difference, so the shifters start as
-  // soon as the subtracts do and the order only picks between their outputs. A shifter
+  // soon as the subtracts do. Both shifted values are registered, and the order picks
+  // between them in stage 1, to keep its wide select off the shifters. A shifter
   // takes the low bits of its difference, lowest first because they settle first, and
   // is wide enough that no bit falls off its end. A difference past its range leaves
   // only the sticky bit, which stage 1 reduces from the whole shifted value.
@@ -137,16 +152,11 @@ module lhn_amo_fadd #(
   logic [ALIGN_FULL_W-1:0] operand_shifted_s0;
   logic                    old_far_s0;
   logic                    operand_far_s0;
-  logic [ALIGN_FULL_W-1:0] small_shifted_s0;
-  logic                    small_far_s0;
 
   assign old_shifted_s0 = align_right(old_mant_s0, operand_minus_old_s0[SHIFT_W-1:0]);
   assign operand_shifted_s0 = align_right(operand_mant_s0, old_minus_operand_s0[SHIFT_W-1:0]);
   assign old_far_s0 = operand_minus_old_s0[EXP_W-1:SHIFT_W] != '0;
   assign operand_far_s0 = old_minus_operand_s0[EXP_W-1:SHIFT_W] != '0;
-
-  assign small_shifted_s0 = old_big_s0 ? operand_shifted_s0 : old_shifted_s0;
-  assign small_far_s0 = old_big_s0 ? operand_far_s0 : old_far_s0;
 
   logic subtract_s0;
 
@@ -162,24 +172,37 @@ module lhn_amo_fadd #(
   logic [       EXP_W-1:0] big_exp_s1;
   logic [      MANT_W-1:0] big_mant_s1;
   logic                    subtract_s1;
-  logic [ALIGN_FULL_W-1:0] small_shifted_s1;
-  logic                    small_far_s1;
+  logic                    old_big_s1;
+  logic [ALIGN_FULL_W-1:0] old_shifted_s1;
+  logic [ALIGN_FULL_W-1:0] operand_shifted_s1;
+  logic                    old_far_s1;
+  logic                    operand_far_s1;
 
   always_ff @(posedge clk) begin
     if (load_s0) begin
-      special_s1       <= special_s0;
-      special_value_s1 <= special_value_s0;
-      zero_sign_s1     <= zero_sign_s0;
-      swap_s1          <= swap_s0;
-      big_sign_s1      <= big_sign_s0;
-      small_sign_s1    <= small_sign_s0;
-      big_exp_s1       <= big_exp_s0;
-      big_mant_s1      <= big_mant_s0;
-      subtract_s1      <= subtract_s0;
-      small_shifted_s1 <= small_shifted_s0;
-      small_far_s1     <= small_far_s0;
+      special_s1         <= special_s0;
+      special_value_s1   <= special_value_s0;
+      zero_sign_s1       <= zero_sign_s0;
+      swap_s1            <= swap_s0;
+      big_sign_s1        <= big_sign_s0;
+      small_sign_s1      <= small_sign_s0;
+      big_exp_s1         <= big_exp_s0;
+      big_mant_s1        <= big_mant_s0;
+      subtract_s1        <= subtract_s0;
+      old_big_s1         <= old_big_s0;
+      old_shifted_s1     <= old_shifted_s0;
+      operand_shifted_s1 <= operand_shifted_s0;
+      old_far_s1         <= old_far_s0;
+      operand_far_s1     <= operand_far_s0;
     end
   end
+
+  // Smaller operand
+  logic [ALIGN_FULL_W-1:0] small_shifted_s1;
+  logic                    small_far_s1;
+
+  assign small_shifted_s1 = old_big_s1 ? operand_shifted_s1 : old_shifted_s1;
+  assign small_far_s1 = old_big_s1 ? operand_far_s1 : old_far_s1;
 
   // Sticky
   logic [ALIGN_W-1:0] small_aligned_s1;
@@ -405,7 +428,8 @@ module lhn_amo_fadd #(
   assign unused_bits = ^{operand_minus_old_s0[EXP_W], leading_found_s2, leading_onehot_s2,
                          cancel_shifted_s2[SUM_W-1], cancel_shifted_s2[2:0], low_exp_s2[EXP_W],
                          forward_carry_s1, reverse_carry_s1, carry_round_out_s2, normal_round_out_s2,
-                         low_round_out_s2, old_minus_carry_s0, operand_minus_carry_s0};
+                         low_round_out_s2, old_minus_carry_s0, operand_minus_carry_s0,
+                         mant_difference_s0};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
