@@ -35,6 +35,7 @@ bind lhn_dir lhn_dir_chk u_lhn_dir_chk (
     .valid_d4            (valid_d4),
     .write_d4            (write_d4),
     .superseded_d4       (superseded_d4),
+    .bank_write_d4       (bank_write_d4),
     .set_d1              (lhn_pkg::line_set(lookup_d1.line)),
     .set_d2              (lhn_pkg::line_set(lookup_d2.line)),
     .set_d3              (lhn_pkg::line_set(lookup_d3.line)),

@@ -45,6 +45,7 @@ module lhn_dir_chk
     input logic       valid_d4,
     input logic       write_d4,
     input logic       superseded_d4,
+    input logic [BANKS-1:0] bank_write_d4,
     input set_t       set_d1,
     input set_t       set_d2,
     input set_t       set_d3,
@@ -251,6 +252,20 @@ module lhn_dir_chk
   assert property (valid_d4 && superseded_d4 |-> (valid_d3 && set_d3 == set_d4) ||
                    (valid_d2 && set_d2 == set_d4) || (valid_d1 && set_d1 == set_d4))
   else $error("dir: row write dropped without a successor");
+
+  // The registered bank mask names exactly the bank that D4 writes
+  logic [BANKS-1:0] bank_write_expected;
+
+  always_comb begin
+    bank_write_expected = '0;
+    if (valid_d4 && write_d4 && !superseded_d4) begin
+      bank_write_expected[set_bank(set_d4)] = 1'b1;
+    end
+  end
+
+  bank_write_mask :
+  assert property (bank_write_d4 == bank_write_expected)
+  else $error("dir: bank write mask %b, but D4 writes %b", bank_write_d4, bank_write_expected);
 
   pipeline_known :
   assert property (!$isunknown(

@@ -124,17 +124,19 @@ module lhn_dir
   logic      [BANKS-1:0] init_bank_q;
 
   // D4 write slot
+  // The bank written in D4 is also registered as a mask when its lookup leaves D3,
+  // so the free banks offered to D0 come straight from flops.
   bank_t                 bank_d4;
   row_addr_t             row_addr_d4;
   logic                  write_now_d4;
+  logic      [BANKS-1:0] bank_write_d4;
 
   assign bank_d4      = set_bank(result_d4.set);
   assign row_addr_d4  = set_row(result_d4.set);
   assign write_now_d4 = valid_d4 && write_d4 && !superseded_d4;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_free
-    assign dir_trk_bank_free[bank] = !init_bank_q[bank] &&
-        !(write_now_d4 && (bank_d4 == bank_t'(bank)));
+    assign dir_trk_bank_free[bank] = !init_bank_q[bank] && !bank_write_d4[bank];
   end
 
   // D0 source selection
@@ -176,19 +178,19 @@ module lhn_dir
       dir_trk_bank_free[set_bank(ras_dir_scrub_set)];
   assign dir_ras_scrub_ready = scrub_fire_d0;
 
+  // The source is picked by the valids, in the order of the fire conditions, so the
+  // set compares and the read address do not wait for the free banks. A source that
+  // fires is always the one picked.
   always_comb begin
-    if (lookup_fire_d0) begin
+    if (trk_dir_lookup_valid) begin
       lookup_d0 = trk_dir_lookup;
       work_d0   = WORK_LOOKUP;
-    end else if (rewrite_fire_d0) begin
+    end else if (rewrite_valid) begin
       lookup_d0 = rewrite_lookup;
       work_d0   = WORK_CLEAR;
-    end else if (scrub_fire_d0) begin
+    end else begin
       lookup_d0 = scrub_lookup_d0;
       work_d0   = WORK_SCRUB;
-    end else begin
-      lookup_d0 = trk_dir_lookup;
-      work_d0   = WORK_LOOKUP;
     end
   end
 
@@ -536,6 +538,7 @@ module lhn_dir
       evt_count_d4  <= '0;
       superseded_d4 <= 1'b0;
       evict_d4      <= 1'b0;
+      bank_write_d4 <= '0;
     end else begin
       valid_d4      <= valid_d3;
       job_valid_d4  <= valid_d3 && (work_d3 == WORK_LOOKUP) && job_valid_d3;
@@ -547,11 +550,20 @@ module lhn_dir
           evt_valid_d3 && (evt_d3.kind == EVT_DIR_UNCORRECTABLE);
       evict_d4      <= valid_d3 && (work_d3 == WORK_LOOKUP) && evict_d3;
       superseded_d4 <= valid_d3 && (superseded_d3 || (fire_d0 && ahead_d0[2]));
+      bank_write_d4 <= bank_write_d3;
     end
   end
 
   // A row taken from a lookup ahead must be written, because that lookup left
   // its write to this one.
+  logic [BANKS-1:0] bank_write_d3;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_write
+    assign bank_write_d3[bank] = valid_d3 && write_next_d3 &&
+        !(superseded_d3 || (fire_d0 && ahead_d0[2])) &&
+        (set_bank(line_set(lookup_d3.line)) == bank_t'(bank));
+  end
+
   always_comb begin
     if (work_d3 == WORK_CLEAR) begin
       row_next_d3     = row_clear_d3;
