@@ -27,9 +27,25 @@ module lhn_amo_fminmax #(
   assign old_sign = old_value[WIDTH-1];
   assign operand_sign = operand[WIDTH-1];
 
-  // Sign-magnitude order, so -0 sorts below +0
-  assign magnitude_less = old_value[WIDTH-2:0] < operand[WIDTH-2:0];
-  assign magnitude_greater = old_value[WIDTH-2:0] > operand[WIDTH-2:0];
+  // Sign-magnitude order, so -0 sorts below +0. The magnitudes are compared with the
+  // carry-tree adder, because synthesis builds a plain compare as a ripple chain.
+  logic [WIDTH-2:0] magnitude_difference;
+  logic             magnitude_not_less;
+  logic             magnitude_equal;
+
+  lhn_amo_add #(
+      .WIDTH(WIDTH - 1)
+  ) u_magnitude_compare (
+      .a        (old_value[WIDTH-2:0]),
+      .b        (~operand[WIDTH-2:0]),
+      .carry_in (1'b1),
+      .sum      (magnitude_difference),
+      .carry_out(magnitude_not_less)
+  );
+
+  assign magnitude_equal = old_value[WIDTH-2:0] == operand[WIDTH-2:0];
+  assign magnitude_less = !magnitude_not_less;
+  assign magnitude_greater = magnitude_not_less && !magnitude_equal;
 
   always_comb begin
     if (old_sign != operand_sign) begin
@@ -54,5 +70,10 @@ module lhn_amo_fminmax #(
       new_value = old_less ? old_value : operand;
     end
   end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_difference;
+  assign unused_difference = ^magnitude_difference;
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule
