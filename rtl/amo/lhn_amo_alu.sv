@@ -167,8 +167,9 @@ module lhn_amo_alu
 
   assign fp_minmax_s0 = (alc_alu_op.op == AMO_FMIN) || (alc_alu_op.op == AMO_FMAX);
   assign fp_lane_s0 = alc_alu_op.size64 ? fp64_minmax_s0 : {{HALF_W{1'b0}}, fp32_minmax_s0};
-  assign new_word_s0 = fp_minmax_s0 ?
-      merge_lane(old_word_s0, fp_lane_s0, alc_alu_op.size64, alc_alu_op.upper) : int_word_s0;
+  assign new_word_s0 = fp_minmax_s0 ? merge_lane(
+      old_word_s0, fp_lane_s0, alc_alu_op.size64, alc_alu_op.upper
+  ) : int_word_s0;
   assign write_s0 = !error_s0 && ((alc_alu_op.op != AMO_CAS) || compare_hit_s0);
 
   // FP add pipeline

@@ -81,18 +81,17 @@ module lhn_amo_fadd #(
   assign zero_sign_s0 = old_sign_s0 && operand_sign_s0;
 
   // Order by exponent
-  logic [   EXP_W:0] old_minus_operand_s0;
-  logic [   EXP_W:0] operand_minus_old_s0;
-  logic              old_big_s0;
-  logic              big_sign_s0;
-  logic              small_sign_s0;
-  logic [ EXP_W-1:0] big_exp_s0;
-  logic [MANT_W-1:0] big_mant_s0;
+  logic [  EXP_W:0] old_minus_operand_s0;
+  logic [  EXP_W:0] operand_minus_old_s0;
+  logic             old_big_s0;
+  logic             big_sign_s0;
+  logic             small_sign_s0;
+  logic [EXP_W-1:0] big_exp_s0;
 
   // The exponent subtracts drive both shifters and the order, so they use the
   // carry-tree adder like the significands.
-  logic old_minus_carry_s0;
-  logic operand_minus_carry_s0;
+  logic             old_minus_carry_s0;
+  logic             operand_minus_carry_s0;
 
   lhn_amo_add #(
       .WIDTH(EXP_W + 1)
@@ -118,7 +117,6 @@ module lhn_amo_fadd #(
   assign big_sign_s0 = old_big_s0 ? old_sign_s0 : operand_sign_s0;
   assign small_sign_s0 = old_big_s0 ? operand_sign_s0 : old_sign_s0;
   assign big_exp_s0 = old_big_s0 ? old_exp_s0 : operand_exp_s0;
-  assign big_mant_s0 = old_big_s0 ? old_mant_s0 : operand_mant_s0;
 
   // With equal exponents the operand taken as small can have the larger significand,
   // and its difference then is negative. We find that case here, beside the exponent
@@ -170,7 +168,8 @@ module lhn_amo_fadd #(
   logic                    big_sign_s1;
   logic                    small_sign_s1;
   logic [       EXP_W-1:0] big_exp_s1;
-  logic [      MANT_W-1:0] big_mant_s1;
+  logic [      MANT_W-1:0] old_mant_s1;
+  logic [      MANT_W-1:0] operand_mant_s1;
   logic                    subtract_s1;
   logic                    old_big_s1;
   logic [ALIGN_FULL_W-1:0] old_shifted_s1;
@@ -187,7 +186,8 @@ module lhn_amo_fadd #(
       big_sign_s1        <= big_sign_s0;
       small_sign_s1      <= small_sign_s0;
       big_exp_s1         <= big_exp_s0;
-      big_mant_s1        <= big_mant_s0;
+      old_mant_s1        <= old_mant_s0;
+      operand_mant_s1    <= operand_mant_s0;
       subtract_s1        <= subtract_s0;
       old_big_s1         <= old_big_s0;
       old_shifted_s1     <= old_shifted_s0;
@@ -197,63 +197,72 @@ module lhn_amo_fadd #(
     end
   end
 
-  // Smaller operand
-  logic [ALIGN_FULL_W-1:0] small_shifted_s1;
-  logic                    small_far_s1;
-
-  assign small_shifted_s1 = old_big_s1 ? operand_shifted_s1 : old_shifted_s1;
-  assign small_far_s1 = old_big_s1 ? operand_far_s1 : old_far_s1;
-
   // Sticky
-  logic [ALIGN_W-1:0] small_aligned_s1;
+  // Each operand is reduced as if it were the smaller one, and stage 1 adds for both
+  // orders at once. The order then picks between the sums, so its wide select runs
+  // beside the adders instead of in front of them.
+  logic [ALIGN_W-1:0] old_aligned_s1;
+  logic [ALIGN_W-1:0] operand_aligned_s1;
 
-  always_comb begin
-    if (small_far_s1) begin
-      small_aligned_s1 = {{(ALIGN_W - 1) {1'b0}}, |small_shifted_s1};
-    end else begin
-      small_aligned_s1 = {
-        small_shifted_s1[ALIGN_FULL_W-1-:ALIGN_W-1], |small_shifted_s1[ALIGN_FULL_W-ALIGN_W:0]
-      };
-    end
-  end
+  assign old_aligned_s1     = sticky_align(old_shifted_s1, old_far_s1);
+  assign operand_aligned_s1 = sticky_align(operand_shifted_s1, operand_far_s1);
 
   // Add or subtract
   // For a subtract the small operand enters the adder inverted, with a carry in. The
-  // reversed difference is exact, because it only occurs with equal exponents.
-  logic [SUM_W-1:0] small_term_s1;
-  logic [SUM_W-1:0] big_extended_s1;
-  logic [SUM_W-1:0] forward_s1;
+  // reversed difference is exact, because it only occurs with equal exponents, and
+  // then the old value counts as the bigger one.
+  logic [SUM_W-1:0] old_term_s1;
+  logic [SUM_W-1:0] operand_term_s1;
+  logic [SUM_W-1:0] old_extended_s1;
+  logic [SUM_W-1:0] operand_extended_s1;
+  logic [SUM_W-1:0] old_forward_s1;
+  logic [SUM_W-1:0] operand_forward_s1;
   logic [SUM_W-1:0] reverse_s1;
-  logic             forward_carry_s1;
+  logic             old_forward_carry_s1;
+  logic             operand_forward_carry_s1;
   logic             reverse_carry_s1;
   logic             negative_s1;
   logic [SUM_W-1:0] magnitude_s1;
   logic             sign_s1;
 
-  assign small_term_s1   = {1'b0, small_aligned_s1} ^ {SUM_W{subtract_s1}};
-  assign big_extended_s1 = {1'b0, big_mant_s1, 3'b000};
+  assign old_term_s1         = {1'b0, old_aligned_s1} ^ {SUM_W{subtract_s1}};
+  assign operand_term_s1     = {1'b0, operand_aligned_s1} ^ {SUM_W{subtract_s1}};
+  assign old_extended_s1     = {1'b0, old_mant_s1, 3'b000};
+  assign operand_extended_s1 = {1'b0, operand_mant_s1, 3'b000};
 
+  // old value bigger
   lhn_amo_add #(
       .WIDTH(SUM_W)
-  ) u_forward_add (
-      .a        (big_extended_s1),
-      .b        (small_term_s1),
+  ) u_old_forward_add (
+      .a        (old_extended_s1),
+      .b        (operand_term_s1),
       .carry_in (subtract_s1),
-      .sum      (forward_s1),
-      .carry_out(forward_carry_s1)
+      .sum      (old_forward_s1),
+      .carry_out(old_forward_carry_s1)
+  );
+
+  // operand bigger
+  lhn_amo_add #(
+      .WIDTH(SUM_W)
+  ) u_operand_forward_add (
+      .a        (operand_extended_s1),
+      .b        (old_term_s1),
+      .carry_in (subtract_s1),
+      .sum      (operand_forward_s1),
+      .carry_out(operand_forward_carry_s1)
   );
 
   lhn_amo_add #(
       .WIDTH(SUM_W)
   ) u_reverse_add (
-      .a        (~small_term_s1),
-      .b        (~big_extended_s1),
+      .a        (~operand_term_s1),
+      .b        (~old_extended_s1),
       .carry_in (1'b1),
       .sum      (reverse_s1),
       .carry_out(reverse_carry_s1)
   );
   assign negative_s1 = subtract_s1 && swap_s1;
-  assign magnitude_s1 = negative_s1 ? reverse_s1 : forward_s1;
+  assign magnitude_s1 = negative_s1 ? reverse_s1 : old_big_s1 ? old_forward_s1 : operand_forward_s1;
   assign sign_s1 = negative_s1 ? small_sign_s1 : big_sign_s1;
 
   // Normalize limit
@@ -411,6 +420,15 @@ module lhn_amo_fadd #(
   end
 
   // Right shift in levels, lowest amount bit first
+  // The aligned significand with guard and round bits and a sticky bit below them
+  function automatic logic [ALIGN_W-1:0] sticky_align(logic [ALIGN_FULL_W-1:0] shifted, logic far);
+    if (far) begin
+      return {{(ALIGN_W - 1) {1'b0}}, |shifted};
+    end else begin
+      return {shifted[ALIGN_FULL_W-1-:ALIGN_W-1], |shifted[ALIGN_FULL_W-ALIGN_W:0]};
+    end
+  endfunction
+
   function automatic logic [ALIGN_FULL_W-1:0] align_right(logic [MANT_W-1:0] mant,
                                                           logic [SHIFT_W-1:0] amount);
     logic [ALIGN_FULL_W-1:0] value;
@@ -427,7 +445,7 @@ module lhn_amo_fadd #(
   logic unused_bits;
   assign unused_bits = ^{operand_minus_old_s0[EXP_W], leading_found_s2, leading_onehot_s2,
                          cancel_shifted_s2[SUM_W-1], cancel_shifted_s2[2:0], low_exp_s2[EXP_W],
-                         forward_carry_s1, reverse_carry_s1, carry_round_out_s2, normal_round_out_s2,
+                         old_forward_carry_s1, operand_forward_carry_s1, reverse_carry_s1, carry_round_out_s2, normal_round_out_s2,
                          low_round_out_s2, old_minus_carry_s0, operand_minus_carry_s0,
                          mant_difference_s0};
   // verilator lint_on UNUSEDSIGNAL

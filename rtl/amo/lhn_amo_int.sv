@@ -65,16 +65,16 @@ module lhn_amo_int
   // Min and max
   // Each lane is compared on its own, one bit wider for the sign, and the lane's
   // result is picked afterwards.
-  logic        is_signed;
-  logic [64:0] full_difference;
-  logic [32:0] low_difference;
-  logic [32:0] high_difference;
-  logic        full_carry;
-  logic        low_carry;
-  logic        high_carry;
-  logic        old_less;
-  logic        keep_old;
-  word_t       minmax_word;
+  logic         is_signed;
+  logic  [64:0] full_difference;
+  logic  [32:0] low_difference;
+  logic  [32:0] high_difference;
+  logic         full_carry;
+  logic         low_carry;
+  logic         high_carry;
+  logic         old_less;
+  logic         keep_old;
+  word_t        minmax_word;
 
   assign is_signed = (op == AMO_SMIN) || (op == AMO_SMAX);
 
