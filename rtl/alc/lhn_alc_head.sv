@@ -261,18 +261,32 @@ module lhn_alc_head
 
   // Candidate register
   // It follows the beats of its tracker like the per-tracker words do.
-  word_t                        cand_base_word;
-  byte_mask_t                   cand_base_dirty;
   byte_mask_t                   cand_dirty_q;
   logic       [LINE_WORD_W-1:0] cand_index_q;
-  logic                         cand_din;
-  logic                         cand_rbeat;
+  logic                         load_din;
+  logic                         load_rbeat;
+  word_t                        load_word;
+  byte_mask_t                   load_dirty;
+  logic                         keep_din;
+  logic                         keep_rbeat;
+  word_t                        keep_word;
+  byte_mask_t                   keep_dirty;
 
-  // The beat compares run against both trackers, so the late load only picks
-  assign cand_base_word  = load ? word_q[load_trk] : cand_word;
-  assign cand_base_dirty = load ? dirty_q[load_trk] : cand_dirty_q;
-  assign cand_din        = din_hit && (load ? din_trk == load_trk : din_trk == cand_trk);
-  assign cand_rbeat      = rbeat_hit && (load ? rbeat_trk == load_trk : rbeat_trk == cand_trk);
+  // The word is merged both for the tracker being loaded and for the candidate
+  // kept, so the load, which waits for the fire decision, only picks at the end.
+  assign load_din = din_hit && din_trk == load_trk;
+  assign load_rbeat = rbeat_hit && rbeat_trk == load_trk;
+  assign load_word = merge_word(
+      word_q[load_trk], dirty_q[load_trk], load_din, din_mask, din_word, load_rbeat, rbeat_word
+  );
+  assign load_dirty = dirty_q[load_trk] | (load_din ? din_mask : '0);
+
+  assign keep_din = din_hit && din_trk == cand_trk;
+  assign keep_rbeat = rbeat_hit && rbeat_trk == cand_trk;
+  assign keep_word = merge_word(
+      cand_word, cand_dirty_q, keep_din, din_mask, din_word, keep_rbeat, rbeat_word
+  );
+  assign keep_dirty = cand_dirty_q | (keep_din ? din_mask : '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -288,11 +302,9 @@ module lhn_alc_head
       cand_onehot_q <= trk_vec_t'(1) << load_trk;
       cand_index_q  <= index_q[load_trk];
     end
-    if (load || cand_din || cand_rbeat) begin
-      cand_word <= merge_word(
-          cand_base_word, cand_base_dirty, cand_din, din_mask, din_word, cand_rbeat, rbeat_word
-      );
-      cand_dirty_q <= cand_base_dirty | (cand_din ? din_mask : '0);
+    if (load || keep_din || keep_rbeat) begin
+      cand_word    <= load ? load_word : keep_word;
+      cand_dirty_q <= load ? load_dirty : keep_dirty;
     end
   end
 
@@ -310,11 +322,11 @@ module lhn_alc_head
   logic cand_read_wait;
   logic cand_read_last;
 
-  assign snoop_now       = snp_done_valid && snp_done_owner == OWNER_W'(cand_trk);
-  assign cand_gather     = |(cand_onehot_q & trk_alc_gather);
+  assign snoop_now = snp_done_valid && snp_done_owner == OWNER_W'(cand_trk);
+  assign cand_gather = |(cand_onehot_q & trk_alc_gather);
   assign cand_snoop_wait = |(cand_onehot_q & trk_alc_snoop_wait);
-  assign cand_read_wait  = |(cand_onehot_q & trk_alc_read_wait);
-  assign cand_read_last  = |(cand_onehot_q & trk_alc_read_last);
+  assign cand_read_wait = |(cand_onehot_q & trk_alc_read_wait);
+  assign cand_read_last = |(cand_onehot_q & trk_alc_read_last);
 
   assign cand_ready = cand_valid && cand_gather && (!cand_snoop_wait || snoop_now) &&
       (!cand_read_wait || (cand_read_last && read_now));
