@@ -1,7 +1,7 @@
-// Integer atomic operations on the whole 64-bit word. The operand of a 32-bit
-// operation is placed in its lane beforehand, from flops, so the old word goes into
-// every operator without a lane select and each result already holds the old half
-// outside the lane.
+// Integer atomic operations on the whole 64-bit word. The old word goes into every
+// operator without a lane select. The add and the compares work on fixed slices and
+// pick the lane at their outputs, the logic operations and swap take the operand
+// placed in its lane, and every result holds the old half outside the lane.
 
 module lhn_amo_int
   import lhn_pkg::*;
@@ -47,20 +47,44 @@ module lhn_amo_int
   assign swap_word = operand_placed | (old_word & ~lane_mask);
 
   // Add
-  // A bit is inserted between the halves: it passes the carry for 64 bits and stops
-  // it for 32, so a lower-lane sum leaves the upper half as it was.
-  logic [64:0] add_sum;
-  logic        add_carry;
+  // The adders take the operand as it comes, one over the whole word, whose low half
+  // also serves the lower lane, and one for the upper lane. The lane is picked at the
+  // output, so the lane selects run beside the carry trees.
+  logic  [      63:0] word_sum;
+  logic  [HALF_W-1:0] upper_sum;
+  logic               word_carry;
+  logic               upper_carry;
+  word_t              add_word;
 
   lhn_amo_add #(
-      .WIDTH(65)
-  ) u_add (
-      .a        ({old_word[63:HALF_W], 1'b0, old_word[HALF_W-1:0]}),
-      .b        ({operand_placed[63:HALF_W], size64, operand_placed[HALF_W-1:0]}),
+      .WIDTH(64)
+  ) u_word_add (
+      .a        (old_word),
+      .b        (operand),
       .carry_in (1'b0),
-      .sum      (add_sum),
-      .carry_out(add_carry)
+      .sum      (word_sum),
+      .carry_out(word_carry)
   );
+
+  lhn_amo_add #(
+      .WIDTH(HALF_W)
+  ) u_upper_add (
+      .a        (old_word[63:HALF_W]),
+      .b        (operand[HALF_W-1:0]),
+      .carry_in (1'b0),
+      .sum      (upper_sum),
+      .carry_out(upper_carry)
+  );
+
+  always_comb begin
+    if (size64) begin
+      add_word = word_sum;
+    end else if (upper) begin
+      add_word = {upper_sum, old_word[HALF_W-1:0]};
+    end else begin
+      add_word = {old_word[63:HALF_W], word_sum[HALF_W-1:0]};
+    end
+  end
 
   // Min and max
   // Each lane is compared on its own, one bit wider for the sign, and the lane's
@@ -125,7 +149,7 @@ module lhn_amo_int
 
   always_comb begin
     unique case (op)
-      AMO_ADD: new_word = {add_sum[64:HALF_W+1], add_sum[HALF_W-1:0]};
+      AMO_ADD: new_word = add_word;
       AMO_AND: new_word = and_word;
       AMO_OR: new_word = or_word;
       AMO_XOR: new_word = xor_word;
@@ -136,7 +160,7 @@ module lhn_amo_int
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_carries;
-  assign unused_carries = ^{add_carry, add_sum[HALF_W], full_carry, full_difference[63:0],
+  assign unused_carries = ^{word_carry, upper_carry, full_carry, full_difference[63:0],
                             low_carry, low_difference[HALF_W-1:0], high_carry,
                             high_difference[HALF_W-1:0]};
   // verilator lint_on UNUSEDSIGNAL
