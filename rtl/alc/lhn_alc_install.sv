@@ -177,7 +177,7 @@ module lhn_alc_install
 
   assign claim_slot = alc_slot_t'(install_row_q);
   assign claim_ok = engine_idle && slot_valid[claim_slot] && !slot_flushing[claim_slot] &&
-      !flush_pending[claim_slot] && row_count[install_row_q] == '0;
+      !flush_pending[claim_slot] && row_count[ROW_W'(claim_slot)] == '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -397,10 +397,11 @@ module lhn_dir
   // A lookup one place behind its set's last lookup takes that lookup's new row,
   // pLRU, victims and touched way as they enter D4, so D3 works on flops alone
   // and no late bypass select sits in front of the tag compare.
-  dir_row_t    row_next_d3;
-  carry_list_t carry_next_d3;
-  way_vec_t    touched_next_d3;
-  logic        write_next_d3;
+  dir_row_t         row_next_d3;
+  carry_list_t      carry_next_d3;
+  way_vec_t         touched_next_d3;
+  logic             write_next_d3;
+  logic [BANKS-1:0] bank_write_d3;
 
   always_ff @(posedge clk) begin
     if (valid_d2) begin
@@ -556,8 +557,6 @@ module lhn_dir
 
   // A row taken from a lookup ahead must be written, because that lookup left
   // its write to this one.
-  logic [BANKS-1:0] bank_write_d3;
-
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_write
     assign bank_write_d3[bank] = valid_d3 && write_next_d3 &&
         !(superseded_d3 || (fire_d0 && ahead_d0[2])) &&
