@@ -94,7 +94,6 @@ module lhn_dir
   carry_list_t           carry_d3;
   way_vec_t              ram_bad_d3;
   row_source_e           source_d3;
-  logic                  ahead_d3;
   way_vec_t              busy_d3;
   logic                  superseded_d3;
   dir_row_t              row_d3;
@@ -123,20 +122,21 @@ module lhn_dir
   row_addr_t             init_row_q;
   logic                  init_last;
   logic      [BANKS-1:0] init_bank_q;
-  logic       [WAYS:0] init_way_q;
 
   // D4 write slot
+  // The bank written in D4 is also registered as a mask when its lookup leaves D3,
+  // so the free banks offered to D0 come straight from flops.
   bank_t                 bank_d4;
   row_addr_t             row_addr_d4;
   logic                  write_now_d4;
+  logic      [BANKS-1:0] bank_write_d4;
 
   assign bank_d4      = set_bank(result_d4.set);
   assign row_addr_d4  = set_row(result_d4.set);
   assign write_now_d4 = valid_d4 && write_d4 && !superseded_d4;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_free
-    assign dir_trk_bank_free[bank] = !init_bank_q[bank] &&
-        !(write_now_d4 && (bank_d4 == bank_t'(bank)));
+    assign dir_trk_bank_free[bank] = !init_bank_q[bank] && !bank_write_d4[bank];
   end
 
   // D0 source selection
@@ -178,19 +178,19 @@ module lhn_dir
       dir_trk_bank_free[set_bank(ras_dir_scrub_set)];
   assign dir_ras_scrub_ready = scrub_fire_d0;
 
+  // The source is picked by the valids, in the order of the fire conditions, so the
+  // set compares and the read address do not wait for the free banks. A source that
+  // fires is always the one picked.
   always_comb begin
-    if (lookup_fire_d0) begin
+    if (trk_dir_lookup_valid) begin
       lookup_d0 = trk_dir_lookup;
       work_d0   = WORK_LOOKUP;
-    end else if (rewrite_fire_d0) begin
+    end else if (rewrite_valid) begin
       lookup_d0 = rewrite_lookup;
       work_d0   = WORK_CLEAR;
-    end else if (scrub_fire_d0) begin
+    end else begin
       lookup_d0 = scrub_lookup_d0;
       work_d0   = WORK_SCRUB;
-    end else begin
-      lookup_d0 = trk_dir_lookup;
-      work_d0   = WORK_LOOKUP;
     end
   end
 
@@ -254,16 +254,17 @@ module lhn_dir
   end
 
   // RAM banks
-  dir_row_t     encode_row;
-  dir_ram_row_t ram_wdata;
-  dir_ram_row_t ram_rdata  [BANKS];
+  // Every bank encodes the D4 row on its own, so no encoder output drives the
+  // write pins of all four banks.
+  dir_ram_row_t ram_rdata[BANKS];
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank
-    logic      write_here;
-    logic      read_here;
-    logic      ram_en;
-    logic      ram_we;
-    row_addr_t ram_addr;
+    logic         write_here;
+    logic         read_here;
+    logic         ram_en;
+    logic         ram_we;
+    row_addr_t    ram_addr;
+    dir_ram_row_t ram_wdata;
 
     assign write_here = write_now_d4 && (bank_d4 == bank_t'(bank));
     assign read_here  = read_d0 && (lookup_bank_d0 == bank_t'(bank));
@@ -292,6 +293,29 @@ module lhn_dir
         .wdata(ram_wdata),
         .rdata(ram_rdata[bank])
     );
+
+    for (genvar way = 0; way < WAYS; way++) begin : gen_encode
+      logic [ENTRY_CHECK_W-1:0] check;
+
+      lhn_secded_enc #(
+          .DATA_W(ENTRY_W)
+      ) u_enc (
+          .data (row_d4.ways[way]),
+          .check(check)
+      );
+
+      assign ram_wdata.ways[way].entry = row_d4.ways[way];
+      assign ram_wdata.ways[way].check = row_d4.bad[way] ? (check ^ CHECK_POISON) : check;
+    end
+
+    lhn_secded_enc #(
+        .DATA_W(PLRU_W)
+    ) u_plru_enc (
+        .data (row_d4.plru),
+        .check(ram_wdata.plru_check)
+    );
+
+    assign ram_wdata.plru = row_d4.plru;
   end
 
   // D1 victim-buffer check
@@ -370,6 +394,15 @@ module lhn_dir
     end
   end
 
+  // A lookup one place behind its set's last lookup takes that lookup's new row,
+  // pLRU, victims and touched way as they enter D4, so D3 works on flops alone
+  // and no late bypass select sits in front of the tag compare.
+  dir_row_t         row_next_d3;
+  carry_list_t      carry_next_d3;
+  way_vec_t         touched_next_d3;
+  logic             write_next_d3;
+  logic [BANKS-1:0] bank_write_d3;
+
   always_ff @(posedge clk) begin
     if (valid_d2) begin
       work_d3 <= work_d2;
@@ -379,15 +412,17 @@ module lhn_dir
       in_victim_index_d3 <= in_victim_index_d2;
       ram_bad_d3 <= from_ram_d2 ? ecc_row_d2.bad : '0;
       unique case (source_d2)
+        ROW_FROM_AHEAD1: carry_d3 <= carry_next_d3;
         ROW_FROM_AHEAD2: carry_d3 <= carry_age(carry_d4);
         ROW_FROM_AHEAD3: carry_d3 <= carry_age(carry_d2);
         default:         carry_d3 <= '0;
       endcase
-      ahead_d3  <= ahead_d2[0];
-      busy_d3   <= busy_d2 | (ahead_d2[1] ? touched_d4 : '0);
+      busy_d3 <= busy_d2 | (ahead_d2[1] ? touched_d4 : '0) |
+          (ahead_d2[0] ? touched_next_d3 : '0);
       fixed_d3  <= from_ram_d2 && ecc_fixed_d2;
       report_d3 <= from_ram_d2 ? ecc_report_d2 : '0;
       unique case (source_d2)
+        ROW_FROM_AHEAD1: row_d3 <= row_next_d3;
         ROW_FROM_AHEAD2: row_d3 <= row_d4;
         ROW_FROM_AHEAD3: row_d3 <= unpack_ahead_row(ram_row_d2);
         default:         row_d3 <= ecc_row_d2;
@@ -396,9 +431,7 @@ module lhn_dir
   end
 
   // D3 decision
-  dir_row_t    row_in_d3;
   way_vec_t    busy_in_d3;
-  carry_list_t carry_in_d3;
   victim_vec_t victim_mine_d3;
   victim_vec_t victim_taken_d4;
   victim_vec_t victim_free_d3;
@@ -415,9 +448,7 @@ module lhn_dir
   evt_t        evt_d3;
   logic        global_bcast;
 
-  assign row_in_d3   = (source_d3 == ROW_FROM_AHEAD1) ? row_d4 : row_d3;
-  assign busy_in_d3  = busy_d3 | (ahead_d3 ? touched_d4 : '0);
-  assign carry_in_d3 = (source_d3 == ROW_FROM_AHEAD1) ? carry_d4 : carry_d3;
+  assign busy_in_d3  = busy_d3;
 
   // Victim entries this lookup may take: the free ones while no full-buffer
   // replay waits, and the one held for it. The entry taken by the lookup in D4
@@ -433,10 +464,10 @@ module lhn_dir
 
   lhn_dir_decide u_decide (
       .lookup         (lookup_d3),
-      .row            (row_in_d3),
+      .row            (row_d3),
       .busy           (busy_in_d3),
       .quarantine     (ras_dir_quarantine),
-      .carry          (carry_in_d3),
+      .carry          (carry_d3),
       .in_victim      (in_victim_d3),
       .in_victim_index(in_victim_index_d3),
       .victim_free    (victim_free_d3),
@@ -457,9 +488,9 @@ module lhn_dir
   dir_row_t row_clear_d3;
 
   always_comb begin
-    row_clear_d3 = row_in_d3;
+    row_clear_d3 = row_d3;
     for (int way = 0; way < WAYS; way++) begin
-      if (row_in_d3.bad[way] || rewrite_mask[way]) begin
+      if (row_d3.bad[way] || rewrite_mask[way]) begin
         row_clear_d3.ways[way] = '0;
         row_clear_d3.bad[way]  = 1'b0;
       end
@@ -508,6 +539,7 @@ module lhn_dir
       evt_count_d4  <= '0;
       superseded_d4 <= 1'b0;
       evict_d4      <= 1'b0;
+      bank_write_d4 <= '0;
     end else begin
       valid_d4      <= valid_d3;
       job_valid_d4  <= valid_d3 && (work_d3 == WORK_LOOKUP) && job_valid_d3;
@@ -519,11 +551,37 @@ module lhn_dir
           evt_valid_d3 && (evt_d3.kind == EVT_DIR_UNCORRECTABLE);
       evict_d4      <= valid_d3 && (work_d3 == WORK_LOOKUP) && evict_d3;
       superseded_d4 <= valid_d3 && (superseded_d3 || (fire_d0 && ahead_d0[2]));
+      bank_write_d4 <= bank_write_d3;
     end
   end
 
   // A row taken from a lookup ahead must be written, because that lookup left
   // its write to this one.
+  for (genvar bank = 0; bank < BANKS; bank++) begin : gen_bank_write
+    assign bank_write_d3[bank] = valid_d3 && write_next_d3 &&
+        !(superseded_d3 || (fire_d0 && ahead_d0[2])) &&
+        (set_bank(line_set(lookup_d3.line)) == bank_t'(bank));
+  end
+
+  always_comb begin
+    if (work_d3 == WORK_CLEAR) begin
+      row_next_d3     = row_clear_d3;
+      touched_next_d3 = '0;
+      carry_next_d3   = carry_age(carry_d3);
+      write_next_d3   = 1'b1;
+    end else if (work_d3 == WORK_SCRUB) begin
+      row_next_d3     = row_d3;
+      touched_next_d3 = '0;
+      carry_next_d3   = carry_age(carry_d3);
+      write_next_d3   = (source_d3 != ROW_FROM_RAM) || fixed_d3;
+    end else begin
+      row_next_d3     = row_new_d3;
+      touched_next_d3 = touched_d3;
+      carry_next_d3   = carry_age(carry_new_d3);
+      write_next_d3   = (source_d3 != ROW_FROM_RAM) || fixed_d3 || (|touched_d3);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (valid_d3) begin
       work_d4        <= work_d3;
@@ -533,55 +591,22 @@ module lhn_dir
       evict_index_d4 <= evict_index_d3;
       evict_entry_d4 <= evict_entry_d3;
       disabled_d4    <= (work_d3 != WORK_CLEAR) ? disabled_d3 : '0;
-      if (work_d3 == WORK_CLEAR) begin
-        row_d4     <= row_clear_d3;
-        touched_d4 <= '0;
-        carry_d4   <= carry_age(carry_in_d3);
-        write_d4   <= 1'b1;
-      end else if (work_d3 == WORK_SCRUB) begin
-        row_d4     <= row_in_d3;
-        touched_d4 <= '0;
-        carry_d4   <= carry_age(carry_in_d3);
-        write_d4   <= (source_d3 != ROW_FROM_RAM) || fixed_d3;
-      end else begin
-        row_d4     <= row_new_d3;
-        touched_d4 <= touched_d3;
-        carry_d4   <= carry_age(carry_new_d3);
-        write_d4   <= (source_d3 != ROW_FROM_RAM) || fixed_d3 || (|touched_d3);
-      end
+      touched_d4     <= touched_next_d3;
+      carry_d4       <= carry_next_d3;
+      write_d4       <= write_next_d3;
     end
   end
 
-  // D4 encode and write
-  for (genvar way = 0; way < WAYS; way++) begin : gen_init_way
-    assign encode_row.ways[way] = init_way_q[way] ? '0 : row_d4.ways[way];
-    assign encode_row.bad[way]  = !init_way_q[way] && row_d4.bad[way];
+  // The D4 row is cleared by reset and holds still during the init walk, which has
+  // every bank, so the walk writes the code of an empty row with no mask in front
+  // of the encoders.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_d4 <= '0;
+    end else if (valid_d3) begin
+      row_d4 <= row_next_d3;
+    end
   end
-
-  assign encode_row.plru = init_way_q[WAYS] ? '0 : row_d4.plru;
-
-  for (genvar way = 0; way < WAYS; way++) begin : gen_encode
-    logic [ENTRY_CHECK_W-1:0] check;
-
-    lhn_secded_enc #(
-        .DATA_W(ENTRY_W)
-    ) u_enc (
-        .data (encode_row.ways[way]),
-        .check(check)
-    );
-
-    assign ram_wdata.ways[way].entry = encode_row.ways[way];
-    assign ram_wdata.ways[way].check = encode_row.bad[way] ? (check ^ CHECK_POISON) : check;
-  end
-
-  lhn_secded_enc #(
-      .DATA_W(PLRU_W)
-  ) u_plru_enc (
-      .data (encode_row.plru),
-      .check(ram_wdata.plru_check)
-  );
-
-  assign ram_wdata.plru       = encode_row.plru;
 
   assign dir_trk_result_valid = valid_d4 && (work_d4 == WORK_LOOKUP);
   assign dir_trk_result       = result_d4;
@@ -709,23 +734,12 @@ module lhn_dir
   end
 
   // Each bank has its own copy of the flag for its RAM enables and its bank_free,
-  // because the flag itself reaches every D4 encoder and the fan-out would sit on
-  // the D0 read path.
+  // to keep its fan-out off the D0 read path.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_bank_q <= '1;
     end else if (init_last) begin
       init_bank_q <= '0;
-    end
-  end
-
-  // The zeroing of the row written by the walk takes one copy per way and one for the
-  // pLRU field, so the flag does not fan out to every bit of the encoders.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      init_way_q <= '1;
-    end else if (init_last) begin
-      init_way_q <= '0;
     end
   end
 
