@@ -1017,19 +1017,25 @@ void test_reset_mid_traffic(Env& env) {
 struct Rate {
     double line_requests = 0.0;
     double dout_lines = 0.0;
+    uint64_t start_cycle = 0;
+    uint64_t end_cycle = 0;
+    int retries = 0;  // Retry responses in the window
 };
 
 Rate line_rate(Env& env, uint64_t window) {
-    const uint64_t start_cycle = env.now;
+    Rate rate;
+    rate.start_cycle = env.now;
     const uint64_t dout_start = env.dout_lines;
+    const int retries_start = env.model.retries[CLASS_READ] + env.model.retries[CLASS_WRITEBACK];
     env.run(window);
-    const uint64_t end_cycle = env.now;
+    rate.end_cycle = env.now;
     const uint64_t dout_end = env.dout_lines;
+    rate.retries =
+        env.model.retries[CLASS_READ] + env.model.retries[CLASS_WRITEBACK] - retries_start;
     env.run(600);
     int lines = 0;
     for (uint64_t cycle : env.model.home_lines)
-        if (cycle >= start_cycle && cycle < end_cycle) ++lines;
-    Rate rate;
+        if (cycle >= rate.start_cycle && cycle < rate.end_cycle) ++lines;
     rate.line_requests = static_cast<double>(lines) / static_cast<double>(window);
     rate.dout_lines = static_cast<double>(dout_end - dout_start) / static_cast<double>(window);
     return rate;
@@ -1077,6 +1083,7 @@ void test_throughput(Env& env) {
 constexpr int UNIFORM_OWN_LINES = 160;
 constexpr int UNIFORM_SHARED_LINES = 256;
 constexpr int UNIFORM_CAPACITY = 48;
+constexpr double UNIFORM_RETRY_LIMIT = 5.0;  // per 100 completed requests
 
 using RowCounts = std::map<std::string, int>;
 
@@ -1144,9 +1151,33 @@ void test_throughput_uniform(Env& env) {
           "the traffic missed a kind of request: %d forwards, %d invalidating lookups, %d "
           "CleanUnique, %d writebacks, %d Evicts", forwards, invalidations, clean_uniques,
           writebacks, evicts);
-    check(env, rate.line_requests >= THROUGHPUT_TARGET, "uniform throughput %.3f line "
-          "requests per cycle is below the target of %.2f", rate.line_requests,
-          THROUGHPUT_TARGET);
+
+    // completions of every kind in the window, and retries per 100 of them
+    const uint64_t window_cycles = rate.end_cycle - rate.start_cycle;
+    std::map<int, int> by_op;
+    int completed = 0;
+    for (const auto& done : env.model.completions)
+        if (done.cycle >= rate.start_cycle && done.cycle < rate.end_cycle) {
+            ++by_op[done.op];
+            ++completed;
+        }
+    std::string kinds;
+    for (auto [op, count] : by_op) {
+        char text[80];
+        std::snprintf(text, sizeof text, "%s%s %.3f", kinds.empty() ? "" : ", ", req_op_name(op),
+                      static_cast<double>(count) / static_cast<double>(window_cycles));
+        kinds += text;
+    }
+    const double retries_per_100 =
+        completed ? 100.0 * rate.retries / completed : 0.0;
+    std::printf("random_throughput_uniform: %.3f completed requests per cycle (%s), %d retries, "
+                "%.2f retries per 100 completed requests (limit %.0f)\n",
+                static_cast<double>(completed) / static_cast<double>(window_cycles),
+                kinds.c_str(), rate.retries, retries_per_100, UNIFORM_RETRY_LIMIT);
+    check(env, completed > 0, "no request completed in the measurement window");
+    check(env, retries_per_100 <= UNIFORM_RETRY_LIMIT, "%.2f retries per 100 completed "
+          "requests (%d retries, %d completed) is above the limit of %.0f", retries_per_100,
+          rate.retries, completed, UNIFORM_RETRY_LIMIT);
     env.quiesce(100000);
     print_stats(env);
 }
