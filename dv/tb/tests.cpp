@@ -1141,9 +1141,9 @@ void test_throughput_uniform(Env& env) {
     const int writebacks = window({"WriteBackFull/O", "WriteBackPartial/O"});
     const int evicts = window({"Evict/"});
     std::printf("random_throughput_uniform: %.3f line requests per cycle with data from the "
-                "home (target %.2f), %.3f data-out lines per cycle, %d victims, %d forwards, "
+                "home, %.3f data-out lines per cycle, %d victims, %d forwards, "
                 "%d invalidating lookups, %d CleanUnique, %d writebacks, %d Evicts\n",
-                rate.line_requests, THROUGHPUT_TARGET, rate.dout_lines,
+                rate.line_requests, rate.dout_lines,
                 env.model.victims - victims_before, forwards, invalidations, clean_uniques,
                 writebacks, evicts);
     check(env, forwards > 0 && invalidations > 0 && clean_uniques > 0 && writebacks > 0 &&
