@@ -71,6 +71,7 @@ enum Counter : int {
     CNT_CREDIT_RECLAIM,
     CNT_LOST_LINE,
     CNT_BCAST_OVERFLOW,
+    CNT_QUARANTINE_RELEASE,
     COUNTERS
 };
 
