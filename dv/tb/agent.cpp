@@ -424,6 +424,7 @@ void Agent::queue_compack(Request& request) {
     out.line = request.line;
     out.ready_at = env_.now + static_cast<uint64_t>(delay(ack_delay_min, ack_delay_max));
     out.handle = request.handle;
+    out.expected = !quarantined;
     request.stage = WAIT_ACK;
     srsp_out.push_back(out);
 }

@@ -613,6 +613,13 @@ void Env::process() {
         agent.on_req_accepted(out);
     }
 
+    if (srsp_fire_) {
+        OutSrsp& out = agents[srsp_agent_]->srsp_out[srsp_index_];
+        const Srsp& srsp = out.msg.srsp;
+        if (out.expected && srsp.op == SRSP_COMP_ACK && !agents[srsp_agent_]->quarantined &&
+            model.compack_recovered(srsp.src, srsp.owner))
+            out.expected = false;
+    }
     if (srsp_fire_ || din_fire_)
         account_answers(*this, srsp_fire_ ? agents[srsp_agent_].get() : nullptr,
                         srsp_fire_ ? &agents[srsp_agent_]->srsp_out[srsp_index_] : nullptr,

@@ -50,6 +50,8 @@ void HomeModel::reset() {
     quarantine_cycle_.clear();
     orphans_.clear();
     watch_.clear();
+    compack_waits_.clear();
+    recovered_compacks_.clear();
     for (auto& row : owed_) row[0] = row[1] = 0;
     for (auto& row : granted_) row[0] = row[1] = 0;
     read_grants_over_writeback_ = 0;
@@ -501,6 +503,19 @@ void HomeModel::drain(uint64_t line_addr) {
             }
             continue;
         }
+        // A message of the next request while the head waits only for its CompAck shows
+        // that the watchdog has recovered the wait, once it may have.
+        const bool own_data = (next.kind == EV_DOUT || next.kind == EV_FWD_DATA) &&
+                              next.delivery.dest == head->req.src &&
+                              next.delivery.txn == head->req.txn;
+        const bool foreign =
+            next.kind == EV_SNP || (next.kind == EV_RSP && !own_completion) ||
+            ((next.kind == EV_DOUT || next.kind == EV_FWD_DATA) && !own_data);
+        if (foreign && head->compack_waiting && answers_done(*head) &&
+            watchdog_may_act(*head, next.cycle)) {
+            recover_compack(*head, next.cycle - 1);
+            continue;
+        }
         Event event = line.events.front();
         line.events.pop_front();
         apply(line, *head, event);
@@ -688,7 +703,11 @@ bool HomeModel::bind_line_block(Txn& txn, int home_id, const char* where, uint64
     auto& holds = block_holds_[home_id];
     auto next = holds.upper_bound(cycle);
     if (next != holds.begin()) {
-        const BlockHold& earlier = std::prev(next)->second;
+        BlockHold& earlier = std::prev(next)->second;
+        if (!earlier.acked && earlier.txn && watchdog_may_act(*earlier.txn, cycle)) {
+            watch_.insert(earlier.txn->line);
+            recover_compack(*earlier.txn, cycle - 1);
+        }
         if (!earlier.acked || earlier.ack_cycle >= cycle)
             report_.error("%s of %s carries line block home ID %d, which %s still holds", where,
                           name(txn).c_str(), home_id, earlier.name.c_str());
@@ -742,6 +761,14 @@ void HomeModel::bind_home_id(Txn& txn, int home_id, const char* where, uint64_t 
     }
     if (txn.home_id < 0) {
         auto it = by_home_id_.find(home_id);
+        if (it != by_home_id_.end() && it->second != &txn && it->second->compack_waiting &&
+            watchdog_may_act(*it->second, cycle)) {
+            // the watchdog recovered the holder's CompAck wait and its tracker retired
+            Txn* holder = it->second;
+            recover_compack(*holder, cycle - 1);
+            if (holder->line != txn.line) drain(holder->line);
+            it = by_home_id_.find(home_id);
+        }
         if (it != by_home_id_.end() && it->second != &txn && it->second->bind_cycle > cycle) {
             // this request used the ID before the holder got it; its events were held
             // behind an undecided request on its line
@@ -833,6 +860,9 @@ void HomeModel::apply(LineRec& line, Txn& txn, const Event& event) {
             apply_din(txn, event.din, event.cycle);
             break;
     }
+    if (!txn.victim && txn.needs_compack && txn.completed && !txn.compack_seen &&
+        !txn.compack_waiting)
+        begin_compack_wait(txn);
 }
 
 void HomeModel::apply_snp(Txn& txn, const Snp& snp, uint64_t cycle) {
@@ -1038,7 +1068,13 @@ void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
         if (srsp.owner != expected)
             report_.error("%s for %s, home ID %d", describe(srsp).c_str(), name(txn).c_str(),
                           expected);
+        if (watchdog_may_act(txn, cycle))
+            report_.error("testbench: %s for %s came %llu cycles after its data or Comp, where "
+                          "the watchdog may already have recovered the wait", describe(srsp).c_str(),
+                          name(txn).c_str(),
+                          static_cast<unsigned long long>(cycle - txn.completion_cycle));
         txn.compack_seen = true;
+        end_compack_wait(txn);
         free_line_block(txn, cycle);
         return;
     }
@@ -1264,7 +1300,70 @@ void HomeModel::quarantine(int agent) {
     for (auto& [addr, line] : lines_)
         for (Txn* txn : line.order)
             if (txn->victim) mark_lost(*txn, agent);
+
+    // every CompAck wait on the agent ends now, and a wait that starts later ends at once
+    const std::vector<Txn*> waits(compack_waits_.begin(), compack_waits_.end());
+    for (Txn* txn : waits)
+        if (txn->req.src == agent) {
+            release_compack(*txn, now_);
+            watch_.insert(txn->line);
+        }
     tick();
+}
+
+void HomeModel::begin_compack_wait(Txn& txn) {
+    txn.compack_waiting = true;
+    if (quarantined(txn.req.src)) {
+        release_compack(txn, txn.completion_cycle);
+        watch_.insert(txn.line);
+        return;
+    }
+    compack_waits_.insert(&txn);
+}
+
+void HomeModel::end_compack_wait(Txn& txn) {
+    compack_waits_.erase(&txn);
+    txn.compack_waiting = false;
+}
+
+void HomeModel::release_compack(Txn& txn, uint64_t cycle) {
+    end_compack_wait(txn);
+    txn.compack_seen = true;
+    txn.compack_released = true;
+    ++compack_releases;
+    ras().count(CNT_QUARANTINE_RELEASE);
+    report_.debug("model: quarantine releases the CompAck wait of %s", name(txn).c_str());
+    free_line_block(txn, cycle);
+}
+
+void HomeModel::recover_compack(Txn& txn, uint64_t cycle) {
+    end_compack_wait(txn);
+    txn.compack_seen = true;
+    txn.compack_recovered = true;
+    ++compack_recoveries;
+    ras().count(CNT_WATCHDOG);
+    ras().raise(IRQ_WATCHDOG);
+    ras().log(REG_RECOVERY_LOG,
+              RasRegs::recovery_log(RECOVERY_COMPACK, txn.req.src, carried_home_id(txn)));
+    recovered_compacks_.insert({txn.req.src, carried_home_id(txn)});
+    report_.debug("model: watchdog recovers the CompAck wait of %s", name(txn).c_str());
+    free_line_block(txn, cycle);
+}
+
+// The wait starts when the data or Comp is handed to the output arbitration, a few cycles
+// before it reaches the port, and is recovered between one and two periods later.
+constexpr uint64_t WATCHDOG_EARLY = 64;
+
+bool HomeModel::watchdog_may_act(const Txn& txn, uint64_t cycle) const {
+    const uint64_t period = regs ? regs->watchdog() : 0;
+    return period && txn.compack_waiting && cycle + WATCHDOG_EARLY >= txn.completion_cycle + period;
+}
+
+bool HomeModel::compack_recovered(int agent, int home_id) {
+    auto it = recovered_compacks_.find({agent, home_id});
+    if (it == recovered_compacks_.end()) return false;
+    recovered_compacks_.erase(it);
+    return true;
 }
 
 // The job of a request or victim entry waits on an agent that has just been quarantined.
@@ -1296,6 +1395,15 @@ void HomeModel::mark_lost(Txn& txn, int agent) {
 }
 
 void HomeModel::tick() {
+    const uint64_t period = regs ? regs->watchdog() : 0;
+    if (period && !compack_waits_.empty()) {
+        const std::vector<Txn*> waits(compack_waits_.begin(), compack_waits_.end());
+        for (Txn* txn : waits)
+            if (now_ > txn->completion_cycle + 2 * period + 16) {
+                recover_compack(*txn, now_);
+                watch_.insert(txn->line);
+            }
+    }
     if (watch_.empty()) return;
     const std::vector<uint64_t> lines(watch_.begin(), watch_.end());
     for (uint64_t line_addr : lines) {
@@ -1404,6 +1512,7 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         auto it = by_home_id_.find(txn->home_id);
         if (it != by_home_id_.end() && it->second == txn) by_home_id_.erase(it);
     }
+    end_compack_wait(*txn);
     free_line_block(*txn, now_);
     line.order.pop_front();
     if (!txn->retired_early) by_key_.erase(Key{txn->req.src, txn->req.txn});

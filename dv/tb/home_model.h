@@ -147,6 +147,11 @@ public:
     void reclaim_credit(int agent, int cls);
     // retires heads whose hold or lost write ends without a port event
     void tick();
+    // A CompAck whose wait the watchdog has recovered is unexpected when it comes. The
+    // harness asks before the CompAck crosses the port, and each answer is used once.
+    bool compack_recovered(int agent, int home_id);
+    int compack_releases = 0;    // CompAck waits released by a quarantine
+    int compack_recoveries = 0;  // CompAck waits recovered by the watchdog
     int resends = 0;
     int late_answers_dropped = 0;
     int lost_lines = 0;
@@ -227,6 +232,9 @@ private:
         uint64_t write_cycle = 0;
         DinLine write;
         bool compack_seen = false;
+        bool compack_waiting = false;  // its data or Comp has left and no CompAck has come
+        bool compack_released = false;
+        bool compack_recovered = false;
         std::string row;
 
         // atomics
@@ -403,6 +411,18 @@ private:
     std::map<int, std::map<uint64_t, BlockHold>> block_holds_;
     bool bind_line_block(Txn& txn, int home_id, const char* where, uint64_t cycle);
     void free_line_block(Txn& txn, uint64_t cycle);
+
+    // CompAck waits, ended by the CompAck, a quarantine of the requester or the watchdog
+    std::set<Txn*> compack_waits_;
+    std::multiset<std::pair<int, int>> recovered_compacks_;  // (agent, home ID carried)
+    void begin_compack_wait(Txn& txn);
+    void end_compack_wait(Txn& txn);
+    void release_compack(Txn& txn, uint64_t cycle);
+    void recover_compack(Txn& txn, uint64_t cycle);
+    bool watchdog_may_act(const Txn& txn, uint64_t cycle) const;
+    int carried_home_id(const Txn& txn) const {
+        return txn.block_id >= 0 ? txn.block_id : txn.home_id;
+    }
     std::set<Key> dropped_keys_;
     std::set<int> quarantined_;
     std::map<int, uint64_t> quarantine_cycle_;
