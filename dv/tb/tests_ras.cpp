@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <functional>
+#include <set>
 
 #include "env.h"
 #include "ram_flip.h"
@@ -813,6 +814,185 @@ void test_watchdog_withheld_beat(Env& env) {
     expect_irq(env, "watchdog cleared");
 }
 
+// CompAck waits released by a quarantine or recovered by the watchdog
+
+constexpr int ACK_HOLD = 1000000;  // CompAck delay that only the test ends
+
+int read_holding_ack(Env& env, int agent, int op, uint64_t line) {
+    Agent& requester = env.agent(agent);
+    const int low = requester.ack_delay_min, high = requester.ack_delay_max;
+    requester.ack_delay_min = requester.ack_delay_max = ACK_HOLD;
+    const int handle = start(env, agent, op, line);
+    env.run_until([&] { return requester.request(handle).got_data; }, WAIT,
+                  "a read whose CompAck is withheld");
+    requester.ack_delay_min = low;
+    requester.ack_delay_max = high;
+    return handle;
+}
+
+void send_ack(Env& env, int agent, int handle) {
+    for (auto& out : env.agent(agent).srsp_out)
+        if (out.handle == handle) out.ready_at = env.now;
+}
+
+// Reads from agents 16 on hold every line block with their CompAcks, so that the next
+// read's tracker waits for its own CompAck.
+std::vector<std::pair<int, int>> take_line_blocks(Env& env, Lines& lines) {
+    std::vector<std::pair<int, int>> holders;
+    for (int k = 0; k < LINE_BLOCKS; ++k) {
+        const int agent = 16 + k;
+        Agent& holder = env.agent(agent);
+        holder.ack_delay_min = holder.ack_delay_max = ACK_HOLD;
+        holders.push_back({agent, start(env, agent, REQ_READ_SHARED, lines.fresh())});
+    }
+    for (auto [agent, handle] : holders)
+        env.run_until([&] { return request_of(env, agent, handle).got_data; }, WAIT,
+                      "a read that holds a line block");
+    std::set<int> blocks;
+    for (auto [agent, handle] : holders) {
+        env.agent(agent).ack_delay_min = 0;
+        env.agent(agent).ack_delay_max = 2;
+        const int home_id = request_of(env, agent, handle).home_id;
+        check(env, is_line_block(home_id), "a read with its CompAck withheld got home ID %d "
+              "while line blocks were free", home_id);
+        blocks.insert(home_id);
+    }
+    check(env, static_cast<int>(blocks.size()) == LINE_BLOCKS, "%zu line blocks held, expected "
+          "%d", blocks.size(), LINE_BLOCKS);
+    return holders;
+}
+
+void expect_wait(Env& env, const Agent::Request& request, bool tracker_wait, const char* when) {
+    if (tracker_wait)
+        check(env, request.home_id >= 0 && request.home_id < TRACKERS, "%s: data carried home "
+              "ID %d with every line block held, expected a tracker's", when, request.home_id);
+    else
+        check(env, is_line_block(request.home_id), "%s: data carried home ID %d, expected a "
+              "line block's", when, request.home_id);
+}
+
+// The requester keeps the CompAck of a read back and is then quarantined by a snoop
+// timeout on another line. The quarantine releases the wait, so the next request of the
+// line is served before any watchdog period could have ended: a line granted E is a lost
+// line and comes back poisoned, and a line the requester shared comes from memory. The
+// withheld CompAck is sent while the requester is quarantined in the first round and
+// after its release in the second.
+void quarantine_releases(Env& env, uint32_t watchdog, bool tracker_wait) {
+    const uint32_t timeout = 100;
+    ras_setup(env, timeout);
+    reg_write(env, REG_WATCHDOG, watchdog);
+    Lines lines(1800 + (tracker_wait ? 8 : 0) + (watchdog ? 4 : 0));
+    env.regs.set_dont_care(REG_RECOVERY_LOG, 0x007f0000u);
+    uint32_t releases = 0;
+    for (bool shared : {false, true}) {
+        const char* when = shared ? "line held in S" : "line granted E";
+        const int silent = shared ? 6 : 5, other = 12, upgrader = 13, reader = 14;
+        const uint64_t line = lines.fresh(), trigger = lines.fresh();
+        share(env, {silent, other}, trigger, WAIT);
+        // two sharers, so the read hits S and its data comes from the home
+        if (shared) share(env, {other, 15}, line, WAIT);
+
+        std::vector<std::pair<int, int>> holders;
+        if (tracker_wait) holders = take_line_blocks(env, lines);
+        const int handle = read_holding_ack(env, silent, REQ_READ_SHARED, line);
+        const auto& request = request_of(env, silent, handle);
+        check(env, request.grant == (shared ? GRANT_S : GRANT_E), "%s: the read was granted %s",
+              when, grant_name(request.grant));
+        expect_wait(env, request, tracker_wait, when);
+        for (auto [agent, held] : holders) send_ack(env, agent, held);
+
+        env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
+        complete(env, upgrader, REQ_READ_UNIQUE, trigger, {}, 8 * timeout + 4000);
+        check(env, env.agent(silent).quarantined, "%s: agent %d never lost its last attempt", when,
+              silent);
+        // the ReadUnique completes only once the home has quarantined the agent
+        env.run(20);
+        ++releases;
+        const uint32_t released = reg_read(env, counter_offset(CNT_QUARANTINE_RELEASE));
+        check(env, released == releases, "%s: QUARANTINE_RELEASE_COUNT reads %u, expected %u",
+              when, released, releases);
+
+        const int next = complete(env, reader, shared ? REQ_READ_UNIQUE : REQ_READ_SHARED, line,
+                                  {}, WAIT);
+        const auto& served = request_of(env, reader, next);
+        check(env, poisoned(served.received) == !shared, "%s: the next request of the line got "
+              "poison %d/%d", when, served.received.poison[0], served.received.poison[1]);
+        if (watchdog)
+            check(env, served.done_cycle < request.data_cycle + watchdog, "%s: the next request "
+                  "completed %llu cycles after the withheld CompAck's data, not before the "
+                  "watchdog period of %u", when,
+                  static_cast<unsigned long long>(served.done_cycle - request.data_cycle),
+                  watchdog);
+        expect_registers(env, "after the quarantine and the next request");
+
+        if (!shared) send_ack(env, silent, handle);
+        release_agent(env, silent);
+        if (shared) send_ack(env, silent, handle);
+        env.run(100);
+        check(env, env.agent(silent).done(handle), "%s: the withheld CompAck never left", when);
+        if (watchdog) env.run_until([&] { return env.now > request.data_cycle + 2 * watchdog + 64; },
+                                    2 * watchdog + 200, "the end of the watchdog window");
+        expect_registers(env, shared ? "after the CompAck of a released agent"
+                                     : "after the CompAck of a quarantined agent");
+    }
+}
+
+// The requester keeps the CompAck of a read back and is not quarantined. The watchdog
+// recovers the wait and logs it, the next request of the line waits for that, and the
+// CompAck that comes later is unexpected.
+void watchdog_recovers(Env& env, bool tracker_wait) {
+    ras_setup(env, 0);
+    const uint32_t period = 600;
+    reg_write(env, REG_WATCHDOG, period);
+    Lines lines(1900 + (tracker_wait ? 8 : 0));
+    const int requester = 5, other = 12, reader = 14;
+    const uint64_t line = lines.fresh();
+    share(env, {other, 15}, line, WAIT);
+
+    std::vector<std::pair<int, int>> holders;
+    if (tracker_wait) holders = take_line_blocks(env, lines);
+    const int handle = read_holding_ack(env, requester, REQ_READ_SHARED, line);
+    const auto& request = request_of(env, requester, handle);
+    expect_wait(env, request, tracker_wait, "CompAck withheld");
+    for (auto [agent, held] : holders) send_ack(env, agent, held);
+    const uint64_t data_cycle = request.data_cycle;
+
+    const int next = start(env, reader, REQ_READ_SHARED, line);
+    env.run_until([&] { return env.now >= data_cycle + period - 150; }, period,
+                  "the end of the first watchdog period");
+    check(env, !env.agent(reader).done(next), "the next request of the line completed %llu "
+          "cycles after the data whose CompAck is withheld, before the watchdog period of %u",
+          static_cast<unsigned long long>(request_of(env, reader, next).done_cycle - data_cycle),
+          period);
+    check(env, reg_read(env, counter_offset(CNT_WATCHDOG)) == 0, "WATCHDOG_COUNT moved before "
+          "the watchdog period");
+    wait_done(env, reader, next, 2 * period + 400);
+    const uint64_t served = request_of(env, reader, next).done_cycle - data_cycle;
+    check(env, served + 16 >= period && served <= 2 * period + 16 + 200, "the next request "
+          "completed %llu cycles after the data whose CompAck is withheld, outside the watchdog "
+          "window of %u to %u", static_cast<unsigned long long>(served), period, 2 * period + 16);
+
+    expect_registers(env, "after the watchdog recovery");
+    const uint32_t count = reg_read(env, counter_offset(CNT_WATCHDOG));
+    const uint32_t log = reg_read(env, REG_RECOVERY_LOG);
+    check(env, count == 1, "WATCHDOG_COUNT reads %u after one recovery", count);
+    check(env, (log & LOG_VALID) && ((log >> 1) & 3u) == RECOVERY_COMPACK &&
+                   static_cast<int>((log >> 8) & 0x7f) == requester &&
+                   static_cast<int>((log >> 16) & 0x7f) == request.home_id && !(log & LOG_OVERFLOW),
+          "RECOVERY_LOG reads 0x%08x, expected CompAck overdue for agent %d and home ID %d", log,
+          requester, request.home_id);
+    check(env, reg_read(env, REG_IRQ_STATUS) & (1u << IRQ_WATCHDOG), "no watchdog interrupt "
+          "status after the recovery");
+
+    send_ack(env, requester, handle);
+    env.run(100);
+    check(env, env.agent(requester).done(handle), "the withheld CompAck never left");
+    check(env, reg_read(env, counter_offset(CNT_UNEXPECTED_WRITE)) == 1, "a CompAck after the "
+          "watchdog recovery was not counted as unexpected");
+    expect_registers(env, "after the late CompAck");
+    complete(env, 33, REQ_READ_NOSNP, line, {}, WAIT);
+}
+
 // A set lives in bank set[1:0], row set / 4.
 constexpr int SCRUB_SET = 100;
 constexpr uint32_t SCRUB_INTERVAL = 16;
@@ -1181,6 +1361,17 @@ std::vector<TestCase> ras_tests() {
         {"test_model_forward_repeat_shared", 1, 40000, test_model_forward_repeat_shared},
         {"test_model_late_answer_owner_reuse", 1, 40000, test_model_late_answer_owner_reuse},
         {"ras_watchdog_withheld_beat", 1, 40000, test_watchdog_withheld_beat},
+        {"lb3_quarantine_releases_block", 1, 40000,
+         [](Env& env) { quarantine_releases(env, 0, false); }},
+        {"lb3_quarantine_releases_tracker", 1, 40000,
+         [](Env& env) { quarantine_releases(env, 0, true); }},
+        {"lb3_quarantine_releases_block_watchdog", 1, 40000,
+         [](Env& env) { quarantine_releases(env, 1000, false); }},
+        {"lb3_quarantine_releases_tracker_watchdog", 1, 40000,
+         [](Env& env) { quarantine_releases(env, 1000, true); }},
+        {"lb6_watchdog_recovers_block", 1, 40000, [](Env& env) { watchdog_recovers(env, false); }},
+        {"lb6_watchdog_recovers_tracker", 1, 40000,
+         [](Env& env) { watchdog_recovers(env, true); }},
         {"ras_scrub_single_flip", 1, 60000, test_scrub_single_flip},
         {"ras_scrub_double_flip", 1, 60000, test_scrub_double_flip},
     };
