@@ -133,6 +133,7 @@ public:
     // the line is checked once the model has placed that atomic.
     void defer(int agent, int txn, uint64_t line) { deferred_[{agent, txn}] = {line, false, {}, ""}; }
     void run_deferred(int agent, int txn);
+    bool deferred(int agent, int txn) const { return deferred_.count({agent, txn}) != 0; }
     bool held(uint64_t line) const;
 
     void reset() {

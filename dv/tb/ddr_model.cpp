@@ -82,6 +82,7 @@ void Ddr::start_read_burst() {
     r_active_ = true;
     r_id_ = id;
     r_line_ = txn.line;
+    r_serial_ = txn.serial;
     r_beat_ = 0;
     r_data_ = read_line(txn.line);
     r_resp_[0] = r_resp_[1] = AXI_RESP_OKAY;
@@ -101,7 +102,7 @@ void Ddr::start_read_burst() {
         for (int beat = 0; beat < BEATS; ++beat)
             if ((error_beats >> beat) & 1) r_resp_[beat] = resp;
         ++read_errors;
-        if (on_read_error) on_read_error(txn.line, error_beats, resp);
+        if (on_read_error) on_read_error(txn.line, error_beats, resp, txn.serial);
     }
 }
 
@@ -145,9 +146,11 @@ void Ddr::update() {
         if (writes_in_flight_.count(line))
             report_.error("AXI AR id %d line 0x%llx issued while a write to the line waits for "
                           "its response", in_.arid, static_cast<unsigned long long>(line));
+        const uint64_t serial = ++read_serial_;
         reads_[in_.arid].push_back(
-            {in_.arid, line, now_ + config.latency + static_cast<uint64_t>(rng_.range(0, config.jitter))});
-        if (on_read) on_read(line);
+            {in_.arid, line, now_ + config.latency + static_cast<uint64_t>(rng_.range(0, config.jitter)),
+             serial});
+        if (on_read) on_read(line, serial);
         ++reads_outstanding_;
         if (reads_outstanding_ > max_reads_outstanding) max_reads_outstanding = reads_outstanding_;
         if (reads_outstanding_ > AXI_READS)
@@ -215,7 +218,7 @@ void Ddr::update() {
 
     if (r_fire_) {
         if (++r_beat_ == BEATS) {
-            if (on_read_done) on_read_done(r_line_);
+            if (on_read_done) on_read_done(r_line_, r_serial_);
             r_active_ = false;
             --reads_outstanding_;
             ++reads_done;

@@ -58,10 +58,12 @@ public:
 
     // hooks toward the scoreboard and golden values
     std::function<void(const MemWrite&)> on_write;
-    std::function<void(uint64_t line, int beat_mask, int resp)> on_read_error;
+    // Every read burst has a serial number, from its address to its last beat, so an
+    // error response names the read it belongs to.
+    std::function<void(uint64_t line, int beat_mask, int resp, uint64_t serial)> on_read_error;
     // read address taken, and last read beat taken
-    std::function<void(uint64_t line)> on_read;
-    std::function<void(uint64_t line)> on_read_done;
+    std::function<void(uint64_t line, uint64_t serial)> on_read;
+    std::function<void(uint64_t line, uint64_t serial)> on_read_done;
     std::function<void(uint64_t line, int resp)> on_write_error;  // at the B response
 
     // forced errors for directed tests: next read (or write) of a line gets this response
@@ -92,6 +94,7 @@ private:
         int id;
         uint64_t line;
         uint64_t ready_at;
+        uint64_t serial;
     };
     struct WriteAddr {
         int id;
@@ -136,6 +139,8 @@ private:
     bool r_active_ = false;
     int r_id_ = 0;
     uint64_t r_line_ = 0;
+    uint64_t r_serial_ = 0;
+    uint64_t read_serial_ = 0;
     int r_beat_ = 0;
     LineData r_data_;
     int r_resp_[BEATS] = {0, 0};

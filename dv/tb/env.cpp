@@ -71,13 +71,15 @@ Env::Env(Vlhn_top* top, VerilatedContext* context, uint64_t seed)
     for (Fabric* fabric : {&rsp_fabric, &snp_fabric, &dout_fabric}) fabric->reset();
 
     ddr.on_write = [this](const MemWrite& write) { model.on_mem_write(write); };
-    ddr.on_read_error = [this](uint64_t line, int, int resp) {
+    ddr.on_read_error = [this](uint64_t line, int, int resp, uint64_t serial) {
         golden.taint(line);
-        model.on_mem_read_error(line);
+        model.on_mem_read_error(line, serial);
         regs.memory_error(false, resp, line);
     };
-    ddr.on_read = [this](uint64_t line) { model.on_mem_read(line); };
-    ddr.on_read_done = [this](uint64_t line) { model.on_mem_read_done(line); };
+    ddr.on_read = [this](uint64_t line, uint64_t serial) { model.on_mem_read(line, serial); };
+    ddr.on_read_done = [this](uint64_t line, uint64_t serial) {
+        model.on_mem_read_done(line, serial);
+    };
     ddr.on_write_error = [this](uint64_t line, int resp) { regs.memory_error(true, resp, line); };
     context_->fatalOnError(false);
 
@@ -222,6 +224,9 @@ void Env::quiesce(uint64_t limit) {
 
 void Env::final_checks() {
     model.final_check();
+    if (ddr.read_errors)
+        report.info("%d memory read errors, %d of them tied to the request that used the read",
+                    ddr.read_errors, model.error_reads_taken);
 
     std::set<uint64_t> lines;
     for (auto& [line, data] : golden.lines()) lines.insert(line);

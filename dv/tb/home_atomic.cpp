@@ -45,41 +45,59 @@ bool HomeModel::line_cached(uint64_t line) const {
 
 // memory reads
 
-void HomeModel::on_mem_read(uint64_t line) {
+void HomeModel::on_mem_read(uint64_t line, uint64_t serial) {
     auto& reads = rec(line).reads;
-    reads.push_back({now_, 0});
-    if (reads.size() > 8) reads.pop_front();
+    MemRead read;
+    read.serial = serial;
+    read.issue = now_;
+    reads.push_back(read);
+    if (reads.size() > 16) reads.pop_front();
 }
 
-void HomeModel::on_mem_read_done(uint64_t line) {
-    for (auto& read : rec(line).reads) {
-        if (!read.done) {
-            read.done = now_;
-            break;
-        }
-    }
+void HomeModel::on_mem_read_done(uint64_t line, uint64_t serial) {
+    for (auto& read : rec(line).reads)
+        if (read.serial == serial) read.done = now_;
 }
 
-void HomeModel::on_mem_read_error(uint64_t line) {
-    for (auto& read : rec(line).reads) {
-        if (!read.done) {
-            read.error = true;
-            break;
-        }
-    }
+void HomeModel::on_mem_read_error(uint64_t line, uint64_t serial) {
+    for (auto& read : rec(line).reads)
+        if (read.serial == serial) read.error = true;
 }
 
-// The read is the last one of the line issued between acceptance and end_cycle. A beat
-// whose every byte the recalled dirty data covers keeps none of its poison.
-HomeModel::ReadOutcome HomeModel::read_outcome(const LineRec& line, const Txn& txn,
-                                               uint64_t end_cycle) const {
-    ReadOutcome outcome;
+// Reads of one line never overlap between requests: a request's read has completed
+// before its data or answer is made, and the next request of the line reads only after
+// that. Requests take their reads in line order, each the first one left that it issued
+// after its acceptance and that ended before its data or answer left. An atomic that
+// looked up again behind a victim entry read twice, and only the second read counts.
+const HomeModel::MemRead* HomeModel::take_read(LineRec& line, Txn& txn, uint64_t end_cycle) {
     for (const MemRead& read : line.reads)
-        if (read.issue >= txn.accept_cycle && read.issue <= end_cycle) outcome.error = read.error;
-    outcome.exact = txn.first_on_line;
-    for (const Txn* other : line.order)
-        if (other != &txn && !other->victim && other->accept_cycle <= end_cycle)
-            outcome.exact = false;
+        if (txn.read_serial && read.serial == txn.read_serial) return &read;
+    MemRead* chosen = nullptr;
+    for (MemRead& read : line.reads) {
+        if (read.user || read.issue < txn.accept_cycle || read.issue < txn.read_floor) continue;
+        if (!read.done || read.done > end_cycle) continue;
+        chosen = &read;
+        if (!txn.relooked) break;
+    }
+    if (!chosen) return nullptr;
+    chosen->user = txn.serial;
+    txn.read_serial = chosen->serial;
+    if (chosen->error) ++error_reads_taken;
+    return chosen;
+}
+
+// an error read that no request has taken yet, whose user's data is still to be placed
+bool HomeModel::error_read_open(const LineRec& line) const {
+    for (const MemRead& read : line.reads)
+        if (read.error && !read.user) return true;
+    return false;
+}
+
+// A beat whose every byte the recalled dirty data covers keeps none of the read's poison.
+HomeModel::ReadOutcome HomeModel::read_outcome(LineRec& line, Txn& txn, uint64_t end_cycle) {
+    ReadOutcome outcome;
+    const MemRead* read = take_read(line, txn, end_cycle);
+    outcome.error = read && read->error;
     for (int beat = 0; beat < BEATS; ++beat)
         outcome.poison[beat] =
             outcome.error && !(txn.have_dirty && txn.dirty.mask[beat] == 0xffffffffu);
@@ -142,7 +160,7 @@ void HomeModel::begin_flush(LineRec& line, const Txn& txn) {
 
 // execution
 
-void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t end_cycle) {
+void HomeModel::execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
     txn.amo_executed = true;
     txn.amo_result = 0;
     if (txn.amo_bad) {
@@ -170,6 +188,7 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t
             }
         if (own_read) {
             txn.amo_cached = false;
+            txn.read_floor = own_read;
             line.last_served_read = own_read;
             line.cached = false;
             --rows[txn.row];
@@ -215,6 +234,7 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t
                 }
         if (own_read) {
             txn.amo_cached = false;
+            txn.read_floor = own_read;
             line.reinstall_read = own_read;
             line.cached = false;
             --rows[txn.row];
@@ -241,20 +261,16 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t
         line.last_served_read = 0;
     }
 
-    // An AXI read error poisons the memory bytes of both beats in the line buffer. The
-    // atomic's own read is the last one of its line issued before it completed, and
-    // when a later request of the line was already in, either status is taken.
-    const ReadOutcome read = read_outcome(line, txn, end_cycle);
+    // An AXI read error poisons the memory bytes of both beats in the line buffer.
+    const ReadOutcome read =
+        txn.amo_cached ? ReadOutcome{} : read_outcome(line, txn, end_cycle);
     const bool read_error = read.error;
     std::array<bool, BEATS> poison = value.poison;
     for (int b = 0; b < BEATS; ++b) poison[b] = poison[b] || read.poison[b];
-
-    bool failed = poison[beat];
-    if (read_error && !read.exact && rsp) failed = rsp->status != STATUS_OK;
+    const bool failed = poison[beat];
 
     // A line with a poisoned beat is never installed and is written whole with its
-    // beat poison. Poison that only an AXI read error put there may sit in a beat the
-    // model cannot place exactly, so that write is matched when it comes.
+    // beat poison.
     auto write_back = [&](const LineData& merged_value) {
         ExpectedWrite merged;
         merged.cause = "merged line of an atomic that is not installed";
@@ -262,7 +278,7 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t
         merged.data.poison = poison;
         merged.strb = full_mask();
         if (line.closing) merged.loose_beat = line.closed_beat;
-        if (read.exact && read_error && !line.closing) {
+        if (read_error && !line.closing) {
             // memory bytes of a beat poisoned by the read are not defined
             if (read.poison[0] && read.poison[1])
                 merged.any_bytes = true;
@@ -272,12 +288,7 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t
             for (int b = 0; b < BEATS; ++b) poisoned.poison[b] = poisoned.poison[b] || poison[b];
             golden_.set(txn.line, poisoned);
         }
-        if (value.poison[0] || value.poison[1] || (read.exact && read_error)) {
-            line.expected_writes.push_back(merged);
-        } else {
-            merged.superset = true;
-            line.optional_writes.push_back(merged);
-        }
+        line.expected_writes.push_back(merged);
         match_writes(txn.line);
     };
 
@@ -354,7 +365,7 @@ void HomeModel::atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
         }
     }
 
-    if (!txn.amo_executed) execute_atomic(line, txn, &rsp, cycle);
+    if (!txn.amo_executed) execute_atomic(line, txn, cycle);
     if (rsp.status != txn.amo_status)
         report_.error("%s for %s: status %d, expected %d", describe(rsp).c_str(),
                       name(txn).c_str(), rsp.status, txn.amo_status);
@@ -441,32 +452,7 @@ bool HomeModel::absorb_cache_write(LineRec& line) {
         }
         return true;
     }
-    // A merged line that the home may write is matched by its data. One that did not
-    // come is dropped once a later expected write shows up instead.
-    while (!line.optional_writes.empty()) {
-        if (fits_superset(line.optional_writes.front(), write)) {
-            line.seen_writes.pop_front();
-            line.optional_writes.pop_front();
-            keep_written_poison(line.address, write);
-            return true;
-        }
-        if (line.expected_writes.empty()) break;
-        line.optional_writes.pop_front();
-    }
     return false;
-}
-
-bool HomeModel::fits_superset(const ExpectedWrite& expected, const MemWrite& seen) {
-    for (int beat = 0; beat < BEATS; ++beat) {
-        if (expected.strb[beat] & ~seen.strb[beat]) return false;
-        if (!seen.strb[beat]) continue;
-        if (seen.data.poison[beat] != expected.data.poison[beat]) return false;
-        for (int i = 0; i < BEAT_BYTES; ++i)
-            if (((seen.strb[beat] >> i) & 1u) &&
-                seen.data.bytes[beat * BEAT_BYTES + i] != expected.data.bytes[beat * BEAT_BYTES + i])
-                return false;
-    }
-    return true;
 }
 
 void HomeModel::settle_exits(LineRec& line) {
@@ -503,44 +489,6 @@ void HomeModel::settle_exits(LineRec& line) {
         else if (line.exits.size() == 1)
             line.cache_may_write = true;
         line.exits.pop_front();
-    }
-}
-
-// memory now holds the poison of a merged line, so every later reader must see it
-void HomeModel::keep_written_poison(uint64_t address, const MemWrite& write) {
-    LineData value = golden_.get(address);
-    bool changed = false;
-    for (int beat = 0; beat < BEATS; ++beat)
-        if (write.strb[beat] && write.data.poison[beat] && !value.poison[beat]) {
-            value.poison[beat] = true;
-            changed = true;
-        }
-    if (changed) golden_.set(address, value);
-}
-
-void HomeModel::check_superset_write(uint64_t line, const ExpectedWrite& expected,
-                                     const MemWrite& seen) {
-    keep_written_poison(line, seen);
-    for (int beat = 0; beat < BEATS; ++beat) {
-        if (expected.strb[beat] & ~seen.strb[beat])
-            report_.error("memory write (%s) line 0x%llx beat %d: strobes %08x do not cover "
-                          "%08x", expected.cause.c_str(), hex(line), beat, seen.strb[beat],
-                          expected.strb[beat]);
-        if (!seen.strb[beat]) continue;
-        if (seen.data.poison[beat] != expected.data.poison[beat])
-            report_.error("memory write (%s) line 0x%llx beat %d: WUSER %d, expected %d",
-                          expected.cause.c_str(), hex(line), beat, seen.data.poison[beat],
-                          expected.data.poison[beat]);
-        for (int i = 0; i < BEAT_BYTES; ++i) {
-            const int index = beat * BEAT_BYTES + i;
-            if (((seen.strb[beat] >> i) & 1u) &&
-                seen.data.bytes[index] != expected.data.bytes[index]) {
-                report_.error("memory write (%s) line 0x%llx byte %d: 0x%02x, expected 0x%02x",
-                              expected.cause.c_str(), hex(line), index, seen.data.bytes[index],
-                              expected.data.bytes[index]);
-                break;
-            }
-        }
     }
 }
 

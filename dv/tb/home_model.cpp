@@ -129,7 +129,6 @@ void HomeModel::on_req(const Req& req, const ReqMeta& meta) {
             ras().log(REG_REQ_ERR_LOG, RasRegs::req_log(REQ_ERR_MISUSE, req.src, req.txn));
         }
     }
-    txn->first_on_line = rec(txn->line).order.empty();
     rec(txn->line).order.push_back(txn);
     drain(txn->line);
 }
@@ -269,21 +268,26 @@ void HomeModel::on_dout(const DeliveryLine& delivery) {
         complete_late(it->second.get(), event);
         return;
     }
-    const uint64_t line = it->second->line;
+    Txn& txn = *it->second;
+    const uint64_t line = txn.line;
     enqueue(line, event);
     defer_behind_atomic(line, delivery.dest, delivery.txn);
-    expect_read_poison(*it->second, delivery);
+    // data whose memory read may have failed is checked once the model has tied the read
+    // to its request
+    const bool applied = txn.completed && txn.completion_cycle == now_;
+    if (!applied && error_read_open(rec(line)) && !golden_.deferred(delivery.dest, delivery.txn))
+        golden_.defer(delivery.dest, delivery.txn, line);
 }
 
-// A memory read error that the model can place on this request decides the poison of
-// its data exactly, so the line's taint does not excuse poison on a beat that recalled
-// dirty bytes covered in full.
-void HomeModel::expect_read_poison(Txn& txn, const DeliveryLine& delivery) {
-    if (!txn.looked_up || !txn.completed || txn.completion_cycle != now_) return;
-    if (txn.kind != K_READ_HOME && txn.kind != K_READ_RECALL) return;
-    if (txn.waiter_lost || txn.lost_line) return;
-    const ReadOutcome read = read_outcome(rec(txn.line), txn, now_);
-    if (!read.error || !read.exact) return;
+// The memory read that a request's data came from decides its poison by the poison
+// merge rule, so the line's taint does not excuse poison on a beat that recalled dirty
+// bytes covered in full. The expectation is set only before the data is checked.
+void HomeModel::expect_read_poison(LineRec& line, Txn& txn, const DeliveryLine& delivery,
+                                   uint64_t cycle) {
+    if (txn.kind != K_READ_HOME && txn.kind != K_READ_RECALL && txn.kind != K_FORWARD) return;
+    const ReadOutcome read = read_outcome(line, txn, cycle);
+    if (!read.error || txn.waiter_lost || txn.lost_line) return;
+    if (cycle != now_ && !golden_.deferred(delivery.dest, delivery.txn)) return;
     std::array<bool, BEATS> poison = golden_.get(txn.line).poison;
     for (int beat = 0; beat < BEATS; ++beat) poison[beat] = poison[beat] || read.poison[beat];
     golden_.expect_poison(delivery.dest, delivery.txn, poison);
@@ -1002,6 +1006,7 @@ void HomeModel::apply_rsp(Txn& txn, const Rsp& rsp, uint64_t cycle) {
 void HomeModel::apply_data(Txn& txn, const DeliveryLine& delivery, bool from_home,
                            uint64_t cycle) {
     const char* source = from_home ? "data-out" : "forwarded data";
+    if (from_home) expect_read_poison(rec(txn.line), txn, delivery, cycle);
     golden_.run_deferred(delivery.dest, delivery.txn);
     if (from_home && rec(txn.line).flush_due)
         report_.error("data-out for %s before the atomic line cache wrote the line to memory",
@@ -1450,7 +1455,7 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         retire_victim(line, txn);
         return;
     }
-    if (txn->kind == K_ATOMIC && !txn->amo_executed) execute_atomic(line, *txn, nullptr);
+    if (txn->kind == K_ATOMIC && !txn->amo_executed) execute_atomic(line, *txn);
     if (txn->kind == K_WB_DBID) {
         write.data = txn->write.data;
         write.strb = txn->write.mask;
@@ -1553,10 +1558,6 @@ void HomeModel::match_writes(uint64_t line_addr) {
                           "of its quarantined agent expired", expected.cause.c_str(),
                           static_cast<unsigned long long>(line_addr),
                           static_cast<unsigned long long>(expected.not_before - seen.cycle));
-        if (expected.superset) {
-            check_superset_write(line_addr, expected, seen);
-            continue;
-        }
         for (int beat = 0; beat < BEATS; ++beat) {
             if (seen.strb[beat] != expected.strb[beat]) {
                 report_.error("memory write (%s) line 0x%llx beat %d: strobes %08x, expected "

@@ -72,10 +72,11 @@ public:
     // memory writes seen on AXI, in issue order
     void on_mem_write(const MemWrite& write);
 
-    // memory reads seen on AXI: address accepted, last beat taken, error response
-    void on_mem_read(uint64_t line);
-    void on_mem_read_done(uint64_t line);
-    void on_mem_read_error(uint64_t line);
+    // memory reads seen on AXI, each named by the memory model's serial number: address
+    // accepted, last beat taken, error response
+    void on_mem_read(uint64_t line, uint64_t serial);
+    void on_mem_read_done(uint64_t line, uint64_t serial);
+    void on_mem_read_error(uint64_t line, uint64_t serial);
 
     void reset();
     bool idle() const;
@@ -130,6 +131,7 @@ public:
     std::vector<AtomicRecord> atomics;
     int atomic_cache_writes = 0;  // flushes and evictions of the line cache
     int atomics_after_drop = 0;   // served from memory after a RAM error dropped their line
+    int error_reads_taken = 0;    // failed memory reads tied to the request that used them
     bool line_cached(uint64_t line) const;
     const std::set<uint64_t>& atomic_lines() const { return atomic_lines_; }
     // An uncorrectable error planted in the line cache RAM under one word of a cached
@@ -192,7 +194,9 @@ private:
         bool presumed_retried = false;
         bool retired_early = false;
         bool looked_up = false;
-        bool first_on_line = false;  // nothing else of its line was in flight at acceptance
+        uint64_t read_serial = 0;    // the memory read it used
+        uint64_t read_floor = 0;     // its own read was issued at or after this cycle
+        bool relooked = false;       // looked up again behind a victim entry
 
         bool events_applied = false;
         DirState state_before = DIR_I;
@@ -276,15 +280,12 @@ private:
         std::string cause;
         bool any_bytes = false;  // a poisoned line whose bytes are not defined
         int loose_beat = -1;     // a beat poisoned by a RAM error, its bytes not defined
-        // strobes may be any superset of strb, every strobed byte must match data
-        bool superset = false;
         uint64_t not_before = 0;  // a write of a lost line waits for the last timeout
     };
 
     // the memory read of a request, by the poison merge rule
     struct ReadOutcome {
         bool error = false;
-        bool exact = false;  // no other request of the line can own the read
         std::array<bool, BEATS> poison{};
     };
 
@@ -297,9 +298,11 @@ private:
     };
 
     struct MemRead {
+        uint64_t serial = 0;
         uint64_t issue = 0;
         uint64_t done = 0;
         bool error = false;
+        uint64_t user = 0;  // serial of the request whose data came from it
     };
 
     struct LineRec {
@@ -323,7 +326,6 @@ private:
         uint64_t reinstall_read = 0;       // read of an atomic that cached the line after an eviction
         bool cache_may_write = false;      // an atomic cached the line since its last cache write
         std::deque<Version> versions;
-        std::deque<ExpectedWrite> optional_writes;  // the home may or may not make these
         std::deque<MemRead> reads;
         // A RAM error closes a cached line. Atomics already in the operation queue
         // finish in the cache, and the rest are served from memory after the drop.
@@ -376,16 +378,16 @@ private:
     void lookup_atomic(LineRec& line, Txn& txn, std::string& row);
     void begin_flush(LineRec& line, const Txn& txn);
     bool same_as_cache(const MemWrite& write, const LineData& value) const;
-    void execute_atomic(LineRec& line, Txn& txn, const Rsp* rsp, uint64_t end_cycle = 0);
-    ReadOutcome read_outcome(const LineRec& line, const Txn& txn, uint64_t end_cycle) const;
-    void expect_read_poison(Txn& txn, const DeliveryLine& delivery);
+    void execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle = 0);
+    const MemRead* take_read(LineRec& line, Txn& txn, uint64_t end_cycle);
+    ReadOutcome read_outcome(LineRec& line, Txn& txn, uint64_t end_cycle);
+    bool error_read_open(const LineRec& line) const;
+    void expect_read_poison(LineRec& line, Txn& txn, const DeliveryLine& delivery,
+                            uint64_t cycle);
     void atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle);
     bool absorb_cache_write(LineRec& line);
     void settle_exits(LineRec& line);
     void defer_behind_atomic(uint64_t line, int agent, int txn);
-    void check_superset_write(uint64_t line, const ExpectedWrite& expected, const MemWrite& seen);
-    static bool fits_superset(const ExpectedWrite& expected, const MemWrite& seen);
-    void keep_written_poison(uint64_t address, const MemWrite& write);
     void atomic_final_check();
 
     Report& report_;

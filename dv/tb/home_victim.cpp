@@ -174,6 +174,7 @@ void HomeModel::undo_lookup(LineRec& line, Txn& txn) {
     auto row = rows.find(txn.row);
     if (row != rows.end() && --row->second <= 0) rows.erase(row);
     txn.looked_up = false;
+    txn.relooked = true;
     txn.kind = K_COMP;
     txn.grant = GRANT_I;
     txn.needs_compack = false;
