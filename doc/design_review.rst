@@ -190,9 +190,11 @@ on the final specification (see the protocol models document).
      - A requester quarantined while its line block waits never sends its CompAck, so
        the line stays blocked until the watchdog, or for good with the watchdog off.
      - medium
-     - None yet. The watchdog recovers the line block as it recovered a tracker's
-       CompAck wait before line blocks. Listed in the README's known issues.
-     - none
+     - A quarantine releases every CompAck wait of the agent, line blocks and
+       trackers alike, as the specification's Quarantine section now gives it.
+     - ``lb3_quarantine_releases_block`` and ``lb3_quarantine_releases_tracker`` with
+       the watchdog off, and their ``_watchdog`` forms with a 1,000-cycle period. They
+       fail until the release is in the design.
    * - LB-4
      - After a watchdog recovery and a release of the requester, a stale CompAck can
        free the same line block when it has been taken again for the same agent.
@@ -211,5 +213,6 @@ on the final specification (see the protocol models document).
      - ``WATCHDOG_COUNT`` did not say whether a line block's recovery counts.
      - low
      - It counts one per recovery of a tracker or a line block.
-     - none: no test lets the watchdog recover a CompAck wait, and the home model does
-       not predict that recovery
+     - ``lb6_watchdog_recovers_block`` and ``lb6_watchdog_recovers_tracker``, against
+       the home model's prediction of the recovery. The tracker form fails on the
+       tracker checker's CompAck assertion when the watchdog retires the tracker.

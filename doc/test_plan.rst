@@ -351,6 +351,15 @@ Registers, timeouts and recovery
 The RAS tests set ``SNOOP_TIMEOUT`` to 100 to 300 cycles so that resends come
 quickly, and compare every register with the register model at the end of each step.
 
+A test keeps a CompAck back by giving its agent an answer delay that only the test
+ends. The home model releases every CompAck wait of an agent when it is quarantined,
+and a wait that starts later is released at once. It recovers a wait by the watchdog
+when no CompAck has come two periods and 16 cycles after the data or Comp left, or
+earlier when a message of the next request of the line, or the reuse of the home ID,
+shows that the design has recovered it, but never before one period less 64 cycles.
+A CompAck that arrives between those bounds cannot be judged, and the model reports
+it as a testbench error.
+
 The line-buffer and line-cache tests flip chosen bits through the RAM wrappers' hook
 and compute the syndrome they expect from the extended Hamming code. Data bit i takes
 the i-th codeword position from 3 that is not a power of two, and the syndrome holds
@@ -413,6 +422,30 @@ Those that fail against the current RTL are listed with their reason in
      - A writeback whose second beat is withheld and a WriteNoSnp whose data never
        comes are written with poison and retired by the watchdog, the WriteNoSnp gets
        Comp with status error, and the late beat is counted as unexpected.
+   * - ``lb3_quarantine_releases_block``, ``lb3_quarantine_releases_tracker``
+     - Review case LB-3 with ``WATCHDOG`` at 0. A requester keeps back the CompAck of a
+       ReadShared, whose data carries a line block's home ID, or a tracker's when reads
+       from agents 16 to 31 hold all 16 line blocks with their own CompAcks. The
+       requester is then quarantined by an invalidation it never answers on another
+       line. ``QUARANTINE_RELEASE_COUNT`` must read 1 per round, and the next request
+       of the line must complete: a line granted E is a lost line and returns poison,
+       and a line held in S is invalidated at its other sharers and served from
+       memory. The withheld CompAck is dropped as a message from a quarantined agent
+       in the first round and counted as unexpected after the release in the second.
+   * - ``lb3_quarantine_releases_block_watchdog``,
+       ``lb3_quarantine_releases_tracker_watchdog``
+     - The same with ``WATCHDOG`` at 1,000. The next request must complete less than
+       one period after the withheld CompAck's data, and after two periods
+       ``WATCHDOG_COUNT`` must still read 0, because the released wait is not
+       recovered again.
+   * - ``lb6_watchdog_recovers_block``, ``lb6_watchdog_recovers_tracker``
+     - Review case LB-6 with ``WATCHDOG`` at 600. A requester that is not quarantined
+       keeps back the CompAck of a ReadShared on a shared line, in a line block or in
+       its tracker as above. The next ReadShared of the line must not complete within
+       the first period, and must complete between one and two periods after the data.
+       ``WATCHDOG_COUNT`` then reads 1, ``RECOVERY_LOG`` holds cause CompAck overdue
+       with the requester and the home ID its data carried, and the watchdog status
+       bit is set. The CompAck sent afterwards is counted as unexpected.
    * - ``ras_scrub_single_flip``, ``ras_scrub_double_flip``
      - The patrol scrubber finds a one-bit flip in set 100 and corrects it, or a
        two-bit flip and logs it uncorrectable, with set, counters and status.
@@ -470,7 +503,10 @@ and reports the throughput against the same run without flips.
 agent has 160 lines of its own and shares a pool of 256, drawn uniformly over all
 2,048 sets, with an L2 model of 48 lines, so Evicts and writebacks run, and a fifth of
 the actions go to the shared lines so forwards and invalidations occur. It checks that
-every kind of request appears in its window. Both throughput tests print a profile of
+every kind of request appears in its window and that the window has at most 5 Retry
+responses per 100 completed requests. It prints the data-from-home figure without
+checking it, the completed requests of every kind per cycle and the retries per 100
+completed requests. Both throughput tests print a profile of
 the read-class trackers' lifetime, phase by phase, which is informative only.
 ``random_mix_atomic``, ``random_backpressure_atomic``, ``random_errors_atomic`` and
 ``random_hot_atomic`` run the same shapes with a quarter of the actions turned into
