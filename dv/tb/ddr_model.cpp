@@ -147,9 +147,9 @@ void Ddr::update() {
             report_.error("AXI AR id %d line 0x%llx issued while a write to the line waits for "
                           "its response", in_.arid, static_cast<unsigned long long>(line));
         const uint64_t serial = ++read_serial_;
-        reads_[in_.arid].push_back(
-            {in_.arid, line, now_ + config.latency + static_cast<uint64_t>(rng_.range(0, config.jitter)),
-             serial});
+        const uint64_t ready_at =
+            now_ + config.latency + static_cast<uint64_t>(rng_.range(0, config.jitter));
+        reads_[in_.arid].push_back({in_.arid, line, ready_at, serial});
         if (on_read) on_read(line, serial);
         ++reads_outstanding_;
         if (reads_outstanding_ > max_reads_outstanding) max_reads_outstanding = reads_outstanding_;

@@ -1075,8 +1075,8 @@ void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
                           expected);
         if (watchdog_may_act(txn, cycle))
             report_.error("testbench: %s for %s came %llu cycles after its data or Comp, where "
-                          "the watchdog may already have recovered the wait", describe(srsp).c_str(),
-                          name(txn).c_str(),
+                          "the watchdog may already have recovered the wait",
+                          describe(srsp).c_str(), name(txn).c_str(),
                           static_cast<unsigned long long>(cycle - txn.completion_cycle));
         txn.compack_seen = true;
         end_compack_wait(txn);
@@ -1334,8 +1334,6 @@ void HomeModel::end_compack_wait(Txn& txn) {
 void HomeModel::release_compack(Txn& txn, uint64_t cycle) {
     end_compack_wait(txn);
     txn.compack_seen = true;
-    txn.compack_released = true;
-    ++compack_releases;
     ras().count(CNT_QUARANTINE_RELEASE);
     report_.debug("model: quarantine releases the CompAck wait of %s", name(txn).c_str());
     free_line_block(txn, cycle);
@@ -1344,8 +1342,6 @@ void HomeModel::release_compack(Txn& txn, uint64_t cycle) {
 void HomeModel::recover_compack(Txn& txn, uint64_t cycle) {
     end_compack_wait(txn);
     txn.compack_seen = true;
-    txn.compack_recovered = true;
-    ++compack_recoveries;
     ras().count(CNT_WATCHDOG);
     ras().raise(IRQ_WATCHDOG);
     ras().log(REG_RECOVERY_LOG,

@@ -152,8 +152,6 @@ public:
     // A CompAck whose wait the watchdog has recovered is unexpected when it comes. The
     // harness asks before the CompAck crosses the port, and each answer is used once.
     bool compack_recovered(int agent, int home_id);
-    int compack_releases = 0;    // CompAck waits released by a quarantine
-    int compack_recoveries = 0;  // CompAck waits recovered by the watchdog
     int resends = 0;
     int late_answers_dropped = 0;
     int lost_lines = 0;
@@ -237,8 +235,6 @@ private:
         DinLine write;
         bool compack_seen = false;
         bool compack_waiting = false;  // its data or Comp has left and no CompAck has come
-        bool compack_released = false;
-        bool compack_recovered = false;
         std::string row;
 
         // atomics

@@ -930,8 +930,9 @@ void quarantine_releases(Env& env, uint32_t watchdog, bool tracker_wait) {
         if (shared) send_ack(env, silent, handle);
         env.run(100);
         check(env, env.agent(silent).done(handle), "%s: the withheld CompAck never left", when);
-        if (watchdog) env.run_until([&] { return env.now > request.data_cycle + 2 * watchdog + 64; },
-                                    2 * watchdog + 200, "the end of the watchdog window");
+        if (watchdog)
+            env.run_until([&] { return env.now > request.data_cycle + 2 * watchdog + 64; },
+                          2 * watchdog + 200, "the end of the watchdog window");
         expect_registers(env, shared ? "after the CompAck of a released agent"
                                      : "after the CompAck of a quarantined agent");
     }
