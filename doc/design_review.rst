@@ -214,5 +214,7 @@ on the final specification (see the protocol models document).
      - low
      - It counts one per recovery of a tracker or a line block.
      - ``lb6_watchdog_recovers_block`` and ``lb6_watchdog_recovers_tracker``, against
-       the home model's prediction of the recovery. The tracker form fails on the
-       tracker checker's CompAck assertion when the watchdog retires the tracker.
+       the home model's prediction of the recovery. Both fail for now: the block form
+       only because the design does not map ``QUARANTINE_RELEASE_COUNT`` yet, and the
+       tracker form on the tracker checker's CompAck assertion when the watchdog
+       retires the tracker.
