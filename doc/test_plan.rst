@@ -380,7 +380,11 @@ Those that fail against the current RTL are listed with their reason in
        counts, and reports a resend before the timeout, home data while a NoCopy is
        held, a request served while a resent job holds its line, quarantine effects
        before the last timeout, unpoisoned data for a waiter and a snoop to a
-       quarantined agent. Runs without the RAS unit.
+       quarantined agent. For CompAck waits it accepts a watchdog recovery shown by the
+       next request or reached at the deadline, with its count and log, and a release
+       by a quarantine that makes the line lost, and it reports a next request before
+       the period, one while the wait holds with the watchdog off, and a lost line
+       returned without poison. Runs without the RAS unit.
    * - ``ras_registers_reset``
      - Every register at its reset value from the cycle the reset pin rises, PSLVERR and
        0 on every unmapped word, unmapped writes dropped with PSLVERR, writes to

@@ -1143,6 +1143,30 @@ public:
         snp(SNP_FWD_SHARED, 1, 7, 1, line, 0, 1);
     }
 
+    // Agent 1 reads the line in E and keeps its CompAck back, and agent 2's ReadShared
+    // waits behind it. The watchdog period is given, 0 for off.
+    void compack_withheld(uint64_t line, uint32_t watchdog) {
+        regs.write(REG_WATCHDOG, watchdog);
+        req(REQ_READ_SHARED, 1, 2, line);
+        at(now + 2);
+        data(1, 2, 3, GRANT_E, line, true);
+        at(now + 7);
+        req(REQ_READ_SHARED, 2, 5, line);
+    }
+
+    // agent 2 is served by a forward from agent 1 with home ID 9
+    void forwarded_read(uint64_t line, uint64_t cycle) {
+        at(cycle);
+        snp(SNP_FWD_SHARED, 1, 9, 0, line, 2, 5);
+        at(cycle + 2);
+        data(2, 5, 9, GRANT_S, line, false);
+        at(cycle + 3);
+        srsp(SRSP_FWD_DONE, 1, 9, 0, line);
+        at(cycle + 4);
+        srsp(SRSP_COMP_ACK, 2, 9, 0, line);
+        at(cycle + 10);
+    }
+
     // agent 32's ReadNoSnp recalls the owner four times
     void recall_to_silence(uint64_t line) {
         owned_by_one(line);
@@ -1291,6 +1315,65 @@ void test_model_selfcheck(Env& env) {
              b.at(420);
              b.data(32, 4, 9, GRANT_I, line, true, false);
              b.at(430);
+             b.poison_write(line);
+         },
+         nullptr},
+        {"watchdog recovers a CompAck wait, the next request follows", true,
+         [&](Bench& b) {
+             b.compack_withheld(line, 200);
+             b.forwarded_read(line, 260);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_WATCHDOG) == 1 &&
+                    b.regs.read(REG_RECOVERY_LOG) ==
+                        RasRegs::recovery_log(RECOVERY_COMPACK, 1, 3) &&
+                    b.model.compack_recovered(1, 3) && !b.model.compack_recovered(1, 3);
+         }},
+        {"watchdog recovers a CompAck wait at its deadline", true,
+         [&](Bench& b) {
+             b.compack_withheld(line, 200);
+             b.at(430);
+             b.forwarded_read(line, 440);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_WATCHDOG) == 1 &&
+                    b.regs.counter(CNT_QUARANTINE_RELEASE) == 0;
+         }},
+        {"next request before the watchdog period", false,
+         [&](Bench& b) {
+             b.compack_withheld(line, 200);
+             b.forwarded_read(line, 100);
+         },
+         nullptr},
+        {"next request while the CompAck wait holds, watchdog off", false,
+         [&](Bench& b) {
+             b.compack_withheld(line, 0);
+             b.forwarded_read(line, 2000);
+         },
+         nullptr},
+        {"quarantine releases a CompAck wait, the line is lost", true,
+         [&](Bench& b) {
+             b.compack_withheld(line, 0);
+             b.at(20);
+             b.model.quarantine(1);
+             b.at(30);
+             b.data(2, 5, 9, GRANT_E, line, true, true);
+             b.poison_write(line);
+             b.at(34);
+             b.srsp(SRSP_COMP_ACK, 2, 9, 0, line);
+             b.at(40);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_QUARANTINE_RELEASE) == 1 &&
+                    b.regs.counter(CNT_LOST_LINE) == 1 && b.regs.counter(CNT_WATCHDOG) == 0;
+         }},
+        {"quarantine releases a CompAck wait, the data stays good", false,
+         [&](Bench& b) {
+             b.compack_withheld(line, 0);
+             b.at(20);
+             b.model.quarantine(1);
+             b.at(30);
+             b.data(2, 5, 9, GRANT_E, line, true, false);
              b.poison_write(line);
          },
          nullptr},
