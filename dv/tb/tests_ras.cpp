@@ -1367,6 +1367,26 @@ void test_model_selfcheck(Env& env) {
              return b.regs.counter(CNT_QUARANTINE_RELEASE) == 1 &&
                     b.regs.counter(CNT_LOST_LINE) == 1 && b.regs.counter(CNT_WATCHDOG) == 0;
          }},
+        {"quarantine before the data releases the wait when it starts", true,
+         [&](Bench& b) {
+             b.req(REQ_READ_SHARED, 1, 2, line);
+             b.at(3);
+             b.model.quarantine(1);
+             b.at(5);
+             b.data(1, 2, 3, GRANT_E, line, true);
+             b.at(10);
+             b.req(REQ_READ_SHARED, 2, 5, line);
+             b.at(30);
+             b.data(2, 5, 9, GRANT_E, line, true, true);
+             b.poison_write(line);
+             b.at(34);
+             b.srsp(SRSP_COMP_ACK, 2, 9, 0, line);
+             b.at(40);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_QUARANTINE_RELEASE) == 1 &&
+                    b.regs.counter(CNT_LOST_LINE) == 1;
+         }},
         {"quarantine releases a CompAck wait, the data stays good", false,
          [&](Bench& b) {
              b.compack_withheld(line, 0);
