@@ -15,6 +15,7 @@ void Ddr::reset() {
     forced_read_.clear();
     forced_write_.clear();
     reads_.clear();
+    read_serials_.clear();
     writes_.clear();
     write_addrs_.clear();
     write_beats_.clear();
@@ -82,7 +83,8 @@ void Ddr::start_read_burst() {
     r_active_ = true;
     r_id_ = id;
     r_line_ = txn.line;
-    r_serial_ = txn.serial;
+    r_serial_ = read_serials_[id].front();
+    read_serials_[id].pop_front();
     r_beat_ = 0;
     r_data_ = read_line(txn.line);
     r_resp_[0] = r_resp_[1] = AXI_RESP_OKAY;
@@ -102,7 +104,7 @@ void Ddr::start_read_burst() {
         for (int beat = 0; beat < BEATS; ++beat)
             if ((error_beats >> beat) & 1) r_resp_[beat] = resp;
         ++read_errors;
-        if (on_read_error) on_read_error(txn.line, error_beats, resp, txn.serial);
+        if (on_read_error) on_read_error(txn.line, error_beats, resp);
     }
 }
 
@@ -143,14 +145,13 @@ void Ddr::update() {
         check_burst("AR", in_.araddr, in_.arlen, in_.arsize, in_.arburst);
         const uint64_t line = line_of(in_.araddr);
         report_.debug("AR   id %d line 0x%llx", in_.arid, static_cast<unsigned long long>(line));
+        read_serials_[in_.arid].push_back(++read_serial_);
         if (writes_in_flight_.count(line))
             report_.error("AXI AR id %d line 0x%llx issued while a write to the line waits for "
                           "its response", in_.arid, static_cast<unsigned long long>(line));
-        const uint64_t serial = ++read_serial_;
-        const uint64_t ready_at =
-            now_ + config.latency + static_cast<uint64_t>(rng_.range(0, config.jitter));
-        reads_[in_.arid].push_back({in_.arid, line, ready_at, serial});
-        if (on_read) on_read(line, serial);
+        reads_[in_.arid].push_back(
+            {in_.arid, line, now_ + config.latency + static_cast<uint64_t>(rng_.range(0, config.jitter))});
+        if (on_read) on_read(line);
         ++reads_outstanding_;
         if (reads_outstanding_ > max_reads_outstanding) max_reads_outstanding = reads_outstanding_;
         if (reads_outstanding_ > AXI_READS)
@@ -218,7 +219,7 @@ void Ddr::update() {
 
     if (r_fire_) {
         if (++r_beat_ == BEATS) {
-            if (on_read_done) on_read_done(r_line_, r_serial_);
+            if (on_read_done) on_read_done(r_line_);
             r_active_ = false;
             --reads_outstanding_;
             ++reads_done;

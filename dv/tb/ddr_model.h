@@ -58,13 +58,16 @@ public:
 
     // hooks toward the scoreboard and golden values
     std::function<void(const MemWrite&)> on_write;
-    // Every read burst has a serial number, from its address to its last beat, so an
-    // error response names the read it belongs to.
-    std::function<void(uint64_t line, int beat_mask, int resp, uint64_t serial)> on_read_error;
+    std::function<void(uint64_t line, int beat_mask, int resp)> on_read_error;
     // read address taken, and last read beat taken
-    std::function<void(uint64_t line, uint64_t serial)> on_read;
-    std::function<void(uint64_t line, uint64_t serial)> on_read_done;
+    std::function<void(uint64_t line)> on_read;
+    std::function<void(uint64_t line)> on_read_done;
     std::function<void(uint64_t line, int resp)> on_write_error;  // at the B response
+
+    // Every read burst has a serial number, from its address to its last beat, so that
+    // the hooks can name the read: the newest address taken, and the burst on R.
+    uint64_t newest_read() const { return read_serial_; }
+    uint64_t current_read() const { return r_serial_; }
 
     // forced errors for directed tests: next read (or write) of a line gets this response
     void force_read_error(uint64_t line, int resp, int beat_mask) {
@@ -94,7 +97,6 @@ private:
         int id;
         uint64_t line;
         uint64_t ready_at;
-        uint64_t serial;
     };
     struct WriteAddr {
         int id;
@@ -127,6 +129,9 @@ private:
 
     // per-ID queues keep the in-order rule inside one ID
     std::map<int, std::deque<ReadTxn>> reads_;
+    std::map<int, std::deque<uint64_t>> read_serials_;
+    uint64_t read_serial_ = 0;
+    uint64_t r_serial_ = 0;
     std::map<int, std::deque<WriteTxn>> writes_;
     std::deque<WriteAddr> write_addrs_;
     std::deque<std::pair<Beat, std::pair<uint32_t, bool>>> write_beats_;
@@ -139,8 +144,6 @@ private:
     bool r_active_ = false;
     int r_id_ = 0;
     uint64_t r_line_ = 0;
-    uint64_t r_serial_ = 0;
-    uint64_t read_serial_ = 0;
     int r_beat_ = 0;
     LineData r_data_;
     int r_resp_[BEATS] = {0, 0};

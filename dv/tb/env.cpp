@@ -71,14 +71,14 @@ Env::Env(Vlhn_top* top, VerilatedContext* context, uint64_t seed)
     for (Fabric* fabric : {&rsp_fabric, &snp_fabric, &dout_fabric}) fabric->reset();
 
     ddr.on_write = [this](const MemWrite& write) { model.on_mem_write(write); };
-    ddr.on_read_error = [this](uint64_t line, int, int resp, uint64_t serial) {
+    ddr.on_read_error = [this](uint64_t line, int, int resp) {
         golden.taint(line);
-        model.on_mem_read_error(line, serial);
+        model.on_mem_read_error(line, ddr.current_read());
         regs.memory_error(false, resp, line);
     };
-    ddr.on_read = [this](uint64_t line, uint64_t serial) { model.on_mem_read(line, serial); };
-    ddr.on_read_done = [this](uint64_t line, uint64_t serial) {
-        model.on_mem_read_done(line, serial);
+    ddr.on_read = [this](uint64_t line) { model.on_mem_read(line, ddr.newest_read()); };
+    ddr.on_read_done = [this](uint64_t line) {
+        model.on_mem_read_done(line, ddr.current_read());
     };
     ddr.on_write_error = [this](uint64_t line, int resp) { regs.memory_error(true, resp, line); };
     context_->fatalOnError(false);

@@ -629,9 +629,9 @@ class ArrivalOrder {
 public:
     ArrivalOrder(Env& env, int owner, uint64_t line)
         : env_(env), previous_read_(env.ddr.on_read_done), previous_cycle_(env.on_cycle) {
-        env_.ddr.on_read_done = [this, line](uint64_t read_line, uint64_t serial) {
+        env_.ddr.on_read_done = [this, line](uint64_t read_line) {
             if (read_line == line && !memory) memory = env_.now;
-            if (previous_read_) previous_read_(read_line, serial);
+            if (previous_read_) previous_read_(read_line);
         };
         env_.on_cycle = [this, owner, line] {
             for (const OutDin& out : env_.agent(owner).din_out)
@@ -649,7 +649,7 @@ public:
 
 private:
     Env& env_;
-    std::function<void(uint64_t, uint64_t)> previous_read_;
+    std::function<void(uint64_t)> previous_read_;
     std::function<void()> previous_cycle_;
 };
 
