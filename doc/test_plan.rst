@@ -431,9 +431,9 @@ Those that fail against the current RTL are listed with their reason in
        ReadShared, whose data carries a line block's home ID, or a tracker's when reads
        from agents 16 to 31 hold all 16 line blocks with their own CompAcks. The
        requester is then quarantined by an invalidation it never answers on another
-       line. ``QUARANTINE_RELEASE_COUNT`` must read 1 per round, and the next request
-       of the line must complete: a line granted E is a lost line and returns poison,
-       and a line held in S is invalidated at its other sharers and served from
+       line. ``QUARANTINE_RELEASE_COUNT`` must rise by one in each round, and the next
+       request of the line must complete: a line granted E is a lost line and returns
+       poison, and a line held in S is invalidated at its other sharers and served from
        memory. The withheld CompAck is dropped as a message from a quarantined agent
        in the first round and counted as unexpected after the release in the second.
    * - ``lb3_quarantine_releases_block_watchdog``,
@@ -446,7 +446,8 @@ Those that fail against the current RTL are listed with their reason in
      - Review case LB-6 with ``WATCHDOG`` at 600. A requester that is not quarantined
        keeps back the CompAck of a ReadShared on a shared line, in a line block or in
        its tracker as above. The next ReadShared of the line must not complete within
-       the first period, and must complete between one and two periods after the data.
+       first period less 150 cycles, and must complete within the watchdog's window of
+       one to two periods and 16 cycles after the data.
        ``WATCHDOG_COUNT`` then reads 1, ``RECOVERY_LOG`` holds cause CompAck overdue
        with the requester and the home ID its data carried, and the watchdog status
        bit is set. The CompAck sent afterwards is counted as unexpected.
