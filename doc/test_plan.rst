@@ -446,9 +446,9 @@ Those that fail against the current RTL are listed with their reason in
      - Review case LB-6 with ``WATCHDOG`` at 600. A requester that is not quarantined
        keeps back the CompAck of a ReadShared on a shared line, in a line block or in
        its tracker as above. The next ReadShared of the line must not complete within
-       first period less 150 cycles, and must complete within the watchdog's window of
-       one to two periods and 16 cycles after the data.
-       ``WATCHDOG_COUNT`` then reads 1, ``RECOVERY_LOG`` holds cause CompAck overdue
+       the first period less 150 cycles, and must complete within the watchdog's window
+       of one to two periods and 16 cycles after the data. ``WATCHDOG_COUNT`` then
+       reads 1, ``RECOVERY_LOG`` holds cause CompAck overdue
        with the requester and the home ID its data carried, and the watchdog status
        bit is set. The CompAck sent afterwards is counted as unexpected.
    * - ``ras_scrub_single_flip``, ``ras_scrub_double_flip``
