@@ -17,6 +17,7 @@ void Ddr::reset() {
     forced_read_.clear();
     forced_write_.clear();
     reads_.clear();
+    read_serials_.clear();
     writes_.clear();
     write_addrs_.clear();
     write_beats_.clear();
@@ -88,6 +89,8 @@ void Ddr::start_read_burst() {
     r_active_ = true;
     r_id_ = id;
     r_line_ = txn.line;
+    r_serial_ = read_serials_[id].front();
+    read_serials_[id].pop_front();
     r_beat_ = 0;
     r_data_ = read_line(txn.line);
     r_resp_[0] = r_resp_[1] = AXI_RESP_OKAY;
@@ -156,6 +159,7 @@ void Ddr::update() {
         check_burst("AR", in_.araddr, in_.arlen, in_.arsize, in_.arburst);
         const uint64_t line = line_of(in_.araddr);
         report_.debug("AR   id %d line 0x%llx", in_.arid, static_cast<unsigned long long>(line));
+        read_serials_[in_.arid].push_back(++read_serial_);
         if (writes_in_flight_.count(line))
             report_.error("AXI AR id %d line 0x%llx issued while a write to the line waits for "
                           "its response", in_.arid, static_cast<unsigned long long>(line));

@@ -82,6 +82,11 @@ public:
     std::function<void(uint64_t line)> on_read_done;
     std::function<void(uint64_t line, int resp)> on_write_error;  // at the B response
 
+    // Every read burst has a serial number, from its address to its last beat, so that
+    // the hooks can name the read: the newest address taken, and the burst on R.
+    uint64_t newest_read() const { return read_serial_; }
+    uint64_t current_read() const { return r_serial_; }
+
     // forced errors for directed tests: next read (or write) of a line gets this response
     void force_read_error(uint64_t line, int resp, int beat_mask) {
         forced_read_[line] = {resp, beat_mask};
@@ -143,6 +148,9 @@ private:
 
     // per-ID queues keep the in-order rule inside one ID
     std::map<int, std::deque<ReadTxn>> reads_;
+    std::map<int, std::deque<uint64_t>> read_serials_;
+    uint64_t read_serial_ = 0;
+    uint64_t r_serial_ = 0;
     std::map<int, std::deque<WriteTxn>> writes_;
     std::deque<WriteAddr> write_addrs_;
     std::deque<std::pair<Beat, std::pair<uint32_t, bool>>> write_beats_;

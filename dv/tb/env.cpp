@@ -73,11 +73,13 @@ Env::Env(Vlhn_top* top, VerilatedContext* context, uint64_t seed)
     ddr.on_write = [this](const MemWrite& write) { model.on_mem_write(write); };
     ddr.on_read_error = [this](uint64_t line, int, int resp) {
         golden.taint(line);
-        model.on_mem_read_error(line);
+        model.on_mem_read_error(line, ddr.current_read());
         regs.memory_error(false, resp, line);
     };
-    ddr.on_read = [this](uint64_t line) { model.on_mem_read(line); };
-    ddr.on_read_done = [this](uint64_t line) { model.on_mem_read_done(line); };
+    ddr.on_read = [this](uint64_t line) { model.on_mem_read(line, ddr.newest_read()); };
+    ddr.on_read_done = [this](uint64_t line) {
+        model.on_mem_read_done(line, ddr.current_read());
+    };
     ddr.on_write_error = [this](uint64_t line, int resp) { regs.memory_error(true, resp, line); };
     context_->fatalOnError(false);
 
@@ -222,6 +224,9 @@ void Env::quiesce(uint64_t limit) {
 
 void Env::final_checks() {
     model.final_check();
+    if (ddr.read_errors)
+        report.info("%d memory read errors, %d of them tied to the request that used the read",
+                    ddr.read_errors, model.error_reads_taken);
 
     std::set<uint64_t> lines;
     for (auto& [line, data] : golden.lines()) lines.insert(line);
@@ -613,6 +618,13 @@ void Env::process() {
         agent.on_req_accepted(out);
     }
 
+    if (srsp_fire_) {
+        OutSrsp& out = agents[srsp_agent_]->srsp_out[srsp_index_];
+        const Srsp& srsp = out.msg.srsp;
+        if (out.expected && srsp.op == SRSP_COMP_ACK && !agents[srsp_agent_]->quarantined &&
+            model.compack_recovered(srsp.src, srsp.owner))
+            out.expected = false;
+    }
     if (srsp_fire_ || din_fire_)
         account_answers(*this, srsp_fire_ ? agents[srsp_agent_].get() : nullptr,
                         srsp_fire_ ? &agents[srsp_agent_]->srsp_out[srsp_index_] : nullptr,
