@@ -193,8 +193,7 @@ on the final specification (see the protocol models document).
      - A quarantine releases every CompAck wait of the agent, line blocks and
        trackers alike, as the specification's Quarantine section now gives it.
      - ``lb3_quarantine_releases_block`` and ``lb3_quarantine_releases_tracker`` with
-       the watchdog off, and their ``_watchdog`` forms with a 1,000-cycle period. They
-       fail until the release is in the design.
+       the watchdog off, and their ``_watchdog`` forms with a 1,000-cycle period.
    * - LB-4
      - After a watchdog recovery and a release of the requester, a stale CompAck can
        free the same line block when it has been taken again for the same agent.
@@ -214,7 +213,4 @@ on the final specification (see the protocol models document).
      - low
      - It counts one per recovery of a tracker or a line block.
      - ``lb6_watchdog_recovers_block`` and ``lb6_watchdog_recovers_tracker``, against
-       the home model's prediction of the recovery. Both fail for now: the block form
-       only because the design does not map ``QUARANTINE_RELEASE_COUNT`` yet, and the
-       tracker form on the tracker checker's CompAck assertion when the watchdog
-       retires the tracker.
+       the home model's prediction of the recovery.
