@@ -206,7 +206,6 @@ module lhn_tracker
   // grants
   trk_vec_t                                        lookup_candidate;
   trk_vec_t                                        lookup_arb_grant;
-  trk_t                                            lookup_index;
   logic                                            lookup_arb_valid;
   dir_lookup_t                                     lookup_selected;
   logic                                            lookup_valid_q;
@@ -217,7 +216,18 @@ module lhn_tracker
   logic          [LOOKUP_AHEAD-2:0]                taken_valid_q;
   set_t                                            taken_set_q            [LOOKUP_AHEAD-1];
   logic                                            oldest_superseded;
-  logic          [       BANKS-1:0]                bank_soon_busy_q;
+  logic          [       BANKS-1:0]                bank_soon_busy_next;
+  trk_vec_t                                        entry_bank_busy_q;
+  trk_vec_t                                        lookup_mask_q;
+  trk_vec_t                                        lookup_mask_next;
+  trk_vec_t                                        lookup_masked_req;
+  logic                                            lookup_masked_found;
+  trk_vec_t                                        lookup_masked_onehot;
+  trk_t                                            lookup_masked_index;
+  trk_vec_t                                        lookup_any_onehot;
+  trk_t                                            lookup_any_index;
+  dir_lookup_t                                     lookup_masked_selected;
+  dir_lookup_t                                     lookup_any_selected;
   trk_vec_t                                        lookup_grant;
   trk_vec_t                                        rd_grant;
   trk_vec_t                                        wr_grant;
@@ -489,10 +499,22 @@ module lhn_tracker
         .record_way    (entry_record_way[index])
     );
 
+    // Bank hint, registered per entry from the mask's next value and the line the
+    // entry will hold, so the shared mask stays off the arbiter's inputs
+    line_t entry_line_next;
+
+    assign entry_line_next = alloc_hit[index] ? alloc_request.line : entry_request[index].line;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        entry_bank_busy_q[index] <= 1'b0;
+      end else begin
+        entry_bank_busy_q[index] <= bank_soon_busy_next[set_bank(line_set(entry_line_next))];
+      end
+    end
+
     assign lookup_candidate[index] = entry_lookup_req[index] && !lookup_held_q[index] &&
-        !bank_soon_busy_q[set_bank(
-        line_set(entry_request[index].line)
-    )];
+        !entry_bank_busy_q[index];
 
     assign rd_payload[index] = axi_req_t'{
             owner: OWNER_W'(index),
@@ -586,29 +608,76 @@ module lhn_tracker
   // the directory takes it and is offered only while its bank is free. A bank
   // is busy only for the D4 writes of lookups we already handed over, so a
   // held lookup waits at most four cycles.
-  lhn_rr_arb #(
+  // The round-robin pick is spelled out here rather than taken from lhn_rr_arb,
+  // because the masked and unmasked winners each drive their own payload mux and
+  // only the last select waits for the masked search. A single grant would fan out
+  // twice in series, first to every grant bit and then to every payload bit.
+  assign lookup_masked_req = lookup_candidate & lookup_mask_q;
+
+  lhn_ffs #(
       .N(TRACKERS)
-  ) u_lookup_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (lookup_candidate),
-      .advance    (lookup_load),
-      .grant      (lookup_arb_grant),
-      .grant_index(lookup_index),
-      .grant_valid(lookup_arb_valid)
+  ) u_lookup_masked_ffs (
+      .in    (lookup_masked_req),
+      .found (lookup_masked_found),
+      .onehot(lookup_masked_onehot),
+      .index (lookup_masked_index)
   );
 
+  lhn_ffs #(
+      .N(TRACKERS)
+  ) u_lookup_any_ffs (
+      .in    (lookup_candidate),
+      .found (lookup_arb_valid),
+      .onehot(lookup_any_onehot),
+      .index (lookup_any_index)
+  );
+
+  assign lookup_arb_grant = lookup_masked_found ? lookup_masked_onehot : lookup_any_onehot;
+
+  // Payload muxes
   always_comb begin
-    lookup_selected = '0;
+    lookup_masked_selected = '0;
+    lookup_any_selected    = '0;
     for (int index = 0; index < TRACKERS; index++) begin
-      if (lookup_arb_grant[index]) begin
-        lookup_selected.op   = entry_request[index].op;
-        lookup_selected.src  = entry_request[index].src;
-        lookup_selected.txn  = entry_request[index].txn;
-        lookup_selected.line = entry_request[index].line;
+      if (lookup_masked_onehot[index]) begin
+        lookup_masked_selected.op   = entry_request[index].op;
+        lookup_masked_selected.src  = entry_request[index].src;
+        lookup_masked_selected.txn  = entry_request[index].txn;
+        lookup_masked_selected.line = entry_request[index].line;
+      end
+      if (lookup_any_onehot[index]) begin
+        lookup_any_selected.op   = entry_request[index].op;
+        lookup_any_selected.src  = entry_request[index].src;
+        lookup_any_selected.txn  = entry_request[index].txn;
+        lookup_any_selected.line = entry_request[index].line;
       end
     end
-    lookup_selected.owner = OWNER_W'(lookup_index);
+    lookup_masked_selected.owner = OWNER_W'(lookup_masked_index);
+    lookup_any_selected.owner    = OWNER_W'(lookup_any_index);
+  end
+
+  assign lookup_selected = lookup_masked_found ? lookup_masked_selected : lookup_any_selected;
+
+  // Priority mask, every entry above the one granted
+  // The mask is a prefix OR of the grant rather than a decrement, which would build a
+  // carry chain across all entries.
+  function automatic trk_vec_t entries_below(trk_vec_t bits);
+    trk_vec_t below;
+    below = bits << 1;
+    for (int distance = 1; distance < TRACKERS; distance = distance * 2) begin
+      below = below | (below << distance);
+    end
+    return below;
+  endfunction
+
+  assign lookup_mask_next = entries_below(lookup_arb_grant);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_mask_q <= '1;
+    end else if (lookup_load) begin
+      lookup_mask_q <= lookup_mask_next;
+    end
   end
 
   assign trk_dir_lookup_valid = lookup_valid_q && dir_trk_bank_free[set_bank(
@@ -640,8 +709,8 @@ module lhn_tracker
   // lookup that will find its bank busy. A later lookup of the same set
   // supersedes the write, which keeps same-set bursts at one per cycle. The
   // directory's own bank_free still decides the offer.
-  // The mask is registered, so it is built a cycle ahead from the lookups taken
-  // two cycles ago, in the last cycle and in this one.
+  // The mask is registered in each entry, so it is built a cycle ahead from the
+  // lookups taken two cycles ago, in the last cycle and in this one.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       taken_valid_q <= '0;
@@ -665,14 +734,10 @@ module lhn_tracker
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_soon_busy_q <= '0;
-    end else begin
-      bank_soon_busy_q <= '0;
-      if (taken_valid_q[LOOKUP_AHEAD-2] && !oldest_superseded) begin
-        bank_soon_busy_q[set_bank(taken_set_q[LOOKUP_AHEAD-2])] <= 1'b1;
-      end
+  always_comb begin
+    bank_soon_busy_next = '0;
+    if (taken_valid_q[LOOKUP_AHEAD-2] && !oldest_superseded) begin
+      bank_soon_busy_next[set_bank(taken_set_q[LOOKUP_AHEAD-2])] = 1'b1;
     end
   end
 
