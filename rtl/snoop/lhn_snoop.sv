@@ -168,6 +168,9 @@ module lhn_snoop
   fanout_t                               candidate;
   logic                                  candidate_from_job;
   logic                                  target_found;
+  logic                                  target_search_found;
+  logic                                  work_found_q;
+  logic                                  work_found_next;
   agent_vec_t                            target_onehot;
   logic           [  $clog2(AGENTS)-1:0] target_index;
   agent_vec_t                            candidate_rest;
@@ -349,12 +352,16 @@ module lhn_snoop
       .N(AGENTS)
   ) u_target_ffs (
       .in    (candidate.remaining),
-      .found (target_found),
+      .found (target_search_found),
       .onehot(target_onehot),
       .index (target_index)
   );
 
   assign candidate_rest  = candidate.remaining & ~target_onehot;
+
+  // The work register keeps a flag for "any target left" beside the one for the
+  // last target, so the send decision does not wait for the search.
+  assign target_found    = work_valid_q ? work_found_q : job_has_targets;
 
   // A job that sent its first snoop on arrival keeps only the rest.
   assign job_sends_first = candidate_from_job && send_load;
@@ -372,7 +379,8 @@ module lhn_snoop
   // A resend whose agents all answered while it was queued sends nothing.
   assign send_fire      = send_load && target_found;
   assign send_last      = candidate_from_job ? job_single : work_last_q;
-  assign send_hit       = send_fire ? owner_decode(candidate.owner) : '0;
+  assign send_hit       = !send_fire ? '0 :
+      work_valid_q ? owner_decode(work_q.owner) : owner_decode(dir_snp_job.owner);
 
   // The work register keeps a flag for "one target left", so the end of a job
   // is known without waiting for the target search.
@@ -392,6 +400,25 @@ module lhn_snoop
       work_last_next = !three_or_more(dir_snp_job.targets);
     end else begin
       work_last_next = job_single;
+    end
+  end
+
+  always_comb begin
+    if (work_valid_q && !work_frees) begin
+      work_found_next = two_or_more(work_q.remaining);
+    end else if (queue_pop || victim_pop) begin
+      work_found_next = |queue_fanout.remaining;
+    end else begin
+      work_found_next = !job_sends_first || !job_single;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      work_found_q <= 1'b0;
+    end else if ((work_valid_q && !work_frees && send_load) || queue_pop || victim_pop ||
+                 job_to_work) begin
+      work_found_q <= work_found_next;
     end
   end
 
@@ -734,7 +761,7 @@ module lhn_snoop
   logic unused_inputs;
   assign unused_inputs = ^{din_msg.payload_parity, din_msg.din.poison, din_msg.din.mask,
                            din_msg.din.data, queue_push_ready, queue_count, silent_found,
-                           silent_onehot, victim_push_ready, victim_count};
+                           silent_onehot, victim_push_ready, victim_count, target_search_found};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
