@@ -256,8 +256,8 @@ module lhn_alc_issue
   // head operation's tag matches nothing.
   logic                         operand_fresh_q;
   logic     [AMO_OPERAND_W-1:0] head_operand_q;
-  logic     [AMO_OPERAND_W-1:0] head_operand;
   amo_ctl_t                     cand_ctl;
+  amo_ctl_t                     cand_load_ctl;
 
   assign alu_clean = pending_q == '0 && !result_seen_q && !result_seen2_q && !head_busy_q &&
       head_gap_q == '0 && int'(rsp_count) < RSP_DEPTH;
@@ -282,14 +282,14 @@ module lhn_alc_issue
     end
   end
 
-  assign head_operand = operand_fresh_q ? operand_i1 : head_operand_q;
-
   // The candidate's fields are taken with its operand load, which also loads the
   // candidate register, so the ALU input sees a flop instead of a 64-entry mux.
+  assign cand_load_ctl = (ing_alloc_valid && ing_alloc_id == cand_load_trk) ? alloc_ctl :
+      ctl_q[cand_load_trk];
+
   always_ff @(posedge clk) begin
     if (cand_load) begin
-      cand_ctl <= (ing_alloc_valid && ing_alloc_id == cand_load_trk) ? alloc_ctl :
-          ctl_q[cand_load_trk];
+      cand_ctl <= cand_load_ctl;
     end
   end
 
@@ -333,35 +333,59 @@ module lhn_alc_issue
       row_poison_i1[entry_i1_q.word[LINE_WORD_W-1]];
 
   // The ALU input is picked with the I1 valid, a flop, so the late fire decision only
-  // reaches the valid.
-  assign alc_alu_valid = valid_i1_q || head_fire;
+  // reaches the valid. The fields that steer the ALU's own selects (opcode, lane and
+  // tag) and the operand source are picked a cycle early into registers of their own,
+  // because the I1 valid fans out to every field. The candidate never loads in an
+  // issue cycle, so these registers follow the candidate whenever nothing issues.
+  logic                         op_table_i1_q;
+  amo_op_e                      op_code_i1_q;
+  logic                         op_size64_i1_q;
+  logic                         op_upper_i1_q;
+  alu_tag_t                     op_tag_i1_q;
+  logic     [AMO_OPERAND_W-1:0] alu_operand_i1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_table_i1_q <= 1'b0;
+    end else begin
+      op_table_i1_q <= issue_i0 || cand_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_i0) begin
+      op_code_i1_q   <= queue_head.op;
+      op_size64_i1_q <= queue_head.size64;
+      op_upper_i1_q  <= queue_head.upper;
+      op_tag_i1_q    <= {queue_head.row[ALC_SLOT_W-1:0], queue_head.word};
+    end else if (cand_load) begin
+      op_code_i1_q   <= cand_load_ctl.op;
+      op_size64_i1_q <= cand_load_ctl.size64;
+      op_upper_i1_q  <= cand_load_ctl.upper;
+      op_tag_i1_q    <= '0;
+    end else begin
+      op_code_i1_q   <= cand_ctl.op;
+      op_size64_i1_q <= cand_ctl.size64;
+      op_upper_i1_q  <= cand_ctl.upper;
+      op_tag_i1_q    <= '0;
+    end
+  end
+
+  assign alu_operand_i1 = op_table_i1_q ? operand_i1 : head_operand_q;
+  assign alc_alu_valid  = valid_i1_q || head_fire;
 
   always_comb begin
-    if (valid_i1_q) begin
-      alc_alu_op = '{
-          owner: OWNER_W'(entry_i1_q.trk),
-          tag: {entry_i1_q.row[ALC_SLOT_W-1:0], entry_i1_q.word},
-          op: entry_i1_q.op,
-          size64: entry_i1_q.size64,
-          upper: entry_i1_q.upper,
-          operand: operand_i1[63:0],
-          compare: operand_i1[127:64],
-          old: rd_data[entry_i1_q.word],
-          old_poison: old_poison_i1
-      };
-    end else begin
-      alc_alu_op = '{
-          owner: OWNER_W'(cand_trk),
-          tag: '0,
-          op: cand_ctl.op,
-          size64: cand_ctl.size64,
-          upper: cand_ctl.upper,
-          operand: head_operand[63:0],
-          compare: head_operand[127:64],
-          old: cand_word,
-          old_poison: cand_poison
-      };
-    end
+    alc_alu_op = '{
+        owner: valid_i1_q ? OWNER_W'(entry_i1_q.trk) : OWNER_W'(cand_trk),
+        tag: op_tag_i1_q,
+        op: op_code_i1_q,
+        size64: op_size64_i1_q,
+        upper: op_upper_i1_q,
+        operand: alu_operand_i1[63:0],
+        compare: alu_operand_i1[127:64],
+        old: valid_i1_q ? rd_data[entry_i1_q.word] : cand_word,
+        old_poison: valid_i1_q ? old_poison_i1 : cand_poison
+    };
   end
 
   assign ecc_valid = valid_i1_q &&
@@ -492,6 +516,7 @@ module lhn_alc_issue
                           result_ctl.op, result_ctl.size64, result_ctl.word, result_ctl.upper,
                           push_ctl.src, push_ctl.txn, push_ctl.posted,
                           cand_ctl.src, cand_ctl.txn, cand_ctl.posted, cand_ctl.word,
+                          entry_i1_q.size64, entry_i1_q.upper,
                           ing_alloc_req.op, ing_alloc_req.credit_used,
                           ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W],
                           ing_alloc_req.addr[1:0]};
