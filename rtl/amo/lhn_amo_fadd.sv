@@ -26,6 +26,9 @@ module lhn_amo_fadd #(
   localparam int SHIFT_W = $clog2(ALIGN_W);
   localparam int ZEROS_W = $clog2(ALIGN_W);
   localparam int ALIGN_FULL_W = MANT_W + (1 << SHIFT_W);
+  localparam logic [ALIGN_FULL_W-1:0] ALIGNED_BITS = {
+    {(ALIGN_W - 1) {1'b1}}, {(ALIGN_FULL_W - ALIGN_W + 1) {1'b0}}
+  };
   localparam logic [EXP_W-1:0] EXP_ONES = '1;
   localparam logic [EXP_W-1:0] EXP_ONE = EXP_W'(1);
   localparam logic [WIDTH-1:0] CANONICAL_NAN = {1'b0, EXP_ONES, 1'b1, {(FRAC_W - 1) {1'b0}}};
@@ -144,17 +147,28 @@ module lhn_amo_fadd #(
   // soon as the subtracts do. Both shifted values are registered, and the order picks
   // between them in stage 1, to keep its wide select off the shifters. A shifter
   // takes the low bits of its difference, lowest first because they settle first, and
-  // is wide enough that no bit falls off its end. A difference past its range leaves
-  // only the sticky bit, which stage 1 reduces from the whole shifted value.
+  // is wide enough that no bit falls off its end.
+  // A difference past the shifter's range clears the bits above the sticky part as the
+  // last step here, and the significand goes to stage 1 as a sticky flag of its own.
+  // Stage 1 then has no select on the aligned bits, whose flag would fan out to all of
+  // them just ahead of the adders.
   logic [ALIGN_FULL_W-1:0] old_shifted_s0;
   logic [ALIGN_FULL_W-1:0] operand_shifted_s0;
   logic                    old_far_s0;
   logic                    operand_far_s0;
+  logic                    old_far_sticky_s0;
+  logic                    operand_far_sticky_s0;
 
-  assign old_shifted_s0 = align_right(old_mant_s0, operand_minus_old_s0[SHIFT_W-1:0]);
-  assign operand_shifted_s0 = align_right(operand_mant_s0, old_minus_operand_s0[SHIFT_W-1:0]);
   assign old_far_s0 = operand_minus_old_s0[EXP_W-1:SHIFT_W] != '0;
   assign operand_far_s0 = old_minus_operand_s0[EXP_W-1:SHIFT_W] != '0;
+  assign old_far_sticky_s0 = old_far_s0 && old_mant_s0 != '0;
+  assign operand_far_sticky_s0 = operand_far_s0 && operand_mant_s0 != '0;
+  assign old_shifted_s0 = align_right(
+      old_mant_s0, operand_minus_old_s0[SHIFT_W-1:0]
+  ) & ~(old_far_s0 ? ALIGNED_BITS : '0);
+  assign operand_shifted_s0 = align_right(
+      operand_mant_s0, old_minus_operand_s0[SHIFT_W-1:0]
+  ) & ~(operand_far_s0 ? ALIGNED_BITS : '0);
 
   logic subtract_s0;
 
@@ -174,26 +188,26 @@ module lhn_amo_fadd #(
   logic                    old_big_s1;
   logic [ALIGN_FULL_W-1:0] old_shifted_s1;
   logic [ALIGN_FULL_W-1:0] operand_shifted_s1;
-  logic                    old_far_s1;
-  logic                    operand_far_s1;
+  logic                    old_far_sticky_s1;
+  logic                    operand_far_sticky_s1;
 
   always_ff @(posedge clk) begin
     if (load_s0) begin
-      special_s1         <= special_s0;
-      special_value_s1   <= special_value_s0;
-      zero_sign_s1       <= zero_sign_s0;
-      swap_s1            <= swap_s0;
-      big_sign_s1        <= big_sign_s0;
-      small_sign_s1      <= small_sign_s0;
-      big_exp_s1         <= big_exp_s0;
-      old_mant_s1        <= old_mant_s0;
-      operand_mant_s1    <= operand_mant_s0;
-      subtract_s1        <= subtract_s0;
-      old_big_s1         <= old_big_s0;
-      old_shifted_s1     <= old_shifted_s0;
-      operand_shifted_s1 <= operand_shifted_s0;
-      old_far_s1         <= old_far_s0;
-      operand_far_s1     <= operand_far_s0;
+      special_s1            <= special_s0;
+      special_value_s1      <= special_value_s0;
+      zero_sign_s1          <= zero_sign_s0;
+      swap_s1               <= swap_s0;
+      big_sign_s1           <= big_sign_s0;
+      small_sign_s1         <= small_sign_s0;
+      big_exp_s1            <= big_exp_s0;
+      old_mant_s1           <= old_mant_s0;
+      operand_mant_s1       <= operand_mant_s0;
+      subtract_s1           <= subtract_s0;
+      old_big_s1            <= old_big_s0;
+      old_shifted_s1        <= old_shifted_s0;
+      operand_shifted_s1    <= operand_shifted_s0;
+      old_far_sticky_s1     <= old_far_sticky_s0;
+      operand_far_sticky_s1 <= operand_far_sticky_s0;
     end
   end
 
@@ -204,8 +218,8 @@ module lhn_amo_fadd #(
   logic [ALIGN_W-1:0] old_aligned_s1;
   logic [ALIGN_W-1:0] operand_aligned_s1;
 
-  assign old_aligned_s1     = sticky_align(old_shifted_s1, old_far_s1);
-  assign operand_aligned_s1 = sticky_align(operand_shifted_s1, operand_far_s1);
+  assign old_aligned_s1     = sticky_align(old_shifted_s1, old_far_sticky_s1);
+  assign operand_aligned_s1 = sticky_align(operand_shifted_s1, operand_far_sticky_s1);
 
   // Add or subtract
   // For a subtract the small operand enters the adder inverted, with a carry in. The
@@ -419,15 +433,13 @@ module lhn_amo_fadd #(
     end
   end
 
-  // Right shift in levels, lowest amount bit first
   // The aligned significand with guard and round bits and a sticky bit below them
-  function automatic logic [ALIGN_W-1:0] sticky_align(logic [ALIGN_FULL_W-1:0] shifted, logic far);
-    if (far) begin
-      return {{(ALIGN_W - 1) {1'b0}}, |shifted};
-    end else begin
-      return {shifted[ALIGN_FULL_W-1-:ALIGN_W-1], |shifted[ALIGN_FULL_W-ALIGN_W:0]};
-    end
+  function automatic logic [ALIGN_W-1:0] sticky_align(logic [ALIGN_FULL_W-1:0] shifted,
+                                                      logic far_sticky);
+    return {shifted[ALIGN_FULL_W-1-:ALIGN_W-1], |shifted[ALIGN_FULL_W-ALIGN_W:0] || far_sticky};
   endfunction
+
+  // Right shift in levels, lowest amount bit first
 
   function automatic logic [ALIGN_FULL_W-1:0] align_right(logic [MANT_W-1:0] mant,
                                                           logic [SHIFT_W-1:0] amount);
