@@ -89,16 +89,15 @@ module lhn_amo_int
   // Min and max
   // Each lane is compared on its own, one bit wider for the sign, and the lane's
   // result is picked afterwards.
-  logic         is_signed;
-  logic  [64:0] full_difference;
-  logic  [32:0] low_difference;
-  logic  [32:0] high_difference;
-  logic         full_carry;
-  logic         low_carry;
-  logic         high_carry;
-  logic         old_less;
-  logic         keep_old;
-  word_t        minmax_word;
+  logic        is_signed;
+  logic [64:0] full_difference;
+  logic [32:0] low_difference;
+  logic [32:0] high_difference;
+  logic        full_carry;
+  logic        low_carry;
+  logic        high_carry;
+  logic        old_less;
+  logic        keep_old;
 
   assign is_signed = (op == AMO_SMIN) || (op == AMO_SMAX);
 
@@ -135,7 +134,6 @@ module lhn_amo_int
   assign old_less = size64 ? full_difference[64] :
       upper ? high_difference[HALF_W] : low_difference[HALF_W];
   assign keep_old = ((op == AMO_SMIN) || (op == AMO_UMIN)) ? old_less : !old_less;
-  assign minmax_word = keep_old ? old_word : swap_word;
 
   // Compare-and-swap
   logic low_equal;
@@ -147,16 +145,25 @@ module lhn_amo_int
   assign upper_equal = old_word[63:HALF_W] == compare[HALF_W-1:0];
   assign compare_hit = size64 ? (low_equal && high_equal) : upper ? upper_equal : low_equal;
 
+  // Result
+  // The min and max compare settles last, so it picks between the old word and the
+  // other results as the final select.
+  word_t picked_word;
+  logic  minmax_op;
+
+  assign minmax_op = op inside {AMO_SMIN, AMO_UMIN, AMO_SMAX, AMO_UMAX};
+
   always_comb begin
     unique case (op)
-      AMO_ADD: new_word = add_word;
-      AMO_AND: new_word = and_word;
-      AMO_OR: new_word = or_word;
-      AMO_XOR: new_word = xor_word;
-      AMO_SMIN, AMO_UMIN, AMO_SMAX, AMO_UMAX: new_word = minmax_word;
-      default: new_word = swap_word;
+      AMO_ADD: picked_word = add_word;
+      AMO_AND: picked_word = and_word;
+      AMO_OR:  picked_word = or_word;
+      AMO_XOR: picked_word = xor_word;
+      default: picked_word = swap_word;
     endcase
   end
+
+  assign new_word = (minmax_op && keep_old) ? old_word : picked_word;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_carries;
