@@ -77,41 +77,76 @@ LAYOUT_EQ_CANDIDATE ?= synth/$(LAYOUT_TOP).v
 LAYOUT_EQ_HINTS ?= synth/stages
 LAYOUT_ROUTED := $(LAYOUT_FLOW)/results/asap7/lhn_layout/base/6_final.v
 
+# eqcheck finds no partner in the RTL for the synchronizer's output flop, which
+# drives every clear, and then gives no answer under its control rule. We keep
+# the synchronizer in a module of its own through synthesis and prove two jobs
+# instead: the block with the synchronizer as a box, whose output is then a
+# free reset input, and the synchronizer alone. Both must exit 0. The stages of
+# the synthesis hold the synchronizer flat, so eqcheck reads none of them for
+# the block and searches without hints, and the synchronizer needs none.
+LAYOUT_SYNC_MODULE := lhn_reset_sync
+LAYOUT_SYNC_INSTANCE := u_reset_sync
+LAYOUT_SPLIT := python3 $(LAYOUT_ROOT)/syn/split_netlist.py
+
 .PHONY: eqcheck-routed
 
-eqcheck: $(LAYOUT_NETLIST) | layout-env
-	@rm -rf $(LAYOUT_EQ)
-	@mkdir -p $(LAYOUT_EQ)
-	@echo "eqcheck: reference of the RTL, log in $(LAYOUT_EQ)/ref.log"
-	@cd $(LAYOUT_ROOT) && $(firstword $(SYNTH)) ref --top $(LAYOUT_TOP) $(addprefix --lib ,$(LAYOUT_LIBS)) \
-	  -D LHN_RAM_MACROS --threads $(EQCHECK_THREADS) -o $(LAYOUT_EQ)/ref.v \
-	  --findings $(LAYOUT_EQ)/findings.txt -f $(LAYOUT_FILE_LIST) > $(LAYOUT_EQ)/ref.log 2>&1 \
-	  || { tail -n 20 $(LAYOUT_EQ)/ref.log; echo "eqcheck: reference FAILED"; exit 1; }
+# Job file: $(1) job folder below build/pnr, $(2) top, $(3) hints
+define LAYOUT_EQ_JOB
 	@{ echo "input_paths:"; \
-	  echo "  - ['$(LAYOUT_EQ_NAME)/ref.v', '$(LAYOUT_EQ_NAME)/ref.v.boxes']"; \
-	  echo "  - ['$(LAYOUT_EQ_CANDIDATE)', '$(LAYOUT_EQ_NAME)/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(LAYOUT_TOP)'"; \
-	  echo "verilog_design2_top: '$(LAYOUT_TOP)'"; \
+	  echo "  - ['$(1)/ref.v', '$(1)/ref.v.boxes']"; \
+	  echo "  - ['$(1)/net.v', '$(1)/ref.v.boxes']"; \
+	  echo "verilog_design1_top: '$(2)'"; \
+	  echo "verilog_design2_top: '$(2)'"; \
 	  echo "liberty_files:"; \
 	  for lib in $(LAYOUT_LIBS); do echo "  - '$$lib'"; done; \
 	  echo "mode: replace"; \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
-	  echo "hints: ['$(LAYOUT_EQ_HINTS)']"; \
+	  $(if $(3),echo "hints: ['$(3)']";) \
 	  echo "threads: $(EQCHECK_THREADS)"; \
 	  echo "budget_wall_s: $(EQCHECK_WALL)"; \
-	  echo "report_json: $(LAYOUT_EQ_NAME)/report.json"; \
-	  echo "log_file: $(LAYOUT_EQ_NAME)/eqcheck.log"; \
-	} > $(LAYOUT_EQ)/job.yaml
-	@echo "eqcheck: $(LAYOUT_EQ_CANDIDATE) against the RTL, log in $(LAYOUT_EQ)/eqcheck.log"
-	@start=$$(date +%s); \
-	cd $(LAYOUT_OUT) && $(EQCHECK) --config $(LAYOUT_EQ_NAME)/job.yaml > $(LAYOUT_EQ_NAME)/eqcheck.out 2>&1; \
-	status=$$?; echo "eqcheck: $$(( $$(date +%s) - start )) s, exit $$status"; tail -n 5 $(LAYOUT_EQ_NAME)/eqcheck.out; \
-	if test $$status -ne 0; then echo "eqcheck: FAILED"; exit 1; fi; \
-	echo "eqcheck: passed"
+	  echo "report_json: $(1)/report.json"; \
+	  echo "log_file: $(1)/eqcheck.log"; \
+	} > $(LAYOUT_OUT)/$(1)/job.yaml
+endef
 
-# The routed netlist of the last make pnr, with the same reference and hints
+# One job, with its time and exit code: $(1) job folder below build/pnr
+define LAYOUT_EQ_RUN
+	@echo "eqcheck: $(1), log in $(LAYOUT_OUT)/$(1)/eqcheck.log"
+	@start=$$(date +%s); \
+	cd $(LAYOUT_OUT) && $(EQCHECK) --config $(1)/job.yaml > $(1)/eqcheck.out 2>&1; \
+	status=$$?; echo "eqcheck: $(1) $$(( $$(date +%s) - start )) s, exit $$status"; \
+	grep -h 'Verdict' $(1)/eqcheck.out | sed 's/^.*Verdict/  Verdict/' | cut -c1-400; \
+	echo $$status > $(1)/exit_code
+endef
+
+eqcheck: $(LAYOUT_NETLIST) | layout-env
+	@rm -rf $(LAYOUT_EQ)
+	@mkdir -p $(LAYOUT_EQ)/block $(LAYOUT_EQ)/sync
+	@echo "eqcheck: references of the RTL, logs in $(LAYOUT_EQ)"
+	@cd $(LAYOUT_ROOT) && $(firstword $(SYNTH)) ref --top $(LAYOUT_TOP) $(addprefix --lib ,$(LAYOUT_LIBS)) \
+	  --blackbox $(LAYOUT_SYNC_MODULE) -D LHN_RAM_MACROS --threads $(EQCHECK_THREADS) \
+	  -o $(LAYOUT_EQ)/block/ref.v --findings $(LAYOUT_EQ)/block/findings.txt \
+	  -f $(LAYOUT_FILE_LIST) > $(LAYOUT_EQ)/block/ref.log 2>&1 \
+	  || { tail -n 20 $(LAYOUT_EQ)/block/ref.log; echo "eqcheck: reference FAILED"; exit 1; }
+	@cd $(LAYOUT_ROOT) && $(firstword $(SYNTH)) ref --top $(LAYOUT_SYNC_MODULE) $(addprefix --lib ,$(LAYOUT_LIBS)) \
+	  -D LHN_RAM_MACROS -o $(LAYOUT_EQ)/sync/ref.v --findings $(LAYOUT_EQ)/sync/findings.txt \
+	  -f $(LAYOUT_FILE_LIST) > $(LAYOUT_EQ)/sync/ref.log 2>&1 \
+	  || { tail -n 20 $(LAYOUT_EQ)/sync/ref.log; echo "eqcheck: reference FAILED"; exit 1; }
+	@$(LAYOUT_SPLIT) $(LAYOUT_OUT)/$(LAYOUT_EQ_CANDIDATE) --top $(LAYOUT_TOP) \
+	  --module $(LAYOUT_SYNC_MODULE) --instance $(LAYOUT_SYNC_INSTANCE) \
+	  --boxes $(LAYOUT_EQ)/block/ref.v.boxes --clock-port clk $(addprefix --lib ,$(LAYOUT_LIBS)) \
+	  --block $(LAYOUT_EQ)/block/net.v --alone $(LAYOUT_EQ)/sync/net.v \
+	  || { echo "eqcheck: the netlist could not be split, FAILED"; exit 1; }
+	$(call LAYOUT_EQ_JOB,$(LAYOUT_EQ_NAME)/block,$(LAYOUT_TOP),$(LAYOUT_EQ_HINTS))
+	$(call LAYOUT_EQ_JOB,$(LAYOUT_EQ_NAME)/sync,$(LAYOUT_SYNC_MODULE),)
+	$(call LAYOUT_EQ_RUN,$(LAYOUT_EQ_NAME)/block)
+	$(call LAYOUT_EQ_RUN,$(LAYOUT_EQ_NAME)/sync)
+	@if test "$$(cat $(LAYOUT_EQ)/block/exit_code)" = 0 && test "$$(cat $(LAYOUT_EQ)/sync/exit_code)" = 0; \
+	then echo "eqcheck: $(LAYOUT_EQ_CANDIDATE) passed"; else echo "eqcheck: $(LAYOUT_EQ_CANDIDATE) FAILED"; exit 1; fi
+
+# The routed netlist of the last make pnr, with the same references and hints
 eqcheck-routed: | layout-env
 	@test -f $(LAYOUT_ROUTED) || { echo "eqcheck: no routed netlist, run make pnr first"; exit 1; }
 	@rm -rf $(LAYOUT_OUT)/routed
