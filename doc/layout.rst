@@ -28,8 +28,11 @@ Folder                  Contents
                         guide the equivalence check
 ``flow``                the flow's ``logs``, ``reports``, ``results`` and
                         ``objects``, the flow log and ``summary.txt``
-``eq``                  reference of the RTL, job file, log and report of
-                        the equivalence check
+``eq``                  the two equivalence jobs (``block`` and ``sync``),
+                        each with its reference of the RTL, netlist, job
+                        file, log and report
+``routed``, ``eq_routed`` the routed netlist and its two equivalence jobs
+                        (``make eqcheck-routed``)
 ======================= ===================================================
 
 The routed design is ``flow/results/asap7/lhn_layout/base/6_final.gds``, with
@@ -122,14 +125,40 @@ router's warnings, and no separate connectivity check was run.
 Equivalence
 -----------
 
-``make eqcheck`` compares the synthesized netlist with the RTL, flattened to
-word-level cells, with the 38 macros compared at their pins, and passes only on exit 0.
-It has not passed. Every run so far ended with exit 2 (no answer) because the control
-rule was not met: the netlist's reset synchronizer flop (``u_reset_sync.sync_q``),
-which drives every asynchronous reset, found no partner of its own in the RTL. On the
-final RTL the run took 822 s. Two variants of the job, one that kept the synchronizer
-registers paired and one that allowed only plain clock and reset structures, ended
-the same way. A diagnostic run with the control rule off proved the netlist equal to
-the RTL in 215 s (exit 0), so the logic is equal and only the reset structure is left
-unproved. The make target keeps the rule on and fails. The routed netlist
-(``make eqcheck-routed``) was not checked.
+``make eqcheck`` proves the synthesized netlist equal to the RTL, flattened to
+word-level cells, with the 38 macros compared at their pins, and passes only on
+exit 0 of every job. ``make eqcheck-routed`` does the same for the routed
+netlist of the last ``make pnr``.
+
+The reset synchronizer is checked apart from the block it resets. Its output
+flop (``u_reset_sync.sync_q``) drives every asynchronous reset, and the check of
+clocks and clears finds no partner of its own for that flop in the RTL, so a
+single job over the whole design ends with no answer. Synthesis therefore keeps
+``lhn_reset_sync`` in a module of its own, and two jobs run:
+
+=========== ================================================================
+Job         What is proved
+=========== ================================================================
+``block``   ``lhn_top`` with the synchronizer as a box on both sides. The
+            box's output is a free input, so the block is proved for any
+            reset sequence it can see.
+``sync``    ``lhn_reset_sync`` alone, the two flops and their reset.
+=========== ================================================================
+
+``syn/split_netlist.py`` takes the synchronizer out of the netlist. In the
+synthesized netlist it is a module of its own. The flow flattens it, so in the
+routed netlist the script takes the cells whose names start with
+``u_reset_sync/`` and checks that they meet the rest of the design at exactly
+one clock net, one reset input and one output, which become the box's pins.
+
+=========================== ============ ========== ===========
+Netlist                     Job          Exit       Time
+=========================== ============ ========== ===========
+synthesized (``eqcheck``)   ``block``    0          478 s
+synthesized (``eqcheck``)   ``sync``     0          under 1 s
+=========================== ============ ========== ===========
+
+The whole target took 9.4 minutes with three threads, synthesis included. The
+block's job reads no stage of the synthesis as a hint, because the stages hold
+the synchronizer flat, and finds the proof without them. The routed netlist was
+not checked.
