@@ -10,21 +10,32 @@ BUILD_DIR := build
 
 all: lint elab test
 
-# Verilator -Wall and slang on every shipped build
-lint:
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint $$b: verilator"; \
-	  $(VERILATOR) --lint-only -Wall --top-module $(TOP) -f rtl/$$b.f; \
-	  echo "lint $$b: slang"; \
-	  $(SLANG) -q --top $(TOP) -f rtl/$$b.f; \
-	done; echo "lint passed"
+# Verilator -Wall and slang on every shipped build, one job each, so that make -j runs
+# them side by side
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
+ELAB_BUILDS := $(addprefix elab-,$(BUILDS))
+
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_BUILDS)
+
+lint: $(LINT_VERILATOR) $(LINT_SLANG)
+	@echo "lint passed"
+
+$(LINT_VERILATOR): lint-verilator-%:
+	@echo "lint $*: verilator"
+	@$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f rtl/$*.f
+
+$(LINT_SLANG): lint-slang-%:
+	@echo "lint $*: slang"
+	@$(SLANG) -q --top $(TOP) -f rtl/$*.f
 
 # elaboration check for latches, loops, undriven and multiply driven nets
-elab:
-	@set -e; for b in $(BUILDS); do \
-	  echo "elab $$b"; \
-	  $(SYNTH_LINT) --top $(TOP) -f rtl/$$b.f; \
-	done; echo "elab passed"
+elab: $(ELAB_BUILDS)
+	@echo "elab passed"
+
+$(ELAB_BUILDS): elab-%:
+	@echo "elab $*"
+	@$(SYNTH_LINT) --top $(TOP) -f rtl/$*.f
 
 # unit and top-level tests; the summary line closes the run
 test:
