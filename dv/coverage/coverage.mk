@@ -2,7 +2,7 @@
 # top-level suites, merged and tabulated per unit
 
 COV_BUILD := build/coverage
-COV_JOBS ?= 3
+COV_JOBS ?= $(shell nproc)
 # A checker function called inside $past gets a counter, which Verilator warns of
 COV_VFLAGS := --coverage-line -Wno-SIDEEFFECT
 COV_TABLE := python3 dv/coverage/coverage_table.py --tool $(VERILATOR_COVERAGE) \
@@ -76,10 +76,17 @@ coverage-report:
 	  $(COV_UNIT_DATS) > $(COV_BUILD)/coverage_table.txt; \
 	  status=$$?; cat $(COV_BUILD)/coverage_table.txt; exit $$status
 
-# the unit benches and the table, over the files of the last top-level coverage runs
-coverage-check:
+# The unit benches and the table, over the files of the last top-level coverage runs.
+# The benches build in the caller's jobs when there are any.
+COV_UNIT_JOBS = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(COV_JOBS))
+
+.PHONY: coverage-units-fresh
+
+coverage-units-fresh:
 	rm -rf $(COV_BUILD)/unit
-	$(MAKE) --no-print-directory -j$(COV_JOBS) coverage-units
+	$(MAKE) --no-print-directory $(COV_UNIT_JOBS) coverage-units
+
+coverage-check: coverage-units-fresh
 	$(MAKE) --no-print-directory coverage-report
 
 # A failing top-level test fails make test, here it only leaves its coverage file.

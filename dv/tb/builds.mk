@@ -18,13 +18,14 @@ $(TB_BUILD)/$(1)/obj/Vlhn_top: $(TB_DEPS) $$(TB_SRCS_$(1)) $(TB_DIR)/builds.mk
 	mkdir -p $(TB_BUILD)/$(1)/obj
 	$(VERILATOR) $(subst -f $(TB_FILELIST),-f $(TB_FILELIST_$(1)),$(TB_VFLAGS)) \
 	  -CFLAGS -D$(TB_DEFINE_$(1)) --Mdir $(TB_BUILD)/$(1)/obj $$(abspath $$(TB_SRCS_$(1)))
+	$(MAKE) $(TB_COMPILE_FLAGS) -C $(TB_BUILD)/$(1)/obj $(TB_OPT_VARS) > $(TB_BUILD)/$(1)/obj/compile.log 2>&1 $$(call TB_COMPILE_FAILED,$(TB_BUILD)/$(1)/obj)
 
 test-top-$(1): $(TB_BUILD)/$(1)/obj/Vlhn_top
 	$(TB_RUN) --bin $$< --logs $(TB_BUILD)/$(1)/logs
 
 $(TB_BUILD)/$(1)/sim_obj/Vlhn_top: $(TB_DEPS) $$(TB_SRCS_$(1)) $(TB_DIR)/builds.mk
 	mkdir -p $(TB_BUILD)/$(1)/sim_obj
-	$(SIM_VERILATE) $(subst -f $(TB_FILELIST),-f $(TB_FILELIST_$(1)),$(TB_VFLAGS)) \
+	$(SIM_VERILATE) $(subst -f $(TB_FILELIST),-f $(TB_FILELIST_$(1)),$(TB_VFLAGS)) --build --build-jobs $(TB_JOBS) \
 	  -CFLAGS -D$(TB_DEFINE_$(1)) --Mdir $(TB_BUILD)/$(1)/sim_obj $$(abspath $$(TB_SRCS_$(1)))
 
 test-top-sim-$(1): $(TB_BUILD)/$(1)/sim_obj/Vlhn_top
@@ -34,6 +35,7 @@ $(TB_BUILD)/$(1)/cov_obj/Vlhn_top: $(TB_DEPS) $$(TB_SRCS_$(1)) $(TB_DIR)/builds.
 	mkdir -p $(TB_BUILD)/$(1)/cov_obj
 	$(VERILATOR) $(subst -f $(TB_FILELIST),-f $(TB_FILELIST_$(1)),$(TB_VFLAGS)) $(TB_COV_VFLAGS) \
 	  -CFLAGS -D$(TB_DEFINE_$(1)) --Mdir $(TB_BUILD)/$(1)/cov_obj $$(abspath $$(TB_SRCS_$(1)))
+	$(MAKE) $(TB_COMPILE_FLAGS) -C $(TB_BUILD)/$(1)/cov_obj $(TB_COV_OPT_VARS) > $(TB_BUILD)/$(1)/cov_obj/compile.log 2>&1 $$(call TB_COMPILE_FAILED,$(TB_BUILD)/$(1)/cov_obj)
 
 # the suite with line and branch counters, one coverage file per test
 test-top-cov-$(1): $(TB_BUILD)/$(1)/cov_obj/Vlhn_top
