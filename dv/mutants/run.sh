@@ -18,7 +18,7 @@ wall=${MUTANT_WALL_SECONDS:-1200}
 
 # The mutant is verilated on its own, with the harness sources and include path of the
 # unmutated tree, into a folder three levels below the tree like the baseline's. It
-# takes the baseline's job count, because Verilator groups the generated files by it.
+# takes the baseline's file count, so that its files line up with the baseline's.
 verilate_rule='mutant-verilate: ; $(VERILATOR) $(filter-out --build,$(TB_VFLAGS)) --verilate-jobs 1 --Mdir $(MUTANT_GEN) $(abspath $(TB_SRCS))'
 flags_rule='mutant-flags: ; @echo $(filter-out -MAKEFLAGS,$(TB_OPT))'
 lint_rule='mutant-lint: ; $(SLANG) -q --top lhn_top -f $(TB_FILELIST)'
@@ -33,7 +33,7 @@ build_top() {
   local copy=$1 gen=$1.gen obj=$1.obj file name
   mkdir -p "$gen"
   (cd "$copy" && timeout "$wall" make --no-print-directory TB_DIR="$root/dv/tb" \
-    TB_JOBS="$base_jobs" MUTANT_GEN="$root/$gen" --eval "$verilate_rule" mutant-verilate) ||
+    TB_GROUPS="$base_jobs" MUTANT_GEN="$root/$gen" --eval "$verilate_rule" mutant-verilate) ||
     return
   if ! cmp -s <(strip_user_dirs "$gen/Vlhn_top.mk") <(strip_user_dirs "$base/Vlhn_top.mk"); then
     echo "the generated makefile differs from the baseline's"
@@ -89,6 +89,29 @@ run_top_tests() {
       >"$logs/$name.log" 2>&1 &
     running[$!]=$name
   done
+}
+
+# Runs a unit target in the copy and stops it at the first failing test, which the unit
+# targets write to a result file each before they print them.
+run_make_tests() {
+  local copy=$1 target=$2 pid status
+  (cd "$copy" && exec timeout "$wall" make --no-print-directory -j "$test_jobs" \
+    INGRESS_TESTS_JOBS="$test_jobs" HAZARD_TESTS_JOBS="$test_jobs" \
+    AMO_ALU_TESTS_JOBS="$test_jobs" "$target") &
+  pid=$!
+  while kill -0 "$pid" 2>/dev/null; do
+    if grep -rlq --include='*.result' '^FAIL ' "$copy/build" 2>/dev/null; then
+      kill "$pid" 2>/dev/null
+      wait "$pid"
+      echo "stopped at the first failing test:"
+      grep -rh --include='*.result' '^FAIL ' "$copy/build"
+      return 1
+    fi
+    sleep 5
+  done
+  wait "$pid"
+  status=$?
+  return $status
 }
 
 # Proves a mutated module equal to the unmutated one with its row's SymbiYosys miter.
@@ -149,9 +172,7 @@ run_one() {
       if ! (cd "$copy" && make --no-print-directory --eval "$lint_rule" mutant-lint) >"$log" 2>&1; then
         verdict="not built"
       else
-        (cd "$copy" && timeout "$wall" make --no-print-directory -j "$test_jobs" \
-          INGRESS_TESTS_JOBS="$test_jobs" HAZARD_TESTS_JOBS="$test_jobs" \
-          AMO_ALU_TESTS_JOBS="$test_jobs" "$names") >>"$log" 2>&1
+        run_make_tests "$copy" "$names" >>"$log" 2>&1
         status=$?
         if [ "$status" -eq 124 ]; then
           verdict="time-out"
@@ -233,7 +254,7 @@ run_one() {
     *) echo "FAIL mutant_$id ($verdict$where, not a kill)" ;;
   esac
 }
-export -f run_one build_top strip_user_dirs judge run_top_tests prove_equivalent
+export -f run_one build_top strip_user_dirs judge run_top_tests run_make_tests prove_equivalent
 export root work base waivers equivalents build_jobs test_jobs wall verilate_rule lint_rule
 
 rm -rf "$work"
@@ -263,7 +284,7 @@ fi
 base_jobs=
 make_flags=
 if grep -qP '\ttop:' "$work/selected.tsv"; then
-  if make --no-print-directory "$base/Vlhn_top" >"$work/baseline.log" 2>&1 &&
+  if make --no-print-directory -j "$cores" "$base/Vlhn_top" >"$work/baseline.log" 2>&1 &&
     "$base/Vlhn_top" +list >"$work/tests.txt"; then
     base_jobs=$(sed -n 's/^C ".* -j \([0-9]*\) .*/\1/p' "$base/Vlhn_top__verFiles.dat")
     make_flags=$(make -s --no-print-directory --eval "$flags_rule" mutant-flags)
