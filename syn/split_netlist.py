@@ -348,7 +348,7 @@ def split_by_prefix(text, args):
     lines += [f"  {kind} {port};" for port, kind in ports.items()]
     for net, width in widths.items():
         lines.append(f"  wire [{width}:0] {escape(net)};" if width is not None else f"  wire {escape(net)};")
-    lines += ["  " + renamed(statement) + ";" for _, statement in inside]
+    lines += ["  " + renamed(statement) + " ;" for _, statement in inside]
     if inverted:
         lines.append(f"  {inverter} split_output_inverter (.{inverter_in}({escape(output_net)}), "
                      f".{inverter_out}({output_ports[0]}));")
@@ -369,7 +369,8 @@ def split_by_prefix(text, args):
     connections = ", ".join([f".{args.clock_port}({escape(clock_root)})", f".{data_port}({escape(data_nets[0])})",
                              f".{output_ports[0]}({box_output if inverted else escape(output_net)})"])
     kept.append(f"{args.module} {escape(args.instance)}({connections})")
-    block = top_text[:header_end] + "\n" + "".join(f"  {statement};\n" for statement in kept) + "endmodule\n"
+    # a space ends every statement, since an escaped name may end one
+    block = top_text[:header_end] + "\n" + "".join(f"  {statement} ;\n" for statement in kept) + "endmodule\n"
     rest = "".join(body_text for name, body_text in split_modules(text) if plain_name(name) != args.top)
     pathlib.Path(args.block).write_text(rest + block)
     print(f"split_netlist: clock taken at {clock_root} for {len(clock_nets)} leaf nets, "
