@@ -122,6 +122,13 @@ slack of -186.5 ps by the synthesis timer and +10.6 ps by its layout estimate. T
 flow's repair and sizing close that gap. The count of open nets comes from the
 router's warnings, and no separate connectivity check was run.
 
+Keeping the reset synchronizer in a module of its own (see Equivalence below)
+changes the netlist to 302,749 cells, with +9.2 ps by the synthesis timer and
++0.4 ps by its layout estimate. ``make pnr NUM_CORES=3`` on that netlist met every
+target: +287.0 ps setup at WC, +19.0 ps hold at BC, no DRC and no open net, 373,132
+instances (20,664 of them taps), 43% utilization and 103 mW at WC. Synthesis took
+224 s and the flow 1,147 s.
+
 Equivalence
 -----------
 
@@ -146,10 +153,13 @@ Job         What is proved
 =========== ================================================================
 
 ``syn/split_netlist.py`` takes the synchronizer out of the netlist. In the
-synthesized netlist it is a module of its own. The flow flattens it, so in the
-routed netlist the script takes the cells whose names start with
-``u_reset_sync/`` and checks that they meet the rest of the design at exactly
-one clock net, one reset input and one output, which become the box's pins.
+synthesized netlist it is a module of its own. The flow flattens it and names
+the reset tree's buffers after it, so in the routed netlist the script takes the
+two flops under ``u_reset_sync/`` with their tie cells and the inverter between
+them, and leaves the reset tree in the block. The two flops sit on different
+leaves of the clock tree, so the box takes its clock where those leaves meet,
+and because the output flop drives the complement of its state, the cut gets
+an inverter on each side, which cancel.
 
 =========================== ============ ========== ===========
 Netlist                     Job          Exit       Time
