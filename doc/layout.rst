@@ -161,14 +161,16 @@ leaves of the clock tree, so the box takes its clock where those leaves meet,
 and because the output flop drives the complement of its state, the cut gets
 an inverter on each side, which cancel.
 
-=========================== ============ ========== ===========
-Netlist                     Job          Exit       Time
-=========================== ============ ========== ===========
-synthesized (``eqcheck``)   ``block``    0          478 s
-synthesized (``eqcheck``)   ``sync``     0          under 1 s
-=========================== ============ ========== ===========
+=================================== =========== ====== ==========
+Netlist                             Job         Exit   Time
+=================================== =========== ====== ==========
+synthesized (``eqcheck``)           ``block``   0      478 s
+synthesized (``eqcheck``)           ``sync``    0      under 1 s
+routed (``eqcheck-routed``)         ``block``   0      733 s
+routed (``eqcheck-routed``)         ``sync``    0      1 s
+=================================== =========== ====== ==========
 
-The whole target took 9.4 minutes with three threads, synthesis included. The
-block's job reads no stage of the synthesis as a hint, because the stages hold
-the synchronizer flat, and finds the proof without them. The routed netlist was
-not checked.
+With three threads ``make eqcheck`` took 9.4 minutes, synthesis included, and
+``make eqcheck-routed`` 13.1 minutes, on the netlist and layout of the run above.
+The block's job reads no stage of the synthesis as a hint, because the stages
+hold the synchronizer flat, and finds the proof without them.
