@@ -296,7 +296,12 @@ export base_jobs make_flags
 
 grep -v '^#' dv/tb/known_failures.txt | awk 'NF { print $1 }' >"$work/known.txt"
 
-cut -f1 "$work/selected.tsv" | xargs -P "$jobs" -I{} bash -c 'run_one {}' |
+# waived rows run every test of their row, so they start first
+awk -F'\t' 'NR == FNR { if (FNR > 1) waived[$1] = 1; next }
+    { print ($1 in waived ? 0 : 1) "\t" FNR "\t" $1 }' "$waivers" "$work/selected.tsv" |
+  sort -k1,1n -k2,2n | cut -f3 >"$work/order.txt"
+
+xargs -P "$jobs" -I{} bash -c 'run_one {}' <"$work/order.txt" |
   sort -t_ -k2 -n >"$work/results.txt"
 
 grep -E '^(PASS|FAIL) ' "$work/results.txt"
