@@ -1,6 +1,6 @@
 # Tool bindings. Everything outside tools/ refers to these variables only.
 
-SIM          ?= poppy sim
+SIM          ?= poppy sim --stop-after-errors 100
 SIM_VERILATE ?= poppy verilate
 VERILATOR    ?= verilator
 SLANG        ?= slang
