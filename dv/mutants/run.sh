@@ -121,11 +121,15 @@ prove_equivalent() {
   module=$(basename "$file" .sv)
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp rtl/common/*.sv dv/mutants/equiv/*.sv "$dir"/
+  cp rtl/pkg/*.sv rtl/common/*.sv "$(dirname "$file")"/*.sv dv/mutants/equiv/*.sv "$dir"/
   cp "$file" "$dir/gold.sv"
   sed "s/^module $module\b/module ${module}_mutant/" "$copy/$file" >"$dir/gate.sv"
   cp "$proof" "$dir"/
-  (cd "$dir" && timeout "$wall" sby -f -d run "$(basename "$proof")")
+  # a miter proved by SymbiYosys, or the two modules matched by eqy
+  case "$proof" in
+    *.eqy) (cd "$dir" && timeout "$wall" eqy -f -d run "$(basename "$proof")") ;;
+    *) (cd "$dir" && timeout "$wall" sby -f -d run "$(basename "$proof")") ;;
+  esac
 }
 
 run_one() {
