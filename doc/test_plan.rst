@@ -634,7 +634,9 @@ Unit testbenches
        RAM wrappers and the flip hook, reset synchronizer, checker self-tests
    * - ``test-dir``
      - init walk, table rows, same-set burst (lookups per cycle), busy-way replay,
-       random lookups against the model, single and double bit flips, reset
+       random lookups against the model, single and double bit flips, a patrol scrub
+       one to four cycles behind lookups that change its set
+       (``dir_scrub_behind_lookup``), reset
    * - ``test-ingress``
      - random traffic, saturation, the reserve rule and DR-07, the limit on unused
        read-class grants, parity errors, quarantine, reset

@@ -113,6 +113,8 @@ package dir_bench_pkg;
     bit                      vic_waiting;
     victim_vec_t             vic_held;
     owner_t                  vic_held_owner       [VICTIMS];
+    bit                      scrub_valid;
+    set_t                    scrub_set;
 
     // victim buffer emulation
     int                      vic_free_at          [VICTIMS];
@@ -132,6 +134,12 @@ package dir_bench_pkg;
     int                      evicts;
     int                      victim_waits;
     int                      bcast_lookups;
+
+    // patrol scrubs, counted by cycles since the last lookup of their set
+    int                      scrub_fire_cycle;
+    set_t                    scrub_fire_set;
+    int                      scrub_gaps           [int];
+    int                      scrubs;
 
     dir_ref                  model;
     string                   test_name;
@@ -286,6 +294,11 @@ package dir_bench_pkg;
       evicts       = 0;
       victim_waits = 0;
       bcast_lookups = 0;
+      scrub_valid      = 1'b0;
+      scrub_set        = '0;
+      scrub_fire_cycle = -1;
+      scrub_gaps.delete();
+      scrubs = 0;
     endfunction
 
     // Victim inputs for this cycle, kept for the checks at D1 and D3
@@ -627,6 +640,13 @@ package dir_bench_pkg;
       ) != 0) begin
         if (free_reads && (pending.size() == 0 || pending[$].fire_cycle != cycle - 1)) begin
           // a rewrite of a cleared broadcast set reads its row
+        end else if (scrub_fire_cycle >= 0 && scrub_fire_cycle == cycle - 1) begin
+          if (ram_id != RAM_ID_DIR_BANK0 + int'(set_bank(scrub_fire_set)) ||
+              addr != int'(set_row(scrub_fire_set))) begin
+            fail("RAM read of another row than the scrub's");
+          end else if (bit_index >= 0) begin
+            fail("bit flipped on a scrub read");
+          end
         end else if (pending.size() == 0 || pending[$].fire_cycle != cycle - 1 ||
                      pending[$].read) begin
           fail($sformatf("RAM read of bank %0d row %0d without a lookup", ram_id, addr));
@@ -672,6 +692,21 @@ package dir_bench_pkg;
       pending.push_back('{lookup: request, fire_cycle: cycle, busy: busy_next, read: 1'b0,
                         flip_bit: -1});
       fired++;
+    endfunction
+
+    // The directory took the scrub at the edge after this cycle
+    function void scrub_taken();
+      int gap;
+      gap = set_last_issue.exists(scrub_set) ? cycle - set_last_issue[scrub_set] : 0;
+      scrub_fire_cycle = cycle;
+      scrub_fire_set   = scrub_set;
+      scrub_valid      = 1'b0;
+      scrubs++;
+      if (scrub_gaps.exists(gap)) begin
+        scrub_gaps[gap]++;
+      end else begin
+        scrub_gaps[gap] = 1;
+      end
     endfunction
 
     // Traffic

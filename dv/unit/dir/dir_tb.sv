@@ -41,6 +41,8 @@ module dir_tb;
   logic [BCAST_INDEX_W-1:0] ras_dir_bcast_clear_index;
   logic                    ras_dir_global_clear;
   evt_count_t              dir_ras_evt_count;
+  logic                    ras_dir_scrub_valid;
+  set_t                    ras_dir_scrub_set;
   logic                    dir_ras_scrub_ready;
   int                      cycle;
 
@@ -73,8 +75,8 @@ module dir_tb;
       .ras_dir_bcast_clear_valid(ras_dir_bcast_clear_valid),
       .ras_dir_bcast_clear_index(ras_dir_bcast_clear_index),
       .ras_dir_global_clear(ras_dir_global_clear),
-      .ras_dir_scrub_valid (1'b0),
-      .ras_dir_scrub_set   ('0),
+      .ras_dir_scrub_valid (ras_dir_scrub_valid),
+      .ras_dir_scrub_set   (ras_dir_scrub_set),
       .dir_ras_scrub_ready (dir_ras_scrub_ready),
       .dir_ras_evt_valid   (dir_ras_evt_valid),
       .dir_ras_evt         (dir_ras_evt),
@@ -122,6 +124,8 @@ module dir_tb;
       busy_next      = bench.busy_next;
     end
     ras_dir_quarantine = bench.quarantine;
+    ras_dir_scrub_valid = bench.scrub_valid;
+    ras_dir_scrub_set  = bench.scrub_set;
     vic_dir_valid      = bench.vic_valid;
     vic_dir_free       = bench.vic_free;
     vic_dir_waiting    = bench.vic_waiting;
@@ -137,6 +141,9 @@ module dir_tb;
     #1;
     if (bench.lookup_valid && !dir_trk_lookup_ready) begin
       bench.fail("lookup for a free bank not taken");
+    end
+    if (bench.scrub_valid && dir_ras_scrub_ready) begin
+      bench.scrub_taken();
     end
   endtask
 
@@ -725,6 +732,88 @@ module dir_tb;
                       "software ends broadcast mode");
   endtask
 
+  // Scrubs
+  // Request a scrub of one set and hold it until the directory takes it
+  task automatic scrub_now(set_t set);
+    int limit;
+    limit = cycle + 50;
+    tick();
+    bench.scrub_valid = 1'b1;
+    bench.scrub_set   = set;
+    commit();
+    while (bench.scrub_valid && cycle < limit) begin
+      tick();
+      commit();
+    end
+    if (bench.scrub_valid) begin
+      bench.fail($sformatf("scrub of set %0d never taken", set));
+      bench.scrub_valid = 1'b0;
+    end
+  endtask
+
+  // We follow lookups that change a set with a scrub request for the set one to
+  // four cycles later. Up to three behind, the scrub takes its row from the bypass
+  // and the lookups ahead leave their write to it, so it must write the row back
+  // although it corrected nothing. At four the bank is being written, and the
+  // scrub is taken a cycle later from the RAM. Every line of the set is then
+  // looked up and checked against the model.
+  task automatic run_scrub_behind_lookup();
+    set_t set;
+    int   next_set;
+    bench.hold_max = 0;
+    next_set = 100;
+    for (int gap = 1; gap <= 4; gap++) begin
+      for (int pattern = 0; pattern < 5; pattern++) begin
+        set = set_t'(next_set);
+        next_set += 3;
+        fill_set(set, 3);
+
+        case (pattern)
+          // a miss that allocates
+          0: offer_now(-1, REQ_READ_SHARED, 4, make_line(set, 3));
+          // an owned line becomes shared
+          1: offer_now(-1, REQ_READ_SHARED, 5, make_line(set, 0));
+          // the owner gives its line up
+          2: offer_now(-1, REQ_EVICT, 2, make_line(set, 1));
+          // two updates in consecutive cycles
+          3: begin
+            offer_now(-1, REQ_READ_UNIQUE, 6, make_line(set, 2));
+            offer_now(-1, REQ_READ_SHARED, 7, make_line(set, 4));
+          end
+          // a miss, and a lookup of its line right behind the scrub
+          default: offer_now(-1, REQ_READ_SHARED, 4, make_line(set, 3));
+        endcase
+        repeat (gap - 1) idle_cycle();
+        scrub_now(set);
+        if (pattern == 4) begin
+          offer_now(-1, REQ_READ_SHARED, 5, make_line(set, 3));
+        end
+
+        // Let the scrub leave D4 before the checks. A lookup up to three behind it
+        // would take the row from the bypass and write it back in its place.
+        repeat (5) idle_cycle();
+        drain();
+
+        for (int index = 0; index <= 4; index++) begin
+          lookup_once(REQ_READ_SHARED, 8 + index, make_line(set, index));
+        end
+      end
+    end
+    drain();
+    repeat (8) idle_cycle();
+
+    $display(
+        "dir_scrub_behind_lookup: %0d scrubs, %0d one cycle behind a lookup of the set, %0d two, %0d three",
+        bench.scrubs, bench.scrub_gaps.exists(1) ? bench.scrub_gaps[1] : 0,
+        bench.scrub_gaps.exists(2) ? bench.scrub_gaps[2] : 0,
+        bench.scrub_gaps.exists(3) ? bench.scrub_gaps[3] : 0);
+    for (int gap = 1; gap <= 3; gap++) begin
+      if (!bench.scrub_gaps.exists(gap)) begin
+        bench.fail($sformatf("no scrub ran %0d cycles behind a lookup of its set", gap));
+      end
+    end
+  endtask
+
   // Init, reset
   task automatic run_init(int init_cycles);
     dir_lookup_t lookup;
@@ -811,6 +900,8 @@ module dir_tb;
     ras_dir_bcast_clear_valid = 1'b0;
     ras_dir_bcast_clear_index = '0;
     ras_dir_global_clear = 1'b0;
+    ras_dir_scrub_valid = 1'b0;
+    ras_dir_scrub_set = '0;
 
     reset_and_init(init_cycles);
     commit();
@@ -823,6 +914,7 @@ module dir_tb;
       "dir_victim": run_victim();
       "dir_victim_hold": run_victim_hold();
       "dir_bcast": run_bcast();
+      "dir_scrub_behind_lookup": run_scrub_behind_lookup();
       "dir_random": begin
         bench.setup_footprint(4, 20, PRESENCE_POINTERS ? 24 : 8);
         bench.quarantine_on = 1'b1;

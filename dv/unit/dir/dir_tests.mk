@@ -13,7 +13,8 @@ DIR_TESTS_SEED ?= 1
 DIR_TESTS_SRC := $(DIR_TESTS_ROOT)/dv/unit/dir
 
 dir_tests := dir_init dir_table dir_same_set_burst dir_busy dir_random dir_flip_single \
-  dir_flip_double dir_reset dir_victim dir_victim_hold dir_bcast
+  dir_flip_double dir_reset dir_victim dir_victim_hold dir_bcast \
+  dir_scrub_behind_lookup
 
 # Verilator runs the shipped build, the simulator runs all three
 dir_verilator_builds := lhn36
