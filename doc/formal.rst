@@ -90,8 +90,9 @@ The run times are wall-clock times from two ``make formal`` runs, measured with 
 engineers' synthesis and simulation jobs on the machine (load average 14 to 17 on
 eight cores), so they are upper figures. The cover run was started on its own
 afterwards. Each proof stops at 30 minutes. ``make formal`` runs two proofs at a time
-(``FORMAL_JOBS``) and took 2 min 23 s and 3 min 15 s in all, under the ten minutes
-that CI aims at.
+(``FORMAL_JOBS``) and took 2 min 23 s and 3 min 15 s in all. On the final tree, with
+less load, it took 57 s (4 s, 35 s and 41 s for the three proofs). That is under ten
+minutes, so ``.ci/run`` runs ``make formal`` after the mutants.
 
 Exclusive ownership
 -------------------
