@@ -10,8 +10,8 @@ their cases are marked LB. Each fault below was fixed in the plan, the specifica
 the design, or its row says why it was not. The last column names the test or run that
 covers it, or says plainly that there is none. Every test named there passes in
 ``make test`` on this tree unless its row says otherwise. The protocol models are the
-ones of ``make model``, whose larger runs did not finish within their five-minute limit
-on the final specification (see the protocol models document).
+ones of ``make model``, whose runs all pass within their limit on the final
+specification (see the protocol models document).
 
 .. list-table::
    :header-rows: 1
@@ -102,10 +102,11 @@ on the final specification (see the protocol models document).
        entry encode in series.
      - high
      - The encode moves to D4 and the bypass select comes from flops.
-     - ``make synth`` at 360 MHz on the slow corner fails on the final tree: the D3
-       stage's bypass source select into the D4 row and carry registers misses by up
-       to 110.5 ps before layout, and the whole design by 239.5 ps (see the README's
-       known issues)
+     - ``make synth`` at 360 MHz on the slow corner. The D3 and D4 paths of the
+       directory meet on the final tree, where the one-ahead bypass row is loaded
+       straight into the D3 registers and every bank has its own encoders. The whole
+       design still misses by 154.6 ps before layout, on the tracker's lookup pick and
+       the FP64 adder (see the README's known issues)
    * - DR-12
      - Hot-line atomics serialized on the wait chain.
      - high
