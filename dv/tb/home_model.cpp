@@ -1481,8 +1481,9 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         write.cause = "dirty bytes of a broadcast";
         writes = true;
     }
+    // an Evict or stale writeback that meets a lost line writes it with poison as well
     if ((txn->lost_line && (txn->kind == K_FORWARD || txn->kind == K_READ_RECALL ||
-                            txn->kind == K_READ_HOME)) ||
+                            txn->kind == K_READ_HOME || txn->kind == K_COMP)) ||
         (txn->write_lost && !txn->write_seen)) {
         write = ExpectedWrite{};
         write.strb = full_mask();
