@@ -489,6 +489,18 @@ Those that fail against the current RTL are listed with their reason in
      - DR-08. A quarantined agent's dirty and clean owned lines return poison and are
        written with poison when touched, and its writeback whose second beat never
        came is written with poison.
+   * - ``ras_lost_line_evict``, ``ras_lost_line_writeback``,
+       ``ras_lost_line_clean_unique``
+     - Agent 4 owns one line dirty and one clean and is quarantined by an
+       invalidation it never answers on a third line. Agent 9 then sends an Evict
+       (it is not in the presence set), a WriteBackFull (it is not the owner) or a
+       CleanUnique of each owned line, and agent 11 reads it with ReadShared. The
+       lookup takes the entry as I, so the Evict and the writeback get a plain Comp
+       and the CleanUnique gets poisoned data in E. Each of them must write the whole
+       line with poison, because none makes the memory copy good, so the ReadShared
+       returns poison (forwarded by agent 9 after the CleanUnique).
+       ``LOST_LINE_COUNT`` rises by one per line, and ``RECOVERY_LOG`` holds cause
+       lost line with agent 4, with overflow set by the second line.
    * - ``dr09_resent_forward_no_double_data``
      - DR-09. The owner serves attempt 0 of a forward but answers late, the resent
        forward finds it in S or I, and the requester receives the line once.

@@ -447,6 +447,61 @@ void test_dr08_lost_line(Env& env) {
     expect_registers(env, "after the lost lines");
 }
 
+// A request other than a read meets a line owned by a quarantined agent. The lookup
+// takes the entry as I, so an Evict or writeback from an agent without a copy gets a
+// plain Comp and a CleanUnique is served as ReadUnique, and each writes the line with
+// poison. The read that follows must return poison.
+void lost_line_request(Env& env, int op) {
+    const uint32_t timeout = 100;
+    ras_setup(env, timeout);
+    Lines lines(2000);
+    const int silent = 4, requester = 9, reader = 11;
+    const uint64_t dirty = lines.fresh(), clean = lines.fresh(), trigger = lines.fresh();
+    own(env, silent, dirty, true, WAIT);
+    own(env, silent, clean, false, WAIT);
+
+    // quarantine on a line of its own
+    share(env, {silent, 6}, trigger, WAIT);
+    env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
+    complete(env, 7, REQ_READ_UNIQUE, trigger, {}, WAIT);
+    env.run(200);
+    check(env, env.agent(silent).quarantined, "agent %d never lost its last attempt", silent);
+    expect_registers(env, "after the quarantine");
+    env.regs.set_dont_care(REG_RECOVERY_LOG, 0x007f0000u);
+
+    uint32_t count = reg_read(env, counter_offset(CNT_LOST_LINE));
+    for (uint64_t line : {dirty, clean}) {
+        const char* which = line == dirty ? "dirty" : "clean";
+        const int handle = complete(env, requester, op, line, {}, WAIT);
+        const auto& request = request_of(env, requester, handle);
+        if (op == REQ_CLEAN_UNIQUE)
+            check(env, poisoned(request.received), "CleanUnique of the %s lost line got data "
+                  "without poison", which);
+        else
+            check(env, request.last_rsp == RSP_COMP, "%s of the %s lost line ended with "
+                  "response %d, expected Comp", req_op_name(op), which, request.last_rsp);
+
+        const int read = complete(env, reader, REQ_READ_SHARED, line, {}, WAIT);
+        check(env, poisoned(request_of(env, reader, read).received), "ReadShared after %s of "
+              "the %s lost line returned data without poison", req_op_name(op), which);
+
+        ++count;
+        const uint32_t seen = reg_read(env, counter_offset(CNT_LOST_LINE));
+        check(env, seen == count, "LOST_LINE_COUNT is %u after the %s line, expected %u", seen,
+              which, count);
+        // the log keeps the first lost line
+        const uint32_t log = reg_read(env, REG_RECOVERY_LOG);
+        const uint32_t first = 1u | (RECOVERY_LOST_LINE << 1) | (silent << 8);
+        check(env, (log & 0x7f07u) == first, "RECOVERY_LOG reads 0x%08x, expected cause lost "
+              "line and agent %d", log, silent);
+        check(env, ((log >> 31) & 1u) == (line == clean), "RECOVERY_LOG overflow is %u after "
+              "the %s line", log >> 31, which);
+        expect_registers(env, "after the lost line");
+    }
+    check(env, env.model.lost_lines == 2, "the model counted %d lost lines, expected two",
+          env.model.lost_lines);
+}
+
 // A late answer to an attempt of a job that has ended is dropped and counted.
 void test_late_answer_after_resend(Env& env) {
     const uint32_t timeout = 200;
@@ -1458,6 +1513,12 @@ std::vector<TestCase> ras_tests() {
         {"ras_watchdog_reclaims_held_credit", 1, 80000, test_watchdog_reclaims_held_credit},
         {"review_late_answer_after_resend", 1, 60000, test_late_answer_after_resend},
         {"dr08_quarantine_lost_line", 1, 60000, test_dr08_lost_line},
+        {"ras_lost_line_evict", 1, 60000,
+         [](Env& env) { lost_line_request(env, REQ_EVICT); }},
+        {"ras_lost_line_writeback", 1, 60000,
+         [](Env& env) { lost_line_request(env, REQ_WRITEBACK_FULL); }},
+        {"ras_lost_line_clean_unique", 1, 60000,
+         [](Env& env) { lost_line_request(env, REQ_CLEAN_UNIQUE); }},
         {"dr09_resent_forward_no_double_data", 1, 60000, test_dr09_resent_forward},
         {"test_model_forward_resend_nocopy_first", 1, 40000,
          test_model_forward_resend_nocopy_first},
