@@ -1027,7 +1027,9 @@ Every waiter on a quarantined agent completes with poison:
   the entry as I (the quarantined owner is dropped), so a ReadShared gets grant E and
   the directory becomes O by the requester. The transaction returns poisoned data
   and writes the whole line to memory with poison (all strobes, ``WUSER`` on both
-  beats). The lost line is logged and counted.
+  beats). An Evict and a writeback from an agent that is not the owner write the line
+  the same way, and their Comp still goes out first with status OK. The lost line is
+  logged and counted.
 
 Software releases an agent by writing 1 to its bit in the ``QUARANTINE`` registers.
 Release clears the bit and nothing else. From the next cycle the agent's requests are

@@ -163,6 +163,34 @@ module lhn_tracker_retire_chk
     !(active_q && checked_q && !outside && age_q > AGE_W'(RETIRE_BOUND)))
   else $error("tracker: allocation not retired within %0d cycles", RETIRE_BOUND);
 
+  // Lost line write
+  // A read or write-class lookup that meets a lost line writes it back poisoned, and the
+  // entry may not retire before memory has taken that write.
+  logic coherent_q;
+  logic lost_write_owed_q;
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      coherent_q <= request_flow(alloc_request) inside {FLOW_READ, FLOW_WRITE};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_write_owed_q <= 1'b0;
+    end else if (alloc || retire_grant) begin
+      lost_write_owed_q <= 1'b0;
+    end else if (result_valid && !result.replay && result.lost_line && coherent_q) begin
+      lost_write_owed_q <= 1'b1;
+    end else if (wr_taken) begin
+      lost_write_owed_q <= 1'b0;
+    end
+  end
+
+  lost_line_written :
+  assert property (@(posedge clk) disable iff (!rst_n) retire_grant |-> !lost_write_owed_q)
+  else $error("tracker: lost line retired before its poisoned write was taken");
+
   // Quarantine release
   // The wait has started once the data or Comp that needs it has been granted, or when
   // nothing but the CompAck is left.

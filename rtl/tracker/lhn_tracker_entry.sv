@@ -362,6 +362,7 @@ module lhn_tracker_entry
       .op            (request_q.op),
       .result_stale  (result.stale),
       .result_snoop  (result.snoop),
+      .result_lost   (result.lost_line),
       .retire        (retire_grant),
       .snoop_done    (snoop_done),
       .snoop_got_data(snoop_got_data),

@@ -4,7 +4,9 @@
 // waits for the write beats and the snoop summary, after which the line is
 // written to memory and WriteNoSnp gets its Comp. CLOSE waits for both. Write data
 // that is given up (its agent quarantined, or overdue) and a lost snoop spoil the
-// line: it is written whole and poisoned, and the Comp carries the error.
+// line: it is written whole and poisoned, and the Comp carries the error. An Evict
+// or stale writeback that meets a lost line writes it whole and poisoned as well,
+// after its Comp, which keeps a good status.
 module lhn_tracker_write_fsm
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -17,6 +19,7 @@ module lhn_tracker_write_fsm
     input req_op_e op,
     input logic    result_stale,
     input logic    result_snoop,
+    input logic    result_lost,
     input logic    retire,
 
     input logic snoop_done,
@@ -49,6 +52,8 @@ module lhn_tracker_write_fsm
   logic         got_data_q;
   logic         aborted_q;
   logic         lost_q;
+  logic         lost_line;
+  logic         lost_line_q;
   logic         spoil_now;
   rsp_op_e      rsp_op_q;
   rsp_op_e      first_op;
@@ -77,8 +82,9 @@ module lhn_tracker_write_fsm
   // Data is ready once the first response has left and neither the write beats
   // nor a snoop answer are outstanding.
   assign data_ready = state_q == WRITE_DATA && !rsp_req_q && !data_wait_q && !snoop_wait_q;
-  assign wr_start = data_ready && (takes_data_q || got_data_q || lost_q);
-  assign spoil_now = (data_abort && data_wait_q) || (snoop_answer && snoop_lost);
+  assign lost_line = start && result_lost && !takes_data;
+  assign wr_start = data_ready && (takes_data_q || got_data_q || lost_q || lost_line_q);
+  assign spoil_now = (data_abort && data_wait_q) || (snoop_answer && snoop_lost) || lost_line;
   // A stale writeback that recalls in a broadcast set sends its Comp only after
   // the recall is answered, because the requester's dirty copy is taken by it.
   assign comp_late = !takes_data && op != REQ_EVICT && result_snoop;
@@ -115,11 +121,13 @@ module lhn_tracker_write_fsm
   // Spoiled line
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      aborted_q <= 1'b0;
-      lost_q    <= 1'b0;
+      aborted_q   <= 1'b0;
+      lost_q      <= 1'b0;
+      lost_line_q <= 1'b0;
     end else begin
       if (start || (data_abort && data_wait_q)) aborted_q <= !start;
       if (start || snoop_answer) lost_q <= !start && snoop_lost;
+      if (start) lost_line_q <= lost_line;
     end
   end
 
