@@ -1,6 +1,7 @@
 # Tool bindings. Everything outside tools/ refers to these variables only.
 
 SIM          ?= poppy sim --stop-after-errors 100
+SIM_FAULT    ?= poppy sim
 SIM_VERILATE ?= poppy verilate
 VERILATOR    ?= verilator
 SLANG        ?= slang
