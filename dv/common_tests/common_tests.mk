@@ -122,7 +122,7 @@ $(common_test_results)/verilator-fault-%.result: $(COMMON_TESTS_BUILD)/verilator
 $(common_test_results)/sim-fault-%.result: common-tests-force
 	@mkdir -p $(COMMON_TESTS_BUILD)/sim/checkers $(common_test_results)
 	@log=$(COMMON_TESTS_BUILD)/sim/checkers/fault-$*.log; \
-	cd $(COMMON_TESTS_SRC) && $(SIM) -F $(common_test_list_checkers) --top tb_checkers \
+	cd $(COMMON_TESTS_SRC) && $(SIM_FAULT) -F $(common_test_list_checkers) --top tb_checkers \
 	  --seed $(COMMON_TESTS_SEED) +fault=$* > $$log 2>&1; status=$$?; \
 	if test $$status -ne 0 && grep -q 'fault $* injected' $$log && grep -qF '$(common_test_message_$*)' $$log; \
 	then echo "PASS sim/checker-fault-$*"; else echo "FAIL sim/checker-fault-$*"; fi > $@
