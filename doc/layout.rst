@@ -96,38 +96,34 @@ Results
 -------
 
 The figures below are from ``make pnr`` on the final RTL of the release, which met
-every target after detailed route. An earlier run on the RTL before the line blocks
-and the poison merge change met them as well (+438.4 ps setup, +13.8 ps hold).
+every target after detailed route. The run had two cores (``NUM_CORES=2``) while CI
+ran beside it, so its run time is an upper figure.
 
 =================================== ===================== =================
 Figure                              Target                ``make pnr``
 =================================== ===================== =================
-setup worst slack, WC               0 ps or more          +409.6 ps
+setup worst slack, WC               0 ps or more          +452.2 ps
 setup total negative slack, WC      0 ps                  0 ps
-hold worst slack, BC                0 ps or more          +9.5 ps
+hold worst slack, BC                0 ps or more          +11.1 ps
 hold total negative slack, BC       0 ps                  0 ps
 routing DRC violations              0                     0
 route warnings of open nets         0                     0
-instances without fill cells                              347,897
+instances without fill cells                              359,462 (14,821 taps)
 RAM macros                                                38
-core area                                                 186,041 um2
-instance area and utilization                             78,681 um2, 42%
-power (default activity)                                  87 mW at WC,
-                                                          106 mW at BC
-run time (NUM_CORES=4)                                    20 min
+core area                                                 188,354 um2
+instance area and utilization                             80,025 um2, 42%
+power (default activity)                                  91 mW at WC,
+                                                          112 mW at BC
+run time (NUM_CORES=2)                                    86 s synthesis,
+                                                          1,010 s flow
 =================================== ===================== =================
 
-The netlist had 292,573 cells and 58,554 registers before layout, with a worst setup
-slack of -186.5 ps by the synthesis timer and +10.6 ps by its layout estimate. The
+The netlist had 298,079 cells and 59,798 registers before layout, with a worst setup
+slack of -8.5 ps by the synthesis timer and +15.7 ps by its layout estimate. The
 flow's repair and sizing close that gap. The count of open nets comes from the
-router's warnings, and no separate connectivity check was run.
-
-Keeping the reset synchronizer in a module of its own (see Equivalence below)
-changes the netlist to 302,749 cells, with +9.2 ps by the synthesis timer and
-+0.4 ps by its layout estimate. ``make pnr NUM_CORES=3`` on that netlist met every
-target: +287.0 ps setup at WC, +19.0 ps hold at BC, no DRC and no open net, 373,132
-instances (20,664 of them taps), 43% utilization and 103 mW at WC. Synthesis took
-224 s and the flow 1,147 s.
+router's warnings, and no separate connectivity check was run. The reset
+synchronizer is kept in a module of its own through synthesis (see Equivalence
+below).
 
 Equivalence
 -----------
@@ -164,13 +160,14 @@ an inverter on each side, which cancel.
 =================================== =========== ====== ==========
 Netlist                             Job         Exit   Time
 =================================== =========== ====== ==========
-synthesized (``eqcheck``)           ``block``   0      478 s
-synthesized (``eqcheck``)           ``sync``    0      under 1 s
-routed (``eqcheck-routed``)         ``block``   0      733 s
+synthesized (``eqcheck``)           ``block``   0      331 s
+synthesized (``eqcheck``)           ``sync``    0      1 s
+routed (``eqcheck-routed``)         ``block``   0      188 s
 routed (``eqcheck-routed``)         ``sync``    0      1 s
 =================================== =========== ====== ==========
 
-With three threads ``make eqcheck`` took 9.4 minutes, synthesis included, and
-``make eqcheck-routed`` 13.1 minutes, on the netlist and layout of the run above.
+These runs are on the final RTL, the netlist and layout of the run above, with two
+threads (``EQCHECK_THREADS=2``) while CI ran beside them. Earlier runs with three
+threads on a less loaded machine took 478 s and 733 s for the two block jobs.
 The block's job reads no stage of the synthesis as a hint, because the stages
 hold the synchronizer flat, and finds the proof without them.
