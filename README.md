@@ -112,7 +112,7 @@ says otherwise, on the final tree.
 | formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers) and bounded retirement (PDR) proved, 57 s in all | `make formal` |
 | protocol models | every run ends with no error within 60 minutes | 13 runs of 0.2 to 5.6 million states each pass, the longest in 74 s, 11 minutes in all with 3 checker threads on a shared machine; the 11 variants that bring back replaced rules fail as recorded | `make model`, `make model-variants` |
 | mutants of every unit | every mutant killed or proved equivalent, at most two waived | 67 rows: 62 killed, 3 proved equivalent (rows 54, 59 and 65), rows 35 and 36 survive and are waived | `make mutants` |
-| CI time | under 35 minutes on this machine | @CIT@ | `bash .ci/run` |
+| CI time | under 35 minutes on this machine | 1,973 s (32.9 minutes) on six of the eight cores, passing; 5,191 s on two cores on an earlier tree | `bash .ci/run` |
 
 ## Known issues
 
@@ -120,7 +120,7 @@ says otherwise, on the final tree.
 | --- | --- |
 | Timing is not met for the complete design | `make synth` on the final tree gives -221.1 ps before layout and +66.4 ps by the layout estimate (570,080 cells, 97,463 registers, 52 RAM macros), against at least 0 ps before layout. Four rounds of cuts were made. The line cache queue push is staged for a cycle, so the tag compare and pick start from flops. The head atomic's allocation is registered, the line cache eviction gets a claim cycle, the head candidate's readiness compares done events with its own index, the directory loads its one-ahead bypass row straight into D3 and encodes per bank, the integer unit works on the whole word, and the compares use the carry-tree adder. The tracker's lookup pick has per-entry bank hints and its own round-robin, the snoop unit keeps a registered found flag, the line cache registers the ALU controls a cycle early, and the FP adder clears far-aligned bits in its first stage. The best figure reached was -2.2 ps before layout, on a tree with only the staged queue push. The same tree as the final one but for the lost-line write gave -154.6 ps, because the timer charges large fan-outs before any buffering and the pre-layout slack of one path moves by 100 to 190 ps between runs of slightly different text. The 15 failing endpoints of the final tree are 13 bits of the tracker's lookup mask (`u_tracker.lookup_mask_q`, -221.1 to -5.5 ps, launched from `u_tracker.gen_entry[0].u_entry.state_q`) and two bits of the FP64 adder's second stage (`u_amo_alu.u_fadd64.magnitude_s2`, -34.0 ps at worst, from `subtract_s1`). The ten worst are all `lookup_mask_q` bits: 58, 54, 60, 62, 52, 44, 48, 42, 50 and 40, at -221.1, -212.3, -206.6, -206.6, -196.6, -186.4, -143.9, -139.3, -125.9 and -117.4 ps, with 48, 48, 48, 48, 47, 47, 47, 46, 46 and 46 cells on the path, the launching flop included. The layout build, which has the same units at smaller sizes, meets 360 MHz after layout (`make pnr`). |
 | The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, against the architecture's 3 and 5. The operation starts one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read makes up the difference. An atomic that joins the line cache queue is answered a cycle later than before, because its push is staged; the hot-line rates are unchanged. |
-| Dataless trackers are not short-lived | An Evict tracker lives 15.2 cycles in `random_throughput` and 19.6 in `random_throughput_uniform` (about 10 for its lookup and 8 from its Comp to its free), and a CleanUnique 32.4, against the few cycles aimed at. Sending the Evict's Comp beside its lookup broke the order that the specification gives between the Comp and the directory update, and a change that took the Evict out of the write flow to save one or two cycles was not taken, because it lost the poisoned write of a lost line. Both throughput targets are met without it. |
+| Dataless trackers are not short-lived | An Evict tracker lives 15.2 cycles in `random_throughput` and 19.6 in `random_throughput_uniform` (about 10 for its lookup and 8 from its Comp to its free), and a CleanUnique 32.4, against the few cycles aimed at. An attempt that sent the Evict's Comp beside its lookup failed `random_throughput` in the home model, which applies an Evict's update when its Comp appears, so an older same-set lookup could still recall the requester. A second attempt, which took the Evict out of the write flow and saved one or two cycles, was not merged, because an Evict that meets a lost line must write it poisoned through that flow. Both throughput targets are met without it. |
 | A partial WriteNoSnp that meets a lost line | A WriteNoSnp whose lookup finds the line owned by a quarantined agent writes its own bytes and nothing else, so the bytes it does not write keep memory's older data without poison, and a later read can return them as good. Reads, forwards, recalls, CleanUnique, Evicts and writebacks from a non-owner write the whole line poisoned. This was found by reasoning, and no test covers it. |
 | Stale CompAck after a release | After a watchdog recovery and a release of the requester, a stale CompAck can free a line block that was taken again for the same agent (design review LB-4). The agent protocol forbids the stale CompAck, and tracker home IDs have the same exposure. |
 | Equivalence is proved in two parts | No setting of the equivalence checker pairs the reset synchronizer's output flop with the RTL, so `make eqcheck` proves the block below the synchronizer, with the synchronizer as a box and its reset as a free input, and the synchronizer alone. Glitches on the synchronized reset net are covered only by the synchronizer's own proof and by timing. The routed check gives the two synchronizer flops an ideal clock where their clock-tree leaves meet, and skew is left to timing. |
@@ -128,7 +128,7 @@ says otherwise, on the final tree.
 | Protocol models leave parts out | `make model` has no quarantine or watchdog, so neither releases a CompAck wait in the models, and each run has at most one line block. The read-grant limit of ingress is not modelled. The line protocol runs let a request that does not fit wait at ingress instead of taking Retry, and Retry is checked in separate runs with fewer opcodes. CleanUnique, ReadNoSnp and WriteNoSnp meet Retry only at two agents, and ReadNoSnp and resends beyond ReadShared, ReadUnique, WriteBack and Evict are not checked at two lines. |
 | Coverage | Verilator counts lines only inside procedural blocks, so continuous assignments are not in the line figures. The atomic ALU's missed lines are in a function whose if-else arms end in `return`, which the tool does not count as taken. Counter saturation at 2^32 events and the ingress owed-credit saturation are reachable only after very long runs or with a protocol-breaking agent, and are neither excluded nor tested. The exclusion rows match source text, so an edit of an excluded line needs its row updated. |
 | Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. |
-| The simulator did not run the suites on the final tree | The simulator's verilate build ran 23 lhn36 tests (atomics, victim entries, line blocks and reset in traffic) and 7 layout build tests on an intermediate tree with the strengthened one-head checker, all passing. The whole lhn36, lhn128 and layout build suites were not run in the simulator on the final tree, for lack of time. The last whole lhn36 run in the simulator was on the tree of the previous landing (129 passed, 2 failed, the two throughput tests of that time). |
-@CI@
+| The simulator ran only part of the suites on the final tree | In the simulator's verilate build the lhn128 suite passed 18 of 18 tests and the layout build's suite 15 of 15 on the final tree (`make test-top-sim-lhn128`, `make test-top-sim-layout`, with a wall-clock limit of 5,400 s per test). The lhn36 suite (`make test-top-sim`) was started after them and had not finished when these figures were written, so it has no result here. Earlier, 23 lhn36 tests on atomics, victim entries, line blocks and reset in traffic passed in the simulator on an intermediate tree. |
+| CI time measured beside other work | The final tree's `.ci/run` was timed with `taskset -c 2-7 bash .ci/run` on a clean clone with an empty `HOME`, because a two-core run held the other two cores: 1,973 s in all, with 1,192 s of mutants (65 passed, 0 failed, two waived), 55 s of formal proofs and 698 s of `make test` (401 passed, 0 failed), while `make eqcheck-routed` and the simulator's lhn128 and layout suites ran beside it at low priority. `taskset -c 0,1 bash .ci/run` took 5,191 s on an earlier tree (before the lost-line write and the fault benches' error limit), with 3,064 s of mutants, under the 120 minutes that CI allows. That run ended with 395 passed and 3 failed, the three planted checker faults of the common benches, which the simulator's new error limit cut short and which then got a binding without it. An eight-core run with nothing beside it was not made. |
 | Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The home model ties a failed memory read to its requests by assuming that reads of one line never overlap. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. The tracker's lookup round-robin is written out beside `lhn_rr_arb`, and the two must be kept in step. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 18 tests and the layout build 15. |
