@@ -555,4 +555,14 @@ package lhn_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Agent IDs past AGENTS decode to nothing.
+  function automatic logic agent_in(agent_vec_t agents, agent_t agent);
+    logic found;
+    found = 1'b0;
+    for (int index = 0; index < AGENTS; index++) begin
+      found |= agents[index] && agent == AGENT_W'(index);
+    end
+    return found;
+  endfunction
+
 endpackage

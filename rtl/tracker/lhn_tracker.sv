@@ -135,16 +135,6 @@ module lhn_tracker
     logic      quarantined;
   } din_header_t;
 
-  // Agent IDs past AGENTS decode to nothing.
-  function automatic logic agent_in(agent_vec_t agents, agent_t agent);
-    logic found;
-    found = 1'b0;
-    for (int index = 0; index < AGENTS; index++) begin
-      found |= agents[index] && agent == AGENT_W'(index);
-    end
-    return found;
-  endfunction
-
   function automatic trk_vec_t owner_decode(owner_t owner);
     trk_vec_t onehot;
     for (int index = 0; index < TRACKERS; index++) begin

@@ -98,16 +98,6 @@ module lhn_tracker_block
   logic                   wake_found;
   set_t                   release_set;
 
-  // Agent IDs past AGENTS decode to nothing.
-  function automatic logic agent_in(agent_vec_t agents, agent_t agent);
-    logic found;
-    found = 1'b0;
-    for (int index = 0; index < AGENTS; index++) begin
-      found |= agents[index] && agent == AGENT_W'(index);
-    end
-    return found;
-  endfunction
-
   if (BLOCK_BASE + LINE_BLOCKS > 2 ** OWNER_W || LINE_BLOCKS < 2 ||
       2 ** BLOCK_W != LINE_BLOCKS) begin : gen_size_check
     $error("lhn_tracker_block: %0d line blocks do not fit the home IDs after %0d owners",
