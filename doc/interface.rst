@@ -1028,8 +1028,12 @@ Every waiter on a quarantined agent completes with poison:
   the directory becomes O by the requester. The transaction returns poisoned data
   and writes the whole line to memory with poison (all strobes, ``WUSER`` on both
   beats). An Evict and a writeback from an agent that is not the owner write the line
-  the same way, and their Comp still goes out first with status OK. The lost line is
-  logged and counted.
+  the same way, and their Comp still goes out first with status OK. A WriteNoSnp
+  that meets a lost line writes its own bytes and poisons the rest: the memory write
+  has all 64 strobes, and ``WUSER`` is set on every beat in which the WriteNoSnp did
+  not write all 32 bytes, as well as on a beat whose write data was poisoned. A
+  WriteNoSnp of the whole line therefore writes it without poison. Its DBID and Comp
+  keep status OK. The lost line is logged and counted.
 
 Software releases an agent by writing 1 to its bit in the ``QUARANTINE`` registers.
 Release clears the bit and nothing else. From the next cycle the agent's requests are
