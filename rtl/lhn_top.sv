@@ -131,6 +131,7 @@ module lhn_top
   logic trk_lb_send_valid;
   lb_send_t trk_lb_send;
   logic [OWNERS-1:0] trk_lb_poison;
+  logic [OWNERS-1:0] trk_lb_gaps;
   logic trk_egr_rsp_valid;
   rsp_t trk_egr_rsp;
   logic trk_ras_evt_valid;
@@ -437,6 +438,7 @@ module lhn_top
       .lb_trk_send_ready     (lb_trk_send_ready),
       .trk_lb_send           (trk_lb_send),
       .trk_lb_poison         (trk_lb_poison),
+      .trk_lb_gaps           (trk_lb_gaps),
       .lb_trk_send_done_valid(lb_trk_send_done_valid),
       .lb_trk_send_done_owner(lb_trk_send_done_owner),
       .trk_egr_rsp_valid     (trk_egr_rsp_valid),
@@ -551,6 +553,7 @@ module lhn_top
       .vic_lb_clear_valid    (vic_lb_clear_valid),
       .vic_lb_clear_line     (vic_lb_clear_line),
       .trk_lb_poison         (lb_spoil),
+      .trk_lb_gaps           (trk_lb_gaps),
       .din_fire              (din_fire),
       .din_msg               (din_msg),
       .snp_lb_din_accept     (snp_lb_din_accept),

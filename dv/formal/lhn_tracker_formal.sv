@@ -88,6 +88,7 @@ module lhn_tracker_formal
   logic          ack_wait;
   logic          ack_release;
   logic          spoil;
+  logic          poison_gaps;
   logic          record_valid;
   set_t          record_set;
   way_t          record_way;
@@ -176,6 +177,7 @@ module lhn_tracker_formal
       .block_held         (block_held),
       .block              (block),
       .spoil              (spoil),
+      .poison_gaps        (poison_gaps),
       .retire_ready       (retire_ready),
       .record_valid       (record_valid),
       .record_set         (record_set),

@@ -22,6 +22,8 @@ module lhn_linebuf
 
     // lines given up by their trackers, poisoned with every byte written
     input logic [OWNERS-1:0] trk_lb_poison,
+    // lines written with every byte, poisoned in each beat that data-in did not fill
+    input logic [OWNERS-1:0] trk_lb_gaps,
 
     // data-in
     input logic     din_fire,
@@ -291,6 +293,7 @@ module lhn_linebuf
         .victim_clear_valid  (vic_lb_clear_valid),
         .victim_clear_line   (vic_lb_clear_line),
         .spoil               (trk_lb_poison),
+        .gaps                (trk_lb_gaps),
         .read_error_valid    (axi_lb_rd_done_valid && axi_lb_rd_done_error),
         .read_error_line     (axi_lb_rd_done_owner),
         .apply_valid         (apply_valid),

@@ -25,6 +25,8 @@ module lhn_linebuf_bank
 
     // lines given up: poisoned, and written to memory with every byte
     input logic [OWNERS-1:0] spoil,
+    // lines written with every byte, poisoned unless every byte of the beat is dirty
+    input logic [OWNERS-1:0] gaps,
 
     // memory read that ended in an error
     input logic   read_error_valid,
@@ -394,6 +396,8 @@ module lhn_linebuf_bank
   beat_rank_t rank_r0;
   word_vec_t  word_valid_r0;
   beat_mask_t strb_r0;
+  logic       gap_r0;
+  logic       hole_r0;
 
   always_comb begin
     if (valid_i_q && (op_i_q.line == read_line)) begin
@@ -409,8 +413,11 @@ module lhn_linebuf_bank
 
   assign rank_r0 = beat_rank_t'(rank_read_bits);
 
+  assign gap_r0  = |(gaps & read_hit);
+  assign hole_r0 = |(gaps & ~dirty_full & read_hit);
+
   for (genvar i = 0; i < BEAT_BYTES; i++) begin : gen_byte_r0
-    assign strb_r0[i] = rank_r0[i] >= RANK_SNOOP || |(spoiled_q & read_hit);
+    assign strb_r0[i] = rank_r0[i] >= RANK_SNOOP || |(spoiled_q & read_hit) || gap_r0;
   end
 
   for (genvar w = 0; w < WORDS; w++) begin : gen_word_r0
@@ -439,7 +446,7 @@ module lhn_linebuf_bank
       fwd_r1_q        <= fwd_r0;
       word_valid_r1_q <= word_valid_r0;
       strb_r1_q       <= strb_r0;
-      poison_r1_q     <= |(line_poison & read_hit);
+      poison_r1_q     <= |(line_poison & read_hit) || hole_r0;
     end
   end
 
@@ -488,7 +495,7 @@ module lhn_linebuf_bank
 
   always_ff @(posedge clk) begin
     if (read_valid) begin
-      written_poison_r1_q <= |(poison_q & read_hit);
+      written_poison_r1_q <= |(poison_q & read_hit) || hole_r0;
     end
     if (valid_r1_q) begin
       written_poison_r2_q <= written_poison_r1_q;

@@ -74,8 +74,9 @@ module lhn_tracker
     input  logic     lb_trk_send_done_valid,
     input  owner_t   lb_trk_send_done_owner,
 
-    // lines given up, poisoned whole
+    // lines given up, poisoned whole, and lines whose unfilled beats are poisoned
     output logic [OWNERS-1:0] trk_lb_poison,
+    output logic [OWNERS-1:0] trk_lb_gaps,
 
     // responses
     output logic trk_egr_rsp_valid,
@@ -302,6 +303,7 @@ module lhn_tracker
   logic       [AGE_W-1:0] age_q                [TRACKERS];
   trk_vec_t               entry_ack_alone;
   trk_vec_t               entry_spoil;
+  trk_vec_t               entry_gaps;
   trk_vec_t               writer_quarantined_q;
   trk_vec_t               overdue;
   trk_vec_t               abort_request;
@@ -483,6 +485,7 @@ module lhn_tracker
         .block_held    (entry_block_held[index]),
         .block         (entry_block[index]),
         .spoil         (entry_spoil[index]),
+        .poison_gaps   (entry_gaps[index]),
         .retire_ready  (entry_retire_ready[index]),
         .record_valid  (entry_record_valid[index]),
         .record_set    (entry_record_set[index]),
@@ -540,6 +543,7 @@ module lhn_tracker
   end
 
   assign trk_lb_poison = OWNERS'(entry_spoil);
+  assign trk_lb_gaps = OWNERS'(entry_gaps);
   assign trk_alc_line_poison = entry_install_poison;
 
   // Watchdog

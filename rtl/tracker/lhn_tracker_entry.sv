@@ -88,6 +88,7 @@ module lhn_tracker_entry
     output logic          block_held,
     output block_t        block,
     output logic          spoil,
+    output logic          poison_gaps,
     output logic          retire_ready,
     output logic          record_valid,
     output set_t          record_set,
@@ -377,6 +378,7 @@ module lhn_tracker_entry
       .wr_req        (write_wr_req),
       .data_wait     (data_wait),
       .spoil         (write_spoil),
+      .poison_gaps   (poison_gaps),
       .finished      (write_finished)
   );
 

@@ -6,7 +6,8 @@
 // that is given up (its agent quarantined, or overdue) and a lost snoop spoil the
 // line: it is written whole and poisoned, and the Comp carries the error. An Evict
 // or stale writeback that meets a lost line writes it whole and poisoned as well,
-// after its Comp, which keeps a good status.
+// after its Comp, which keeps a good status. A WriteNoSnp that meets a lost line has
+// its gaps poisoned: the line is written whole, with poison on every beat it does not fill.
 module lhn_tracker_write_fsm
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -36,6 +37,7 @@ module lhn_tracker_write_fsm
     output logic          wr_req,
     output logic          data_wait,
     output logic          spoil,
+    output logic          poison_gaps,
     output logic          finished
 );
 
@@ -54,6 +56,7 @@ module lhn_tracker_write_fsm
   logic         lost_q;
   logic         lost_line;
   logic         lost_line_q;
+  logic         gap_line_q;
   logic         spoil_now;
   rsp_op_e      rsp_op_q;
   rsp_op_e      first_op;
@@ -124,10 +127,12 @@ module lhn_tracker_write_fsm
       aborted_q   <= 1'b0;
       lost_q      <= 1'b0;
       lost_line_q <= 1'b0;
+      gap_line_q  <= 1'b0;
     end else begin
       if (start || (data_abort && data_wait_q)) aborted_q <= !start;
       if (start || snoop_answer) lost_q <= !start && snoop_lost;
       if (start) lost_line_q <= lost_line;
+      if (start) gap_line_q <= result_lost && takes_data;
     end
   end
 
@@ -169,6 +174,8 @@ module lhn_tracker_write_fsm
           grant: GRANT_I
       };
   assign spoil = spoil_now;
+  // held until retire, because the line buffer reads the line for memory after wr_start
+  assign poison_gaps = gap_line_q && state_q != WRITE_IDLE;
   assign wr_req = wr_req_q;
   assign data_wait = data_wait_q;
   assign finished = state_q == WRITE_CLOSE && !(rsp_req_q || wr_req_q || wr_wait_q);
