@@ -394,7 +394,11 @@ Those that fail against the current RTL are listed with their reason in
        next request or reached at the deadline, with its count and log, and a release
        by a quarantine that makes the line lost, and it reports a next request before
        the period, one while the wait holds with the watchdog off, and a lost line
-       returned without poison. Runs without the RAS unit.
+       returned without poison. For a WriteNoSnp that meets a lost line it accepts a
+       memory write with all strobes and ``WUSER`` on each beat not written in full or
+       sent poisoned, and reports a write with only the WriteNoSnp's strobes, a short
+       beat without ``WUSER``, ``WUSER`` or other bytes on a beat written in full, and
+       a Comp with status poisoned. Runs without the RAS unit.
    * - ``ras_registers_reset``
      - Every register at its reset value from the cycle the reset pin rises, PSLVERR and
        0 on every unmapped word, unmapped writes dropped with PSLVERR, writes to

@@ -530,6 +530,7 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
     txn.looked_up = true;
     if (line.state == DIR_O && quarantined(line.owner)) {
         txn.lost_line = true;
+        txn.owner_dropped = true;
         ++lost_lines;
         ras().count(CNT_LOST_LINE);
         ras().raise(IRQ_LOST_LINE);
@@ -1462,6 +1463,20 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         write.strb = txn->dirty.mask;
         write.cause = txn->kind == K_FORWARD ? "dirty copy of a forward" : "recalled dirty bytes";
         writes = true;
+    } else if (txn->kind == K_WRITE_NOSNP && txn->owner_dropped) {
+        // The owner's bytes are gone, so the write covers the whole line and poisons
+        // every beat it leaves short. Bytes of a poisoned beat are not defined.
+        write.cause = "non-coherent write of a lost line";
+        write.data = txn->write.data;
+        write.strb = full_mask();
+        for (int beat = 0; beat < BEATS; ++beat)
+            write.data.poison[beat] =
+                txn->write.mask[beat] != 0xffffffffu || txn->write.data.poison[beat];
+        if (write.data.poison[0] && write.data.poison[1])
+            write.any_bytes = true;
+        else if (write.data.poison[0] || write.data.poison[1])
+            write.loose_beat = write.data.poison[0] ? 0 : 1;
+        writes = true;
     } else if (txn->kind == K_WRITE_NOSNP) {
         write.cause = "non-coherent write";
         write.data = txn->have_dirty ? txn->dirty.data : LineData{};
@@ -1504,6 +1519,11 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
     // the write takes effect at its place in the line's order
     if (txn->kind == K_WRITE_NOSNP) {
         golden_.write(txn->line, txn->write.data, txn->write.mask, txn->write.data.poison);
+        if (txn->owner_dropped) {
+            LineData value = golden_.get(txn->line);
+            value.poison = write.data.poison;
+            golden_.set(txn->line, value);
+        }
         report_.debug("model: %s applied, line now %s", name(*txn).c_str(),
                       hex_line(golden_.get(txn->line)).c_str());
     }

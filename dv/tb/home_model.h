@@ -248,7 +248,8 @@ private:
         std::map<int, Tries> tries;
         uint64_t round_end[4] = {};  // when the last snoop of each attempt left
         int rounds = 0;
-        bool lost_line = false;      // owned by a quarantined agent at lookup
+        bool lost_line = false;      // its owner was quarantined, at lookup or during a snoop
+        bool owner_dropped = false;  // the lookup found the owner already quarantined
         bool waiter_lost = false;    // an agent it waits for was quarantined
         bool write_lost = false;     // its write data will never come
         uint64_t lost_after = 0;     // quarantine acts only after the last timeout

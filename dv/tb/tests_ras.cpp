@@ -1172,6 +1172,33 @@ public:
         write.data.poison = {true, true};
         model.on_mem_write(write);
     }
+    void rsp(int op, int dest, int txn, int home_id, int status = STATUS_OK) {
+        Rsp rsp;
+        rsp.op = op;
+        rsp.dest = dest;
+        rsp.txn = txn;
+        rsp.home_id = home_id;
+        rsp.status = status;
+        model.on_rsp(rsp);
+    }
+    void write_data(int src, int home_id, uint64_t line, const LineData& data,
+                    const LineMask& mask) {
+        DinLine din;
+        din.kind = DIN_WRITE;
+        din.src = src;
+        din.owner = home_id;
+        din.data = data;
+        din.mask = mask;
+        model.on_din(din, line, true);
+    }
+    void mem_write(uint64_t line, const LineData& data, const LineMask& strb) {
+        MemWrite write;
+        write.line = line;
+        write.data = data;
+        write.strb = strb;
+        write.cycle = now;
+        model.on_mem_write(write);
+    }
 
     // agent 1 takes the line in E
     void owned_by_one(uint64_t line) {
@@ -1234,10 +1261,41 @@ public:
         at(313);
         model.quarantine(1);
     }
+
+    // agent 1 owns the line and is quarantined, then agent 32 writes it with home ID 9
+    void write_lost_line(uint64_t line, const LineData& data, const LineMask& mask,
+                         int status = STATUS_OK) {
+        owned_by_one(line);
+        model.quarantine(1);
+        at(10);
+        req(REQ_WRITE_NOSNP, 32, 4, line);
+        at(12);
+        rsp(RSP_DBID, 32, 4, 9);
+        at(14);
+        write_data(32, 9, line, data, mask);
+        at(16);
+        rsp(RSP_COMP, 32, 4, 9, status);
+        at(18);
+    }
 };
 
 void test_model_selfcheck(Env& env) {
     const uint64_t line = line_at(5, 3);
+    const LineMask first_beat = {0xffffffffu, 0x0000ffffu};
+    LineData written;
+    for (int i = 0; i < LINE_BYTES; ++i) written.bytes[i] = static_cast<uint8_t>(0x5a ^ (7 * i));
+    // the memory image of the WriteNoSnp, whose poisoned beats hold other bytes
+    auto memory = [&](bool poison0, bool poison1) {
+        LineData data = written;
+        data.poison = {poison0, poison1};
+        for (int i = 0; i < LINE_BYTES; ++i)
+            if (data.poison[i / BEAT_BYTES]) data.bytes[i] = static_cast<uint8_t>(~data.bytes[i]);
+        return data;
+    };
+    auto lost_write_counted = [](Bench& b) {
+        return b.regs.counter(CNT_LOST_LINE) == 1 && b.model.lost_lines == 1 &&
+               b.regs.read(REG_RECOVERY_LOG) == RasRegs::recovery_log(RECOVERY_LOST_LINE, 1, 0);
+    };
     struct Case {
         const char* name;
         bool legal;
@@ -1462,6 +1520,76 @@ void test_model_selfcheck(Env& env) {
              b.req(REQ_READ_NOSNP, 33, 6, line);
              b.at(500);
              b.snp(SNP_RECALL, 1, 10, 0, line);
+         },
+         nullptr},
+        {"WriteNoSnp of a lost line, first beat in full", true,
+         [&](Bench& b) {
+             b.write_lost_line(line, written, first_beat);
+             b.mem_write(line, memory(false, true), full_mask());
+             b.at(30);
+         },
+         [&](Bench& b) {
+             const LineData& value = b.golden.get(line);
+             return lost_write_counted(b) && !value.poison[0] && value.poison[1] &&
+                    value.beat(0) == written.beat(0);
+         }},
+        {"WriteNoSnp of the whole lost line", true,
+         [&](Bench& b) {
+             b.write_lost_line(line, written, full_mask());
+             b.mem_write(line, memory(false, false), full_mask());
+             b.at(30);
+         },
+         [&](Bench& b) {
+             const LineData& value = b.golden.get(line);
+             return lost_write_counted(b) && !value.poison[0] && !value.poison[1] &&
+                    value.bytes == written.bytes;
+         }},
+        {"WriteNoSnp of the whole lost line with a poisoned beat", true,
+         [&](Bench& b) {
+             b.write_lost_line(line, memory(true, false), full_mask());
+             b.mem_write(line, memory(true, false), full_mask());
+             b.at(30);
+         },
+         [&](Bench& b) {
+             const LineData& value = b.golden.get(line);
+             return lost_write_counted(b) && value.poison[0] && !value.poison[1] &&
+                    value.beat(1) == written.beat(1);
+         }},
+        {"WriteNoSnp of a lost line with its own strobes only", false,
+         [&](Bench& b) {
+             b.write_lost_line(line, written, {0x00ff0000u, 0x0u});
+             b.mem_write(line, memory(false, false), {0x00ff0000u, 0x0u});
+             b.at(30);
+         },
+         nullptr},
+        {"WriteNoSnp of a lost line without poison on a short beat", false,
+         [&](Bench& b) {
+             b.write_lost_line(line, written, first_beat);
+             b.mem_write(line, memory(false, false), full_mask());
+             b.at(30);
+         },
+         nullptr},
+        {"WriteNoSnp of a lost line with poison on a full beat", false,
+         [&](Bench& b) {
+             b.write_lost_line(line, written, first_beat);
+             b.mem_write(line, memory(true, true), full_mask());
+             b.at(30);
+         },
+         nullptr},
+        {"WriteNoSnp of a lost line with other bytes in a full beat", false,
+         [&](Bench& b) {
+             b.write_lost_line(line, written, first_beat);
+             LineData data = memory(false, true);
+             data.bytes[3] ^= 0x10;
+             b.mem_write(line, data, full_mask());
+             b.at(30);
+         },
+         nullptr},
+        {"WriteNoSnp of a lost line completed with poison", false,
+         [&](Bench& b) {
+             b.write_lost_line(line, written, first_beat, STATUS_POISON);
+             b.mem_write(line, memory(false, true), full_mask());
+             b.at(30);
          },
          nullptr},
     };
