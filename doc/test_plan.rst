@@ -505,6 +505,26 @@ Those that fail against the current RTL are listed with their reason in
        returns poison (forwarded by agent 9 after the CleanUnique).
        ``LOST_LINE_COUNT`` rises by one per line, and ``RECOVERY_LOG`` holds cause
        lost line with agent 4, with overflow set by the second line.
+   * - ``ras_lost_line_write_nosnp_partial``
+     - The same quarantine, then agent 33 writes bytes of beat 0 only (mask 0x00ff0ff0)
+       of each owned line with WriteNoSnp, and agent 11 reads the line with ReadShared.
+       The WriteNoSnp gets its DBID and Comp with status OK. Its memory write must have
+       all 64 strobes and ``WUSER`` on both beats, because neither beat was written in
+       full, so the ReadShared returns poison in both. ``LOST_LINE_COUNT`` and
+       ``RECOVERY_LOG`` follow as above.
+   * - ``ras_lost_line_write_nosnp_first_beat``
+     - The same with all of beat 0 and half of beat 1 written (masks 0xffffffff and
+       0x0000ffff). Only beat 1 carries ``WUSER``, and the ReadShared returns beat 0
+       with the bytes written and beat 1 poisoned.
+   * - ``ras_lost_line_write_nosnp_second_beat``
+     - The same with two bytes of beat 0 and all of beat 1 written. Beat 0 is poisoned,
+       and beat 1 reads back as written.
+   * - ``ras_lost_line_write_nosnp_full``
+     - The same with the whole line written. The memory write carries no ``WUSER``, and
+       the ReadShared returns the line as written without poison.
+   * - ``ras_lost_line_write_nosnp_poisoned_beat``
+     - The same with the whole line written and a payload parity error on beat 1. Beat 1
+       is poisoned in memory and in the ReadShared, and beat 0 reads back as written.
    * - ``dr09_resent_forward_no_double_data``
      - DR-09. The owner serves attempt 0 of a forward but answers late, the resent
        forward finds it in S or I, and the requester receives the line once.

@@ -18,6 +18,7 @@ using steps::complete;
 using steps::expect_reg;
 using steps::expect_registers;
 using steps::own;
+using steps::partial_write;
 using steps::release_agent;
 using steps::reg_read;
 using steps::reg_write;
@@ -447,6 +448,37 @@ void test_dr08_lost_line(Env& env) {
     expect_registers(env, "after the lost lines");
 }
 
+// Agent `silent` owns one line dirty and one clean, then is quarantined by an
+// invalidation that it never answers on a line of its own.
+void quarantine_owner(Env& env, Lines& lines, int silent, uint64_t dirty, uint64_t clean) {
+    own(env, silent, dirty, true, WAIT);
+    own(env, silent, clean, false, WAIT);
+
+    const uint64_t trigger = lines.fresh();
+    share(env, {silent, 6}, trigger, WAIT);
+    env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
+    complete(env, 7, REQ_READ_UNIQUE, trigger, {}, WAIT);
+    env.run(200);
+    check(env, env.agent(silent).quarantined, "agent %d never lost its last attempt", silent);
+    expect_registers(env, "after the quarantine");
+    env.regs.set_dont_care(REG_RECOVERY_LOG, 0x007f0000u);
+}
+
+// The log keeps the first lost line, so its overflow bit is set from the second on.
+void expect_lost_line_logged(Env& env, int silent, uint32_t count, bool overflow,
+                             const char* which) {
+    const uint32_t seen = reg_read(env, counter_offset(CNT_LOST_LINE));
+    check(env, seen == count, "LOST_LINE_COUNT is %u after the %s line, expected %u", seen,
+          which, count);
+    const uint32_t log = reg_read(env, REG_RECOVERY_LOG);
+    const uint32_t first = 1u | (RECOVERY_LOST_LINE << 1) | (silent << 8);
+    check(env, (log & 0x7f07u) == first, "RECOVERY_LOG reads 0x%08x, expected cause lost "
+          "line and agent %d", log, silent);
+    check(env, ((log >> 31) & 1u) == overflow, "RECOVERY_LOG overflow is %u after the %s line",
+          log >> 31, which);
+    expect_registers(env, "after the lost line");
+}
+
 // A request other than a read meets a line owned by a quarantined agent. The lookup
 // takes the entry as I, so an Evict or writeback from an agent without a copy gets a
 // plain Comp and a CleanUnique is served as ReadUnique, and each writes the line with
@@ -456,18 +488,8 @@ void lost_line_request(Env& env, int op) {
     ras_setup(env, timeout);
     Lines lines(2000);
     const int silent = 4, requester = 9, reader = 11;
-    const uint64_t dirty = lines.fresh(), clean = lines.fresh(), trigger = lines.fresh();
-    own(env, silent, dirty, true, WAIT);
-    own(env, silent, clean, false, WAIT);
-
-    // quarantine on a line of its own
-    share(env, {silent, 6}, trigger, WAIT);
-    env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
-    complete(env, 7, REQ_READ_UNIQUE, trigger, {}, WAIT);
-    env.run(200);
-    check(env, env.agent(silent).quarantined, "agent %d never lost its last attempt", silent);
-    expect_registers(env, "after the quarantine");
-    env.regs.set_dont_care(REG_RECOVERY_LOG, 0x007f0000u);
+    const uint64_t dirty = lines.fresh(), clean = lines.fresh();
+    quarantine_owner(env, lines, silent, dirty, clean);
 
     uint32_t count = reg_read(env, counter_offset(CNT_LOST_LINE));
     for (uint64_t line : {dirty, clean}) {
@@ -484,19 +506,52 @@ void lost_line_request(Env& env, int op) {
         const int read = complete(env, reader, REQ_READ_SHARED, line, {}, WAIT);
         check(env, poisoned(request_of(env, reader, read).received), "ReadShared after %s of "
               "the %s lost line returned data without poison", req_op_name(op), which);
+        expect_lost_line_logged(env, silent, ++count, line == clean, which);
+    }
+    check(env, env.model.lost_lines == 2, "the model counted %d lost lines, expected two",
+          env.model.lost_lines);
+}
 
-        ++count;
-        const uint32_t seen = reg_read(env, counter_offset(CNT_LOST_LINE));
-        check(env, seen == count, "LOST_LINE_COUNT is %u after the %s line, expected %u", seen,
-              which, count);
-        // the log keeps the first lost line
-        const uint32_t log = reg_read(env, REG_RECOVERY_LOG);
-        const uint32_t first = 1u | (RECOVERY_LOST_LINE << 1) | (silent << 8);
-        check(env, (log & 0x7f07u) == first, "RECOVERY_LOG reads 0x%08x, expected cause lost "
-              "line and agent %d", log, silent);
-        check(env, ((log >> 31) & 1u) == (line == clean), "RECOVERY_LOG overflow is %u after "
-              "the %s line", log >> 31, which);
-        expect_registers(env, "after the lost line");
+// A WriteNoSnp meets a line owned by a quarantined agent. It writes the whole line,
+// poisoned in every beat that it did not write in full and in every beat sent with a
+// payload parity error. The read that follows must find exactly those beats poisoned
+// and the others as written.
+void lost_line_write(Env& env, const LineMask& mask, const std::array<bool, BEATS>& bad) {
+    const uint32_t timeout = 100;
+    ras_setup(env, timeout);
+    Lines lines(2100);
+    const int silent = 4, writer = 33, reader = 11;
+    const uint64_t dirty = lines.fresh(), clean = lines.fresh();
+    quarantine_owner(env, lines, silent, dirty, clean);
+
+    uint32_t count = reg_read(env, counter_offset(CNT_LOST_LINE));
+    for (uint64_t line : {dirty, clean}) {
+        const char* which = line == dirty ? "dirty" : "clean";
+        IssueOptions options = partial_write(env, mask[0], mask[1]);
+        options.write_bad_payload = bad;
+        const LineData sent = options.data;
+        const int handle = complete(env, writer, REQ_WRITE_NOSNP, line, options, WAIT);
+        const auto& write = request_of(env, writer, handle);
+        check(env, write.last_rsp == RSP_COMP && write.status == STATUS_OK, "WriteNoSnp of "
+              "the %s lost line ended with response %d status %d, expected Comp with status OK",
+              which, write.last_rsp, write.status);
+
+        const int read = complete(env, reader, REQ_READ_SHARED, line, {}, WAIT);
+        const LineData& seen = request_of(env, reader, read).received;
+        for (int beat = 0; beat < BEATS; ++beat) {
+            const bool good = mask[beat] == 0xffffffffu && !bad[beat];
+            check(env, seen.poison[beat] != good, "ReadShared after a WriteNoSnp with mask "
+                  "%08x_%08x of the %s lost line: beat %d %s", mask[1], mask[0], which, beat,
+                  good ? "poisoned, although it was written in full" : "without poison");
+            if (!good || seen.poison[beat]) continue;
+            int same = 0;
+            while (same < BEAT_BYTES && seen.bytes[beat * BEAT_BYTES + same] ==
+                                            sent.bytes[beat * BEAT_BYTES + same])
+                ++same;
+            check(env, same == BEAT_BYTES, "ReadShared after a WriteNoSnp of the %s lost line: "
+                  "byte %d is not the one written", which, beat * BEAT_BYTES + same);
+        }
+        expect_lost_line_logged(env, silent, ++count, line == clean, which);
     }
     check(env, env.model.lost_lines == 2, "the model counted %d lost lines, expected two",
           env.model.lost_lines);
@@ -1647,6 +1702,16 @@ std::vector<TestCase> ras_tests() {
          [](Env& env) { lost_line_request(env, REQ_WRITEBACK_FULL); }},
         {"ras_lost_line_clean_unique", 1, 60000,
          [](Env& env) { lost_line_request(env, REQ_CLEAN_UNIQUE); }},
+        {"ras_lost_line_write_nosnp_partial", 1, 60000,
+         [](Env& env) { lost_line_write(env, {0x00ff0ff0u, 0x0u}, {}); }},
+        {"ras_lost_line_write_nosnp_first_beat", 1, 60000,
+         [](Env& env) { lost_line_write(env, {0xffffffffu, 0x0000ffffu}, {}); }},
+        {"ras_lost_line_write_nosnp_second_beat", 1, 60000,
+         [](Env& env) { lost_line_write(env, {0x80000001u, 0xffffffffu}, {}); }},
+        {"ras_lost_line_write_nosnp_full", 1, 60000,
+         [](Env& env) { lost_line_write(env, full_mask(), {}); }},
+        {"ras_lost_line_write_nosnp_poisoned_beat", 1, 60000,
+         [](Env& env) { lost_line_write(env, full_mask(), {false, true}); }},
         {"dr09_resent_forward_no_double_data", 1, 60000, test_dr09_resent_forward},
         {"test_model_forward_resend_nocopy_first", 1, 40000,
          test_model_forward_resend_nocopy_first},
