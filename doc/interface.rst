@@ -1018,7 +1018,9 @@ Every waiter on a quarantined agent completes with poison:
   done once no other agent is pending, with its snoop marked lost. Its tracker sends
   its data with every beat poisoned (status poisoned for a dataless Comp). For a
   recall or forward it also writes the whole line to memory (all 64 strobes, ``WUSER``
-  on both beats), because the owner may have held the line dirty. A forward marked
+  on both beats), because the owner may have held the line dirty. A WriteNoSnp whose
+  recall is marked lost is written the same way, its own bytes poisoned with the rest,
+  and its Comp has status poisoned. A forward marked
   lost is served by the home from memory, poisoned, like a NoCopy.
 * A tracker that waits for write data from a quarantined agent writes its whole line
   to memory poisoned (all 64 strobes, ``WUSER`` on both beats), sends Comp with status
