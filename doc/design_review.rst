@@ -80,7 +80,8 @@ specification (see the protocol models document).
      - A line owned by a quarantined agent is a lost line, returned and written with
        poison. A tracker waiting for a quarantined agent's data writes poison and
        retires.
-     - ``dr08_quarantine_lost_line`` and ``ras_quarantine_waiters``
+     - ``dr08_quarantine_lost_line``, ``ras_quarantine_waiters``, the
+       ``ras_lost_line_*`` tests, among them five WriteNoSnp cases
    * - DR-09
      - A forward resent as a recall let the owner's late forward and the home both
        send the line.

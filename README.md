@@ -121,7 +121,6 @@ says otherwise, on the final tree.
 | Timing is not met for the complete design | `make synth` on the final tree gives -221.1 ps before layout and +66.4 ps by the layout estimate (570,080 cells, 97,463 registers, 52 RAM macros), against at least 0 ps before layout. Four rounds of cuts were made. The line cache queue push is staged for a cycle, so the tag compare and pick start from flops. The head atomic's allocation is registered, the line cache eviction gets a claim cycle, the head candidate's readiness compares done events with its own index, the directory loads its one-ahead bypass row straight into D3 and encodes per bank, the integer unit works on the whole word, and the compares use the carry-tree adder. The tracker's lookup pick has per-entry bank hints and its own round-robin, the snoop unit keeps a registered found flag, the line cache registers the ALU controls a cycle early, and the FP adder clears far-aligned bits in its first stage. The best figure reached was -2.2 ps before layout, on a tree with only the staged queue push. The same tree as the final one but for the lost-line write gave -154.6 ps, because the timer charges large fan-outs before any buffering and the pre-layout slack of one path moves by 100 to 190 ps between runs of slightly different text. The 15 failing endpoints of the final tree are 13 bits of the tracker's lookup mask (`u_tracker.lookup_mask_q`, -221.1 to -5.5 ps, launched from `u_tracker.gen_entry[0].u_entry.state_q`) and two bits of the FP64 adder's second stage (`u_amo_alu.u_fadd64.magnitude_s2`, -34.0 ps at worst, from `subtract_s1`). The ten worst are all `lookup_mask_q` bits: 58, 54, 60, 62, 52, 44, 48, 42, 50 and 40, at -221.1, -212.3, -206.6, -206.6, -196.6, -186.4, -143.9, -139.3, -125.9 and -117.4 ps, with 48, 48, 48, 48, 47, 47, 47, 46, 46 and 46 cells on the path, the launching flop included. The layout build, which has the same units at smaller sizes, meets 360 MHz after layout (`make pnr`). |
 | The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, against the architecture's 3 and 5. The operation starts one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read makes up the difference. An atomic that joins the line cache queue is answered a cycle later than before, because its push is staged; the hot-line rates are unchanged. |
 | Dataless trackers are not short-lived | An Evict tracker lives 15.2 cycles in `random_throughput` and 19.6 in `random_throughput_uniform` (about 10 for its lookup and 8 from its Comp to its free), and a CleanUnique 32.4, against the few cycles aimed at. An attempt that sent the Evict's Comp beside its lookup failed `random_throughput` in the home model, which applies an Evict's update when its Comp appears, so an older same-set lookup could still recall the requester. A second attempt, which took the Evict out of the write flow and saved one or two cycles, was not merged, because an Evict that meets a lost line must write it poisoned through that flow. Both throughput targets are met without it. |
-| A partial WriteNoSnp that meets a lost line | A WriteNoSnp whose lookup finds the line owned by a quarantined agent writes its own bytes and nothing else, so the bytes it does not write keep memory's older data without poison, and a later read can return them as good. Reads, forwards, recalls, CleanUnique, Evicts and writebacks from a non-owner write the whole line poisoned. This was found by reasoning, and no test covers it. |
 | Stale CompAck after a release | After a watchdog recovery and a release of the requester, a stale CompAck can free a line block that was taken again for the same agent (design review LB-4). The agent protocol forbids the stale CompAck, and tracker home IDs have the same exposure. |
 | Equivalence is proved in two parts | No setting of the equivalence checker pairs the reset synchronizer's output flop with the RTL, so `make eqcheck` proves the block below the synchronizer, with the synchronizer as a box and its reset as a free input, and the synchronizer alone. Glitches on the synchronized reset net are covered only by the synchronizer's own proof and by timing. The routed check gives the two synchronizer flops an ideal clock where their clock-tree leaves meet, and skew is left to timing. |
 | One head per line is proved at four trackers only | `make formal` proves the one-head property by k-induction on a build of 4 trackers, 2 victim entries and 2 line blocks. At 16 trackers the same harness was undecided after 20 minutes. The property leaves out trackers accepted before a victim entry was made, the atomic line cache as the head of its line, and resets after the first cycle. The harness assumes that a retire which hands its line to a line block is the only retire of its cycle, and that a victim entry and a line block never hold one line, which the directory's busy ways and replays give and the bound checker tests in simulation. The same rules run as assertions in every top-level test. |
