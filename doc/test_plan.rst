@@ -398,7 +398,12 @@ Those that fail against the current RTL are listed with their reason in
        memory write with all strobes and ``WUSER`` on each beat not written in full or
        sent poisoned, and reports a write with only the WriteNoSnp's strobes, a short
        beat without ``WUSER``, ``WUSER`` or other bytes on a beat written in full, and
-       a Comp with status poisoned. Runs without the RAS unit.
+       a Comp with status poisoned. For a WriteNoSnp whose recall is lost it accepts a
+       Comp with status poisoned after the last timeout and a memory write with all
+       strobes and ``WUSER`` on both beats, whatever its bytes, and reports a Comp with
+       status OK, a Comp or memory write before the last timeout, a write with only the
+       WriteNoSnp's strobes, and a write made by the lost-line rule. Runs without the RAS
+       unit.
    * - ``ras_registers_reset``
      - Every register at its reset value from the cycle the reset pin rises, PSLVERR and
        0 on every unmapped word, unmapped writes dropped with PSLVERR, writes to

@@ -931,7 +931,8 @@ void HomeModel::apply_rsp(Txn& txn, const Rsp& rsp, uint64_t cycle) {
         if (rsp.status != STATUS_ERROR)
             report_.error("%s for %s, whose write data never came, must carry an error",
                           describe(rsp).c_str(), name(txn).c_str());
-    } else if (txn.waiter_lost && (rsp.op == RSP_COMP && txn.kind == K_CU_COMP)) {
+    } else if (txn.waiter_lost && rsp.op == RSP_COMP &&
+               (txn.kind == K_CU_COMP || recall_lost(txn))) {
         if (rsp.status != STATUS_POISON)
             report_.error("%s for %s, which waited on a quarantined agent, must carry poison",
                           describe(rsp).c_str(), name(txn).c_str());
@@ -1496,15 +1497,19 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         write.cause = "dirty bytes of a broadcast";
         writes = true;
     }
-    // an Evict or stale writeback that meets a lost line writes it with poison as well
+    // An Evict or stale writeback that meets a lost line writes it with poison as well,
+    // and so does a WriteNoSnp whose recall is lost, its own bytes included.
     if ((txn->lost_line && (txn->kind == K_FORWARD || txn->kind == K_READ_RECALL ||
                             txn->kind == K_READ_HOME || txn->kind == K_COMP)) ||
-        (txn->write_lost && !txn->write_seen)) {
+        recall_lost(*txn) || (txn->write_lost && !txn->write_seen)) {
         write = ExpectedWrite{};
         write.strb = full_mask();
         write.data.poison = {true, true};
         write.any_bytes = true;
-        write.cause = txn->write_lost ? "poison for write data that never came" : "lost line";
+        write.cause = txn->write_lost       ? "poison for write data that never came"
+                      : recall_lost(*txn)   ? "non-coherent write whose recall was lost"
+                                            : "lost line";
+        if (recall_lost(*txn)) write.not_before = txn->lost_after;
         writes = true;
         LineData lost = golden_.get(txn->line);
         lost.poison = {true, true};
@@ -1519,7 +1524,7 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
     // the write takes effect at its place in the line's order
     if (txn->kind == K_WRITE_NOSNP) {
         golden_.write(txn->line, txn->write.data, txn->write.mask, txn->write.data.poison);
-        if (txn->owner_dropped) {
+        if (txn->lost_line) {
             LineData value = golden_.get(txn->line);
             value.poison = write.data.poison;
             golden_.set(txn->line, value);

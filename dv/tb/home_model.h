@@ -437,6 +437,10 @@ private:
     int expiries_before(const Txn& txn, uint64_t cycle) const;
     void settle(Txn& txn, int agent, Answer answer, uint64_t cycle);
     void check_lost_timing(const Txn& txn, uint64_t cycle, const char* what);
+    // a WriteNoSnp whose recall is marked lost, not one whose lookup dropped the owner
+    static bool recall_lost(const Txn& txn) {
+        return txn.kind == K_WRITE_NOSNP && txn.lost_line && !txn.owner_dropped;
+    }
     void mark_lost(Txn& txn, int agent);
     void count_resends(Txn& txn);
 

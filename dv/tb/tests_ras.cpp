@@ -1332,6 +1332,25 @@ public:
         rsp(RSP_COMP, 32, 4, 9, status);
         at(18);
     }
+
+    // agent 32's WriteNoSnp with home ID 9 recalls the owner four times, so agent 1 is
+    // quarantined with the recall lost and the last timeout expires at 412
+    void write_recall_to_silence(uint64_t line, const LineData& data, const LineMask& mask) {
+        owned_by_one(line);
+        at(10);
+        req(REQ_WRITE_NOSNP, 32, 4, line);
+        at(12);
+        rsp(RSP_DBID, 32, 4, 9);
+        snp(SNP_RECALL, 1, 9, 0, line);
+        at(14);
+        write_data(32, 9, line, data, mask);
+        for (int attempt = 1; attempt <= LAST_ATTEMPT; ++attempt) {
+            at(12 + 100 * static_cast<uint64_t>(attempt));
+            snp(SNP_RECALL, 1, 9, attempt, line);
+        }
+        at(313);
+        model.quarantine(1);
+    }
 };
 
 void test_model_selfcheck(Env& env) {
@@ -1350,6 +1369,13 @@ void test_model_selfcheck(Env& env) {
     auto lost_write_counted = [](Bench& b) {
         return b.regs.counter(CNT_LOST_LINE) == 1 && b.model.lost_lines == 1 &&
                b.regs.read(REG_RECOVERY_LOG) == RasRegs::recovery_log(RECOVERY_LOST_LINE, 1, 0);
+    };
+    auto recall_lost_counted = [&](Bench& b) {
+        const LineData& value = b.golden.get(line);
+        return b.regs.counter(CNT_QUARANTINE) == 1 && b.regs.quarantined(1) &&
+               b.regs.counter(CNT_SNOOP_TIMEOUT) == 4 && b.regs.counter(CNT_RESEND) == 3 &&
+               b.regs.counter(CNT_LOST_LINE) == 0 && b.model.lost_lines == 0 &&
+               value.poison[0] && value.poison[1];
     };
     struct Case {
         const char* name;
@@ -1645,6 +1671,86 @@ void test_model_selfcheck(Env& env) {
              b.write_lost_line(line, written, first_beat, STATUS_POISON);
              b.mem_write(line, memory(false, true), full_mask());
              b.at(30);
+         },
+         nullptr},
+        {"WriteNoSnp whose recall is lost, part of the line", true,
+         [&](Bench& b) {
+             b.write_recall_to_silence(line, written, first_beat);
+             b.at(420);
+             b.rsp(RSP_COMP, 32, 4, 9, STATUS_POISON);
+             b.at(430);
+             b.mem_write(line, memory(true, true), full_mask());
+             b.at(440);
+         },
+         recall_lost_counted},
+        {"WriteNoSnp of the whole line whose recall is lost", true,
+         [&](Bench& b) {
+             b.write_recall_to_silence(line, written, full_mask());
+             b.at(420);
+             b.rsp(RSP_COMP, 32, 4, 9, STATUS_POISON);
+             b.at(430);
+             b.mem_write(line, memory(true, true), full_mask());
+             b.at(440);
+         },
+         recall_lost_counted},
+        {"WriteNoSnp whose recall is lost completed with status OK", false,
+         [&](Bench& b) {
+             b.write_recall_to_silence(line, written, full_mask());
+             b.at(420);
+             b.rsp(RSP_COMP, 32, 4, 9);
+             b.at(430);
+             b.mem_write(line, memory(true, true), full_mask());
+             b.at(440);
+         },
+         nullptr},
+        {"WriteNoSnp whose recall is lost completed before the last timeout", false,
+         [&](Bench& b) {
+             b.write_recall_to_silence(line, written, full_mask());
+             b.at(380);
+             b.rsp(RSP_COMP, 32, 4, 9, STATUS_POISON);
+             b.at(430);
+             b.mem_write(line, memory(true, true), full_mask());
+             b.at(440);
+         },
+         nullptr},
+        {"WriteNoSnp whose recall is lost writes memory before the last timeout", false,
+         [&](Bench& b) {
+             b.write_recall_to_silence(line, written, full_mask());
+             b.at(400);
+             b.mem_write(line, memory(true, true), full_mask());
+             b.at(420);
+             b.rsp(RSP_COMP, 32, 4, 9, STATUS_POISON);
+             b.at(440);
+         },
+         nullptr},
+        {"WriteNoSnp whose recall is lost with its own strobes only", false,
+         [&](Bench& b) {
+             b.write_recall_to_silence(line, written, first_beat);
+             b.at(420);
+             b.rsp(RSP_COMP, 32, 4, 9, STATUS_POISON);
+             b.at(430);
+             b.mem_write(line, memory(true, true), first_beat);
+             b.at(440);
+         },
+         nullptr},
+        {"WriteNoSnp whose recall is lost written as a lost line", false,
+         [&](Bench& b) {
+             b.write_recall_to_silence(line, written, first_beat);
+             b.at(420);
+             b.rsp(RSP_COMP, 32, 4, 9, STATUS_POISON);
+             b.at(430);
+             b.mem_write(line, memory(false, true), full_mask());
+             b.at(440);
+         },
+         nullptr},
+        {"WriteNoSnp of the whole line whose recall is lost written without poison", false,
+         [&](Bench& b) {
+             b.write_recall_to_silence(line, written, full_mask());
+             b.at(420);
+             b.rsp(RSP_COMP, 32, 4, 9, STATUS_POISON);
+             b.at(430);
+             b.mem_write(line, memory(false, false), full_mask());
+             b.at(440);
          },
          nullptr},
     };
