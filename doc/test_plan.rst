@@ -530,6 +530,22 @@ Those that fail against the current RTL are listed with their reason in
    * - ``ras_lost_line_write_nosnp_poisoned_beat``
      - The same with the whole line written and a payload parity error on beat 1. Beat 1
        is poisoned in memory and in the ReadShared, and beat 0 reads back as written.
+   * - ``ras_write_nosnp_recall_lost_partial``
+     - Agent 4 owns a line dirty, and in a second pass agent 5 owns another line clean.
+       Agent 33 writes bytes of beat 0 only (mask 0x00ff0ff0) with WriteNoSnp, and the
+       owner loses every attempt of the recall, so this job quarantines it. The
+       WriteNoSnp gets Comp with status poisoned, no earlier than four timeouts after
+       it was accepted. Its memory write must have all 64 strobes and ``WUSER`` on both
+       beats, and agent 11's ReadShared that follows returns both beats poisoned.
+       ``QUARANTINE0`` holds the owner, ``QUARANTINE_COUNT`` rises by one per pass with
+       three resends and four snoop timeouts, and ``REQ_ERR_LOG`` holds cause agent
+       quarantined with agent 4, with overflow set by the second pass.
+       ``LOST_LINE_COUNT`` stays 0, because the lookup found the owner live. The owner
+       is released at the end of each pass.
+   * - ``ras_write_nosnp_recall_lost_full``
+     - The same with the whole line written. Unlike a WriteNoSnp that meets a lost
+       line, the memory write still carries ``WUSER`` on both beats, and the ReadShared
+       returns the line poisoned.
    * - ``dr09_resent_forward_no_double_data``
      - DR-09. The owner serves attempt 0 of a forward but answers late, the resent
        forward finds it in S or I, and the requester receives the line once.

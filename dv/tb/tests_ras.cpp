@@ -557,6 +557,74 @@ void lost_line_write(Env& env, const LineMask& mask, const std::array<bool, BEAT
           env.model.lost_lines);
 }
 
+// An agent owns a line, dirty in the first pass and clean in the second, and loses
+// every attempt of the recall that a WriteNoSnp from agent 33 sends it, so this job
+// quarantines it. The whole line is written with poison, the WriteNoSnp's bytes
+// included, because the owner may have held it dirty, and the ReadShared that follows
+// must return both beats poisoned. The lookup found the owner live, so no lost line is
+// counted.
+void write_nosnp_recall_lost(Env& env, const LineMask& mask) {
+    const uint32_t timeout = 100;
+    ras_setup(env, timeout);
+    Lines lines(2200);
+    const int writer = 33, reader = 11, first_silent = 4;
+    uint32_t quarantines = reg_read(env, counter_offset(CNT_QUARANTINE));
+    for (bool dirty : {true, false}) {
+        const char* which = dirty ? "dirty" : "clean";
+        const int silent = dirty ? first_silent : first_silent + 1;
+        const uint64_t line = lines.fresh();
+        own(env, silent, line, dirty, WAIT);
+        env.agent(silent).faults.lose_snoops(line, 0, LAST_ATTEMPT);
+        const uint32_t resends = reg_read(env, counter_offset(CNT_RESEND));
+        const uint32_t timeouts = reg_read(env, counter_offset(CNT_SNOOP_TIMEOUT));
+
+        const int handle = complete(env, writer, REQ_WRITE_NOSNP, line,
+                                    partial_write(env, mask[0], mask[1]), 8 * timeout + 4000);
+        const auto& write = request_of(env, writer, handle);
+        check(env, env.agent(silent).quarantined, "%s pass: agent %d never lost its last "
+              "attempt", which, silent);
+        check(env, write.last_rsp == RSP_COMP && write.status == STATUS_POISON, "WriteNoSnp "
+              "whose recall of the %s owner was lost ended with response %d status %d, "
+              "expected Comp with status poisoned", which, write.last_rsp, write.status);
+        check(env, write.done_cycle - write.accept_cycle >= 4 * timeout, "WriteNoSnp whose "
+              "recall of the %s owner was lost completed %llu cycles after acceptance, before "
+              "four timeouts", which,
+              static_cast<unsigned long long>(write.done_cycle - write.accept_cycle));
+
+        const int read = complete(env, reader, REQ_READ_SHARED, line, {}, WAIT);
+        const LineData& seen = request_of(env, reader, read).received;
+        for (int beat = 0; beat < BEATS; ++beat)
+            check(env, seen.poison[beat], "ReadShared after a WriteNoSnp with mask %08x_%08x "
+                  "whose recall of the %s owner was lost: beat %d without poison", mask[1],
+                  mask[0], which, beat);
+
+        // one quarantine with three resends and four timeouts, and no lost line
+        ++quarantines;
+        const uint32_t quarantined = reg_read(env, REG_QUARANTINE0);
+        check(env, ((quarantined >> silent) & 1u) != 0, "QUARANTINE0 reads 0x%08x after the "
+              "%s pass, agent %d is not set", quarantined, which, silent);
+        const uint32_t count = reg_read(env, counter_offset(CNT_QUARANTINE));
+        check(env, count == quarantines, "QUARANTINE_COUNT is %u after the %s pass, expected "
+              "%u", count, which, quarantines);
+        const uint32_t resent = reg_read(env, counter_offset(CNT_RESEND)) - resends;
+        const uint32_t expired = reg_read(env, counter_offset(CNT_SNOOP_TIMEOUT)) - timeouts;
+        check(env, resent == 3 && expired == 4, "%s pass: %u resends and %u snoop timeouts, "
+              "expected 3 and 4", which, resent, expired);
+        const uint32_t lost = reg_read(env, counter_offset(CNT_LOST_LINE));
+        check(env, lost == 0, "LOST_LINE_COUNT is %u after the %s pass, expected 0", lost,
+              which);
+        const uint32_t log = reg_read(env, REG_REQ_ERR_LOG);
+        const uint32_t first = LOG_VALID | (REQ_ERR_AGENT_QUARANTINED << 1) | (first_silent << 8);
+        check(env, (log & 0x7f0fu) == first && ((log & LOG_OVERFLOW) != 0) == !dirty,
+              "REQ_ERR_LOG reads 0x%08x after the %s pass, expected cause agent quarantined "
+              "with agent %d%s", log, which, first_silent, dirty ? "" : " and overflow");
+        expect_registers(env, "after the quarantine");
+
+        release_agent(env, silent);
+        expect_registers(env, "after the release");
+    }
+}
+
 // A late answer to an attempt of a job that has ended is dropped and counted.
 void test_late_answer_after_resend(Env& env) {
     const uint32_t timeout = 200;
@@ -1818,6 +1886,10 @@ std::vector<TestCase> ras_tests() {
          [](Env& env) { lost_line_write(env, full_mask(), {}); }},
         {"ras_lost_line_write_nosnp_poisoned_beat", 1, 60000,
          [](Env& env) { lost_line_write(env, full_mask(), {false, true}); }},
+        {"ras_write_nosnp_recall_lost_partial", 1, 60000,
+         [](Env& env) { write_nosnp_recall_lost(env, {0x00ff0ff0u, 0x0u}); }},
+        {"ras_write_nosnp_recall_lost_full", 1, 60000,
+         [](Env& env) { write_nosnp_recall_lost(env, full_mask()); }},
         {"dr09_resent_forward_no_double_data", 1, 60000, test_dr09_resent_forward},
         {"test_model_forward_resend_nocopy_first", 1, 40000,
          test_model_forward_resend_nocopy_first},
