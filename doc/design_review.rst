@@ -81,7 +81,8 @@ specification (see the protocol models document).
        poison. A tracker waiting for a quarantined agent's data writes poison and
        retires.
      - ``dr08_quarantine_lost_line``, ``ras_quarantine_waiters``, the
-       ``ras_lost_line_*`` tests, among them five WriteNoSnp cases
+       ``ras_lost_line_*`` tests, among them five WriteNoSnp cases, and
+       ``ras_write_nosnp_recall_lost_partial`` and ``_full``
    * - DR-09
      - A forward resent as a recall let the owner's late forward and the home both
        send the line.
