@@ -282,6 +282,17 @@ def split_by_prefix(text, args):
                         role = "clock" if pin in library.clocks[cell] else "input"
                     boundary.setdefault(net, set()).add(role)
 
+    # Layout may share one tie cell between the instance's flops and the rest of the
+    # design. Such a net is a constant, not an input, so the instance gets a tie of its own.
+    for net, roles in list(boundary.items()):
+        driver = drivers.get(net)
+        if roles == {"input"} and driver and not library.inputs.get(driver[0]):
+            cell, name, pins = driver
+            pin = next(pin for pin, value in pins if net in net_names(value))
+            tie = args.instance + "_" + plain_name(name)
+            inside.append(((cell, tie, [(pin, net)]), f"{cell} {escape(tie)} (.{pin}({escape(net)}))"))
+            del boundary[net]
+
     output_ports = [port for port, kind in ports.items() if kind == "output"]
     input_ports = [port for port, kind in ports.items() if kind == "input"]
     if len(output_ports) != 1 or len(input_ports) != 2 or args.clock_port not in input_ports:
