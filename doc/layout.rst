@@ -95,31 +95,31 @@ power at WC and BC                         ``6_finish.rpt``
 Results
 -------
 
-The figures below are from ``make pnr`` on the final RTL of the release, which met
-every target after detailed route. The run had two cores (``NUM_CORES=2``) while CI
-ran beside it, so its run time is an upper figure.
+The figures below are from ``make pnr`` on a clean clone of the final RTL of the
+release, which met every target after detailed route. The run had three cores
+(``NUM_CORES=3``) while the protocol models ran beside it.
 
 =================================== ===================== =================
 Figure                              Target                ``make pnr``
 =================================== ===================== =================
-setup worst slack, WC               0 ps or more          +452.2 ps
+setup worst slack, WC               0 ps or more          +492.0 ps
 setup total negative slack, WC      0 ps                  0 ps
-hold worst slack, BC                0 ps or more          +11.1 ps
+hold worst slack, BC                0 ps or more          +7.5 ps
 hold total negative slack, BC       0 ps                  0 ps
 routing DRC violations              0                     0
 route warnings of open nets         0                     0
-instances without fill cells                              359,462 (14,821 taps)
+instances without fill cells                              355,775 (14,316 taps)
 RAM macros                                                38
-core area                                                 188,354 um2
-instance area and utilization                             80,025 um2, 42%
-power (default activity)                                  91 mW at WC,
-                                                          112 mW at BC
-run time (NUM_CORES=2)                                    86 s synthesis,
-                                                          1,010 s flow
+core area                                                 188,542 um2
+instance area and utilization                             79,761 um2, 42%
+power (default activity)                                  88 mW at WC,
+                                                          108 mW at BC
+run time (NUM_CORES=3)                                    42 s synthesis,
+                                                          368 s flow
 =================================== ===================== =================
 
-The netlist had 298,079 cells and 59,798 registers before layout, with a worst setup
-slack of -8.5 ps by the synthesis timer and +15.7 ps by its layout estimate. The
+The netlist had 298,365 cells and 59,814 registers before layout, with a worst setup
+slack of -54.4 ps by the synthesis timer and +11.0 ps by its layout estimate. The
 flow's repair and sizing close that gap. The count of open nets comes from the
 router's warnings, and no separate connectivity check was run. The reset
 synchronizer is kept in a module of its own through synthesis (see Equivalence
@@ -152,7 +152,10 @@ Job         What is proved
 synthesized netlist it is a module of its own. The flow flattens it and names
 the reset tree's buffers after it, so in the routed netlist the script takes the
 two flops under ``u_reset_sync/`` with their tie cells and the inverter between
-them, and leaves the reset tree in the block. The two flops sit on different
+them, and leaves the reset tree in the block. Where layout ties the flops' unused
+set pins to a tie cell that also serves other flops, the script gives the
+synchronizer a tie cell of its own on that net, because a constant is no input of
+the box. The two flops may sit on different
 leaves of the clock tree, so the box takes its clock where those leaves meet,
 and because the output flop drives the complement of its state, the cut gets
 an inverter on each side, which cancel.
@@ -160,14 +163,14 @@ an inverter on each side, which cancel.
 =================================== =========== ====== ==========
 Netlist                             Job         Exit   Time
 =================================== =========== ====== ==========
-synthesized (``eqcheck``)           ``block``   0      331 s
+synthesized (``eqcheck``)           ``block``   0      110 s
 synthesized (``eqcheck``)           ``sync``    0      1 s
-routed (``eqcheck-routed``)         ``block``   0      188 s
-routed (``eqcheck-routed``)         ``sync``    0      1 s
+routed (``eqcheck-routed``)         ``block``   0      229 s
+routed (``eqcheck-routed``)         ``sync``    0      0 s
 =================================== =========== ====== ==========
 
-These runs are on the final RTL, the netlist and layout of the run above, with two
-threads (``EQCHECK_THREADS=2``) while CI ran beside them. Earlier runs with three
-threads on a less loaded machine took 478 s and 733 s for the two block jobs.
+These runs are on the final RTL, the netlist and layout of the run above, with
+three threads (``EQCHECK_THREADS=3``, the default), and the two targets ran side by
+side. Earlier runs on other trees took from 188 s to 733 s for the block jobs.
 The block's job reads no stage of the synthesis as a hint, because the stages
 hold the synchronizer flat, and finds the proof without them.

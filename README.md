@@ -105,29 +105,29 @@ says otherwise, on the final tree.
 | 32 requesters on one fetch-add line, FP64 add | an FP64 add every four cycles | 0.463 atomics per cycle | `make test` (`atomic_hot_fp64`) |
 | 32 atomics on one cached line | first to last completion within 62 cycles | 31 cycles | `make test` (`dr12_hot_line_chain`) |
 | atomic on a line owned dirty elsewhere | at most 14 cycles of home time | 14 cycles for FP32 and FP64 add, 12 for integer add, signed min, compare-and-swap and FP64 max, at most 14 over 104 atomics | `make test` (`atomic_home_time`, `dr13_home_time`) |
-| clock, full lhn36 | 360 MHz at the slow corner | worst setup slack -221.1 ps before layout, +66.4 ps by the layout estimate (570,080 cells, 52 RAM macros); the best figure reached was -2.2 ps, on an earlier tree (missed) | `make synth` |
-| layout build after detailed route (256 sets, 16 trackers) | setup met at WC, hold met at BC, no DRC | setup +452.2 ps at WC, hold +11.1 ps at BC, 0 DRCs, 359,462 instances and 38 macros, 42% utilization, 91 mW at WC | `make pnr` |
-| equivalence of the layout build's netlists with its RTL | proved (exit 0) | proved, exit 0 for both jobs of each: the block below the reset synchronizer in 331 s (synthesized) and 188 s (routed), the synchronizer alone in 1 s | `make eqcheck`, `make eqcheck-routed` |
-| line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.6% of lines (1,571 of 1,578) and 99.3% of branches (1,371 of 1,380); lowest unit amo with 94.8% of lines and ingress with 98.7% of branches; 36 line and 2 branch points excluded with reasons | `make coverage` (checked in `make test`) |
-| formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers) and bounded retirement (PDR) proved, 57 s in all | `make formal` |
-| protocol models | every run ends with no error within 60 minutes | 13 runs of 0.2 to 5.6 million states each pass, the longest in 74 s, 11 minutes in all with 3 checker threads on a shared machine; the 11 variants that bring back replaced rules fail as recorded | `make model`, `make model-variants` |
-| mutants of every unit | every mutant killed or proved equivalent, at most two waived | 67 rows: 62 killed, 3 proved equivalent (rows 54, 59 and 65), rows 35 and 36 survive and are waived | `make mutants` |
+| clock, full lhn36 | 360 MHz at the slow corner | worst setup slack -116.4 ps before layout, +10.2 ps by the layout estimate (560,356 cells, 52 RAM macros); the best figure reached was -2.2 ps, on an earlier tree (missed) | `make synth` |
+| layout build after detailed route (256 sets, 16 trackers) | setup met at WC, hold met at BC, no DRC | setup +492.0 ps at WC, hold +7.5 ps at BC, 0 DRCs, 355,775 instances and 38 macros, 42% utilization, 88 mW at WC | `make pnr` |
+| equivalence of the layout build's netlists with its RTL | proved (exit 0) | proved, exit 0 for both jobs of each: the block below the reset synchronizer in 110 s (synthesized) and 229 s (routed), the synchronizer alone in 1 s or less | `make eqcheck`, `make eqcheck-routed` |
+| line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.6% of lines (1,559 of 1,566) and 99.4% of branches (1,374 of 1,382); lowest unit amo with 94.8% of lines and ras with 97.7% of branches; 36 line and 2 branch points excluded with reasons | `make coverage` (checked in `make test`) |
+| formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers) and bounded retirement (PDR) proved, 65 s in all on a clean clone | `make formal` |
+| protocol models | every run ends with no error within 60 minutes | 13 runs of 0.2 to 5.6 million states each pass on a clean clone, the longest in 54 s, 432 s in all with 3 checker threads on a shared machine; the 11 variants that bring back replaced rules fail as recorded | `make model`, `make model-variants` |
+| mutants of every unit | every mutant killed or proved equivalent, at most two waived | 70 rows: 65 killed, 3 proved equivalent (rows 54, 59 and 65), rows 35 and 36 survive and are waived | `make mutants` |
 | CI time | under 35 minutes on this machine | 1,973 s (32.9 minutes) on six of the eight cores, passing; 5,191 s on two cores on an earlier tree | `bash .ci/run` |
 
 ## Known issues
 
 | issue | reason |
 | --- | --- |
-| Timing is not met for the complete design | `make synth` on the final tree gives -221.1 ps before layout and +66.4 ps by the layout estimate (570,080 cells, 97,463 registers, 52 RAM macros), against at least 0 ps before layout. Four rounds of cuts were made. The line cache queue push is staged for a cycle, so the tag compare and pick start from flops. The head atomic's allocation is registered, the line cache eviction gets a claim cycle, the head candidate's readiness compares done events with its own index, the directory loads its one-ahead bypass row straight into D3 and encodes per bank, the integer unit works on the whole word, and the compares use the carry-tree adder. The tracker's lookup pick has per-entry bank hints and its own round-robin, the snoop unit keeps a registered found flag, the line cache registers the ALU controls a cycle early, and the FP adder clears far-aligned bits in its first stage. The best figure reached was -2.2 ps before layout, on a tree with only the staged queue push. The same tree as the final one but for the lost-line write gave -154.6 ps, because the timer charges large fan-outs before any buffering and the pre-layout slack of one path moves by 100 to 190 ps between runs of slightly different text. The 15 failing endpoints of the final tree are 13 bits of the tracker's lookup mask (`u_tracker.lookup_mask_q`, -221.1 to -5.5 ps, launched from `u_tracker.gen_entry[0].u_entry.state_q`) and two bits of the FP64 adder's second stage (`u_amo_alu.u_fadd64.magnitude_s2`, -34.0 ps at worst, from `subtract_s1`). The ten worst are all `lookup_mask_q` bits: 58, 54, 60, 62, 52, 44, 48, 42, 50 and 40, at -221.1, -212.3, -206.6, -206.6, -196.6, -186.4, -143.9, -139.3, -125.9 and -117.4 ps, with 48, 48, 48, 48, 47, 47, 47, 46, 46 and 46 cells on the path, the launching flop included. The layout build, which has the same units at smaller sizes, meets 360 MHz after layout (`make pnr`). |
+| Timing is not met for the complete design | `make synth` on the final tree gives -116.4 ps before layout and +10.2 ps by the layout estimate (560,356 cells, 97,527 registers, 52 RAM macros), against at least 0 ps before layout. Four rounds of cuts were made. The line cache queue push is staged for a cycle, so the tag compare and pick start from flops. The head atomic's allocation is registered, the line cache eviction gets a claim cycle, the head candidate's readiness compares done events with its own index, the directory loads its one-ahead bypass row straight into D3 and encodes per bank, the integer unit works on the whole word, and the compares use the carry-tree adder. The tracker's lookup pick has per-entry bank hints and its own round-robin, the snoop unit keeps a registered found flag, the line cache registers the ALU controls a cycle early, and the FP adder clears far-aligned bits in its first stage. The best figure reached was -2.2 ps before layout, on a tree with only the staged queue push. The pre-layout slack of one path moves by 100 to 190 ps between runs of slightly different text, because the timer charges large fan-outs before any buffering: the tree before the lost-line WriteNoSnp write gave -221.1 ps. The 35 failing endpoints of the final tree are 16 bits of the tracker's lookup mask (`u_tracker.lookup_mask_q`, -116.4 to -3.9 ps, launched from `u_tracker.gen_entry[1].u_entry.request_q`), the snoop unit's `work_last_q` and `work_found_q` (-74.9 and -0.8 ps, from its job queue's read pointer), 16 bits of one snoop owner's `pending_q` and `held_q` (-28.2 ps at worst, from the directory's D4 job register) and one bit of the ALU result to the line cache (`u_amo_alu.alu_alc_result`, -32.8 ps, from the line cache data RAM). The ten worst are lookup mask bits 63, 59, 55, 62, 53 and 57 at -116.4, -100.9, -97.3, -87.2, -81.0 and -81.0 ps, `work_last_q` at -74.9 ps and lookup mask bits 56, 51 and 58 at -58.8, -51.0 and -50.4 ps, with 50, 50, 50, 50, 50, 50, 41, 50, 49 and 49 cells on the path, the launching flop included. The layout build, which has the same units at smaller sizes, meets 360 MHz after layout (`make pnr`). |
 | The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, against the architecture's 3 and 5. The operation starts one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read makes up the difference. An atomic that joins the line cache queue is answered a cycle later than before, because its push is staged; the hot-line rates are unchanged. |
 | Dataless trackers are not short-lived | An Evict tracker lives 15.2 cycles in `random_throughput` and 19.6 in `random_throughput_uniform` (about 10 for its lookup and 8 from its Comp to its free), and a CleanUnique 32.4, against the few cycles aimed at. An attempt that sent the Evict's Comp beside its lookup failed `random_throughput` in the home model, which applies an Evict's update when its Comp appears, so an older same-set lookup could still recall the requester. A second attempt, which took the Evict out of the write flow and saved one or two cycles, was not merged, because an Evict that meets a lost line must write it poisoned through that flow. Both throughput targets are met without it. |
 | Stale CompAck after a release | After a watchdog recovery and a release of the requester, a stale CompAck can free a line block that was taken again for the same agent (design review LB-4). The agent protocol forbids the stale CompAck, and tracker home IDs have the same exposure. |
-| Equivalence is proved in two parts | No setting of the equivalence checker pairs the reset synchronizer's output flop with the RTL, so `make eqcheck` proves the block below the synchronizer, with the synchronizer as a box and its reset as a free input, and the synchronizer alone. Glitches on the synchronized reset net are covered only by the synchronizer's own proof and by timing. The routed check gives the two synchronizer flops an ideal clock where their clock-tree leaves meet, and skew is left to timing. |
+| Equivalence is proved in two parts | No setting of the equivalence checker pairs the reset synchronizer's output flop with the RTL, so `make eqcheck` proves the block below the synchronizer, with the synchronizer as a box and its reset as a free input, and the synchronizer alone. Glitches on the synchronized reset net are covered only by the synchronizer's own proof and by timing. The routed check gives the two synchronizer flops an ideal clock where their clock-tree leaves meet, and skew is left to timing. Layout can tie the flops' unused set pins to a tie cell that also serves the rest of the block, and the split then gives the synchronizer a tie cell of its own. |
 | One head per line is proved at four trackers only | `make formal` proves the one-head property by k-induction on a build of 4 trackers, 2 victim entries and 2 line blocks. At 16 trackers the same harness was undecided after 20 minutes. The property leaves out trackers accepted before a victim entry was made, the atomic line cache as the head of its line, and resets after the first cycle. The harness assumes that a retire which hands its line to a line block is the only retire of its cycle, and that a victim entry and a line block never hold one line, which the directory's busy ways and replays give and the bound checker tests in simulation. The same rules run as assertions in every top-level test. |
 | Protocol models leave parts out | `make model` has no quarantine or watchdog, so neither releases a CompAck wait in the models, and each run has at most one line block. The read-grant limit of ingress is not modelled. The line protocol runs let a request that does not fit wait at ingress instead of taking Retry, and Retry is checked in separate runs with fewer opcodes. CleanUnique, ReadNoSnp and WriteNoSnp meet Retry only at two agents, and ReadNoSnp and resends beyond ReadShared, ReadUnique, WriteBack and Evict are not checked at two lines. |
 | Coverage | Verilator counts lines only inside procedural blocks, so continuous assignments are not in the line figures. The atomic ALU's missed lines are in a function whose if-else arms end in `return`, which the tool does not count as taken. Counter saturation at 2^32 events and the ingress owed-credit saturation are reachable only after very long runs or with a protocol-breaking agent, and are neither excluded nor tested. The exclusion rows match source text, so an edit of an excluded line needs its row updated. |
-| Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. |
+| Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. |
 | The simulator ran only part of the suites on the final tree | In the simulator's verilate build the lhn128 suite passed 18 of 18 tests and the layout build's suite 15 of 15 on the final tree (`make test-top-sim-lhn128`, `make test-top-sim-layout`, with a wall-clock limit of 5,400 s per test). The lhn36 suite (`make test-top-sim`) was started after them and had not finished when these figures were written, so it has no result here. Earlier, 23 lhn36 tests on atomics, victim entries, line blocks and reset in traffic passed in the simulator on an intermediate tree. |
 | CI time measured beside other work | The final tree's `.ci/run` was timed with `taskset -c 2-7 bash .ci/run` on a clean clone with an empty `HOME`, because a two-core run held the other two cores: 1,973 s in all, with 1,192 s of mutants (65 passed, 0 failed, two waived), 55 s of formal proofs and 698 s of `make test` (401 passed, 0 failed), while `make eqcheck-routed` and the simulator's lhn128 and layout suites ran beside it at low priority. `taskset -c 0,1 bash .ci/run` took 5,191 s on an earlier tree (before the lost-line write and the fault benches' error limit), with 3,064 s of mutants, under the 120 minutes that CI allows. That run ended with 395 passed and 3 failed, the three planted checker faults of the common benches, which the simulator's new error limit cut short and which then got a binding without it. An eight-core run with nothing beside it was not made. |
-| Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The home model ties a failed memory read to its requests by assuming that reads of one line never overlap. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. The tracker's lookup round-robin is written out beside `lhn_rr_arb`, and the two must be kept in step. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. |
+| Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The home model ties a failed memory read to its requests by assuming that reads of one line never overlap. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. The tracker's lookup round-robin is written out beside `lhn_rr_arb`, and the two must be kept in step. The home model checks that a memory write made for a quarantined agent comes after its last timeout only for victim entries and for a WriteNoSnp whose recall is lost, and not for lost forwards and recalls. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 18 tests and the layout build 15. |
