@@ -112,7 +112,21 @@ says otherwise, on the final tree.
 | formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers) and bounded retirement (PDR) proved, 65 s in all on a clean clone | `make formal` |
 | protocol models | every run ends with no error within 60 minutes | 13 runs of 0.2 to 5.6 million states each pass on a clean clone, the longest in 54 s, 432 s in all with 3 checker threads on a shared machine; the 11 variants that bring back replaced rules fail as recorded | `make model`, `make model-variants` |
 | mutants of every unit | every mutant killed or proved equivalent, at most two waived | 70 rows: 65 killed, 3 proved equivalent (rows 54, 59 and 65), rows 35 and 36 survive and are waived | `make mutants` |
-| CI time | under 35 minutes on this machine | 1,973 s (32.9 minutes) on six of the eight cores, passing; 5,191 s on two cores on an earlier tree | `bash .ci/run` |
+| the three top-level suites in the simulator | run on the final tree, with pass and fail counts | lhn36 151 of 151, lhn128 18 of 18 and the layout build 15 of 15 passed, in 355, 51 and 26 s with their builds on four jobs | `make test-top-sim`, `make test-top-sim-lhn128`, `make test-top-sim-layout`, each with `TB_JOBS=4 TB_RUN="python3 dv/tb/run_tests.py --jobs 4 --known dv/tb/known_failures.txt --timeout 5400"` for a wall-clock limit of 5,400 s per test |
+| CI time | under 35 minutes on this machine, and under 120 on two cores | 1,062 s (17.7 minutes) on all eight cores with nothing beside it, and 3,972 s (66.2 minutes) on two, both passing with 408 tests passed and 0 failed | `bash .ci/run` on a clean clone, see below |
+
+Both CI times were measured on a clean clone of the final tree, with an empty `HOME` and
+the system's search path only:
+
+```
+env -i PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin HOME=$(mktemp -d) bash .ci/run
+taskset -c 0,1 env -i PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin HOME=$(mktemp -d) bash .ci/run
+```
+
+The eight-core run spent 629 s on the mutants (68 passed, 0 failed, rows 35 and 36
+waived), 44 s on the formal proofs and 366 s on `make test`. The two-core run spent
+2,064 s, 56 s and 1,825 s on the same steps, while the simulator's suites ran on the
+other six cores for its first seven minutes.
 
 ## Known issues
 
@@ -127,7 +141,5 @@ says otherwise, on the final tree.
 | Protocol models leave parts out | `make model` has no quarantine or watchdog, so neither releases a CompAck wait in the models, and each run has at most one line block. The read-grant limit of ingress is not modelled. The line protocol runs let a request that does not fit wait at ingress instead of taking Retry, and Retry is checked in separate runs with fewer opcodes. CleanUnique, ReadNoSnp and WriteNoSnp meet Retry only at two agents, and ReadNoSnp and resends beyond ReadShared, ReadUnique, WriteBack and Evict are not checked at two lines. |
 | Coverage | Verilator counts lines only inside procedural blocks, so continuous assignments are not in the line figures. The atomic ALU's missed lines are in a function whose if-else arms end in `return`, which the tool does not count as taken. Counter saturation at 2^32 events and the ingress owed-credit saturation are reachable only after very long runs or with a protocol-breaking agent, and are neither excluded nor tested. The exclusion rows match source text, so an edit of an excluded line needs its row updated. |
 | Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. |
-| The simulator ran only part of the suites on the final tree | In the simulator's verilate build the lhn128 suite passed 18 of 18 tests and the layout build's suite 15 of 15 on the final tree (`make test-top-sim-lhn128`, `make test-top-sim-layout`, with a wall-clock limit of 5,400 s per test). The lhn36 suite (`make test-top-sim`) was started after them and had not finished when these figures were written, so it has no result here. Earlier, 23 lhn36 tests on atomics, victim entries, line blocks and reset in traffic passed in the simulator on an intermediate tree. |
-| CI time measured beside other work | The final tree's `.ci/run` was timed with `taskset -c 2-7 bash .ci/run` on a clean clone with an empty `HOME`, because a two-core run held the other two cores: 1,973 s in all, with 1,192 s of mutants (65 passed, 0 failed, two waived), 55 s of formal proofs and 698 s of `make test` (401 passed, 0 failed), while `make eqcheck-routed` and the simulator's lhn128 and layout suites ran beside it at low priority. `taskset -c 0,1 bash .ci/run` took 5,191 s on an earlier tree (before the lost-line write and the fault benches' error limit), with 3,064 s of mutants, under the 120 minutes that CI allows. That run ended with 395 passed and 3 failed, the three planted checker faults of the common benches, which the simulator's new error limit cut short and which then got a binding without it. An eight-core run with nothing beside it was not made. |
 | Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The home model ties a failed memory read to its requests by assuming that reads of one line never overlap. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. The tracker's lookup round-robin is written out beside `lhn_rr_arb`, and the two must be kept in step. The home model checks that a memory write made for a quarantined agent comes after its last timeout only for victim entries and for a WriteNoSnp whose recall is lost, and not for lost forwards and recalls. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 18 tests and the layout build 15. |
