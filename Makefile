@@ -56,6 +56,7 @@ include dv/formal/formal.mk
 include model/model.mk
 include syn/synth.mk
 include tools/layout.mk
+include tools/netlist_sim.mk
 
 clean:
 	rm -rf $(BUILD_DIR)

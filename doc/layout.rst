@@ -174,3 +174,27 @@ three threads (``EQCHECK_THREADS=3``, the default), and the two targets ran side
 side. Earlier runs on other trees took from 188 s to 733 s for the block jobs.
 The block's job reads no stage of the synthesis as a hint, because the stages
 hold the synchronizer flat, and finds the proof without them.
+
+Netlist simulation
+------------------
+
+``make netlist-sim`` runs the synthesized netlist in four-state simulation from x,
+with the platform's cell models and the RAM macro models of ``dv/macros``, and
+``make netlist-sim-routed`` does the same for the routed netlist of the last
+``make pnr``. The bench and its two parts are described in the test plan under
+Netlist simulation. ``make netlist-sim-rtl`` runs the same bench on the RTL. Logs
+are written to ``build/netlist``.
+
+========================== =========== ====== ============ =========
+Design                     Part        Result Cycles       Time
+========================== =========== ====== ============ =========
+synthesized netlist        ``reset``   pass   149          5 s
+synthesized netlist        ``traffic`` pass   890          6 s
+RTL with the macros        ``reset``   pass   149          2 s
+RTL with the macros        ``traffic`` pass   890          2 s
+========================== =========== ====== ============ =========
+
+The times are wall-clock seconds of each run, the build of the simulation
+included. In both designs the readys rose 65 cycles after the first cycle out of
+reset, the 64 rows of each directory bank and one cycle more. The routed netlist
+has not been simulated yet.

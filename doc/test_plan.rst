@@ -678,6 +678,67 @@ writebacks must still be taken without a Retry.
 ``random_errors`` ends by reading every register and comparing it with the register
 model, which has counted the memory errors and retries the run caused.
 
+Netlist simulation
+------------------
+
+The testbench in ``dv/netlist`` runs the layout build's gate netlists in four-state
+simulation, with the platform's cell models and our RAM macro models
+(``make netlist-sim`` on the synthesized netlist, ``make netlist-sim-routed`` on the
+routed one). ``make netlist-sim-rtl`` runs it on the RTL of the same build, as a
+check of the bench. It is written in SystemVerilog and shares no code with the C++
+harness. The message layouts in ``lhn_netlist_pkg.sv`` are taken from the
+specification's tables rather than from ``lhn_pkg``, and every expected value comes
+from the specification.
+
+Nothing starts with a value: the design, the macros and the cells start at x, and
+only the bench's own inputs are driven from time 0. The bench drives its inputs one
+time unit after the rising clock edge and samples the outputs one unit before the
+next one, so the gates that switch at the edge never race with it. Every cycle from
+the first cycle after reset (the third edge after ``rst_n`` rises), every valid,
+every ready, ``PREADY``, ``PSLVERR`` and ``irq`` must be 0 or 1, and a message must
+have no unknown bit while its valid is high. The bench counts the fabric credits
+from reset and returns each one in the cycle after its message.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - What it checks
+   * - ``reset``
+     - Reset from x and the directory initialization. In the first cycle after reset
+       the three readys, the output valids and the AXI valids are low, ``PREADY`` is
+       high and ``irq`` low. A register read starts in that cycle, and every mapped
+       register is then read back at its reset value, with ``PSLVERR`` low, and one
+       unmapped offset with ``PSLVERR`` high. The readys must rise together within
+       SETS/4 + 32 cycles (96 here) and stay high.
+   * - ``traffic``
+     - The same reset, then one request at a time with every answer checked: a
+       ReadShared on I (data, E), a ReadShared on a line owned dirty (forward-shared,
+       the snoop-forward data written home), a ReadShared on S (data with the forwarded
+       bytes, S), a WriteNoSnp on I (DBID, then Comp from the same tracker), a
+       ReadUnique, WriteBackFull and ReadShared on one line, a ReadNoSnp on a line
+       owned dirty (recall, dirty bytes merged over memory, grant none), an atomic add
+       on a line owned dirty (recall, AtomicResult with the owner's value), three
+       atomics on the line in the atomic line cache (add, 32-bit swap, posted or), a
+       ReadNoSnp that flushes the line, ReadNoSnps of the written lines, and register
+       reads and a write. No event may be counted and ``irq`` stays low.
+
+For every expected message the bench checks its type, agent, transaction ID,
+status, grant, result and data, and that a home ID is a tracker, or a tracker or a
+line block for data that needs a CompAck. A snoop must have attempt 0, a tracker as
+its owner and, for a forward, the requester's agent and transaction ID. After each
+step the bench waits and fails on any message that no check claimed. The AXI memory
+in the bench answers in order, checks that every burst is one aligned line, applies
+strobes and poison as the specification gives, and counts the reads and writes of
+each line, which must match the request table at the end. Parity of every message
+from the home is checked, and a data-out line must come as two beats in consecutive
+cycles with two credits held at its start.
+
+We ran two planted faults by hand, on copies. Reading one bit of ``RDATA`` in place of
+its neighbour in the synthesized netlist fails six data checks of ``traffic``, and
+driving ``rst_n`` to x instead of 1 fails ``reset`` on unknown ``BREADY`` and
+``RREADY``.
+
 Unit testbenches
 ----------------
 

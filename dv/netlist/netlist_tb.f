@@ -1,0 +1,3 @@
+lhn_netlist_pkg.sv
+lhn_netlist_memory.sv
+lhn_netlist_tb.sv
