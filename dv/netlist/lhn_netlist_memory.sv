@@ -4,8 +4,8 @@ module lhn_netlist_memory
   import lhn_netlist_pkg::*;
 #(
     parameter int HALF_PERIOD = 5,
-    parameter int READ_LATENCY = 6,
-    parameter int WRITE_LATENCY = 3,
+    parameter longint READ_LATENCY = 6,
+    parameter longint WRITE_LATENCY = 3,
     parameter int ID_W = 6
 ) (
     input logic clk,

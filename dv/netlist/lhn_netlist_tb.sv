@@ -11,8 +11,8 @@ module lhn_netlist_tb;
 
   localparam int HALF_PERIOD = 5;
   localparam int WAIT_LIMIT = 400;
-  localparam int INIT_LIMIT = SETS / 4 + 32;
-  localparam int RUN_LIMIT = 20000;
+  localparam longint INIT_LIMIT = SETS / 4 + 32;
+  localparam longint RUN_LIMIT = 20000;
   localparam int ERRORS_SHOWN = 40;
 
   // register offsets
