@@ -693,11 +693,12 @@ from the specification.
 Nothing starts with a value: the design, the macros and the cells start at x, and
 only the bench's own inputs are driven from time 0. The bench drives its inputs one
 time unit after the rising clock edge and samples the outputs one unit before the
-next one, so the gates that switch at the edge never race with it. Every cycle from
-the first cycle after reset (the third edge after ``rst_n`` rises), every valid,
-every ready, ``PREADY``, ``PSLVERR`` and ``irq`` must be 0 or 1, and a message must
-have no unknown bit while its valid is high. The bench counts the fabric credits
-from reset and returns each one in the cycle after its message.
+next one, so the gates that switch at the edge never race with it. The first cycle
+after reset is the one after the second clock edge that sees ``rst_n`` high. From
+that cycle on, every valid, every ready, ``PREADY``, ``PSLVERR`` and ``irq`` must be
+0 or 1 in every cycle, and a message must have no unknown bit while its valid is
+high. The bench counts the fabric credits from reset and returns each one in the
+cycle after its message.
 
 .. list-table::
    :header-rows: 1
