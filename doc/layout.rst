@@ -188,13 +188,21 @@ are written to ``build/netlist``.
 ========================== =========== ====== ============ =========
 Design                     Part        Result Cycles       Time
 ========================== =========== ====== ============ =========
-synthesized netlist        ``reset``   pass   149          5 s
-synthesized netlist        ``traffic`` pass   890          6 s
-RTL with the macros        ``reset``   pass   149          2 s
-RTL with the macros        ``traffic`` pass   890          2 s
+synthesized netlist        ``reset``   pass   149          3-5 s
+synthesized netlist        ``traffic`` pass   890          6-17 s
+routed netlist             ``reset``   pass   149          5 s
+routed netlist             ``traffic`` pass   890          17-18 s
+RTL with the macros        ``reset``   pass   149          1-2 s
+RTL with the macros        ``traffic`` pass   890          2-3 s
 ========================== =========== ====== ============ =========
 
 The times are wall-clock seconds of each run, the build of the simulation
-included. In both designs the readys rose 65 cycles after the first cycle out of
-reset, the 64 rows of each directory bank and one cycle more. The routed netlist
-has not been simulated yet.
+included, over several runs on a shared machine. The routed netlist came from a
+``make pnr`` run of the same RTL and was given to the target through
+``NETLIST_SIM_ROUTED``. In every design the readys rose 65 cycles after the first
+cycle out of reset, the 64 rows of each directory bank and one cycle more.
+
+The runs have zero delay, so they check function and reset, not timing, which
+the sign-off above covers. The routed netlist holds the clock tree's buffers and
+inverters, and its run passes with the clock reaching every flop through them in
+zero time.
