@@ -1,3 +1,4 @@
++incdir+.
 lhn_netlist_pkg.sv
 lhn_netlist_memory.sv
 lhn_netlist_tb.sv
