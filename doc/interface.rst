@@ -1523,9 +1523,11 @@ Atomic line cache
 
 A line enters the cache when a head atomic on it has executed with status OK, and the
 directory is left at I. Atomics on a cached line are executed in acceptance order, one
-new operation per cycle, and each completes as it leaves the ALU. An integer operation
-on the same word as the one before it finishes one cycle later, and an FP add three
-cycles later, because the result is forwarded.
+new operation per cycle, and each completes as it leaves the ALU. An operation reads
+its word from the cache RAM when it leaves the operation queue, and the word is
+corrected and registered before it enters the ALU two cycles later. An integer
+operation on the same word as the one before it finishes one cycle later, and an FP
+add three cycles later, because the result is forwarded.
 
 The hazard unit steers the front request of each line. In every cycle it compares the
 line of each tracker that reaches the front of its line with the 16 cache lines and

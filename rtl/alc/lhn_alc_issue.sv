@@ -1,10 +1,10 @@
 // Operation queue and ALU issue of the atomic line cache.
 // Operations wait in one queue in the order they were queued, which keeps the order of
-// every line. The head issues when the ALU rules allow it (I0): the word is read from
-// the data store and the operand table, and the operation enters the ALU in the next
-// cycle (I1). The result is written back one cycle after it leaves the ALU, and the
-// answer to the requester goes out from a small queue of its own, or straight to
-// egress when that queue is empty.
+// every line. The head issues when the ALU rules allow it (I0) and its word is read
+// from the data store. The word is corrected and registered in I1, while the operand
+// table is read, and the operation enters the ALU in I2. The result is written back
+// as it leaves the ALU, and the answer to the requester goes out from a small queue of
+// its own, or straight to egress when that queue is empty.
 // A head atomic's operation comes from the candidate register and enters the ALU
 // directly, in a cycle with no queue operation. It takes the ALU to itself, so no
 // result is forwarded between it and the queue, and its new word is kept for the
@@ -139,19 +139,21 @@ module lhn_alc_issue
   logic         [$clog2(TRACKERS+1)-1:0] queue_count;
 
   // Operand table
-  logic         [     AMO_OPERAND_W-1:0] operand_i1;
+  logic         [     AMO_OPERAND_W-1:0] operand_i2;
   logic                                  issue_i0;
+  logic                                  valid_i1_q;
+  queue_entry_t                          entry_i1_q;
 
-  // A candidate load reads the table in a cycle the queue does not issue
+  // A candidate load reads the table in a cycle with no queue operation in I1
   lhn_ram_1r1w #(
       .WIDTH (AMO_OPERAND_W),
       .DEPTH (TRACKERS),
       .RAM_ID(RAM_ID_ALC_OPERAND)
   ) u_operand_ram (
       .clk    (clk),
-      .rd_en  (issue_i0 || cand_load),
-      .rd_addr(issue_i0 ? queue_head.trk : cand_load_trk),
-      .rd_data(operand_i1),
+      .rd_en  (valid_i1_q || cand_load),
+      .rd_addr(valid_i1_q ? entry_i1_q.trk : cand_load_trk),
+      .rd_data(operand_i2),
       .wr_en  (ing_alloc_valid),
       .wr_addr(ing_alloc_id),
       .wr_data(ing_alloc_req.amo_operand)
@@ -211,34 +213,33 @@ module lhn_alc_issue
   );
 
   // I0: issue rules
-  logic                           valid_i1_q;
-  queue_entry_t                   entry_i1_q;
-  logic                           fadd_i2_q;
-  logic         [      ROW_W-1:0] fadd_row_i2_q;
-  logic         [LINE_WORD_W-1:0] fadd_word_i2_q;
-  logic         [  PENDING_W-1:0] pending_q;
-  logic         [RSP_COUNT_W-1:0] rsp_count;
-  logic                           result_seen_q;
-  logic                           result_seen2_q;
-  logic                           head_busy_q;
-  logic         [            1:0] head_gap_q;
-  logic                           head_wanted_q;
-  logic                           alu_clean;
-  logic                           same_row_i1;
-  logic                           same_word_i1;
-  logic                           same_word_i2;
-  logic                           fadd_block;
-  logic                           head_block;
-  logic                           rsp_block;
+  logic                   fadd_i2_q;
+  logic [      ROW_W-1:0] fadd_row_i2_q;
+  logic [LINE_WORD_W-1:0] fadd_word_i2_q;
+  logic [  PENDING_W-1:0] pending_q;
+  logic [RSP_COUNT_W-1:0] rsp_count;
+  logic                   result_seen_q;
+  logic                   result_seen2_q;
+  logic                   head_busy_q;
+  logic [            1:0] head_gap_q;
+  logic                   head_wanted_q;
+  logic                   alu_clean;
+  logic                   same_row_i1;
+  logic                   same_word_i1;
+  logic                   same_word_i2;
+  logic                   fadd_block;
+  logic                   head_block;
+  logic                   rsp_block;
 
   assign same_row_i1 = entry_i1_q.row == queue_head.row;
   assign same_word_i1 = same_row_i1 && entry_i1_q.word == queue_head.word;
   assign same_word_i2 = fadd_row_i2_q == queue_head.row && fadd_word_i2_q == queue_head.word;
 
-  // An FP add accepted in the last two cycles holds its word, and one accepted two
-  // cycles ago also holds the result port against a one-stage operation. A one-stage
-  // operation on the line of an FP add accepted in the cycle before would finish
-  // first, so it waits to keep the line's answers in queue order.
+  // The head enters the ALU two cycles from now. An FP add that enters one or two
+  // cycles ahead of it (in I1 or I2) holds its word, and one two cycles ahead also
+  // holds the result port against a one-stage operation. A one-stage operation on the
+  // line of an FP add one cycle ahead would finish first, so it waits to keep the
+  // line's answers in queue order.
   assign fadd_block = (valid_i1_q && entry_i1_q.op == AMO_FADD &&
                        (same_word_i1 || (same_row_i1 && queue_head.op != AMO_FADD))) ||
       (fadd_i2_q && (same_word_i2 || queue_head.op != AMO_FADD));
@@ -262,7 +263,7 @@ module lhn_alc_issue
   assign alu_clean = pending_q == '0 && !result_seen_q && !result_seen2_q && !head_busy_q &&
       head_gap_q == '0 && int'(rsp_count) < RSP_DEPTH;
   assign head_fire = cand_valid && cand_ready && alu_clean;
-  assign cand_load_allowed = !issue_i0;
+  assign cand_load_allowed = !valid_i1_q;
 
   // The operand table answers a load in the next cycle, and the operand is kept
   // from then on.
@@ -278,7 +279,7 @@ module lhn_alc_issue
 
   always_ff @(posedge clk) begin
     if (operand_fresh_q) begin
-      head_operand_q <= operand_i1;
+      head_operand_q <= operand_i2;
     end
   end
 
@@ -297,7 +298,7 @@ module lhn_alc_issue
   assign op_rd_row   = queue_head.row;
   assign op_rd_word  = queue_head.word;
 
-  // I1: into the ALU
+  // I1: correction
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_i1_q <= 1'b0;
@@ -318,8 +319,9 @@ module lhn_alc_issue
     end
   end
 
-  logic             old_poison_i1;
-  logic [BEATS-1:0] row_poison_i1;
+  word_t             old_word_i1;
+  logic              old_poison_i1;
+  logic  [BEATS-1:0] row_poison_i1;
 
   // The row index type reaches past the scratch row, so the read is bounded
   always_comb begin
@@ -329,64 +331,9 @@ module lhn_alc_issue
     end
   end
 
+  assign old_word_i1 = rd_data[entry_i1_q.word];
   assign old_poison_i1 = rd_uncorrectable[entry_i1_q.word] ||
       row_poison_i1[entry_i1_q.word[LINE_WORD_W-1]];
-
-  // The ALU input is picked with the I1 valid, a flop, so the late fire decision only
-  // reaches the valid. The fields that steer the ALU's own selects (opcode, lane and
-  // tag) and the operand source are picked a cycle early into registers of their own,
-  // because the I1 valid fans out to every field. The candidate never loads in an
-  // issue cycle, so these registers follow the candidate whenever nothing issues.
-  logic                         op_table_i1_q;
-  amo_op_e                      op_code_i1_q;
-  logic                         op_size64_i1_q;
-  logic                         op_upper_i1_q;
-  alu_tag_t                     op_tag_i1_q;
-  logic     [AMO_OPERAND_W-1:0] alu_operand_i1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_table_i1_q <= 1'b0;
-    end else begin
-      op_table_i1_q <= issue_i0 || cand_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue_i0) begin
-      op_code_i1_q   <= queue_head.op;
-      op_size64_i1_q <= queue_head.size64;
-      op_upper_i1_q  <= queue_head.upper;
-      op_tag_i1_q    <= {queue_head.row[ALC_SLOT_W-1:0], queue_head.word};
-    end else if (cand_load) begin
-      op_code_i1_q   <= cand_load_ctl.op;
-      op_size64_i1_q <= cand_load_ctl.size64;
-      op_upper_i1_q  <= cand_load_ctl.upper;
-      op_tag_i1_q    <= '0;
-    end else begin
-      op_code_i1_q   <= cand_ctl.op;
-      op_size64_i1_q <= cand_ctl.size64;
-      op_upper_i1_q  <= cand_ctl.upper;
-      op_tag_i1_q    <= '0;
-    end
-  end
-
-  assign alu_operand_i1 = op_table_i1_q ? operand_i1 : head_operand_q;
-  assign alc_alu_valid  = valid_i1_q || head_fire;
-
-  always_comb begin
-    alc_alu_op = '{
-        owner: valid_i1_q ? OWNER_W'(entry_i1_q.trk) : OWNER_W'(cand_trk),
-        tag: op_tag_i1_q,
-        op: op_code_i1_q,
-        size64: op_size64_i1_q,
-        upper: op_upper_i1_q,
-        operand: alu_operand_i1[63:0],
-        compare: alu_operand_i1[127:64],
-        old: valid_i1_q ? rd_data[entry_i1_q.word] : cand_word,
-        old_poison: valid_i1_q ? old_poison_i1 : cand_poison
-    };
-  end
 
   assign ecc_valid = valid_i1_q &&
       (rd_correctable[entry_i1_q.word] || rd_uncorrectable[entry_i1_q.word]);
@@ -395,6 +342,86 @@ module lhn_alc_issue
   assign ecc_word = entry_i1_q.word;
   assign ecc_syndrome = rd_syndrome[entry_i1_q.word];
   assign ecc_trk = entry_i1_q.trk;
+
+  // The corrected word is registered before the ALU, because SECDED and the ALU
+  // together do not fit in one cycle.
+  logic  valid_i2_q;
+  trk_t  trk_i2_q;
+  word_t old_word_i2_q;
+  logic  old_poison_i2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_i2_q <= 1'b0;
+    end else begin
+      valid_i2_q <= valid_i1_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_i1_q) begin
+      trk_i2_q        <= entry_i1_q.trk;
+      old_word_i2_q   <= old_word_i1;
+      old_poison_i2_q <= old_poison_i1;
+    end
+  end
+
+  // I2: into the ALU
+  // The ALU input is picked with the I2 valid, a flop, so the late fire decision only
+  // reaches the valid. The fields that steer the ALU's own selects (opcode, lane and
+  // tag) and the operand source are picked a cycle early into registers of their own,
+  // because the I2 valid fans out to every field. The candidate never loads while an
+  // operation is in I1, so these registers follow the candidate whenever I1 is empty.
+  logic                         op_table_i2_q;
+  amo_op_e                      op_code_i2_q;
+  logic                         op_size64_i2_q;
+  logic                         op_upper_i2_q;
+  alu_tag_t                     op_tag_i2_q;
+  logic     [AMO_OPERAND_W-1:0] alu_operand_i2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_table_i2_q <= 1'b0;
+    end else begin
+      op_table_i2_q <= valid_i1_q || cand_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (valid_i1_q) begin
+      op_code_i2_q   <= entry_i1_q.op;
+      op_size64_i2_q <= entry_i1_q.size64;
+      op_upper_i2_q  <= entry_i1_q.upper;
+      op_tag_i2_q    <= {entry_i1_q.row[ALC_SLOT_W-1:0], entry_i1_q.word};
+    end else if (cand_load) begin
+      op_code_i2_q   <= cand_load_ctl.op;
+      op_size64_i2_q <= cand_load_ctl.size64;
+      op_upper_i2_q  <= cand_load_ctl.upper;
+      op_tag_i2_q    <= '0;
+    end else begin
+      op_code_i2_q   <= cand_ctl.op;
+      op_size64_i2_q <= cand_ctl.size64;
+      op_upper_i2_q  <= cand_ctl.upper;
+      op_tag_i2_q    <= '0;
+    end
+  end
+
+  assign alu_operand_i2 = op_table_i2_q ? operand_i2 : head_operand_q;
+  assign alc_alu_valid  = valid_i2_q || head_fire;
+
+  always_comb begin
+    alc_alu_op = '{
+        owner: valid_i2_q ? OWNER_W'(trk_i2_q) : OWNER_W'(cand_trk),
+        tag: op_tag_i2_q,
+        op: op_code_i2_q,
+        size64: op_size64_i2_q,
+        upper: op_upper_i2_q,
+        operand: alu_operand_i2[63:0],
+        compare: alu_operand_i2[127:64],
+        old: valid_i2_q ? old_word_i2_q : cand_word,
+        old_poison: valid_i2_q ? old_poison_i2_q : cand_poison
+    };
+  end
 
   // Operations in the ALU, and the head operation's turn
   always_ff @(posedge clk or negedge rst_n) begin
@@ -420,46 +447,46 @@ module lhn_alc_issue
     end
   end
 
-  // Write back, one cycle after the result
-  logic                    head_result;
-  logic                    finish_q;
-  logic                    write_q;
-  logic  [      ROW_W-1:0] row_q;
-  logic  [LINE_WORD_W-1:0] word_q;
-  word_t                   data_q;
+  // Write back
+  // The new word goes to the data store from the result register. Reads from the next
+  // cycle on find it there, and the ALU forwards it to the operations that read the
+  // store in this cycle or the two before.
+  logic             head_result;
+  logic [ROW_W-1:0] result_row;
+  logic             finish_q;
+  logic [ROW_W-1:0] row_q;
 
   assign head_result = head_busy_q && alu_alc_result_valid;
+  assign result_row  = ROW_W'(alu_alc_result.tag[ALU_TAG_W-1-:ALC_SLOT_W]);
 
+  assign op_wr_valid = alu_alc_result_valid && !head_result && alu_alc_result.write;
+  assign op_wr_row   = result_row;
+  assign op_wr_word  = alu_alc_result.tag[LINE_WORD_W-1:0];
+  assign op_wr_data  = alu_alc_result.word;
+
+  // The row count steps one cycle after the write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       finish_q <= 1'b0;
-      write_q  <= 1'b0;
     end else begin
       finish_q <= alu_alc_result_valid && !head_result;
-      write_q  <= alu_alc_result_valid && !head_result && alu_alc_result.write;
     end
   end
 
   always_ff @(posedge clk) begin
     if (alu_alc_result_valid) begin
-      row_q  <= ROW_W'(alu_alc_result.tag[ALU_TAG_W-1-:ALC_SLOT_W]);
-      word_q <= alu_alc_result.tag[LINE_WORD_W-1:0];
-      data_q <= alu_alc_result.word;
+      row_q <= result_row;
     end
   end
 
+  assign finish_valid = finish_q;
+  assign finish_row = row_q;
+
   // Head results go to the candidate logic, which keeps them for the install
   assign head_result_valid = head_result;
-  assign head_result_trk   = trk_t'(alu_alc_result.owner);
+  assign head_result_trk = trk_t'(alu_alc_result.owner);
   assign head_result_write = alu_alc_result.write;
-  assign head_result_word  = alu_alc_result.word;
-
-  assign op_wr_valid  = write_q;
-  assign op_wr_row    = row_q;
-  assign op_wr_word   = word_q;
-  assign op_wr_data   = data_q;
-  assign finish_valid = finish_q;
-  assign finish_row   = row_q;
+  assign head_result_word = alu_alc_result.word;
 
   // Answers
   trk_t     result_trk;
@@ -516,7 +543,6 @@ module lhn_alc_issue
                           result_ctl.op, result_ctl.size64, result_ctl.word, result_ctl.upper,
                           push_ctl.src, push_ctl.txn, push_ctl.posted,
                           cand_ctl.src, cand_ctl.txn, cand_ctl.posted, cand_ctl.word,
-                          entry_i1_q.size64, entry_i1_q.upper,
                           ing_alloc_req.op, ing_alloc_req.credit_used,
                           ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W],
                           ing_alloc_req.addr[1:0]};

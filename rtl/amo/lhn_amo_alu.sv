@@ -4,7 +4,7 @@
 // cache RAM. Integer operations and FP min and max finish in the acceptance cycle and
 // FP add takes two more stages. Both paths share the one result register. The
 // integer unit, the FP64 adder and the FP64 min and max take the forwarded word
-// without a lane select, because they hold the longest paths from the cache RAM.
+// without a lane select, because they hold the longest paths from the old word.
 
 module lhn_amo_alu
   import lhn_pkg::*;
