@@ -1,10 +1,10 @@
 // IEEE 754 adder for one format, round to nearest even, subnormals kept.
 // Stage 0 aligns each operand against the other's exponent at once, with two shifters
-// driven straight from the two exponent differences. Stage 1 keeps the one that turned
-// out smaller, forms the sticky bit and adds or subtracts the significands. Stage 2
-// normalizes and rounds on parallel paths: a cancellation path that shifts left by the
-// leading zero count, whose result is exact, and one rounding path for each of the
-// three shifts of at most one bit.
+// driven straight from the two exponent differences, and inverts the aligned bits for a
+// subtract. Stage 1 keeps the one that turned out smaller, forms the sticky bit and
+// adds or subtracts the significands. Stage 2 normalizes and rounds on parallel paths:
+// a cancellation path that shifts left by the leading zero count, whose result is
+// exact, and one rounding path for each of the three shifts of at most one bit.
 
 module lhn_amo_fadd #(
     parameter  int EXP_W  = 11,
@@ -26,6 +26,7 @@ module lhn_amo_fadd #(
   localparam int SHIFT_W = $clog2(ALIGN_W);
   localparam int ZEROS_W = $clog2(ALIGN_W);
   localparam int ALIGN_FULL_W = MANT_W + (1 << SHIFT_W);
+  localparam int STICKY_W = ALIGN_FULL_W - ALIGN_W + 1;
   localparam logic [ALIGN_FULL_W-1:0] ALIGNED_BITS = {
     {(ALIGN_W - 1) {1'b1}}, {(ALIGN_FULL_W - ALIGN_W + 1) {1'b0}}
   };
@@ -174,22 +175,34 @@ module lhn_amo_fadd #(
 
   assign subtract_s0 = old_sign_s0 != operand_sign_s0;
 
+  // For a subtract the small operand enters the adder inverted, with a carry in. The
+  // bits above the sticky part are inverted here, because the subtract flag fans out
+  // to all of them, which stage 1 has no time for. Stage 1 inverts only the sticky bit.
+  logic [ALIGN_W-1:0] old_upper_s0;
+  logic [ALIGN_W-1:0] operand_upper_s0;
+
+  assign old_upper_s0 = {1'b0, old_shifted_s0[ALIGN_FULL_W-1-:ALIGN_W-1]} ^ {ALIGN_W{subtract_s0}};
+  assign operand_upper_s0 = {1'b0, operand_shifted_s0[ALIGN_FULL_W-1-:ALIGN_W-1]} ^
+      {ALIGN_W{subtract_s0}};
+
   // Stage 1 registers
-  logic                    special_s1;
-  logic [       WIDTH-1:0] special_value_s1;
-  logic                    zero_sign_s1;
-  logic                    swap_s1;
-  logic                    big_sign_s1;
-  logic                    small_sign_s1;
-  logic [       EXP_W-1:0] big_exp_s1;
-  logic [      MANT_W-1:0] old_mant_s1;
-  logic [      MANT_W-1:0] operand_mant_s1;
-  logic                    subtract_s1;
-  logic                    old_big_s1;
-  logic [ALIGN_FULL_W-1:0] old_shifted_s1;
-  logic [ALIGN_FULL_W-1:0] operand_shifted_s1;
-  logic                    old_far_sticky_s1;
-  logic                    operand_far_sticky_s1;
+  logic                special_s1;
+  logic [   WIDTH-1:0] special_value_s1;
+  logic                zero_sign_s1;
+  logic                swap_s1;
+  logic                big_sign_s1;
+  logic                small_sign_s1;
+  logic [   EXP_W-1:0] big_exp_s1;
+  logic [  MANT_W-1:0] old_mant_s1;
+  logic [  MANT_W-1:0] operand_mant_s1;
+  logic                subtract_s1;
+  logic                old_big_s1;
+  logic [ ALIGN_W-1:0] old_upper_s1;
+  logic [ ALIGN_W-1:0] operand_upper_s1;
+  logic [STICKY_W-1:0] old_lower_s1;
+  logic [STICKY_W-1:0] operand_lower_s1;
+  logic                old_far_sticky_s1;
+  logic                operand_far_sticky_s1;
 
   always_ff @(posedge clk) begin
     if (load_s0) begin
@@ -204,8 +217,10 @@ module lhn_amo_fadd #(
       operand_mant_s1       <= operand_mant_s0;
       subtract_s1           <= subtract_s0;
       old_big_s1            <= old_big_s0;
-      old_shifted_s1        <= old_shifted_s0;
-      operand_shifted_s1    <= operand_shifted_s0;
+      old_upper_s1          <= old_upper_s0;
+      operand_upper_s1      <= operand_upper_s0;
+      old_lower_s1          <= old_shifted_s0[STICKY_W-1:0];
+      operand_lower_s1      <= operand_shifted_s0[STICKY_W-1:0];
       old_far_sticky_s1     <= old_far_sticky_s0;
       operand_far_sticky_s1 <= operand_far_sticky_s0;
     end
@@ -215,15 +230,14 @@ module lhn_amo_fadd #(
   // Each operand is reduced as if it were the smaller one, and stage 1 adds for both
   // orders at once. The order then picks between the sums, so its wide select runs
   // beside the adders instead of in front of them.
-  logic [ALIGN_W-1:0] old_aligned_s1;
-  logic [ALIGN_W-1:0] operand_aligned_s1;
+  logic old_sticky_s1;
+  logic operand_sticky_s1;
 
-  assign old_aligned_s1     = sticky_align(old_shifted_s1, old_far_sticky_s1);
-  assign operand_aligned_s1 = sticky_align(operand_shifted_s1, operand_far_sticky_s1);
+  assign old_sticky_s1     = |old_lower_s1 || old_far_sticky_s1;
+  assign operand_sticky_s1 = |operand_lower_s1 || operand_far_sticky_s1;
 
   // Add or subtract
-  // For a subtract the small operand enters the adder inverted, with a carry in. The
-  // reversed difference is exact, because it only occurs with equal exponents, and
+  // The reversed difference is exact, because it only occurs with equal exponents, and
   // then the old value counts as the bigger one.
   logic [SUM_W-1:0] old_term_s1;
   logic [SUM_W-1:0] operand_term_s1;
@@ -239,8 +253,8 @@ module lhn_amo_fadd #(
   logic [SUM_W-1:0] magnitude_s1;
   logic             sign_s1;
 
-  assign old_term_s1         = {1'b0, old_aligned_s1} ^ {SUM_W{subtract_s1}};
-  assign operand_term_s1     = {1'b0, operand_aligned_s1} ^ {SUM_W{subtract_s1}};
+  assign old_term_s1         = {old_upper_s1, old_sticky_s1 ^ subtract_s1};
+  assign operand_term_s1     = {operand_upper_s1, operand_sticky_s1 ^ subtract_s1};
   assign old_extended_s1     = {1'b0, old_mant_s1, 3'b000};
   assign operand_extended_s1 = {1'b0, operand_mant_s1, 3'b000};
 
@@ -432,12 +446,6 @@ module lhn_amo_fadd #(
       sum_s2 = {sign_s2, low_rounded_s2};
     end
   end
-
-  // The aligned significand with guard and round bits and a sticky bit below them
-  function automatic logic [ALIGN_W-1:0] sticky_align(logic [ALIGN_FULL_W-1:0] shifted,
-                                                      logic far_sticky);
-    return {shifted[ALIGN_FULL_W-1-:ALIGN_W-1], |shifted[ALIGN_FULL_W-ALIGN_W:0] || far_sticky};
-  endfunction
 
   // Right shift in levels, lowest amount bit first
 
