@@ -1,5 +1,5 @@
 // Checker for the atomic line cache: one copy of a line, no poisoned install, the
-// operation queue and the ALU issue rules.
+// operation queue, the ALU issue rules and the word a queued operation starts from.
 
 module lhn_alc_chk
   import lhn_pkg::*;
@@ -42,6 +42,14 @@ module lhn_alc_chk
 
     input logic    alc_alu_valid,
     input alu_op_t alc_alu_op,
+
+    // ALU results and the words written by installs
+    input logic                           alu_alc_result_valid,
+    input alu_result_t                    alu_alc_result,
+    input logic                           head_result,
+    input logic        [$clog2(ROWS)-1:0] line_wr_row,
+    input word_t       [  LINE_WORDS-1:0] line_wr_data,
+    input logic        [  LINE_WORDS-1:0] line_wr_done,
 
     // head atomics and the beat poison of the tracker lines
     input logic                               head_fire,
@@ -236,6 +244,52 @@ module lhn_alc_chk
       !(valid_1_q && op_1_q.op == AMO_FADD && op_1_q.tag == alc_alu_op.tag) &&
       !(valid_2_q && op_2_q.op == AMO_FADD && op_2_q.tag == alc_alu_op.tag))
   else $error("alc: operation on a word whose FP add is still in the ALU");
+
+  // Queued operations start from the newest word
+  // We keep the value that the install and every queued result before it left in a
+  // word. An operation that the data store answered late, and that the forwarding did
+  // not cover, returns an older value.
+  word_t                       shadow_q     [ALC_LINES] [LINE_WORDS];
+  logic      [            1:0] lane_q       [ TRACKERS];
+  logic                        queued_ok;
+  alc_slot_t                   result_slot;
+  logic      [LINE_WORD_W-1:0] result_word;
+  word_t                       shadow_word;
+  word_t                       expected_old;
+
+  assign queued_ok = alu_alc_result_valid && !head_result &&
+      alu_alc_result.status == STATUS_OK;
+  assign result_slot = alu_alc_result.tag[ALU_TAG_W-1-:ALC_SLOT_W];
+  assign result_word = alu_alc_result.tag[LINE_WORD_W-1:0];
+  assign shadow_word = shadow_q[result_slot][result_word];
+
+  always_comb begin
+    case (lane_q[trk_t'(alu_alc_result.owner)])
+      2'b00:   expected_old = {32'd0, shadow_word[31:0]};
+      2'b01:   expected_old = {32'd0, shadow_word[63:32]};
+      default: expected_old = shadow_word;
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (alc_alu_valid) begin
+      lane_q[trk_t'(alc_alu_op.owner)] <= {alc_alu_op.size64, alc_alu_op.upper};
+    end
+    for (int word = 0; word < LINE_WORDS; word++) begin
+      if (line_wr_done[word] && line_wr_row != SCRATCH_ROW) begin
+        shadow_q[alc_slot_t'(line_wr_row)][word] <= line_wr_data[word];
+      end
+    end
+    if (queued_ok && alu_alc_result.write) begin
+      shadow_q[result_slot][result_word] <= alu_alc_result.word;
+    end
+  end
+
+  queued_reads_newest_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queued_ok |-> alu_alc_result.result == expected_old)
+  else $error("alc: operation on slot %0d word %0d started from 0x%0h, the word holds 0x%0h",
+              result_slot, result_word, alu_alc_result.result, expected_old);
 
   // The operand words clear one cycle after the allocation, so nothing may reach a
   // tracker's word in that cycle.
