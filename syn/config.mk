@@ -34,6 +34,10 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY ?= 0.60
 
+# Modules that synthesis kept (the reset synchronizer) stay modules up to the
+# routed netlist, so that the equivalence check can take them as boxes.
+export OPENROAD_HIERARCHICAL = 1
+
 # Reset pins are timed from placement on.
 export POST_FLOORPLAN_TCL = $(LHN_SYN_DIR)/time_resets.tcl
 export POST_FINAL_REPORT_TCL = $(LHN_SYN_DIR)/final_checks.tcl
