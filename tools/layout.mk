@@ -54,7 +54,8 @@ $(LAYOUT_NETLIST): $(LAYOUT_SOURCES) $(LAYOUT_SDC) $(LAYOUT_ROOT)/tools/synth.tc
 	if test $$status -ne 0; then tail -n 20 $(LAYOUT_SYNTH)/synth.log; rm -f $@; echo "pnr: synthesis FAILED"; exit 1; fi
 	@grep -v '^path ' $(LAYOUT_SYNTH)/summary.txt
 
-# The flow runs from scratch into build/pnr/flow with laypnr as OpenROAD.
+# The flow runs from scratch into build/pnr/flow with laypnr as OpenROAD. Its
+# hook after the synth step bars new ports on kept modules.
 pnr: $(LAYOUT_NETLIST) | layout-env
 	@rm -rf $(LAYOUT_FLOW)
 	@mkdir -p $(LAYOUT_FLOW)
@@ -63,6 +64,7 @@ pnr: $(LAYOUT_NETLIST) | layout-env
 	$(MAKE) --no-print-directory -C $(LAYOUT_FLOW) -f $$FLOW_HOME/Makefile \
 	  DESIGN_CONFIG=$(LAYOUT_CONFIG) WORK_HOME=$(LAYOUT_FLOW) \
 	  SYNTH_NETLIST_FILES=$(LAYOUT_NETLIST) OPENROAD_EXE=$$(command -v $(PNR)) \
+	  POST_SYNTH_TCL=$(LAYOUT_ROOT)/tools/keep_module_ports.tcl \
 	  NUM_CORES=$(NUM_CORES) finish > $(LAYOUT_FLOW)/flow.log 2>&1; \
 	status=$$?; echo "pnr: flow $$(( $$(date +%s) - start )) s"; \
 	if test $$status -ne 0; then tail -n 30 $(LAYOUT_FLOW)/flow.log; echo "pnr: flow FAILED"; exit 1; fi
@@ -78,23 +80,28 @@ LAYOUT_EQ_HINTS ?= synth/stages
 LAYOUT_ROUTED := $(LAYOUT_FLOW)/results/asap7/lhn_layout/base/6_final.v
 
 # eqcheck finds no partner in the RTL for the synchronizer's output flop, which
-# drives every clear, and then gives no answer under its control rule. We keep
-# the synchronizer in a module of its own through synthesis and prove two jobs
-# instead: the block with the synchronizer as a box, whose output is then a
-# free reset input, and the synchronizer alone. Both must exit 0. The stages of
-# the synthesis hold the synchronizer flat, so eqcheck reads none of them for
-# the block and searches without hints, and the synchronizer needs none.
+# drives every clear, and then gives no answer under its control rule. The
+# synchronizer keeps its module through synthesis and layout, so we prove two
+# jobs instead, and both must exit 0. In the block job the synchronizer is a
+# box on both sides, whose output is a free reset input. gatesyn ref writes the
+# netlist side too, flat with the cells as they stand and the module boxed.
+# The sync job reads the netlist as it is, with the module as its top. The
+# stages of the synthesis hold the synchronizer flat, so eqcheck reads none of
+# them for the block and searches without hints, and the synchronizer needs
+# none.
 LAYOUT_SYNC_MODULE := lhn_reset_sync
-LAYOUT_SYNC_INSTANCE := u_reset_sync
-LAYOUT_SPLIT := python3 $(LAYOUT_ROOT)/syn/split_netlist.py
+
+# Kinds of findings that only list names. Any other kind on the netlist side
+# (x, undriven, latch, a warning) stops the check.
+LAYOUT_NAME_FINDINGS := wire|memory|module|file|box
 
 .PHONY: eqcheck-routed
 
-# Job file: $(1) job folder below build/pnr, $(2) top, $(3) hints
+# Job file: $(1) job folder below build/pnr, $(2) top, $(3) netlist, $(4) hints
 define LAYOUT_EQ_JOB
 	@{ echo "input_paths:"; \
 	  echo "  - ['$(1)/ref.v', '$(1)/ref.v.boxes']"; \
-	  echo "  - ['$(1)/net.v', '$(1)/ref.v.boxes']"; \
+	  echo "  - ['$(3)', '$(1)/ref.v.boxes']"; \
 	  echo "verilog_design1_top: '$(2)'"; \
 	  echo "verilog_design2_top: '$(2)'"; \
 	  echo "liberty_files:"; \
@@ -103,7 +110,7 @@ define LAYOUT_EQ_JOB
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
-	  $(if $(3),echo "hints: ['$(3)']";) \
+	  $(if $(4),echo "hints: ['$(4)']";) \
 	  echo "threads: $(EQCHECK_THREADS)"; \
 	  echo "budget_wall_s: $(EQCHECK_WALL)"; \
 	  echo "report_json: $(1)/report.json"; \
@@ -124,7 +131,8 @@ endef
 eqcheck: $(LAYOUT_NETLIST) | layout-env
 	@rm -rf $(LAYOUT_EQ)
 	@mkdir -p $(LAYOUT_EQ)/block $(LAYOUT_EQ)/sync
-	@echo "eqcheck: references of the RTL, logs in $(LAYOUT_EQ)"
+	@test -f $(LAYOUT_OUT)/$(LAYOUT_EQ_CANDIDATE) || { echo "eqcheck: no netlist $(LAYOUT_EQ_CANDIDATE)"; exit 1; }
+	@echo "eqcheck: references of the RTL and the netlist, logs in $(LAYOUT_EQ)"
 	@cd $(LAYOUT_ROOT) && $(firstword $(SYNTH)) ref --top $(LAYOUT_TOP) $(addprefix --lib ,$(LAYOUT_LIBS)) \
 	  --blackbox $(LAYOUT_SYNC_MODULE) -D LHN_RAM_MACROS --threads $(EQCHECK_THREADS) \
 	  -o $(LAYOUT_EQ)/block/ref.v --findings $(LAYOUT_EQ)/block/findings.txt \
@@ -134,13 +142,15 @@ eqcheck: $(LAYOUT_NETLIST) | layout-env
 	  -D LHN_RAM_MACROS -o $(LAYOUT_EQ)/sync/ref.v --findings $(LAYOUT_EQ)/sync/findings.txt \
 	  -f $(LAYOUT_FILE_LIST) > $(LAYOUT_EQ)/sync/ref.log 2>&1 \
 	  || { tail -n 20 $(LAYOUT_EQ)/sync/ref.log; echo "eqcheck: reference FAILED"; exit 1; }
-	@$(LAYOUT_SPLIT) $(LAYOUT_OUT)/$(LAYOUT_EQ_CANDIDATE) --top $(LAYOUT_TOP) \
-	  --module $(LAYOUT_SYNC_MODULE) --instance $(LAYOUT_SYNC_INSTANCE) \
-	  --boxes $(LAYOUT_EQ)/block/ref.v.boxes --clock-port clk $(addprefix --lib ,$(LAYOUT_LIBS)) \
-	  --block $(LAYOUT_EQ)/block/net.v --alone $(LAYOUT_EQ)/sync/net.v \
-	  || { echo "eqcheck: the netlist could not be split, FAILED"; exit 1; }
-	$(call LAYOUT_EQ_JOB,$(LAYOUT_EQ_NAME)/block,$(LAYOUT_TOP),$(LAYOUT_EQ_HINTS))
-	$(call LAYOUT_EQ_JOB,$(LAYOUT_EQ_NAME)/sync,$(LAYOUT_SYNC_MODULE),)
+	@cd $(LAYOUT_OUT) && $(firstword $(SYNTH)) ref --top $(LAYOUT_TOP) $(addprefix --lib ,$(LAYOUT_LIBS)) \
+	  --blackbox $(LAYOUT_SYNC_MODULE) --threads $(EQCHECK_THREADS) \
+	  -o $(LAYOUT_EQ)/block/net.v --findings $(LAYOUT_EQ)/block/net_findings.txt \
+	  $(LAYOUT_EQ_CANDIDATE) > $(LAYOUT_EQ)/block/net.log 2>&1 \
+	  || { tail -n 20 $(LAYOUT_EQ)/block/net.log; echo "eqcheck: the netlist with $(LAYOUT_SYNC_MODULE) boxed FAILED"; exit 1; }
+	@if grep -Ev '^($(LAYOUT_NAME_FINDINGS)) ' $(LAYOUT_EQ)/block/net_findings.txt | grep .; \
+	then echo "eqcheck: findings on the netlist $(LAYOUT_EQ_CANDIDATE), FAILED"; exit 1; fi
+	$(call LAYOUT_EQ_JOB,$(LAYOUT_EQ_NAME)/block,$(LAYOUT_TOP),$(LAYOUT_EQ_NAME)/block/net.v,$(LAYOUT_EQ_HINTS))
+	$(call LAYOUT_EQ_JOB,$(LAYOUT_EQ_NAME)/sync,$(LAYOUT_SYNC_MODULE),$(LAYOUT_EQ_CANDIDATE),)
 	$(call LAYOUT_EQ_RUN,$(LAYOUT_EQ_NAME)/block)
 	$(call LAYOUT_EQ_RUN,$(LAYOUT_EQ_NAME)/sync)
 	@if test "$$(cat $(LAYOUT_EQ)/block/exit_code)" = 0 && test "$$(cat $(LAYOUT_EQ)/sync/exit_code)" = 0; \
