@@ -149,6 +149,8 @@ eqcheck: $(LAYOUT_NETLIST) | layout-env
 	  || { tail -n 20 $(LAYOUT_EQ)/block/net.log; echo "eqcheck: the netlist with $(LAYOUT_SYNC_MODULE) boxed FAILED"; exit 1; }
 	@if grep -Ev '^($(LAYOUT_NAME_FINDINGS)) ' $(LAYOUT_EQ)/block/net_findings.txt | grep .; \
 	then echo "eqcheck: findings on the netlist $(LAYOUT_EQ_CANDIDATE), FAILED"; exit 1; fi
+	@grep -qx 'box $(LAYOUT_SYNC_MODULE)' $(LAYOUT_EQ)/block/net_findings.txt \
+	  || { echo "eqcheck: no module $(LAYOUT_SYNC_MODULE) in $(LAYOUT_EQ_CANDIDATE), FAILED"; exit 1; }
 	$(call LAYOUT_EQ_JOB,$(LAYOUT_EQ_NAME)/block,$(LAYOUT_TOP),$(LAYOUT_EQ_NAME)/block/net.v,$(LAYOUT_EQ_HINTS))
 	$(call LAYOUT_EQ_JOB,$(LAYOUT_EQ_NAME)/sync,$(LAYOUT_SYNC_MODULE),$(LAYOUT_EQ_CANDIDATE),)
 	$(call LAYOUT_EQ_RUN,$(LAYOUT_EQ_NAME)/block)
