@@ -21,19 +21,20 @@ the constraints or the synthesis script change. Neither runs in CI.
 
 Everything is written below ``build/pnr``:
 
-======================= ===================================================
-Folder                  Contents
-======================= ===================================================
-``synth``               gate netlist, synthesis reports and the stages that
-                        guide the equivalence check
-``flow``                the flow's ``logs``, ``reports``, ``results`` and
-                        ``objects``, the flow log and ``summary.txt``
-``eq``                  the two equivalence jobs (``block`` and ``sync``),
-                        each with its reference of the RTL, netlist, job
-                        file, log and report
+========================= =================================================
+Folder                    Contents
+========================= =================================================
+``synth``                 gate netlist, synthesis reports and the stages
+                          that guide the equivalence check
+``flow``                  the flow's ``logs``, ``reports``, ``results`` and
+                          ``objects``, the flow log and ``summary.txt``
+``eq``                    the two equivalence jobs (``block`` and ``sync``),
+                          each with its reference of the RTL, job file, log
+                          and report, and for ``block`` the boxed netlist
+                          and its findings
 ``routed``, ``eq_routed`` the routed netlist and its two equivalence jobs
-                        (``make eqcheck-routed``)
-======================= ===================================================
+                          (``make eqcheck-routed``)
+========================= =================================================
 
 The routed design is ``flow/results/asap7/lhn_layout/base/6_final.gds``, with
 ``6_final.def``, ``6_final.v`` and ``6_final.spef`` beside it. The fakeram and
@@ -53,9 +54,13 @@ Variable                  Value
 ``CORE_UTILIZATION``      40%, on a square core
 ``PLACE_DENSITY``         0.60
 ``MACRO_PLACE_HALO``      2 um on each side
+``OPENROAD_HIERARCHICAL`` 1, so modules that synthesis kept stay modules
 ``POST_FLOORPLAN_TCL``    ``syn/time_resets.tcl``
 ``POST_FINAL_REPORT_TCL`` ``syn/final_checks.tcl``
 ========================= ===================================================
+
+``make pnr`` adds one hook of the router's own after the synth step, which
+keeps new ports off kept modules (see ``tools/README.rst``).
 
 The constraints in ``syn/lhn_layout.sdc`` have the clock, the input and output
 delays (minimum and maximum on every port) and the ``rst_n`` exception of
@@ -95,35 +100,36 @@ power at WC and BC                         ``6_finish.rpt``
 Results
 -------
 
-The figures below are from ``make pnr`` on a clean clone of the final RTL of the
-release, which met every target after detailed route. The run had three cores
-(``NUM_CORES=3``) while the protocol models ran beside it.
+The figures below are from ``make pnr`` with the synchronizer kept as a module
+through layout, which met every target after detailed route. The run had four
+cores (``NUM_CORES=4``) on a machine that other builds shared, with a load of
+about 25 on eight cores, so its run time is longer than on a quiet machine.
 
 =================================== ===================== =================
 Figure                              Target                ``make pnr``
 =================================== ===================== =================
-setup worst slack, WC               0 ps or more          +492.0 ps
+setup worst slack, WC               0 ps or more          +510.2 ps
 setup total negative slack, WC      0 ps                  0 ps
-hold worst slack, BC                0 ps or more          +7.5 ps
+hold worst slack, BC                0 ps or more          +12.6 ps
 hold total negative slack, BC       0 ps                  0 ps
 routing DRC violations              0                     0
 route warnings of open nets         0                     0
-instances without fill cells                              355,775 (14,316 taps)
+instances without fill cells                              359,434 (14,316 taps)
 RAM macros                                                38
 core area                                                 188,542 um2
-instance area and utilization                             79,761 um2, 42%
+instance area and utilization                             80,049 um2, 42%
 power (default activity)                                  88 mW at WC,
                                                           108 mW at BC
-run time (NUM_CORES=3)                                    42 s synthesis,
-                                                          368 s flow
+run time (NUM_CORES=4)                                    131 s synthesis,
+                                                          1,777 s flow
 =================================== ===================== =================
 
 The netlist had 298,365 cells and 59,814 registers before layout, with a worst setup
 slack of -54.4 ps by the synthesis timer and +11.0 ps by its layout estimate. The
 flow's repair and sizing close that gap. The count of open nets comes from the
 router's warnings, and no separate connectivity check was run. The reset
-synchronizer is kept in a module of its own through synthesis (see Equivalence
-below).
+synchronizer is kept in a module of its own through synthesis and layout (see
+Equivalence below).
 
 Equivalence
 -----------
@@ -136,8 +142,7 @@ netlist of the last ``make pnr``.
 The reset synchronizer is checked apart from the block it resets. Its output
 flop (``u_reset_sync.sync_q``) drives every asynchronous reset, and the check of
 clocks and clears finds no partner of its own for that flop in the RTL, so a
-single job over the whole design ends with no answer. Synthesis therefore keeps
-``lhn_reset_sync`` in a module of its own, and two jobs run:
+single job over the whole design ends with no answer. Two jobs run instead:
 
 =========== ================================================================
 Job         What is proved
@@ -148,29 +153,34 @@ Job         What is proved
 ``sync``    ``lhn_reset_sync`` alone, the two flops and their reset.
 =========== ================================================================
 
-``syn/split_netlist.py`` takes the synchronizer out of the netlist. In the
-synthesized netlist it is a module of its own. The flow flattens it and names
-the reset tree's buffers after it, so in the routed netlist the script takes the
-two flops under ``u_reset_sync/`` with their tie cells and the inverter between
-them, and leaves the reset tree in the block. Where layout ties the flops' unused
-set pins to a tie cell that also serves other flops, the script gives the
-synchronizer a tie cell of its own on that net, because a constant is no input of
-the box. The two flops may sit on different
-leaves of the clock tree, so the box takes its clock where those leaves meet,
-and because the output flop drives the complement of its state, the cut gets
-an inverter on each side, which cancel.
+Synthesis keeps ``lhn_reset_sync`` in a module of its own, and the flow keeps
+it through layout in its hierarchical mode, with the module's ports barred to
+buffers, clock tree and tie cells. Both netlists therefore hold the module and
+its instance ``u_reset_sync`` by name. In the ``block`` job the synthesis tool
+writes both sides, the RTL and the netlist, with that module as a black box,
+and the ``sync`` job reads the netlist as it is, with the module as its top.
+No script of ours edits the netlist. The clock and the reset reach the box
+at the instance's pins, and the two flops share the module's clock port. The
+output flop drives the complement of its state, and the inverter behind it
+stays inside the module, as do the tie cells of the two flops.
 
-=================================== =========== ====== ==========
-Netlist                             Job         Exit   Time
-=================================== =========== ====== ==========
-synthesized (``eqcheck``)           ``block``   0      110 s
-synthesized (``eqcheck``)           ``sync``    0      1 s
-routed (``eqcheck-routed``)         ``block``   0      229 s
-routed (``eqcheck-routed``)         ``sync``    0      0 s
-=================================== =========== ====== ==========
+=================================== =========== ====== ========== ==========
+Netlist                             Job         Exit   Time       CPU time
+=================================== =========== ====== ========== ==========
+synthesized (``eqcheck``)           ``block``   0      905 s      651 s
+synthesized (``eqcheck``)           ``sync``    0      8 s        5 s
+routed (``eqcheck-routed``)         ``block``   0      930 s      661 s
+routed (``eqcheck-routed``)         ``sync``    0      6 s        5 s
+=================================== =========== ====== ========== ==========
 
-These runs are on the final RTL, the netlist and layout of the run above, with
-three threads (``EQCHECK_THREADS=3``, the default), and the two targets ran side by
-side. Earlier runs on other trees took from 188 s to 733 s for the block jobs.
+These runs are on the netlist and layout of the run above, with three threads
+(``EQCHECK_THREADS=3``, the default). The two targets ran side by side on the
+shared machine, whose load kept each job at well under three threads, so the
+CPU time says more than the time. Earlier runs of the block jobs took 1,255 s
+(synthesized, beside ``make pnr``) and 640 s (routed). With the earlier flow,
+which cut the synchronizer out of the netlist by a script, they took from
+110 s to 733 s. The ``sync`` job reads the whole netlist to find its module,
+which takes most of its few seconds.
+
 The block's job reads no stage of the synthesis as a hint, because the stages
 hold the synchronizer flat, and finds the proof without them.
