@@ -1,6 +1,5 @@
-# Hook of the flow's synth step, before 1_synth.odb is written: laypnr keeps
-# the ports of kept modules from the first step on. Without it, buffers, the
-# clock tree and tie cells may cross the reset synchronizer's border. The
-# setting is stored in the design, so later stages take it from the database.
+# Flow hook after the synth step: kept modules get no new ports, and buffers,
+# the clock tree and tie cells stay on one side of their ports. The setting is
+# stored in the database, so every later stage has it.
 set_opt_config -keep_module_ports 1
 report_opt_config
