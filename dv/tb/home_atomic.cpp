@@ -64,22 +64,40 @@ void HomeModel::on_mem_read_error(uint64_t line, uint64_t serial) {
         if (read.serial == serial) read.error = true;
 }
 
-// Reads of one line never overlap between requests: a request's read has completed
-// before its data or answer is made, and the next request of the line reads only after
-// that. Requests take their reads in line order, each the first one left that it issued
-// after its acceptance and that ended before its data or answer left. An atomic that
-// looked up again behind a victim entry read twice, and only the second read counts.
+// Requests take their reads in line order, each the first one left that it issued after
+// its acceptance and that ended before its data or answer left. A request's read has
+// completed before its data or answer is made, and the next request of the line reads
+// only after that, so these reads never overlap.
+//
+// A head atomic reads as soon as it heads its line, and reads again when its lookup finds
+// the line in the victim buffer, so it can own two reads and only the second counts. Its
+// earlier read is taken out as well, so that no later request ties it to its own data,
+// and the second read must not leave before the first has completed.
 const HomeModel::MemRead* HomeModel::take_read(LineRec& line, Txn& txn, uint64_t end_cycle) {
     for (const MemRead& read : line.reads)
         if (txn.read_serial && read.serial == txn.read_serial) return &read;
+    auto open = [&](const MemRead& read) {
+        return !read.user && read.issue >= txn.accept_cycle && read.issue >= txn.read_floor;
+    };
     MemRead* chosen = nullptr;
     for (MemRead& read : line.reads) {
-        if (read.user || read.issue < txn.accept_cycle || read.issue < txn.read_floor) continue;
-        if (!read.done || read.done > end_cycle) continue;
+        if (!open(read) || !read.done || read.done > end_cycle) continue;
         chosen = &read;
         if (!txn.relooked) break;
     }
     if (!chosen) return nullptr;
+    if (txn.relooked) {
+        for (MemRead& read : line.reads) {
+            if (&read == chosen || !open(read) || read.issue > chosen->issue) continue;
+            read.user = txn.serial;
+            if (!read.done || read.done >= chosen->issue)
+                report_.error("%s read line 0x%llx again at cycle %llu while its earlier read, "
+                              "issued at %llu, was still in flight", name(txn).c_str(),
+                              hex(txn.line), hex(chosen->issue), hex(read.issue));
+            report_.debug("model: %s set aside its earlier read of cycle %llu%s",
+                          name(txn).c_str(), hex(read.issue), read.error ? ", which failed" : "");
+        }
+    }
     chosen->user = txn.serial;
     txn.read_serial = chosen->serial;
     if (chosen->error) ++error_reads_taken;

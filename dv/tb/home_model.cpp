@@ -48,6 +48,7 @@ void HomeModel::reset() {
     dropped_keys_.clear();
     quarantined_.clear();
     quarantine_cycle_.clear();
+    quarantine_effect_.clear();
     orphans_.clear();
     watch_.clear();
     compack_waits_.clear();
@@ -484,7 +485,13 @@ void HomeModel::drain(uint64_t line_addr) {
         // a snoop of the head's own broadcast is not a sign that the head has finished
         const bool own_broadcast = next.kind == EV_SNP && head->bcast_open &&
                                    (head->home_id < 0 || next.snp.owner == head->home_id);
-        if (!own_completion && !own_broadcast && only_completion_missing(*head)) {
+        // nor is a resend that leaves after the harness quarantined its agent, while the
+        // home still waits for it
+        const bool own_resend = next.kind == EV_SNP && next.snp.attempt > 0 &&
+                                head->home_id >= 0 && next.snp.owner == head->home_id &&
+                                head->snooped.count(next.snp.dest) != 0;
+        if (!own_completion && !own_broadcast && !own_resend &&
+            only_completion_missing(*head)) {
             ++late_completions;
             report_.debug("model: %s retired before its completion left",
                           name(*head).c_str());
@@ -531,6 +538,7 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
     if (line.state == DIR_O && quarantined(line.owner)) {
         txn.lost_line = true;
         txn.owner_dropped = true;
+        txn.lost_after = std::max(txn.lost_after, quarantine_effect(line.owner));
         ++lost_lines;
         ras().count(CNT_LOST_LINE);
         ras().raise(IRQ_LOST_LINE);
@@ -887,7 +895,8 @@ void HomeModel::apply_snp(Txn& txn, const Snp& snp, uint64_t cycle) {
         if (!txn.snooped.count(snp.dest) || snp.attempt != tries.sent)
             report_.error("%s for %s out of order, %d attempts sent before", describe(snp).c_str(),
                           name(txn).c_str(), tries.sent);
-        else if (txn.answers[snp.dest] != A_NONE || tries.held != A_NONE)
+        else if ((txn.answers[snp.dest] != A_NONE || tries.held != A_NONE) &&
+                 !resent_before_quarantine(txn, snp, cycle))
             report_.error("%s for %s resent to an agent that has answered",
                           describe(snp).c_str(), name(txn).c_str());
         else if (timeout == 0)
@@ -1303,6 +1312,7 @@ void HomeModel::quarantine(int agent) {
     for (uint64_t addr : undecided) drain(addr);
     quarantined_.insert(agent);
     quarantine_cycle_[agent] = now_;
+    quarantine_effect_[agent] = quarantine_takes_effect(agent);
     for (auto& [key, owned] : by_key_) mark_lost(*owned, agent);
     for (auto& [addr, line] : lines_)
         for (Txn* txn : line.order)
@@ -1369,18 +1379,53 @@ bool HomeModel::compack_recovered(int agent, int home_id) {
     return true;
 }
 
+// The harness quarantines an agent when it drops the last attempt, and the home one
+// timeout later, at the first job whose last timeout expires with the agent silent.
+// Nothing that the quarantine causes may show before then. Without such a job (the
+// model self-check quarantines by hand) the quarantine acts now.
+uint64_t HomeModel::quarantine_takes_effect(int agent) const {
+    const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
+    uint64_t first = UINT64_MAX;
+    auto consider = [&](const Txn& txn) {
+        auto tries = txn.tries.find(agent);
+        auto answer = txn.answers.find(agent);
+        if (tries == txn.tries.end() || tries->second.sent != 4 || !txn.snooped.count(agent) ||
+            answer == txn.answers.end() || answer->second != A_NONE)
+            return;
+        first = std::min(first, txn.round_end[3] + timeout);
+    };
+    for (auto& [key, owned] : by_key_) consider(*owned);
+    for (auto& [addr, line] : lines_)
+        for (const Txn* txn : line.order)
+            if (txn->victim) consider(*txn);
+    return first == UINT64_MAX ? now_ : first;
+}
+
+// The model marks a job lost when the harness quarantines the agent, and the home may
+// still resend the job's snoop until its own quarantine, and a little after it from its
+// queue.
+bool HomeModel::resent_before_quarantine(const Txn& txn, const Snp& snp, uint64_t cycle) const {
+    auto answer = txn.answers.find(snp.dest);
+    return answer != txn.answers.end() && answer->second == A_LOST && quarantined(snp.dest) &&
+           cycle <= quarantine_effect(snp.dest) + 64;
+}
+
+uint64_t HomeModel::quarantine_effect(int agent) const {
+    auto it = quarantine_effect_.find(agent);
+    return it == quarantine_effect_.end() ? 0 : it->second;
+}
+
 // The job of a request or victim entry waits on an agent that has just been quarantined.
 void HomeModel::mark_lost(Txn& txn, int agent) {
-    const uint64_t timeout = ras().snoop_timeout();
     auto snooped = txn.snoops.find(agent);
     if (snooped != txn.snoops.end() && txn.snooped.count(agent) &&
         txn.answers[agent] == A_NONE) {
         txn.answers[agent] = A_LOST;
         txn.waiter_lost = true;
+        txn.lost_after = std::max(txn.lost_after, quarantine_effect(agent));
         if (txn.tries[agent].sent == 4) {
             // the job whose last timeout found the agent silent
             txn.expired = true;
-            txn.lost_after = std::max(txn.lost_after, txn.round_end[3] + timeout);
             ras().count(CNT_QUARANTINE);
             ras().log(REG_REQ_ERR_LOG,
                       RasRegs::req_log(REQ_ERR_AGENT_QUARANTINED, agent, txn.home_id));
@@ -1392,8 +1437,10 @@ void HomeModel::mark_lost(Txn& txn, int agent) {
     }
     if (!txn.victim && txn.req.src == agent &&
         (txn.kind == K_WB_DBID || txn.kind == K_WRITE_NOSNP) && txn.looked_up &&
-        !txn.write_seen)
+        !txn.write_seen) {
         txn.write_lost = true;
+        txn.lost_after = std::max(txn.lost_after, quarantine_effect(agent));
+    }
     if (txn.waiter_lost || txn.write_lost) watch_.insert(txn.line);
 }
 
@@ -1509,7 +1556,7 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         write.cause = txn->write_lost       ? "poison for write data that never came"
                       : recall_lost(*txn)   ? "non-coherent write whose recall was lost"
                                             : "lost line";
-        if (recall_lost(*txn)) write.not_before = txn->lost_after;
+        write.not_before = txn->lost_after;
         writes = true;
         LineData lost = golden_.get(txn->line);
         lost.poison = {true, true};

@@ -425,6 +425,10 @@ private:
     std::set<Key> dropped_keys_;
     std::set<int> quarantined_;
     std::map<int, uint64_t> quarantine_cycle_;
+    std::map<int, uint64_t> quarantine_effect_;  // earliest cycle the home can act on it
+    uint64_t quarantine_takes_effect(int agent) const;
+    uint64_t quarantine_effect(int agent) const;
+    bool resent_before_quarantine(const Txn& txn, const Snp& snp, uint64_t cycle) const;
     // attempts left unanswered when their tracker retired: (home ID, agent, attempt)
     std::multiset<std::tuple<int, int, int>> orphans_;
     std::set<uint64_t> watch_;

@@ -161,6 +161,10 @@ void HomeModel::start_victim(LineRec& line, const Snp& snp, Txn* behind) {
     ++victims;
     ++rows[victim->row];
     if (behind) ++victims_before_request;
+    // An atomic already at the head of the line may have read memory before its lookup
+    // found the victim, and then reads again.
+    for (Txn* waiting : line.order)
+        if (waiting->req.op == REQ_ATOMIC && !waiting->amo_executed) waiting->relooked = true;
     line.order.push_front(victim);
     bind_home_id(*victim, snp.owner, "snoop", now_);
     report_.debug("model: %s started%s", name(*victim).c_str(),
@@ -277,6 +281,7 @@ bool HomeModel::lost_victim(LineRec& line) {
     write.strb = full_mask();
     write.data.poison = {true, true};
     write.any_bytes = true;
+    write.not_before = quarantine_effect(line.owner);
     write.cause = "lost line of a victim";
     line.expected_writes.push_back(write);
     LineData lost = golden_.get(line.address);

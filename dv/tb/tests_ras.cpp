@@ -414,6 +414,64 @@ void test_quarantine_waiters(Env& env) {
     }
 }
 
+// Agent `silent` owns a line dirty and shares another, and it answers no snoop of either.
+// The invalidation of the shared line starts first, so its last timeout quarantines the
+// agent while the forward or recall of the owned line is still at attempt 2 or 3. That
+// job is lost by the other job's quarantine: the requester gets the line poisoned and the
+// whole line is written with poison, neither before the quarantine, which the home model
+// checks by cycle. In the first round the owned line's job starts half a timeout after
+// the invalidation, so its attempt 3 leaves after the harness has quarantined the agent
+// and before the home does.
+void lost_by_other_job(Env& env, bool forward) {
+    const uint32_t timeout = 120;
+    ras_setup(env, timeout);
+    Lines lines(forward ? 840 : 880);
+    for (int round = 0; round < 2; ++round) {
+        const int silent = (forward ? 2 : 4) + round, other = 20;
+        const uint64_t line = lines.fresh(), trigger = lines.fresh();
+        own(env, silent, line, true, WAIT);
+        share(env, {silent, other}, trigger, WAIT);
+        env.agent(silent).faults.lose_snoops(trigger, 0, LAST_ATTEMPT);
+        env.agent(silent).faults.lose_snoops(line, 0, LAST_ATTEMPT);
+        const int before = env.model.poisoned_waiters;
+
+        const int invalidation = start(env, 7, REQ_READ_UNIQUE, trigger);
+        env.run(round == 0 ? timeout / 2 : 3 * timeout / 2);
+        const int agent = forward ? 12 + round : 33;
+        const int handle = start(env, agent, forward ? REQ_READ_SHARED : REQ_READ_NOSNP, line);
+        wait_done(env, 7, invalidation, 8 * timeout + 4000);
+        wait_done(env, agent, handle, 8 * timeout + 4000);
+
+        const auto& first = request_of(env, 7, invalidation);
+        const auto& request = request_of(env, agent, handle);
+        const char* what = forward ? "forward" : "recall";
+        check(env, env.agent(silent).quarantined, "round %d: agent %d was not quarantined",
+              round, silent);
+        check(env, poisoned(first.received), "round %d: the read behind the lost invalidation "
+              "got data without poison", round);
+        check(env, poisoned(request.received), "round %d: the %s lost by the quarantine "
+              "returned data without poison", round, what);
+        check(env, env.model.poisoned_waiters - before == 2, "round %d: %d poisoned waiters, "
+              "expected the invalidation's and the %s's", round,
+              env.model.poisoned_waiters - before, what);
+        check(env, request.done_cycle >= first.accept_cycle + 4 * timeout, "round %d: the %s "
+              "completed %llu cycles after the invalidation was accepted, before its four "
+              "timeouts", round, what,
+              static_cast<unsigned long long>(request.done_cycle - first.accept_cycle));
+        expect_registers(env, "after the quarantine");
+
+        // the whole line went to memory poisoned
+        const int read = complete(env, 34, REQ_READ_NOSNP, line, {}, WAIT);
+        check(env, poisoned(request_of(env, 34, read).received), "round %d: the line of the "
+              "lost %s read back without poison", round, what);
+        const LineData memory = env.ddr.read_line(line);
+        check(env, poisoned(memory), "round %d: memory holds the line of the lost %s with poison "
+              "%d/%d", round, what, memory.poison[0], memory.poison[1]);
+        release_agent(env, silent);
+        expect_registers(env, "after the release");
+    }
+}
+
 // The agent is quarantined while it owns other lines and has a writeback whose second
 // beat never comes. Its owned lines are lost, read back and written with poison.
 void test_dr08_lost_line(Env& env) {
@@ -1293,6 +1351,7 @@ public:
         write.line = line;
         write.strb = full_mask();
         write.data.poison = {true, true};
+        write.cycle = now;
         model.on_mem_write(write);
     }
     void rsp(int op, int dest, int txn, int home_id, int status = STATUS_OK) {
@@ -1383,6 +1442,47 @@ public:
         }
         at(313);
         model.quarantine(1);
+    }
+
+    // agent 0's ReadShared forwards to agent 1 four times, and the last timeout expires
+    // at 412
+    void forward_to_silence(uint64_t line) {
+        owned_by_one(line);
+        at(10);
+        req(REQ_READ_SHARED, 0, 1, line);
+        for (int attempt = 0; attempt <= LAST_ATTEMPT; ++attempt) {
+            at(12 + 100 * static_cast<uint64_t>(attempt));
+            snp(SNP_FWD_SHARED, 1, 7, attempt, line, 0, 1);
+        }
+        at(313);
+        model.quarantine(1);
+    }
+
+    // The forward of agent 0's ReadShared on `line` is at attempt 2 when the recall of
+    // `other` finds agent 1 silent for the last time, and its attempt 3 leaves before the
+    // home quarantines the agent at 422. The forward is lost by that quarantine, not by its
+    // own timeouts.
+    void forward_lost_elsewhere(uint64_t line, uint64_t other) {
+        owned_by_one(line);
+        owned_by_one(other);
+        at(20);
+        req(REQ_READ_NOSNP, 32, 4, other);
+        at(22);
+        snp(SNP_RECALL, 1, 9, 0, other);
+        at(30);
+        req(REQ_READ_SHARED, 0, 1, line);
+        for (int attempt = 0; attempt <= LAST_ATTEMPT; ++attempt) {
+            if (attempt > 0) {
+                at(22 + 100 * static_cast<uint64_t>(attempt));
+                snp(SNP_RECALL, 1, 9, attempt, other);
+            }
+            if (attempt == LAST_ATTEMPT) {
+                at(now + 1);
+                model.quarantine(1);
+            }
+            at(60 + 100 * static_cast<uint64_t>(attempt));
+            snp(SNP_FWD_SHARED, 1, 7, attempt, line, 0, 1);
+        }
     }
 
     // agent 1 owns the line and is quarantined, then agent 32 writes it with home ID 9
@@ -1578,6 +1678,94 @@ void test_model_selfcheck(Env& env) {
              b.data(32, 4, 9, GRANT_I, line, true, false);
              b.at(430);
              b.poison_write(line);
+         },
+         nullptr},
+        {"recall lost, memory written before the last timeout", false,
+         [&](Bench& b) {
+             b.recall_to_silence(line);
+             b.at(400);
+             b.poison_write(line);
+             b.at(420);
+             b.data(32, 4, 9, GRANT_I, line, true, true);
+             b.at(440);
+         },
+         nullptr},
+        {"forward lost, poisoned data and write after the last timeout", true,
+         [&](Bench& b) {
+             b.forward_to_silence(line);
+             b.at(420);
+             b.data(0, 1, 7, GRANT_S, line, true, true);
+             b.at(424);
+             b.srsp(SRSP_COMP_ACK, 0, 7, 0, line);
+             b.at(430);
+             b.poison_write(line);
+             b.at(440);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_QUARANTINE) == 1 && b.regs.quarantined(1) &&
+                    b.regs.counter(CNT_SNOOP_TIMEOUT) == 4 && b.regs.counter(CNT_RESEND) == 3;
+         }},
+        {"forward lost, memory written before the last timeout", false,
+         [&](Bench& b) {
+             b.forward_to_silence(line);
+             b.at(405);
+             b.poison_write(line);
+             b.at(420);
+             b.data(0, 1, 7, GRANT_S, line, true, true);
+             b.at(424);
+             b.srsp(SRSP_COMP_ACK, 0, 7, 0, line);
+             b.at(440);
+         },
+         nullptr},
+        {"forward lost by another job's quarantine, served after it", true,
+         [&](Bench& b) {
+             const uint64_t other = line_at(6, 3);
+             b.forward_lost_elsewhere(line, other);
+             b.at(430);
+             b.data(32, 4, 9, GRANT_I, other, true, true);
+             b.poison_write(other);
+             b.at(435);
+             b.data(0, 1, 7, GRANT_S, line, true, true);
+             b.at(438);
+             b.srsp(SRSP_COMP_ACK, 0, 7, 0, line);
+             b.at(442);
+             b.poison_write(line);
+             b.at(450);
+         },
+         [](Bench& b) {
+             return b.regs.counter(CNT_QUARANTINE) == 1 && b.regs.quarantined(1) &&
+                    b.regs.counter(CNT_RESEND) == 6;
+         }},
+        {"forward lost by another job's quarantine, data before it", false,
+         [&](Bench& b) {
+             const uint64_t other = line_at(6, 3);
+             b.forward_lost_elsewhere(line, other);
+             b.at(400);
+             b.data(0, 1, 7, GRANT_S, line, true, true);
+             b.at(404);
+             b.srsp(SRSP_COMP_ACK, 0, 7, 0, line);
+             b.at(430);
+             b.data(32, 4, 9, GRANT_I, other, true, true);
+             b.poison_write(other);
+             b.at(442);
+             b.poison_write(line);
+             b.at(450);
+         },
+         nullptr},
+        {"forward lost by another job's quarantine, memory written before it", false,
+         [&](Bench& b) {
+             const uint64_t other = line_at(6, 3);
+             b.forward_lost_elsewhere(line, other);
+             b.at(410);
+             b.poison_write(line);
+             b.at(430);
+             b.data(32, 4, 9, GRANT_I, other, true, true);
+             b.poison_write(other);
+             b.at(435);
+             b.data(0, 1, 7, GRANT_S, line, true, true);
+             b.at(438);
+             b.srsp(SRSP_COMP_ACK, 0, 7, 0, line);
+             b.at(450);
          },
          nullptr},
         {"watchdog recovers a CompAck wait, the next request follows", true,
@@ -1870,6 +2058,10 @@ std::vector<TestCase> ras_tests() {
         {"ras_watchdog_reclaims_held_credit", 1, 80000, test_watchdog_reclaims_held_credit},
         {"review_late_answer_after_resend", 1, 60000, test_late_answer_after_resend},
         {"dr08_quarantine_lost_line", 1, 60000, test_dr08_lost_line},
+        {"ras_forward_lost_by_other_job", 1, 60000,
+         [](Env& env) { lost_by_other_job(env, true); }},
+        {"ras_recall_lost_by_other_job", 1, 60000,
+         [](Env& env) { lost_by_other_job(env, false); }},
         {"ras_lost_line_evict", 1, 60000,
          [](Env& env) { lost_line_request(env, REQ_EVICT); }},
         {"ras_lost_line_writeback", 1, 60000,

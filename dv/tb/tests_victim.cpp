@@ -15,10 +15,13 @@ namespace lhn {
 namespace {
 
 using steps::after;
+using steps::amo;
 using steps::check;
 using steps::complete;
 using steps::expect_reg;
 using steps::expect_state;
+using steps::expect_status;
+using steps::hex;
 using steps::line_in_set;
 using steps::release_agent;
 using steps::own;
@@ -477,6 +480,166 @@ void test_victim_evicts_waiting_atomic(Env& env) {
         env.quiesce();
         check(env, !env.model.line_cached(victim), "round %d: line 0x%llx still in the line "
               "cache after a read", round, static_cast<unsigned long long>(victim));
+    }
+}
+
+// an atomic that reads its line twice
+
+constexpr int AXI_SLVERR = 2;
+constexpr int AXI_DECERR = 3;
+constexpr int VICTIM_ANSWER = 200;  // cycles the owner takes to answer the victim's recall
+constexpr int SLOW_READ = 700;      // memory latency of a first read that outlasts the victim
+
+// The memory reads of one line as the memory model takes them. The read numbered
+// `failing` (1 for the first) gets the forced error response, armed when its address is
+// taken, and with `slow_first` only the line's first read gets the long latency.
+class LineReads {
+public:
+    struct Read {
+        uint64_t serial = 0;
+        uint64_t issue = 0;
+        uint64_t done = 0;
+        bool error = false;
+    };
+
+    LineReads(Env& env, uint64_t line, int failing, int resp, bool slow_first)
+        : env_(env),
+          line_(line),
+          previous_read_(env.ddr.on_read),
+          previous_done_(env.ddr.on_read_done),
+          previous_error_(env.ddr.on_read_error),
+          latency_(env.ddr.config.latency) {
+        if (slow_first) env_.ddr.config.latency = SLOW_READ;
+        env_.ddr.on_read = [this, failing, resp](uint64_t read_line) {
+            if (read_line == line_) {
+                reads.push_back({env_.ddr.newest_read(), env_.now});
+                if (static_cast<int>(reads.size()) == failing)
+                    env_.ddr.force_read_error(line_, resp, 3);
+                env_.ddr.config.latency = latency_;
+            }
+            if (previous_read_) previous_read_(read_line);
+        };
+        env_.ddr.on_read_done = [this](uint64_t read_line) {
+            if (Read* read = current(read_line)) read->done = env_.now;
+            if (previous_done_) previous_done_(read_line);
+        };
+        env_.ddr.on_read_error = [this](uint64_t read_line, int beats, int response) {
+            if (Read* read = current(read_line)) read->error = true;
+            if (previous_error_) previous_error_(read_line, beats, response);
+        };
+    }
+    ~LineReads() {
+        env_.ddr.on_read = previous_read_;
+        env_.ddr.on_read_done = previous_done_;
+        env_.ddr.on_read_error = previous_error_;
+        env_.ddr.config.latency = latency_;
+    }
+
+    std::vector<Read> reads;
+
+private:
+    Read* current(uint64_t read_line) {
+        if (read_line != line_) return nullptr;
+        for (Read& read : reads)
+            if (read.serial == env_.ddr.current_read()) return &read;
+        return nullptr;
+    }
+
+    Env& env_;
+    uint64_t line_;
+    std::function<void(uint64_t)> previous_read_;
+    std::function<void(uint64_t)> previous_done_;
+    std::function<void(uint64_t, int, int)> previous_error_;
+    int latency_;
+};
+
+uint64_t word_at(const LineData& data, int offset) {
+    uint64_t value = 0;
+    for (int i = 7; i >= 0; --i) value = (value << 8) | data.bytes[offset + i];
+    return value;
+}
+
+// A head atomic on a line that a miss evicts at the same time reads memory before its
+// lookup finds the line in the victim buffer. Once the victim entry has written the
+// owner's dirty line back, the atomic looks up again and reads the line a second time,
+// and only that read counts. Read `failing` of the two returns an error. When the first
+// one fails the atomic succeeds and installs the line, and when the second one fails it
+// completes with status error and the line is written back poisoned in both beats. With
+// `slow_first` the first read outlasts the victim entry, so the second read has to wait
+// for it.
+void victim_replay_read_error(Env& env, int failing, bool slow_first) {
+    env.random_arbitration = false;
+    env.check_irq = false;
+    const int offset = 8;
+    for (int round = 0; round < 2; ++round) {
+        const int resp = round == 0 ? AXI_SLVERR : AXI_DECERR;
+        const int set = 1300 + 20 * (2 * failing + (slow_first ? 1 : 0)) + 5 * round;
+        const auto lines = set_lines(set, 0, WAYS);
+        fill_owned(env, lines, true);
+        const uint64_t victim = lines[3];
+        std::vector<size_t> others;
+        for (size_t k = 0; k < lines.size(); ++k)
+            if (k != 3) others.push_back(k);
+        make_busy(env, lines, others);
+        env.agent(3).snoop_delay_for_line[victim] = VICTIM_ANSWER;
+        const LineData before = env.golden.get(victim);
+        const int recalls = victim_snoops(env.agent(3), victim);
+        char what[120];
+        std::snprintf(what, sizeof what, "round %d (read %d of 2 answered %s%s)", round, failing,
+                      resp == AXI_SLVERR ? "SLVERR" : "DECERR",
+                      slow_first ? ", the first one slow" : "");
+
+        int handle = -1;
+        std::vector<LineReads::Read> reads;
+        {
+            LineReads watch(env, victim, failing, resp, slow_first);
+            const int miss = start(env, 31, REQ_READ_SHARED, line_in_set(set, WAYS + 1));
+            IssueOptions options = amo(AMO_ADD, true, false, offset, 0x1111);
+            options.not_before = env.now + 2;
+            handle = start(env, 32, REQ_ATOMIC, victim, options);
+            wait_done(env, 31, miss, WAIT);
+            wait_done(env, 32, handle, WAIT);
+            reads = watch.reads;
+        }
+        env.agent(3).snoop_delay_for_line.erase(victim);
+        const auto& request = env.agent(32).request(handle);
+        check(env, victim_snoops(env.agent(3), victim) > recalls,
+              "%s: the miss did not evict the atomic's line", what);
+        check(env, reads.size() == 2, "%s: %zu memory reads of the line, expected two, so the "
+              "atomic's lookup did not meet the victim entry", what, reads.size());
+        if (reads.size() == 2) {
+            check(env, reads[0].done && reads[1].issue > reads[0].done, "%s: the second read "
+                  "left at cycle %llu, the first one issued at %llu ended at %llu", what,
+                  hex(reads[1].issue), hex(reads[0].issue), hex(reads[0].done));
+            check(env, reads[failing - 1].error && !reads[2 - failing].error, "%s: the errors "
+                  "went to the reads as %d/%d", what, reads[0].error, reads[1].error);
+        }
+
+        // the second read decides
+        const bool second_failed = reads.size() == 2 && reads[1].error;
+        if (second_failed) {
+            expect_status(env, request, STATUS_ERROR, what);
+        } else {
+            expect_status(env, request, STATUS_OK, what);
+            check(env, request.result == word_at(before, offset), "%s: the atomic returned "
+                  "0x%llx, the word held 0x%llx", what, hex(request.result),
+                  hex(word_at(before, offset)));
+        }
+        check(env, env.model.line_cached(victim) == !second_failed, "%s: the line is %s the "
+              "line cache", what, env.model.line_cached(victim) ? "in" : "not in");
+
+        release_all(env, lines);
+        env.quiesce();
+        const int read = complete(env, 33, REQ_READ_NOSNP, victim, {}, WAIT);
+        env.quiesce();
+        const LineData& received = env.agent(33).request(read).received;
+        const LineData memory = env.ddr.read_line(victim);
+        for (int beat = 0; beat < BEATS; ++beat) {
+            check(env, received.poison[beat] == second_failed, "%s: the line read back with "
+                  "poison %d in beat %d", what, received.poison[beat], beat);
+            check(env, memory.poison[beat] == second_failed, "%s: memory holds beat %d with "
+                  "poison %d", what, beat, memory.poison[beat]);
+        }
     }
 }
 
@@ -1024,6 +1187,14 @@ std::vector<TestCase> victim_tests() {
         {"dir_uncorrectable_in_flight", 1, 100000, test_dir_uncorrectable_in_flight},
         {"global_broadcast_mode", 1, 100000, test_global_broadcast_mode},
         {"victim_evicts_waiting_atomic", 1, 100000, test_victim_evicts_waiting_atomic},
+        {"atomic_victim_replay_first_read_error", 1, 100000,
+         [](Env& env) { victim_replay_read_error(env, 1, false); }},
+        {"atomic_victim_replay_second_read_error", 1, 100000,
+         [](Env& env) { victim_replay_read_error(env, 2, false); }},
+        {"atomic_victim_replay_slow_first_read_error", 1, 100000,
+         [](Env& env) { victim_replay_read_error(env, 1, true); }},
+        {"atomic_victim_replay_slow_second_read_error", 1, 100000,
+         [](Env& env) { victim_replay_read_error(env, 2, true); }},
     };
     for (uint64_t seed : {1, 2, 3})
         list.push_back({"random_victim." + std::to_string(seed), seed, 400000,
