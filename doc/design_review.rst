@@ -81,8 +81,9 @@ specification (see the protocol models document).
        poison. A tracker waiting for a quarantined agent's data writes poison and
        retires.
      - ``dr08_quarantine_lost_line``, ``ras_quarantine_waiters``, the
-       ``ras_lost_line_*`` tests, among them five WriteNoSnp cases, and
-       ``ras_write_nosnp_recall_lost_partial`` and ``_full``
+       ``ras_lost_line_*`` tests, among them five WriteNoSnp cases,
+       ``ras_write_nosnp_recall_lost_partial`` and ``_full``, and
+       ``ras_forward_lost_by_other_job`` and ``ras_recall_lost_by_other_job``
    * - DR-09
      - A forward resent as a recall let the owner's late forward and the home both
        send the line.

@@ -328,6 +328,24 @@ hook.
      - An atomic on a dirty line follows the miss that evicts the line by one to four
        cycles. It must complete with AtomicResult and status OK. Its old value is
        checked by the home model once the model executes atomics.
+   * - ``atomic_victim_replay_first_read_error``,
+       ``atomic_victim_replay_second_read_error``
+     - A fetch-add on a dirty line follows, by two cycles, the miss that evicts the
+       line, and the owner answers the victim's recall 200 cycles late. The atomic reads
+       memory as it heads its line, its lookup finds the line in the victim buffer, and
+       it reads the line again once the victim entry has written it back. One of the two
+       reads is answered ``SLVERR`` (first round) or ``DECERR`` (second round) on both
+       beats. The line must be read exactly twice, the second read must leave after the
+       first has ended, and only the second read counts. When the first read fails the
+       atomic returns the old word with status OK and the line is installed, so a later
+       ReadNoSnp and memory hold it without poison. When the second read fails the
+       atomic completes with status error and result 0, and the line is written back
+       with ``WUSER`` on both beats and reads back poisoned.
+   * - ``atomic_victim_replay_slow_first_read_error``,
+       ``atomic_victim_replay_slow_second_read_error``
+     - The same with a memory latency of 700 cycles for the atomic's first read, which
+       then outlasts the victim entry. The second read must wait until the first has
+       ended, and the outcome is the same as above.
    * - ``r4_broadcast_includes_requester``
      - R-4. Every entry of a set is made uncorrectable. A writeback, a ReadNoSnp of
        the requester's own dirty line and a WriteNoSnp each recall their requester,
@@ -402,8 +420,11 @@ Those that fail against the current RTL are listed with their reason in
        Comp with status poisoned after the last timeout and a memory write with all
        strobes and ``WUSER`` on both beats, whatever its bytes, and reports a Comp with
        status OK, a Comp or memory write before the last timeout, a write with only the
-       WriteNoSnp's strobes, and a write made by the lost-line rule. Runs without the RAS
-       unit.
+       WriteNoSnp's strobes, and a write made by the lost-line rule. For a ReadNoSnp's
+       recall and a ReadShared's forward that lose every attempt, and for a forward lost
+       when another job's last timeout quarantines its owner, it accepts poisoned data
+       and a poisoned write of the whole line after that timeout, and reports home data
+       or a memory write before it. Runs without the RAS unit.
    * - ``ras_registers_reset``
      - Every register at its reset value from the cycle the reset pin rises, PSLVERR and
        0 on every unmapped word, unmapped writes dropped with PSLVERR, writes to
@@ -498,6 +519,18 @@ Those that fail against the current RTL are listed with their reason in
      - DR-08. A quarantined agent's dirty and clean owned lines return poison and are
        written with poison when touched, and its writeback whose second beat never
        came is written with poison.
+   * - ``ras_forward_lost_by_other_job``, ``ras_recall_lost_by_other_job``
+     - An agent owns one line dirty, shares another with agent 20, and answers no snoop
+       of either (``SNOOP_TIMEOUT`` 120). Agent 7's ReadUnique of the shared line starts
+       first, and a ReadShared (forward) or ReadNoSnp (recall) of the owned line follows
+       60 cycles later in the first round and 180 in the second. The invalidation's last
+       timeout quarantines the agent while the other job is still at attempt 2 or 3, and
+       in the first round its attempt 3 leaves after the harness has dropped the agent
+       and before the home quarantines it. Both requesters get the line poisoned, the
+       owned line is written whole with ``WUSER`` on both beats and reads back poisoned,
+       and the home model checks that neither the data nor the write comes before the
+       quarantine. One quarantine is counted, and the resends and timeouts of both jobs
+       match the register model. The agent is released at the end of each round.
    * - ``ras_lost_line_evict``, ``ras_lost_line_writeback``,
        ``ras_lost_line_clean_unique``
      - Agent 4 owns one line dirty and one clean and is quarantined by an

@@ -608,6 +608,9 @@ void victim_replay_read_error(Env& env, int failing, bool slow_first) {
         check(env, reads.size() == 2, "%s: %zu memory reads of the line, expected two, so the "
               "atomic's lookup did not meet the victim entry", what, reads.size());
         if (reads.size() == 2) {
+            env.report.info("%s: first read issued at %llu and ended at %llu, second issued at "
+                            "%llu and ended at %llu", what, hex(reads[0].issue),
+                            hex(reads[0].done), hex(reads[1].issue), hex(reads[1].done));
             check(env, reads[0].done && reads[1].issue > reads[0].done, "%s: the second read "
                   "left at cycle %llu, the first one issued at %llu ended at %llu", what,
                   hex(reads[1].issue), hex(reads[0].issue), hex(reads[0].done));
