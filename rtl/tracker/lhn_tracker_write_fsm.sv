@@ -56,7 +56,6 @@ module lhn_tracker_write_fsm
   logic         lost_q;
   logic         lost_line;
   logic         lost_line_q;
-  logic         gap_line_q;
   logic         spoil_now;
   rsp_op_e      rsp_op_q;
   rsp_op_e      first_op;
@@ -127,12 +126,10 @@ module lhn_tracker_write_fsm
       aborted_q   <= 1'b0;
       lost_q      <= 1'b0;
       lost_line_q <= 1'b0;
-      gap_line_q  <= 1'b0;
     end else begin
       if (start || (data_abort && data_wait_q)) aborted_q <= !start;
       if (start || snoop_answer) lost_q <= !start && snoop_lost;
-      if (start) lost_line_q <= lost_line;
-      if (start) gap_line_q <= result_lost && takes_data;
+      if (start) lost_line_q <= result_lost;
     end
   end
 
@@ -175,7 +172,7 @@ module lhn_tracker_write_fsm
       };
   assign spoil = spoil_now;
   // held until retire, because the line buffer reads the line for memory after wr_start
-  assign poison_gaps = gap_line_q && state_q != WRITE_IDLE;
+  assign poison_gaps = lost_line_q && takes_data_q && state_q != WRITE_IDLE;
   assign wr_req = wr_req_q;
   assign data_wait = data_wait_q;
   assign finished = state_q == WRITE_CLOSE && !(rsp_req_q || wr_req_q || wr_wait_q);
