@@ -198,6 +198,9 @@ module lhn_tracker
   trk_vec_t                                        lookup_candidate;
   trk_vec_t                                        lookup_arb_grant;
   logic                                            lookup_arb_valid;
+  trk_t                                            lookup_arb_index;
+  logic                                            lookup_advance;
+  dir_lookup_t                                     lookup_payload         [    TRACKERS];
   dir_lookup_t                                     lookup_selected;
   logic                                            lookup_valid_q;
   dir_lookup_t                                     lookup_q;
@@ -209,16 +212,6 @@ module lhn_tracker
   logic                                            oldest_superseded;
   logic          [       BANKS-1:0]                bank_soon_busy_next;
   trk_vec_t                                        entry_bank_busy_q;
-  trk_vec_t                                        lookup_mask_q;
-  trk_vec_t                                        lookup_mask_next;
-  trk_vec_t                                        lookup_masked_req;
-  logic                                            lookup_masked_found;
-  trk_vec_t                                        lookup_masked_onehot;
-  trk_t                                            lookup_masked_index;
-  trk_vec_t                                        lookup_any_onehot;
-  trk_t                                            lookup_any_index;
-  dir_lookup_t                                     lookup_masked_selected;
-  dir_lookup_t                                     lookup_any_selected;
   trk_vec_t                                        lookup_grant;
   trk_vec_t                                        rd_grant;
   trk_vec_t                                        wr_grant;
@@ -509,6 +502,13 @@ module lhn_tracker
     assign lookup_candidate[index] = entry_lookup_req[index] && !lookup_held_q[index] &&
         !entry_bank_busy_q[index];
 
+    assign lookup_payload[index] = dir_lookup_t'{
+            owner: OWNER_W'(index),
+            op: entry_request[index].op,
+            src: entry_request[index].src,
+            txn: entry_request[index].txn,
+            line: entry_request[index].line
+        };
     assign rd_payload[index] = axi_req_t'{
             owner: OWNER_W'(index),
             line: entry_request[index].line
@@ -602,75 +602,27 @@ module lhn_tracker
   // the directory takes it and is offered only while its bank is free. A bank
   // is busy only for the D4 writes of lookups we already handed over, so a
   // held lookup waits at most four cycles.
-  // The round-robin pick is spelled out here rather than taken from lhn_rr_arb,
-  // because the masked and unmasked winners each drive their own payload mux and
-  // only the last select waits for the masked search. A single grant would fan out
-  // twice in series, first to every grant bit and then to every payload bit.
-  assign lookup_masked_req = lookup_candidate & lookup_mask_q;
+  // The arbiter's priority moves only when the register loads, so a pick that
+  // waits for a full register keeps its turn.
+  assign lookup_advance = !lookup_valid_q || lookup_taken;
 
-  lhn_ffs #(
+  lhn_rr_arb #(
       .N(TRACKERS)
-  ) u_lookup_masked_ffs (
-      .in    (lookup_masked_req),
-      .found (lookup_masked_found),
-      .onehot(lookup_masked_onehot),
-      .index (lookup_masked_index)
+  ) u_lookup_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (lookup_candidate),
+      .advance    (lookup_advance),
+      .grant      (lookup_arb_grant),
+      .grant_index(lookup_arb_index),
+      .grant_valid(lookup_arb_valid)
   );
 
-  lhn_ffs #(
-      .N(TRACKERS)
-  ) u_lookup_any_ffs (
-      .in    (lookup_candidate),
-      .found (lookup_arb_valid),
-      .onehot(lookup_any_onehot),
-      .index (lookup_any_index)
-  );
-
-  assign lookup_arb_grant = lookup_masked_found ? lookup_masked_onehot : lookup_any_onehot;
-
-  // Payload muxes
+  // Payload mux
   always_comb begin
-    lookup_masked_selected = '0;
-    lookup_any_selected    = '0;
+    lookup_selected = '0;
     for (int index = 0; index < TRACKERS; index++) begin
-      if (lookup_masked_onehot[index]) begin
-        lookup_masked_selected.op   = entry_request[index].op;
-        lookup_masked_selected.src  = entry_request[index].src;
-        lookup_masked_selected.txn  = entry_request[index].txn;
-        lookup_masked_selected.line = entry_request[index].line;
-      end
-      if (lookup_any_onehot[index]) begin
-        lookup_any_selected.op   = entry_request[index].op;
-        lookup_any_selected.src  = entry_request[index].src;
-        lookup_any_selected.txn  = entry_request[index].txn;
-        lookup_any_selected.line = entry_request[index].line;
-      end
-    end
-    lookup_masked_selected.owner = OWNER_W'(lookup_masked_index);
-    lookup_any_selected.owner    = OWNER_W'(lookup_any_index);
-  end
-
-  assign lookup_selected = lookup_masked_found ? lookup_masked_selected : lookup_any_selected;
-
-  // Priority mask, every entry above the one granted
-  // The mask is a prefix OR of the grant rather than a decrement, which would build a
-  // carry chain across all entries.
-  function automatic trk_vec_t entries_below(trk_vec_t bits);
-    trk_vec_t below;
-    below = bits << 1;
-    for (int distance = 1; distance < TRACKERS; distance = distance * 2) begin
-      below = below | (below << distance);
-    end
-    return below;
-  endfunction
-
-  assign lookup_mask_next = entries_below(lookup_arb_grant);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_mask_q <= '1;
-    end else if (lookup_load) begin
-      lookup_mask_q <= lookup_mask_next;
+      lookup_selected |= lookup_arb_grant[index] ? lookup_payload[index] : '0;
     end
   end
 
@@ -679,7 +631,7 @@ module lhn_tracker
   )];
   assign trk_dir_lookup = lookup_q;
   assign lookup_taken = trk_dir_lookup_valid && dir_trk_lookup_ready;
-  assign lookup_load = lookup_arb_valid && (!lookup_valid_q || lookup_taken);
+  assign lookup_load = lookup_arb_valid && lookup_advance;
   assign lookup_grant = lookup_taken ? lookup_held_q : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -1087,7 +1039,7 @@ module lhn_tracker
                            ing_alloc_req.amo_operand, ing_alloc_req.credit_used,
                            ing_alloc_req.addr[LINE_OFFSET_W-1:0], snp_trk_done.no_copy,
                            snp_trk_done.lost, flushed_onehot, rd_grant_index, rd_out_index,
-                           wr_grant_index, wr_out_index, install_grant_index,
+                           wr_grant_index, wr_out_index, install_grant_index, lookup_arb_index,
                            install_out_index, send_out_index};
   // verilator lint_on UNUSEDSIGNAL
 
