@@ -12,7 +12,10 @@ module lhn_tracker_block_chk
     input logic [1:0] offer_valid,
     input block_t     offer_index   [2],
     input logic [1:0] take,
+    input block_vec_t take_onehot_q [2],
+    input trk_t       take_trk_q    [2],
     input logic       retire_valid,
+    input trk_t       retire_index,
     input logic       retire_pass,
     input block_vec_t bound_hit,
     input block_vec_t ack_hit,
@@ -44,6 +47,21 @@ module lhn_tracker_block_chk
     (take[0] |-> offer_valid[0] && !bound_q[offer_index[0]] && !waiting_q[offer_index[0]]) and
     (take[1] |-> offer_valid[1] && !bound_q[offer_index[1]] && !waiting_q[offer_index[1]]))
   else $error("line block: taken while not free");
+
+  // A take binds its block one cycle later, and the block is not offered meanwhile.
+  block_take_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (take[0] |-> !take_onehot_q[0][offer_index[0]] && !take_onehot_q[1][offer_index[0]]) and
+    (take[1] |-> !take_onehot_q[0][offer_index[1]] && !take_onehot_q[1][offer_index[1]]))
+  else $error("line block: taken again before its binding");
+
+  block_take_before_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (retire_valid && take_onehot_q[0] != '0 |-> take_trk_q[0] != retire_index) and
+    (retire_valid && take_onehot_q[1] != '0 |-> take_trk_q[1] != retire_index))
+  else
+    $error("line block: tracker %0d retired in the cycle after its take",
+           $sampled(retire_index));
 
   block_offers_differ :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -78,7 +78,9 @@ module lhn_tracker_block
   block_t                 high_index_reversed;
   logic                   low_found;
   logic                   high_found;
-  block_vec_t             take_onehot [2];
+  block_vec_t             take_onehot   [2];
+  block_vec_t             take_onehot_q [2];
+  trk_t                   take_trk_q    [2];
   block_vec_t             bound_hit;
   block_vec_t             pass;
   block_vec_t             ack_hit;
@@ -106,7 +108,8 @@ module lhn_tracker_block
 
   // Offers
   // A block whose wake-up is still pending stays out of the offers, so its set is kept.
-  assign free_vec = ~(bound_q | waiting_q | wake_pending_q);
+  // A block taken in the last cycle is bound only now and stays out as well.
+  assign free_vec = ~(bound_q | waiting_q | wake_pending_q | take_onehot_q[0] | take_onehot_q[1]);
 
   lhn_ffs #(
       .N(LINE_BLOCKS)
@@ -138,6 +141,24 @@ module lhn_tracker_block
 
   assign take_onehot[0] = take[0] ? low_onehot : '0;
   assign take_onehot[1] = take[1] ? high_onehot : '0;
+
+  // Takes are registered before they bind, because a take comes late from the port
+  // arbiters. A tracker retires at the earliest two cycles after its take, so the
+  // binding is in place by then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_onehot_q[0] <= '0;
+      take_onehot_q[1] <= '0;
+    end else begin
+      take_onehot_q[0] <= take_onehot[0];
+      take_onehot_q[1] <= take_onehot[1];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take[0]) take_trk_q[0] <= take_trk[0];
+    if (take[1]) take_trk_q[1] <= take_trk[1];
+  end
 
   // CompAck for a waiting block. One for a bound block is the tracker's.
   assign owner_in_range = compack_owner >= OWNER_W'(BLOCK_BASE) &&
@@ -187,17 +208,17 @@ module lhn_tracker_block
       bound_q   <= '0;
       waiting_q <= '0;
     end else begin
-      bound_q   <= (bound_q & ~bound_hit) | take_onehot[0] | take_onehot[1];
+      bound_q   <= (bound_q & ~bound_hit) | take_onehot_q[0] | take_onehot_q[1];
       waiting_q <= (waiting_q & ~release_now) | pass;
     end
   end
 
   for (genvar entry = 0; entry < LINE_BLOCKS; entry++) begin : gen_entry
     always_ff @(posedge clk) begin
-      if (take_onehot[0][entry]) begin
-        trk_q[entry] <= take_trk[0];
-      end else if (take_onehot[1][entry]) begin
-        trk_q[entry] <= take_trk[1];
+      if (take_onehot_q[0][entry]) begin
+        trk_q[entry] <= take_trk_q[0];
+      end else if (take_onehot_q[1][entry]) begin
+        trk_q[entry] <= take_trk_q[1];
       end
       if (pass[entry]) begin
         src_q[entry]       <= retire_src;
