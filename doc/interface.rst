@@ -1579,6 +1579,358 @@ the line has retired or moved into the operation queue and any line block ahead 
 has freed, so its answer can leave before
 the answers of queued operations ahead of it.
 
+Sync operations
+---------------
+
+Until the barrier and queue-lock unit is connected to the request path, opcode 9 is
+answered as a reserved opcode (see Parity), and the registers of this section are
+unmapped.
+
+A core can wait for a lock or a barrier at home instead of spinning on a shared line.
+Its request parks in the waiter table, and the home answers it when the lock is handed
+to it or the barrier completes. A sync word is an ordinary 64-bit word of memory, so
+plain loads and stores reach it as usual. A sync request is request opcode 9 (Sync),
+class read, value-returning, with its operation in ``amo_op``. It takes the line order,
+recall and atomic line cache path of an atomic and executes once, in line order, where
+an atomic executes. Everything below refers to that execution.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``amo_op``
+     - Operation
+     - Word read as
+   * - 0
+     - LockAcquire
+     - lock
+   * - 1
+     - LockRelease
+     - lock
+   * - 2
+     - BarrierArrive, with the participant count N in ``amo_operand[31:0]``
+     - barrier
+
+A sync request must have ``amo_op`` 0 to 2, ``amo_size64`` set, ``amo_posted`` clear
+and ``addr[2:0]`` zero. Any other sync request is malformed and is handled as an
+atomic with a reserved ``amo_op`` (see Operations). It is answered with status error
+and ``result`` zero, keeps its place in the line order, and touches neither the line
+nor the waiter table.
+
+Word formats
+^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Meaning
+   * - lock
+     - 7:0
+     - holder agent plus one, 0 when the lock is free
+   * - lock
+     - 63:8
+     - reserved, zero
+   * - barrier
+     - 31:0
+     - arrivals in this generation
+   * - barrier
+     - 32
+     - generation
+   * - barrier
+     - 63:33
+     - reserved, zero
+
+A lock word is malformed when a reserved bit is set or when bits 7:0 exceed the
+number of agents of the build. A barrier word is malformed when a reserved bit is
+set. Whether a word is a lock or a barrier is decided by the request that executes
+on it. Software must not mix lock and barrier requests on one word, and when it does
+the rules below still apply as written.
+
+Answers
+^^^^^^^
+
+Every sync request receives exactly one AtomicResult. Its ``home_id`` is the tracker
+that accepted the request for an answer sent when the request executes, and 0 for the
+answer of a parked waiter, whose tracker has retired by then. With status OK,
+``result[63]`` is the done flag and ``result[62:0]`` is bits 62:0 of the word as the
+request's own operation found it. For a parked waiter this is the word when it
+parked. With status error or poisoned, ``result`` is zero.
+
+A request that would park while every entry of the waiter table is taken is not
+queued. It is answered at once with status OK and the done flag clear. Software then
+spins on the word with plain loads (on the generation bit for a barrier) or sends the
+request again.
+
+Outcomes
+^^^^^^^^
+
+The waiters of a word are the entries of the table that are parked on its address,
+in park order. The head waiter is the one that parked first. A handover to the head
+waiter writes the head waiter's agent plus one into the word, and answers the head
+waiter with done and the word it parked on. The table gives the outcome of a request
+whose agent is not quarantined, found on a good word of its kind. Rows are taken in
+order, and the first that matches applies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 22 36
+
+   * - Request
+     - Word before
+     - Word after
+     - Answers and waiters
+   * - LockAcquire
+     - free, no waiters
+     - requester plus one
+     - done to the requester
+   * - LockAcquire
+     - free, with waiters (a plain store freed it)
+     - head waiter plus one
+     - handover to the head waiter, then the requester parks behind the other
+       waiters, or is not queued
+   * - LockAcquire
+     - held by a quarantined agent
+     - unchanged
+     - status poisoned to the requester
+   * - LockAcquire
+     - held by any other agent, the requester included
+     - unchanged
+     - the requester parks, or is not queued
+   * - LockRelease
+     - held by the requester or by a quarantined agent, with waiters
+     - head waiter plus one
+     - done to the releaser, handover to the head waiter
+   * - LockRelease
+     - held by the requester or by a quarantined agent, no waiters
+     - 0
+     - done to the releaser
+   * - LockRelease
+     - free, with waiters
+     - head waiter plus one
+     - status error to the releaser (a release error), handover to the head waiter
+   * - LockRelease
+     - free without waiters, or held by another agent that is not quarantined
+     - unchanged
+     - status error to the releaser (a release error)
+   * - BarrierArrive
+     - N zero, or count at least N
+     - unchanged
+     - status error to the requester
+   * - BarrierArrive
+     - count plus one below N
+     - count plus one, generation kept
+     - the requester parks, or is not queued
+   * - BarrierArrive
+     - count plus one equal to N
+     - count 0, generation flipped
+     - done to the requester, and done to every waiter of the word
+
+A barrier completion therefore wakes exactly the waiters parked on the word before
+it. An arrival that executes after the completion finds count 0 and parks behind
+them, even while their answers are still on their way. For example, with N = 3, two
+arrivals park, the third completes the barrier and gets done with the word it found
+(count 2), and the two waiters get done with counts 0 and 1, in park order. A fourth
+arrival then parks on count 0 of the next generation.
+
+A request that is not queued still writes the word as its row gives (count plus one
+for a barrier arrival).
+
+Requests on bad words and from quarantined agents take precedence over the table,
+in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Case
+     - Outcome
+   * - The requester is quarantined
+     - Status error. Nothing is written and no waiter is touched.
+   * - The word is poisoned (in memory, in recalled data or in the atomic line cache)
+     - Status error to the requester and nothing written. Every waiter of the word
+       is answered with status poisoned, because no later request could wake it.
+   * - The word is malformed for the request's operation
+     - As for a poisoned word.
+
+A plain store that frees a lock word leaves its waiters parked. The next LockAcquire
+hands the lock to the head waiter and then parks, and the next LockRelease hands it
+on with a release error, as the table gives. A plain store that writes a malformed
+word strands nothing, because the next sync request on the word answers its waiters
+with status poisoned.
+
+Waiter table
+^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - lhn36
+     - lhn128
+     - layout
+   * - Waiter table entries
+     - 64
+     - 128
+     - 16
+
+An entry is taken when its request parks and is free again once egress has taken its
+answer. A request that executes in the cycle after egress takes an answer can use
+that answer's entry. Every answer of a parked waiter leaves through the wake queue,
+a source of the response channel with its own place in the round robin, one answer
+per cycle. The wake queue holds one answer at its output until egress takes it. It
+then offers, from the next cycle, the answer of the oldest parked entry among those
+made ready before that cycle, whatever made them ready. The waiters of one word are therefore answered in park
+order, except that a cancel, a poisoned or malformed word and a quarantine answer
+the waiters they remove at once.
+
+A parked waiter's tracker retires where it would have retired had the request been
+answered when it executed. A request from the atomic line cache's operation queue
+retires when it executes. A head request retires once its line is installed in the
+cache, or once the line's memory write has been taken when it is not installed, so
+a line that the request recalled is written before its tracker frees. Parked
+waiters hold no tracker, line or credit. Only LockAcquire and a BarrierArrive that
+does not complete its barrier ever take an entry, so a full table never blocks the
+requests that would free one.
+
+The table keeps, for every lock waiter, the holder of its lock. A waiter that parks
+on a held lock records the agent in the word, and every handover records the new
+holder for the waiters left on the word. A plain store is not seen by the table.
+
+Quarantine and cancel
+^^^^^^^^^^^^^^^^^^^^^
+
+When an agent is quarantined, the table answers at once:
+
+* every waiter of the agent itself with status error (a quarantine removal), and
+* every lock waiter whose recorded holder is the agent with status poisoned.
+
+A waiter removed in this way leaves its word's FIFO, and a handover never picks it.
+A later LockAcquire of a lock held by the agent gets status poisoned, and a
+LockRelease from any agent frees it. When a handover has already made the agent the
+holder and its done answer is still in the wake queue, that answer is sent, and the
+other waiters of the lock are answered with status poisoned. A request of the agent
+that is still chained behind another request of its line when the agent is
+quarantined gets status error when it executes. A barrier that waits for a
+quarantined participant is left to software, which cancels it.
+
+Software cancels the waiters of one word, or of every word, with ``SYNC_CANCEL``.
+Each waiter that the cancel removes is answered with status error. A waiter that has
+already been handed a lock or woken by a barrier is not affected, and a request that
+parks after the cancel took effect stays parked.
+
+A quarantine or a cancel that takes effect within two cycles of a sync request's
+execution on the same word may be seen by that request or not. The verifier must
+accept both outcomes. Otherwise the order of these events and the sync requests is
+the order in which they happen.
+
+Registers and counters
+^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 10 48
+
+   * - Offset
+     - Register
+     - Access
+     - Reset
+     - Fields
+   * - 0x0D0
+     - ``SYNC_CANCEL_LO``
+     - RW
+     - 0x0
+     - 31:3 word address bits 31:3
+   * - 0x0D4
+     - ``SYNC_CANCEL_HI``
+     - RW
+     - 0x0
+     - 15:0 word address bits 47:32
+   * - 0x0D8
+     - ``SYNC_CANCEL``
+     - RW
+     - 0x0
+     - 0 start (writing 1 starts a cancel, reads 1 until it has taken effect),
+       1 every word (the address is then ignored)
+   * - 0x0DC
+     - ``SYNC_OCCUPANCY``
+     - RC
+     - 0x0
+     - 15:0 entries taken now, 31:16 highest number of entries taken since the
+       last write. A write sets the high-water mark to the entries taken now
+   * - 0x0E0
+     - ``SYNC_ERR_LOG``
+     - RW1C
+     - 0x0
+     - last sync error (below)
+   * - 0x0E4
+     - ``SYNC_ERR_ADDR_LO``
+     - RO
+     - 0x0
+     - 31:3 word address bits 31:3 of the logged error
+   * - 0x0E8
+     - ``SYNC_ERR_ADDR_HI``
+     - RO
+     - 0x0
+     - 15:0 word address bits 47:32 of the logged error
+   * - 0x170 + 4k, k = 28 to 34
+     - sync counters
+     - RC
+     - 0x0
+     - 31:0 saturating count, as the other event counters
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 28 56
+
+   * - k
+     - Offset
+     - Counter
+     - Counts one per
+   * - 28
+     - 0x170
+     - ``SYNC_PARK_COUNT``
+     - request parked in the waiter table
+   * - 29
+     - 0x174
+     - ``SYNC_WAKE_COUNT``
+     - waiter answered with done, counted when egress takes the answer
+   * - 30
+     - 0x178
+     - ``SYNC_NOT_QUEUED_COUNT``
+     - request answered not queued
+   * - 31
+     - 0x17C
+     - ``SYNC_RELEASE_ERROR_COUNT``
+     - LockRelease answered with status error (not counted for a quarantined
+       requester, a poisoned word or a malformed word)
+   * - 32
+     - 0x180
+     - ``SYNC_CANCEL_COUNT``
+     - waiter answered with status error by a cancel
+   * - 33
+     - 0x184
+     - ``SYNC_QUARANTINE_COUNT``
+     - waiter answered with status error because its own agent was quarantined
+   * - 34
+     - 0x188
+     - ``SYNC_POISON_COUNT``
+     - waiter answered with status poisoned (poisoned or malformed word, or a
+       quarantined holder)
+
+``SYNC_ERR_LOG`` holds the last sync request answered with status error or
+poisoned when it executed, not the first as the other logs do. Bit 0 (valid) is set
+by it, and bit 31 (overflow) is set when it replaces an error still logged. Writing 1
+to bit 0 clears the whole log. Its other fields are 3:1 cause (0 release error,
+1 poisoned word, 2 malformed word, 3 quarantined requester, 4 barrier count or N,
+5 lock held by a quarantined agent), 14:8 agent and 23:16 transaction ID. A
+malformed request never reaches the table and is not logged here. Sync errors raise
+no interrupt.
+
+Reset drops every waiter without an answer, and the wake queue with it. An agent
+that is reset with the home must drop its outstanding sync requests as well. A sync
+request that executes in the first cycle after reset finds an empty table.
+
 Reset
 -----
 
