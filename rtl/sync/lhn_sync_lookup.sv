@@ -1,0 +1,149 @@
+// Lookup slots of the sync unit. A sync request compares its word address with every
+// table entry in the line cache's staging cycle and keeps the match vector in a slot
+// until it executes. Every park rewrites one entry's bit in every slot, so a slot
+// always holds the compare against the table as it is now, whatever executed ahead.
+// The cancel command uses the same compare in a cycle without a lookup.
+
+module lhn_sync_lookup
+  import lhn_pkg::*;
+  import lhn_sync_pkg::*;
+#(
+    parameter  int WAITERS = SYNC_WAITERS,
+    parameter  int LOOKUPS = SYNC_LOOKUPS,
+    localparam int ENTRY_W = $clog2(WAITERS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // staging cycle
+    input  logic       lookup_valid,
+    input  trk_t       lookup_trk,
+    input  word_addr_t lookup_addr,
+    output logic       lookup_ready,
+
+    // cancel command
+    input  logic       cancel_valid,
+    input  logic       cancel_all,
+    input  word_addr_t cancel_addr,
+    output logic       cancel_ready,
+
+    // table addresses and the park of this cycle
+    input word_addr_t               entry_addr[WAITERS],
+    input logic                     park_valid,
+    input logic       [ENTRY_W-1:0] park_entry,
+    input word_addr_t               park_addr,
+
+    // execute stage
+    input  logic                     exec_valid,
+    input  trk_t                     exec_trk,
+    output logic                     exec_found,
+    output word_addr_t               exec_addr,
+    output logic       [WAITERS-1:0] exec_match,
+
+    // cancel taking effect in this cycle
+    output logic               cancel_apply,
+    output logic               cancel_apply_all,
+    output logic [WAITERS-1:0] cancel_match
+);
+
+  logic       [LOOKUPS-1:0]              slot_valid_q;
+  trk_t                                  slot_trk_q     [LOOKUPS];
+  word_addr_t                            slot_addr_q    [LOOKUPS];
+  logic       [LOOKUPS-1:0][WAITERS-1:0] slot_match_q;
+  logic                                  cancel_valid_q;
+  logic                                  cancel_all_q;
+  logic       [WAITERS-1:0]              cancel_match_q;
+
+  // Compare against the table
+  // The park of this cycle writes its entry at the same edge, so its bit comes from
+  // the park's own address.
+  word_addr_t                            compare_addr;
+  logic       [WAITERS-1:0]              compare_match;
+  logic                                  cancel_take;
+
+  assign cancel_ready = !cancel_valid_q && !lookup_valid;
+  assign cancel_take  = cancel_valid && cancel_ready;
+  assign compare_addr = lookup_valid ? lookup_addr : cancel_addr;
+
+  always_comb begin
+    for (int entry = 0; entry < WAITERS; entry++) begin
+      compare_match[entry] = entry_addr[entry] == compare_addr;
+    end
+    if (park_valid) begin
+      compare_match[park_entry] = park_addr == compare_addr;
+    end
+  end
+
+  // Slot allocation, lowest free slot first
+  logic [LOOKUPS-1:0] slot_take;
+  logic [LOOKUPS-1:0] slot_hit;
+  logic               slot_found;
+
+  always_comb begin
+    slot_found = 1'b0;
+    slot_take  = '0;
+    for (int slot = 0; slot < LOOKUPS; slot++) begin
+      if (!slot_valid_q[slot] && !slot_found) begin
+        slot_take[slot] = lookup_valid;
+        slot_found      = 1'b1;
+      end
+    end
+  end
+
+  assign lookup_ready = !(&slot_valid_q);
+
+  // Execute stage finds its slot by tracker
+  always_comb begin
+    exec_addr  = '0;
+    exec_match = '0;
+    for (int slot = 0; slot < LOOKUPS; slot++) begin
+      slot_hit[slot] = exec_valid && slot_valid_q[slot] && slot_trk_q[slot] == exec_trk;
+      exec_addr |= slot_hit[slot] ? slot_addr_q[slot] : '0;
+      exec_match |= slot_hit[slot] ? slot_match_q[slot] : '0;
+    end
+  end
+
+  assign exec_found = slot_hit != '0;
+
+  // Slots
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+    end else if (lookup_valid || exec_found) begin
+      slot_valid_q <= (slot_valid_q & ~slot_hit) | slot_take;
+    end
+  end
+
+  for (genvar slot = 0; slot < LOOKUPS; slot++) begin : gen_slot
+    always_ff @(posedge clk) begin
+      if (slot_take[slot]) begin
+        slot_trk_q[slot]   <= lookup_trk;
+        slot_addr_q[slot]  <= lookup_addr;
+        slot_match_q[slot] <= compare_match;
+      end else if (park_valid) begin
+        slot_match_q[slot][park_entry] <= park_addr == slot_addr_q[slot];
+      end
+    end
+  end
+
+  // Cancel command, applied in the cycle after its compare
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_valid_q <= 1'b0;
+    end else if (cancel_take || cancel_valid_q) begin
+      cancel_valid_q <= cancel_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cancel_take) begin
+      cancel_all_q   <= cancel_all;
+      cancel_match_q <= compare_match;
+    end
+  end
+
+  assign cancel_apply     = cancel_valid_q;
+  assign cancel_apply_all = cancel_all_q;
+  assign cancel_match     = cancel_match_q;
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/sync/lhn_sync_pkg.sv
+rtl/sync/lhn_sync_table.sv
+rtl/sync/lhn_sync_lookup.sv
+rtl/sync/lhn_sync_wake.sv
+rtl/sync/lhn_sync.sv
