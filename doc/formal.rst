@@ -1,7 +1,8 @@
 Formal proofs
 =============
 
-Three coherence properties are proved with SymbiYosys. Each one is proved on the
+Three coherence properties, and the waiter table of the barrier and queue-lock unit,
+are proved with SymbiYosys. Each one is proved on the
 unit that owns it, inside a harness that plays the rest of the block, and the
 harness keeps to stated assumptions about what the other units do at that unit's
 ports. The proofs are unbounded (k-induction or PDR), so a pass holds for every
@@ -80,6 +81,16 @@ Results
      - abc pdr
      - PDR
      - PASS, 2 min 21 s to 3 min 14 s
+   * - Waiter table (``sync_table``)
+     - ``lhn_sync``
+     - smtbmc, bitwuzla
+     - k-induction, depth 3
+     - PASS, 4 s to 11 s
+   * - Waiter table outcomes reachable (``sync_table_cover``)
+     - ``lhn_sync``
+     - smtbmc, bitwuzla
+     - cover, 24 steps
+     - PASS, 15 s, every cover reached by step 6
    * - Retirement flows reachable (``tracker_retire_cover``)
      - ``lhn_tracker_entry``
      - smtbmc, bitwuzla
@@ -92,7 +103,9 @@ eight cores), so they are upper figures. The cover run was started on its own
 afterwards. Each proof stops at 30 minutes. ``make formal`` runs two proofs at a time
 (``FORMAL_JOBS``) and took 2 min 23 s and 3 min 15 s in all. On the final tree, with
 less load, it took 57 s (4 s, 35 s and 41 s for the three proofs). That is under ten
-minutes, so ``.ci/run`` runs ``make formal`` after the mutants.
+minutes, so ``.ci/run`` runs ``make formal`` after the mutants. With the waiter table
+proof added, one ``make formal`` run took 7 min 39 s under a load average of 17 to 28,
+of which ``tracker_retire`` took 258 s and ``sync_table`` 4 s.
 
 Exclusive ownership
 -------------------
@@ -344,3 +357,52 @@ the same formula, the same line block rule, and larger limits (H 64, G 32, L 16,
 bound of 536 cycles). It checks only allocations whose waits all kept within these
 limits and that avoided the cases listed above. The formula is proved only at the
 values of the table.
+
+Waiter table
+------------
+
+The barrier and queue-lock unit is not yet connected to the request path, so its
+proof drives the unit alone (``dv/formal/lhn_sync_formal.sv``). It uses the hazard
+proof's configuration package (3 agents, 4 trackers, 2-bit transaction IDs) with 4
+table entries and the 4 lookup slots of the shipped builds, and the requests use 4
+word addresses, so that several requests meet on one word. The old word, its poison,
+the operation, the participant count, the quarantine mask, the cancel command and
+egress ready are free inputs in every cycle. The line cache's side is assumed: a
+tracker looks up at most once, only while a slot is free, and executes only after its
+lookup, at the earliest one cycle later. Resets after the first cycle are left out.
+
+The harness keeps its own record of the entries that owe an answer, set by a park
+and cleared when egress takes the answer, and its own park order. The assertions are:
+
+* ``park_into_free_entry``, ``answer_owed`` and ``taken_iff_owed``: a park never
+  lands on an entry that still owes an answer, and every answer that leaves is owed,
+  so each parked waiter is answered exactly once.
+* ``woken_in_park_order`` and ``answered_in_park_order``: a waiter is woken with done
+  only when no older waiter of its word still waits, and the wake queue never sends
+  a done answer ahead of an older one of its word. Cancel, poison and quarantine
+  answers are exempt, as the specification allows.
+* ``no_done_to_quarantined``: a handover or barrier completion never picks a waiter
+  whose agent is quarantined.
+* ``lookup_matches_table``: every lookup slot and a pending cancel hold the compare
+  of their address against the table as it is now. This is the rule that keeps a
+  request correct however many parks execute between its staging cycle and its
+  execution.
+* ``age_matches_park_order``, ``park_order_total``, ``occupancy_counts_taken``,
+  ``one_cause_each``, ``answer_of_offered_entry``, ``lookup_kept`` and ``rsp_held``:
+  the invariants that make the induction close, and the wake queue's handshake.
+
+Two planted faults were applied to copies of the unit while the proof was written.
+A lookup slot that ignores the parks after its compare fails ``lookup_matches_table``
+in a bounded run at step 4. A handover that picks the youngest waiter is not proved
+(the induction fails on ``woken_in_park_order``). The cover run
+(``sync_table_cover``) reaches a park, a handover, a full table, a barrier completion
+that wakes two waiters, a cancel, a holder's quarantine, a poisoned word and a done
+answer taken by egress. Like the retirement cover it is a bounded search and is kept
+out of ``make formal``.
+
+The proof does not cover the lhn36 and lhn128 table sizes, the outcome of each request
+(the unit testbench checks those against its reference model), or that an answer is
+eventually sent. Checker: ``lhn_sync_chk`` in ``dv/checkers/sync`` holds the same
+properties as concurrent assertions and is bound into the unit testbench. It stays
+out of ``dv/checkers`` proper until the unit joins the builds, because the top-level
+testbench reads every checker there.

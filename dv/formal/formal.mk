@@ -3,7 +3,7 @@
 FORMAL_BUILD  := $(BUILD_DIR)/formal
 FORMAL_SBY    ?= sby
 FORMAL_JOBS   ?= 2
-FORMAL_PROOFS := tracker_retire dir_exclusive hazard_head
+FORMAL_PROOFS := tracker_retire dir_exclusive hazard_head sync_table
 
 .PHONY: formal
 
@@ -12,8 +12,14 @@ $(FORMAL_BUILD)/%_files.f: dv/formal/%.f rtl/lhn_rtl.f
 	mkdir -p $(FORMAL_BUILD)
 	{ grep -v '^-f' $<; cat rtl/lhn_rtl.f; } | sed 's|^|$(CURDIR)/|' > $@
 
+# The sync unit is not in the builds yet, so its proof reads its own file list
+$(FORMAL_BUILD)/lhn_sync_formal_files.f: dv/formal/lhn_sync_formal.f rtl/sync/sync.f
+	mkdir -p $(FORMAL_BUILD)
+	{ grep -v '^-f' $<; cat rtl/sync/sync.f; } | sed 's|^|$(CURDIR)/|' > $@
+
 # Two proofs run at once; a k-induction proof runs two solvers.
-formal: $(FORMAL_BUILD)/lhn_formal_files.f $(FORMAL_BUILD)/lhn_hazard_formal_files.f
+formal: $(FORMAL_BUILD)/lhn_formal_files.f $(FORMAL_BUILD)/lhn_hazard_formal_files.f \
+  $(FORMAL_BUILD)/lhn_sync_formal_files.f
 	@printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(FORMAL_JOBS) -I{} sh -c \
 	  '$(FORMAL_SBY) -f -d $(FORMAL_BUILD)/{} dv/formal/{}.sby > $(FORMAL_BUILD)/{}.log 2>&1; \
 	   echo "formal {}: $$(cat $(FORMAL_BUILD)/{}/status 2>/dev/null || echo ERROR)"'

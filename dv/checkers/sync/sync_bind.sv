@@ -1,0 +1,43 @@
+// Checker for the barrier and queue-lock unit
+
+bind lhn_sync lhn_sync_chk #(
+    .WAITERS(WAITERS),
+    .LOOKUPS(LOOKUPS)
+) sync_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .alc_sync_lookup_valid(alc_sync_lookup_valid),
+    .alc_sync_lookup_trk  (alc_sync_lookup_trk),
+    .sync_alc_lookup_ready(sync_alc_lookup_ready),
+    .alc_sync_exec_valid  (alc_sync_exec_valid),
+    .ras_sync_cancel_valid(ras_sync_cancel_valid),
+    .ras_sync_cancel_all  (ras_sync_cancel_all),
+    .ras_sync_cancel_addr (ras_sync_cancel_addr),
+    .sync_ras_cancel_ready(sync_ras_cancel_ready),
+    .sync_egr_rsp_valid   (sync_egr_rsp_valid),
+    .egr_sync_rsp_ready   (egr_sync_rsp_ready),
+    .sync_egr_rsp         (sync_egr_rsp),
+    .exec_found           (exec_found),
+    .park_valid           (park_valid),
+    .park_entry           (park_entry),
+    .park_addr            (exec_addr),
+    .ready_done           (ready_done),
+    .ready_cancel         (ready_cancel),
+    .ready_quarantine     (ready_quarantine),
+    .ready_poison         (ready_poison),
+    .quarantine_q         (quarantine_q),
+    .waiting_q            (u_table.waiting_q),
+    .ready_q              (u_table.ready_q),
+    .entry_fields         (entry_fields),
+    .entry_older          (entry_older),
+    .pop_valid            (pop_valid),
+    .pop_entry            (u_wake.out_entry_q),
+    .occupancy_q          (occupancy_q),
+    .slot_valid_q         (u_lookup.slot_valid_q),
+    .slot_trk_q           (u_lookup.slot_trk_q),
+    .slot_addr_q          (u_lookup.slot_addr_q),
+    .slot_match_q         (u_lookup.slot_match_q),
+    .cancel_valid_q       (u_lookup.cancel_valid_q),
+    .cancel_all_q         (u_lookup.cancel_all_q),
+    .cancel_match_q       (u_lookup.cancel_match_q)
+);

@@ -1,0 +1,16 @@
+[options]
+mode cover
+depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -f lhn_sync_formal_files.f lhn_sync_formal.sv --top lhn_sync_formal
+prep -top lhn_sync_formal
+chformal -assert -remove
+async2sync
+
+[files]
+lhn_sync_formal_files.f build/formal/lhn_sync_formal_files.f
+dv/formal/lhn_sync_formal.sv
