@@ -11,14 +11,14 @@ BUILD_DIR := build
 all: lint elab test
 
 # Verilator -Wall and slang on every shipped build, one job each, so that make -j runs
-# them side by side
+# them side by side, and on the sync unit alone
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 ELAB_BUILDS := $(addprefix elab-,$(BUILDS))
 
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_BUILDS)
 
-lint: $(LINT_VERILATOR) $(LINT_SLANG)
+lint: $(LINT_VERILATOR) $(LINT_SLANG) lint-sync
 	@echo "lint passed"
 
 $(LINT_VERILATOR): lint-verilator-%:
@@ -30,7 +30,7 @@ $(LINT_SLANG): lint-slang-%:
 	@$(SLANG) -q --top $(TOP) -f rtl/$*.f
 
 # elaboration check for latches, loops, undriven and multiply driven nets
-elab: $(ELAB_BUILDS)
+elab: $(ELAB_BUILDS) elab-sync
 	@echo "elab passed"
 
 $(ELAB_BUILDS): elab-%:
@@ -50,6 +50,7 @@ include dv/unit/dir/dir_tests.mk
 include dv/unit/ingress/ingress_tests.mk
 include dv/unit/hazard/hazard_tests.mk
 include dv/unit/amo_alu/amo_alu_tests.mk
+include dv/unit/sync/sync_tests.mk
 include dv/tb/tb.mk
 include dv/coverage/coverage.mk
 include dv/formal/formal.mk

@@ -6,7 +6,8 @@ requirements and the plan. They worked concrete cases through it and reported fa
 they could show. A second review of the plan added the cases marked R. The line
 blocks, which took the CompAck wait out of the trackers after the first release was
 built, were reviewed the same way against the requirements and the specification, and
-their cases are marked LB. Each fault below was fixed in the plan, the specification or
+their cases are marked LB. The barrier and queue-lock unit, later work after the
+first release, was reviewed in the same way, and its cases are marked SY. Each fault below was fixed in the plan, the specification or
 the design, or its row says why it was not. The last column names the test or run that
 covers it, or says plainly that there is none. Every test named there passes in
 ``make test`` on this tree unless its row says otherwise. The protocol models are the
@@ -218,3 +219,67 @@ specification (see the protocol models document).
      - It counts one per recovery of a tracker or a line block.
      - ``lb6_watchdog_recovers_block`` and ``lb6_watchdog_recovers_tracker``, against
        the home model's prediction of the recovery.
+   * - SY-1
+     - A LockAcquire that heads a line not in the atomic line cache recalls a dirty
+       owner of another word of the line and parks. Its tracker retired when it
+       executed, the line buffer freed unwritten, and the next request read stale
+       memory, so the owner's bytes were lost.
+     - high
+     - A parked request's tracker retires where an answered one would, so a head
+       request waits for the install or the line's memory write (specification,
+       Sync operations, Waiter table).
+     - none yet. The top-level test (a parked head LockAcquire on a line with dirty
+       bytes of another word and a full atomic line cache, then a read of those
+       bytes) cannot be written until the unit is connected to the request path
+   * - SY-2
+     - With one free entry, a LockAcquire on X parked in it and a LockAcquire on Y
+       that had looked up a cycle earlier parked in the same entry and overwrote it.
+       A cancel could also answer the head waiter while a LockRelease that had found
+       it as head handed it the lock.
+     - high
+     - Every table write (park, wake, free, cancel, quarantine removal) is made in
+       the execute stage. A lookup slot keeps its compare and every park rewrites
+       its entry's bit in every slot, so the compare stays exact until the request
+       executes. The head, the waiter flag and the free entry are reduced from flops
+       in the execute stage, after the cancel and quarantine removals of that cycle.
+     - ``sync_full`` (back-to-back parks on two words with one free entry) and
+       ``sync_cancel`` (a cancel taking effect in each cycle from three before to
+       three after a handover) in the unit testbench, the proof ``sync_table``
+       (``lookup_matches_table``) and ``lhn_sync_chk``
+   * - SY-3
+     - A LockRelease with three waiters found its word poisoned, answered with an
+       error and woke nothing, and no later request could wake the waiters.
+     - high
+     - A sync request that finds its word poisoned or malformed answers every waiter
+       of the word with status poisoned.
+     - ``sync_poison`` in the unit testbench: a release and a final barrier arrival
+       on a poisoned word, and a release and a final barrier arrival on words with
+       reserved bits set by a plain store
+   * - SY-4
+     - A holder H of lock L with two waiters was quarantined over another line, and
+       nobody could release L because every contender was parked. The same held when
+       H had just handed L to a waiter whose answer was still queued and that waiter
+       was quarantined, and when a quarantined requester's request was still chained
+       behind a slow head.
+     - high
+     - The quarantine mask is checked where the request executes. The table records
+       each lock waiter's holder, a holder's quarantine answers that lock's waiters
+       with status poisoned, later acquirers get status poisoned and any agent can
+       release the lock.
+     - ``sync_quarantine`` in the unit testbench: the holder and the new holder with
+       its answer queued, each followed by a release from another agent, and a
+       request whose agent is quarantined while it is on its way, followed by the
+       holder's release. ``no_done_to_quarantined`` in the proof and the checker. The
+       top-level test does not exist yet
+   * - SY-5
+     - The lhn128 lookup compared 128 entries of 45-bit addresses and reduced them to
+       a head waiter, flags and a free entry in one 2.78 ns stage, beside an ALU path
+       that already misses at full size.
+     - medium
+     - The compare is registered in the line cache's staging cycle and kept in a
+       lookup slot. The reduce runs from flops in the execute stage, beside the old
+       word's read, and not in the cycle after staging as the plan had it, because a
+       registered head would need a correction for every cancel and quarantine
+       removal in between.
+     - none yet. The unit is not in ``make synth``, and neither it nor the lhn128
+       build has been synthesized with it

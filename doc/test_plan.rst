@@ -705,11 +705,24 @@ Unit testbenches
        infinities, NaNs, ties, cancellation, overflow and random pairs), forwarding
        from each history depth and just past it, one operation per cycle, poison in
        and forwarded, opcodes 13 to 15, reset with results in flight
+   * - ``test-sync``
+     - the barrier and queue-lock unit alone, against a reference model of the waiter
+       table written from the specification, in lhn36 and the layout build: lock
+       handover in park order (``sync_lock``), barrier completion and the next
+       generation (``sync_barrier``), a full table and back-to-back parks on two words
+       with one free entry (``sync_full``), cancel of one word and of all and a cancel
+       in each cycle around a handover (``sync_cancel``), quarantine of a waiter, a
+       holder, a new holder with its answer queued and a request on its way
+       (``sync_quarantine``), poisoned and malformed words and plain stores
+       (``sync_poison``), reset with waiters parked and a request in the first cycle
+       after it (``sync_reset``), and 3,000 random requests with egress backpressure,
+       cancels, quarantines and stores (``sync_random``)
 
 Formal proofs
 -------------
 
-Exclusive ownership in the directory, one active tracker per line and a retirement
-bound for every tracker are checked with SymbiYosys by ``make formal``. The proof
+Exclusive ownership in the directory, one active tracker per line, a retirement
+bound for every tracker and the sync unit's waiter table are checked with SymbiYosys
+by ``make formal``. The proof
 build, the assumptions and the run times are in `Formal proofs <formal.rst>`_.
 

@@ -17,7 +17,7 @@ shift $((OPTIND - 1))
 
 # The lhn36 and lhn128 suites run on their coverage builds, which count line and branch
 # coverage while they test, and coverage-check then tabulates it against the target.
-suites=(test-common test-dir test-ingress test-hazard test-amo-alu test-top-cov
+suites=(test-common test-dir test-ingress test-hazard test-amo-alu test-sync test-top-cov
   test-top-xinit test-top-cov-lhn128 test-top-layout test-fp-cov coverage-check)
 [ $# -gt 0 ] && suites=("$@")
 
