@@ -7,9 +7,10 @@ they could show. A second review of the plan added the cases marked R. The line
 blocks, which took the CompAck wait out of the trackers after the first release was
 built, were reviewed the same way against the requirements and the specification, and
 their cases are marked LB. The barrier and queue-lock unit, later work after the
-first release, was reviewed in the same way, and its cases are marked SY. Each fault below was fixed in the plan, the specification or
-the design, or its row says why it was not. The last column names the test or run that
-covers it, or says plainly that there is none. Every test named there passes in
+first release, was reviewed in the same way, and its cases are marked SY. Each fault
+below was fixed in the plan, the specification or the design, or its row says why it
+was not. The last column names the test or run that covers it, or says plainly that
+there is none. Every test named there passes in
 ``make test`` on this tree unless its row says otherwise. The protocol models are the
 ones of ``make model``, whose runs all pass within their limit on the final
 specification (see the protocol models document).

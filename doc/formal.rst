@@ -2,11 +2,11 @@ Formal proofs
 =============
 
 Three coherence properties, and the waiter table of the barrier and queue-lock unit,
-are proved with SymbiYosys. Each one is proved on the
-unit that owns it, inside a harness that plays the rest of the block, and the
-harness keeps to stated assumptions about what the other units do at that unit's
-ports. The proofs are unbounded (k-induction or PDR), so a pass holds for every
-reachable state of the harness and not only for a number of cycles. ``make formal``
+are proved with SymbiYosys. Each one is proved on the unit that owns it, inside a
+harness that plays the rest of the block, and the harness keeps to stated
+assumptions about what the other units do at that unit's ports. The proofs are
+unbounded (k-induction or PDR), so a pass holds for every reachable state of the
+harness and not only for a number of cycles. ``make formal``
 runs them all, two at a time, and fails unless every proof ends with PASS. A
 failed, undecided or timed-out proof, or one that does not run, fails the target.
 
