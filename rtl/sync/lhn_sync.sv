@@ -1,10 +1,10 @@
-// Barrier and queue-lock unit. It sits beside the ALU and serves both the head-atomic
-// path and the line cache's operation queue: a sync request looks up its word in the
-// staging cycle (or when a head request loads its candidate) and keeps that compare in
-// a slot, and in the execute stage it reads the old word from the ALU, decides its
-// outcome and writes the table. Every table write (park, wake, cancel, quarantine
-// removal) happens in that one stage, and the outcome goes back one cycle later, in
-// step with the ALU result. Answers of parked waiters leave through the wake queue.
+// Barrier and queue-lock unit, beside the ALU, for both the head-atomic path and the
+// line cache's operation queue. A sync request compares its word with the table in the
+// staging cycle (or at a head request's candidate load) and keeps the compare in a
+// lookup slot, so the line cache stages one only while a slot is free. In the execute
+// stage it takes the old word from the ALU, decides its outcome and makes every table
+// write of that cycle, and the outcome goes back a cycle later with the ALU result.
+// Parked waiters are answered through the wake queue.
 
 module lhn_sync
   import lhn_cfg_pkg::*;
