@@ -85,7 +85,7 @@ Results
      - ``lhn_sync``
      - smtbmc, bitwuzla
      - k-induction, depth 3
-     - PASS, 4 s to 11 s
+     - PASS, 3 s to 4 s
    * - Waiter table outcomes reachable (``sync_table_cover``)
      - ``lhn_sync``
      - smtbmc, bitwuzla
@@ -104,8 +104,8 @@ afterwards. Each proof stops at 30 minutes. ``make formal`` runs two proofs at a
 (``FORMAL_JOBS``) and took 2 min 23 s and 3 min 15 s in all. On the final tree, with
 less load, it took 57 s (4 s, 35 s and 41 s for the three proofs). That is under ten
 minutes, so ``.ci/run`` runs ``make formal`` after the mutants. With the waiter table
-proof added, one ``make formal`` run took 7 min 39 s under a load average of 17 to 28,
-of which ``tracker_retire`` took 258 s and ``sync_table`` 4 s.
+proof added, one ``make formal`` run took 4 min 22 s under a load average of about 25,
+of which ``tracker_retire`` took 103 s and ``sync_table`` 3 s.
 
 Exclusive ownership
 -------------------
