@@ -20,6 +20,7 @@ module lhn_sync_chk
     input trk_t       alc_sync_lookup_trk,
     input logic       sync_alc_lookup_ready,
     input logic       alc_sync_exec_valid,
+    input sync_exec_t alc_sync_exec,
     input logic       ras_sync_cancel_valid,
     input logic       ras_sync_cancel_all,
     input word_addr_t ras_sync_cancel_addr,
@@ -85,6 +86,12 @@ module lhn_sync_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     alc_sync_lookup_valid |-> sync_alc_lookup_ready)
   else $error("sync: lookup staged with every slot busy");
+
+  // A malformed sync request is answered by the line cache and never executes here
+  known_operation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alc_sync_exec_valid |-> alc_sync_exec.op != SYNC_OP_RESERVED)
+  else $error("sync: reserved operation executed");
 
   execute_after_lookup :
   assert property (@(posedge clk) disable iff (!rst_n) alc_sync_exec_valid |-> exec_found)

@@ -10,6 +10,7 @@ bind lhn_sync lhn_sync_chk #(
     .alc_sync_lookup_trk  (alc_sync_lookup_trk),
     .sync_alc_lookup_ready(sync_alc_lookup_ready),
     .alc_sync_exec_valid  (alc_sync_exec_valid),
+    .alc_sync_exec        (alc_sync_exec),
     .ras_sync_cancel_valid(ras_sync_cancel_valid),
     .ras_sync_cancel_all  (ras_sync_cancel_all),
     .ras_sync_cancel_addr (ras_sync_cancel_addr),
