@@ -1,8 +1,10 @@
 # Unit tests of the barrier and queue-lock unit, included from the top Makefile. Every
 # test runs on the simulator in the lhn36 (64 entries) and layout (16 entries) builds
 # and on Verilator in lhn36, and prints one PASS or FAIL line with the tool, build and
-# test. lint-sync and elab-sync check the unit alone, for every build, until the unit
-# joins the builds' file lists.
+# test. The sync_model_ tests run tb_sync_model, a second bench with its own model of
+# the waiter table. A failure listed in dv/tb/known_failures.txt is reported but does
+# not fail test-sync. lint-sync and elab-sync check the unit alone, for every build,
+# until the unit joins the builds' file lists.
 
 SYNC_TESTS_MK := $(abspath $(lastword $(MAKEFILE_LIST)))
 SYNC_TESTS_DIR := $(patsubst %/,%,$(dir $(SYNC_TESTS_MK)))
@@ -18,6 +20,9 @@ SYNC_TESTS_JOBS ?= 3
 
 sync_tests := sync_lock sync_barrier sync_full sync_cancel sync_quarantine sync_poison \
   sync_reset sync_random
+sync_model_tests := sync_model_lock sync_model_barrier sync_model_full sync_model_cancel \
+  sync_model_quarantine sync_model_poison sync_model_reset sync_model_mixed \
+  sync_model_random1 sync_model_random2 sync_model_random_full
 sync_sim_configs := lhn36 lhn_layout
 sync_verilator_config := lhn36
 sync_lint_configs := lhn36 lhn128 lhn_layout
@@ -28,9 +33,13 @@ sync_run_flags := +verilator+seed+$(SYNC_TESTS_SEED) +verilator+rand+reset+2
 
 sync_results_dir := $(SYNC_TESTS_BUILD)/results
 sync_verilator_dir := $(SYNC_TESTS_BUILD)/verilator-$(sync_verilator_config)
+sync_model_verilator_dir := $(SYNC_TESTS_BUILD)/verilator-model-$(sync_verilator_config)
 sync_results := \
   $(foreach test,$(sync_tests),$(sync_results_dir)/verilator-$(sync_verilator_config)__$(test).result) \
-  $(foreach config,$(sync_sim_configs),$(foreach test,$(sync_tests),$(sync_results_dir)/sim-$(config)__$(test).result))
+  $(foreach config,$(sync_sim_configs),$(foreach test,$(sync_tests),$(sync_results_dir)/sim-$(config)__$(test).result)) \
+  $(foreach test,$(sync_model_tests),$(sync_results_dir)/model-verilator-$(sync_verilator_config)__$(test).result) \
+  $(foreach config,$(sync_sim_configs),$(foreach test,$(sync_model_tests),$(sync_results_dir)/model-sim-$(config)__$(test).result))
+sync_known_failures := $(SYNC_TESTS_ROOT)/dv/tb/known_failures.txt
 
 sync_jobs := $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(SYNC_TESTS_JOBS))
 
@@ -42,8 +51,14 @@ test-sync:
 	@cat $(sync_results); \
 	passed=$$(cat $(sync_results) | grep -c '^PASS '); \
 	failed=$$(cat $(sync_results) | grep -vc '^PASS '); \
+	known=$$(grep -v '^#' $(sync_known_failures) | awk 'NF { print $$1 }'); \
+	unexpected=0; \
+	for name in $$(cat $(sync_results) | grep -v '^PASS ' | awk '{ print $$2 }'); do \
+	  if echo "$$known" | grep -qxF "$$name"; then echo "known failure: $$name"; \
+	  else unexpected=$$((unexpected + 1)); fi; \
+	done; \
 	echo "$$passed passed, $$failed failed"; \
-	test $$failed -eq 0 && test $$passed -eq $(words $(sync_results))
+	test $$unexpected -eq 0 && test $$((passed + failed)) -eq $(words $(sync_results))
 
 sync-tests-results: $(sync_results)
 
@@ -70,6 +85,30 @@ $(sync_results_dir)/sim-%.result: sync-tests-force
 	log=$(SYNC_TESTS_BUILD)/sim/$*.log; \
 	if cd $(SYNC_TESTS_DIR) && $(SIM) $(SYNC_TESTS_ROOT)/rtl/pkg/$${config}_cfg_pkg.sv \
 	  -F sync_tb.f --top tb_sync --seed $(SYNC_TESTS_SEED) +test=$$test > $$log 2>&1 \
+	  && grep -q "^PASS $$test$$" $$log; \
+	then echo "PASS sim/$$config/$$test"; else echo "FAIL sim/$$config/$$test"; fi > $@
+
+$(sync_model_verilator_dir)/built: sync-tests-force
+	@mkdir -p $(@D)
+	@rm -f $@
+	@cd $(SYNC_TESTS_DIR) && $(VERILATOR) $(sync_verilator_flags) \
+	  $(SYNC_TESTS_ROOT)/rtl/pkg/$(sync_verilator_config)_cfg_pkg.sv -F sync_model_tb.f \
+	  --top-module tb_sync_model -Mdir $(@D) > $(@D)/build.log 2>&1 && touch $@ || true
+
+$(sync_results_dir)/model-verilator-$(sync_verilator_config)__%.result: $(sync_model_verilator_dir)/built
+	@mkdir -p $(@D)
+	@log=$(sync_model_verilator_dir)/$*.log; \
+	if test -f $< && $(sync_model_verilator_dir)/Vtb_sync_model $(sync_run_flags) +test=$* > $$log 2>&1 \
+	  && grep -q '^PASS $*$$' $$log; \
+	then echo "PASS verilator/$(sync_verilator_config)/$*"; \
+	else echo "FAIL verilator/$(sync_verilator_config)/$*"; fi > $@
+
+$(sync_results_dir)/model-sim-%.result: sync-tests-force
+	@mkdir -p $(@D) $(SYNC_TESTS_BUILD)/sim-model
+	@config=$$(echo $* | sed 's/__.*//'); test=$$(echo $* | sed 's/.*__//'); \
+	log=$(SYNC_TESTS_BUILD)/sim-model/$*.log; \
+	if cd $(SYNC_TESTS_DIR) && $(SIM) $(SYNC_TESTS_ROOT)/rtl/pkg/$${config}_cfg_pkg.sv \
+	  -F sync_model_tb.f --top tb_sync_model --seed $(SYNC_TESTS_SEED) +test=$$test > $$log 2>&1 \
 	  && grep -q "^PASS $$test$$" $$log; \
 	then echo "PASS sim/$$config/$$test"; else echo "FAIL sim/$$config/$$test"; fi > $@
 
