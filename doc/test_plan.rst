@@ -716,7 +716,87 @@ Unit testbenches
        (``sync_quarantine``), poisoned and malformed words and plain stores
        (``sync_poison``), reset with waiters parked and a request in the first cycle
        after it (``sync_reset``), and 3,000 random requests with egress backpressure,
-       cancels, quarantines and stores (``sync_random``)
+       cancels, quarantines and stores (``sync_random``). The ``sync_model_`` tests run
+       a second bench, described below.
+
+The second sync bench (``dv/unit/sync/tb_sync_model.sv``) was written from the Sync
+operations section of the specification and the unit's port list alone, without the
+unit's RTL, its first bench, its checker or its proof. Its model
+(``sync_ref_pkg.sv``) predicts the outcome of every executed request (answer, status,
+result and the word written), every wake answer with the waiter it belongs to, the error
+log events in order, and the event counts, occupancy and high-water mark. The counts
+are compared at quiet points, after every ready answer has left, because the
+specification fixes only when a wake is counted. The bench runs in the same builds and
+tools as the first one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+   * - ``sync_model_lock``
+     - every lock row, the holder's own acquire, plain stores that free a lock with
+       waiters, the highest agent, handovers on two words with egress held off
+   * - ``sync_model_barrier``
+     - the N = 3 example of the specification and the next generation, an arrival
+       after a completion whose answers still wait, N zero, counts at and above N,
+       N of one, two barriers interleaved, the largest count
+   * - ``sync_model_full``
+     - a full table (not queued, with the barrier count still written), a handover
+       followed by not queued, a take that frees its entry for the next cycle's
+       request and not for the same cycle's, back-to-back parks on two words and on
+       one word with one free entry, and on two words with two
+   * - ``sync_model_cancel``
+     - cancel of one word, of every word and of nothing, a handed-over waiter and a
+       woken barrier waiter left alone, a park after the cancel, and a cancel in each
+       cycle from three before to three after a handover
+   * - ``sync_model_quarantine``
+     - a waiter skipped by the handovers, a holder with two waiters then acquires and
+       a release by another agent, a new holder with its answer queued, every request
+       type from a quarantined agent, a barrier waiter, a request quarantined on its
+       way followed by the holder's release
+   * - ``sync_model_poison``
+     - a release with three waiters and a final barrier arrival on poisoned words,
+       reserved bits, holders past the last agent and the highest valid holder set by
+       plain stores, a barrier word read by a lock request
+   * - ``sync_model_reset``
+     - reset with waiters parked and a done answer queued, a request looked up in the
+       first cycle after reset, barrier counts kept in memory across reset
+   * - ``sync_model_mixed``
+     - lock and barrier requests on one word: a handover to a lock waiter ahead of a
+       barrier waiter, a barrier completion that wakes a lock waiter, a release that
+       hands the lock to a barrier waiter
+   * - ``sync_model_random1``, ``sync_model_random2``
+     - 4,000 random requests on two lock and two barrier words (seeds 1 and 2), with
+       plain stores (free, held, poisoned, reserved bits), cancels, quarantines and
+       releases, a lookup-to-execute gap of up to 30 cycles, and egress ready 60% of
+       the cycles with bursts of up to 40 cycles low
+   * - ``sync_model_random_full``
+     - 3,000 random requests (seed 3), most of them on a barrier of table size plus 8
+       participants, with egress ready 25% of the cycles, so the table stays full
+
+Where the specification leaves a choice open, the bench accepts every outcome it
+allows and checks nothing beyond it:
+
+* A cancel or quarantine within two cycles of an execution on the same word. The
+  random streams keep every execution at least three cycles away from a cancel's
+  handshake and a change of the quarantine mask. The cancel test forks the model in
+  two, one with the cancel ahead of the handover and one after it, keeps the one the
+  unit agrees with, and fails when the cancel was three cycles away and the unit took
+  the other order. The handshake cycle is taken as the cancel's cycle.
+* Whether "made ready before that cycle" counts the execution's own cycle. A waiter
+  woken by an execution may first be offered one or two cycles later, and a cancel or
+  quarantine answer one to three cycles after the handshake or the mask change. The
+  order check applies to the answers made ready before both readings allow.
+* How soon an idle wake queue offers a ready answer. The bench fails when an answer
+  stays ready for 16 cycles with nothing offered.
+* A quarantined agent that waits on a lock it holds itself would get both a quarantine
+  removal and a holder's poison. The random streams do not quarantine such an agent.
+* A row that leaves the word unchanged passes with no write or with a write of the old
+  word. The rows that write nothing (quarantined requester, poisoned or malformed
+  word) must not write.
+* The wake answer's ``credit_class`` and ``grant`` are taken as 0 (read class, no
+  grant), and its ``home_id`` as 0.
 
 Formal proofs
 -------------
