@@ -1,7 +1,4 @@
-// Testbench of lhn_sync against sync_ref_pkg, a model of the waiter table written from
-// the specification's Sync operations section. The monitor samples every port at the
-// rising edge, checks the outputs against the model and then steps the model. The
-// stimulus drives at the falling edge.
+// Second testbench of lhn_sync, checked against the waiter table model of sync_ref_pkg
 
 module tb_sync_model;
   import lhn_cfg_pkg::*;
@@ -232,7 +229,8 @@ module tb_sync_model;
     seen.poison += evt.poison;
   endfunction
 
-  // Monitor
+  // The monitor checks every output at the rising edge and then steps the models with
+  // the inputs of that cycle. The stimulus drives at the falling edge.
   bit trace;
   initial trace = $test$plusargs("trace");
 
@@ -1415,6 +1413,7 @@ module tb_sync_model;
       end
       if (waiting_lookup >= 0) drive_lookup(waiting_lookup);
       step();
+      if (cycle > 50 * total) $fatal(1, "random stream still running after %0d cycles", cycle);
     end
     checkpoint("random");
   endtask
