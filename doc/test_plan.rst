@@ -798,6 +798,15 @@ allows and checks nothing beyond it:
 * The wake answer's ``credit_class`` and ``grant`` are taken as 0 (read class, no
   grant), and its ``home_id`` as 0.
 
+The bench was tried on planted faults in copies of the unit, in lhn36 on the
+simulator. Of 82 one-token mutants of the unit's RTL (a comparison, a logic operator or
+a one-bit constant swapped), 79 failed at least one ``sync_model_`` test and 3 passed
+all of them. The first bench's ``sync_random`` fails one of those three, and the other
+two were not looked into. Five faults placed at the unit's ports also failed: a wake
+answer stack that sends the newest answer first, a poison input held low, participant
+counts one too high, the every-word flag of a cancel held low, and a flipped bit in the
+result of every OK wake answer.
+
 Formal proofs
 -------------
 
