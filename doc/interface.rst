@@ -1822,9 +1822,9 @@ already been handed a lock or woken by a barrier is not affected, and a request 
 parks after the cancel took effect stays parked.
 
 A quarantine or a cancel that takes effect within two cycles of a sync request's
-execution on the same word may be seen by that request or not. The verifier must
-accept both outcomes. Otherwise the order of these events and the sync requests is
-the order in which they happen.
+execution on the same word may be seen by that request or not, and both outcomes
+are correct. Otherwise the order of these events and the sync requests is the order
+in which they happen.
 
 Registers and counters
 ^^^^^^^^^^^^^^^^^^^^^^
