@@ -42,7 +42,13 @@ module lhn_snoop_chk
 
     input logic       work_valid_q,
     input logic       work_last_q,
-    input agent_vec_t work_remaining
+    input logic       work_found_q,
+    input agent_vec_t work_remaining,
+    input owner_t     work_owner,
+
+    input logic [OWNERS-1:0] work_onehot_q,
+    input logic              queue_head_valid_q,
+    input logic [OWNERS-1:0] queue_head_onehot_q
 );
 
   // Assertions are disabled by the asynchronous reset on purpose
@@ -121,6 +127,21 @@ module lhn_snoop_chk
       work_remaining
   ) == 1))
   else $error("snoop: last-target flag %0d with targets %h", work_last_q, work_remaining);
+
+  work_found_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    work_found_q == (work_valid_q && work_remaining != '0))
+  else $error("snoop: target-left flag %0d with targets %h", work_found_q, work_remaining);
+
+  work_owner_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    work_valid_q |-> work_onehot_q == (OWNERS)'(1) << work_owner)
+  else $error("snoop: work owner %0d with one-hot %h", work_owner, work_onehot_q);
+
+  queue_head_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    queue_head_valid_q |-> $onehot(queue_head_onehot_q))
+  else $error("snoop: queue head one-hot %h", queue_head_onehot_q);
 
   done_owner_range :
   assert property (@(posedge clk) disable iff (!rst_n)

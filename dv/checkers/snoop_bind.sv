@@ -28,5 +28,10 @@ bind lhn_snoop lhn_snoop_chk snoop_chk (
     .expire_index            (expire_index),
     .work_valid_q            (work_valid_q),
     .work_last_q             (work_last_q),
-    .work_remaining          (work_q.remaining)
+    .work_found_q            (work_found_q),
+    .work_remaining          (work_q.remaining),
+    .work_owner              (work_q.owner),
+    .work_onehot_q           (work_onehot_q),
+    .queue_head_valid_q      (queue_head_valid_q),
+    .queue_head_onehot_q     (queue_head_onehot_q)
 );

@@ -95,26 +95,37 @@ module lhn_snoop
     return onehot;
   endfunction
 
-  // Target counts without a search: a bit with a set bit below it means two or
-  // more, and one with set bits on both sides means three or more.
-  function automatic logic two_or_more(agent_vec_t targets);
-    logic result;
-    result = 1'b0;
-    for (int position = 1; position < AGENTS; position++) begin
-      result |= targets[position] && |(targets & ((agent_vec_t'(1) << position) - agent_vec_t'(1)));
+  // Target counts as a balanced tree of thermometer codes (at least one, two and
+  // three set), so the depth grows with the log of the agent count and no adder
+  // is built.
+  function automatic logic [2:0] at_least(agent_vec_t targets);
+    logic [2:0] level[AGENTS];
+    for (int position = 0; position < AGENTS; position++) begin
+      level[position] = {2'b00, targets[position]};
     end
-    return result;
+    for (int width = AGENTS; width > 1; width = (width + 1) / 2) begin
+      for (int pair = 0; pair < (width + 1) / 2; pair++) begin
+        if (2 * pair + 1 < width) begin
+          level[pair] = {
+            level[2*pair][2] | level[2*pair+1][2] | (level[2*pair][1] & level[2*pair+1][0]) |
+                (level[2*pair][0] & level[2*pair+1][1]),
+            level[2*pair][1] | level[2*pair+1][1] | (level[2*pair][0] & level[2*pair+1][0]),
+            level[2*pair][0] | level[2*pair+1][0]
+          };
+        end else begin
+          level[pair] = level[2*pair];
+        end
+      end
+    end
+    return level[0];
+  endfunction
+
+  function automatic logic two_or_more(agent_vec_t targets);
+    return (at_least(targets) & 3'b010) != '0;
   endfunction
 
   function automatic logic three_or_more(agent_vec_t targets);
-    logic result;
-    result = 1'b0;
-    for (int position = 1; position < AGENTS - 1; position++) begin
-      result |= targets[position] &&
-          |(targets & ((agent_vec_t'(1) << position) - agent_vec_t'(1))) &&
-          |(targets & ~((agent_vec_t'(2) << position) - agent_vec_t'(1)));
-    end
-    return result;
+    return (at_least(targets) & 3'b100) != '0;
   endfunction
 
   // per-owner job state, the pending vectors are read by the bound checker
@@ -146,7 +157,6 @@ module lhn_snoop
   logic                                  victim_pop;
   owner_t                                victim_head;
   logic                                  victim_turn_q;
-  owner_t                                pop_owner;
   logic                                  victim_push_ready;
   logic           [$clog2(VICTIMS+1)-1:0] victim_count;
 
@@ -155,9 +165,28 @@ module lhn_snoop
   logic                                  queue_push_ready;
   logic                                  queue_pop_valid;
   logic                                  queue_pop;
-  owner_t                                queue_head;
-  owner_vec_t                            queue_head_onehot;
+  logic                                  queue_in_valid;
+  owner_t                                queue_in_owner;
+  logic                                  queue_head_free;
+  logic                                  queue_head_valid_q;
+  owner_vec_t                            queue_head_onehot_q;
+  owner_t                                queue_head_next;
+  logic                                  fifo_push;
+  logic                                  fifo_pop_valid;
+  logic                                  fifo_pop;
+  owner_t                                fifo_head;
+  logic                                  victim_select;
   fanout_t                               queue_fanout;
+  fanout_t                               owner_fanout         [OWNERS];
+  logic           [$bits(fanout_t)-1:0]  head_pick;
+  logic           [$bits(fanout_t)-1:0]  victim_pick;
+  logic           [        VICTIMS-1:0]  victim_head_onehot;
+  owner_vec_t                            silent_any;
+  owner_vec_t                            silent_many;
+  logic                                  queue_any;
+  logic                                  queue_many;
+  owner_vec_t                            work_onehot_q;
+  logic                                  work_send;
   fanout_t                               job_fanout;
   fanout_t                               job_fanout_rest;
   logic           [$clog2(OWNERS+1)-1:0] queue_count;
@@ -185,6 +214,7 @@ module lhn_snoop
   logic                                  send_fire;
   logic                                  send_last;
   owner_vec_t                            send_hit;
+  owner_vec_t                            job_send_hit;
 
   // expiries
   owner_vec_t                            expire_grant;
@@ -271,20 +301,50 @@ module lhn_snoop
   // Fan-out queue of owner IDs
   // Each owner has at most one job or resend queued, because a resend is only
   // queued after the job's last snoop has left, so OWNERS entries never overflow.
+  // The FIFO keeps that depth behind the head register below.
+  assign queue_in_valid = queue_push || expire_push;
+  assign queue_in_owner = queue_push ? dir_snp_job.owner : OWNER_W'(expire_index);
+
   lhn_fifo #(
       .WIDTH(OWNER_W),
       .DEPTH(OWNERS)
   ) u_job_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(queue_push || expire_push),
+      .push_valid(fifo_push),
       .push_ready(queue_push_ready),
-      .push_data (queue_push ? dir_snp_job.owner : OWNER_W'(expire_index)),
-      .pop_valid (queue_pop_valid),
-      .pop_ready (queue_pop),
-      .pop_data  (queue_head),
+      .push_data (queue_in_owner),
+      .pop_valid (fifo_pop_valid),
+      .pop_ready (fifo_pop),
+      .pop_data  (fifo_head),
       .count     (queue_count)
   );
+
+  // Queue head register
+  // The head of the queue is kept in flops as a one-hot owner, so the pick of the
+  // next job's state starts at a register instead of behind the FIFO's read mux
+  // and a decode. An entry goes straight to the head when the FIFO is empty, so
+  // the order and the cycle an entry can leave are those of the FIFO alone.
+  assign queue_head_free = !queue_head_valid_q || queue_pop;
+  assign fifo_pop = queue_head_free && fifo_pop_valid;
+  assign fifo_push = queue_in_valid && !(queue_head_free && !fifo_pop_valid);
+  assign queue_head_next = fifo_pop_valid ? fifo_head : queue_in_owner;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_head_valid_q <= 1'b0;
+    end else if (queue_head_free) begin
+      queue_head_valid_q <= fifo_pop_valid || queue_in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_head_free && (fifo_pop_valid || queue_in_valid)) begin
+      queue_head_onehot_q <= owner_decode(queue_head_next);
+    end
+  end
+
+  assign queue_pop_valid = queue_head_valid_q;
 
   lhn_fifo #(
       .WIDTH(OWNER_W),
@@ -302,7 +362,10 @@ module lhn_snoop
   );
 
   assign victim_push = vic_snp_job_valid && (|vic_snp_job.targets);
-  assign pop_owner   = victim_pop ? victim_head : queue_head;
+
+  // The queue to pop next is known from registers alone, and the pop itself only
+  // waits for the work register to free.
+  assign victim_select = victim_pop_valid && (!queue_pop_valid || victim_turn_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,22 +377,43 @@ module lhn_snoop
 
   // A queued job has sent nothing yet, so its pending vector is still the full
   // target list. A queued resend goes to the agents that are still silent.
-  assign queue_head_onehot = owner_decode(pop_owner);
+  for (genvar owner = 0; owner < OWNERS; owner++) begin : gen_fanout
+    assign owner_fanout[owner] = '{
+            owner: OWNER_W'(owner),
+            op: job_op_q[owner],
+            attempt: attempt_q[owner],
+            remaining: silent[owner],
+            fwd_agent: fwd_agent_q[owner],
+            fwd_txn: fwd_txn_q[owner],
+            line: job_line_q[owner]
+        };
+    assign silent_any[owner] = |silent[owner];
+    assign silent_many[owner] = two_or_more(silent[owner]);
+  end
+
+  // The job queue can hold any owner, and the victim queue only victim entries, so
+  // the victim head picks from those alone.
+  for (genvar entry = 0; entry < VICTIMS; entry++) begin : gen_victim_decode
+    assign victim_head_onehot[entry] = victim_head == OWNER_W'(TRACKERS + entry);
+  end
 
   always_comb begin
-    queue_fanout = '0;
+    head_pick = '0;
     for (int owner = 0; owner < OWNERS; owner++) begin
-      if (queue_head_onehot[owner]) begin
-        queue_fanout.op        = job_op_q[owner];
-        queue_fanout.attempt   = attempt_q[owner];
-        queue_fanout.remaining = silent[owner];
-        queue_fanout.fwd_agent = fwd_agent_q[owner];
-        queue_fanout.fwd_txn   = fwd_txn_q[owner];
-        queue_fanout.line      = job_line_q[owner];
-      end
+      head_pick = head_pick | (owner_fanout[owner] & {$bits(fanout_t){queue_head_onehot_q[owner]}});
     end
-    queue_fanout.owner = pop_owner;
+    victim_pick = '0;
+    for (int entry = 0; entry < VICTIMS; entry++) begin
+      victim_pick = victim_pick |
+          (owner_fanout[TRACKERS+entry] & {$bits(fanout_t){victim_head_onehot[entry]}});
+    end
   end
+
+  assign queue_fanout = victim_select ? fanout_t'(victim_pick) : fanout_t'(head_pick);
+  assign queue_any = victim_select ? |(victim_head_onehot & silent_any[TRACKERS+:VICTIMS]) :
+      |(queue_head_onehot_q & silent_any);
+  assign queue_many = victim_select ? |(victim_head_onehot & silent_many[TRACKERS+:VICTIMS]) :
+      |(queue_head_onehot_q & silent_many);
 
   assign job_fanout = '{
           owner: dir_snp_job.owner,
@@ -379,14 +463,20 @@ module lhn_snoop
   // A resend whose agents all answered while it was queued sends nothing.
   assign send_fire      = send_load && target_found;
   assign send_last      = candidate_from_job ? job_single : work_last_q;
-  assign send_hit       = !send_fire ? '0 :
-      work_valid_q ? owner_decode(work_q.owner) : owner_decode(dir_snp_job.owner);
+
+  // Sends of an open job and the first send of an arriving job reach the owners
+  // apart. The owner takes the second with the job itself, so the job's target
+  // check stays off the owners' answer counters.
+  assign work_send      = work_found_q && send_slot_free;
+  assign send_hit       = work_onehot_q & {OWNERS{work_send}};
+  assign job_send_hit   = (send_fire && candidate_from_job) ?
+      owner_decode(dir_snp_job.owner) : '0;
 
   // The work register keeps a flag for "one target left", so the end of a job
   // is known without waiting for the target search.
-  assign work_frees     = !work_valid_q || (send_load && work_last_q);
-  assign victim_pop     = victim_pop_valid && work_frees && (!queue_pop_valid || victim_turn_q);
-  assign queue_pop      = queue_pop_valid && work_frees && !victim_pop;
+  assign work_frees     = !work_valid_q || (send_slot_free && work_last_q);
+  assign victim_pop     = victim_select && work_frees;
+  assign queue_pop      = queue_pop_valid && work_frees && !victim_select;
   assign job_to_work    = dir_snp_job_valid && job_has_targets && !queue_pop_valid &&
       !victim_pop_valid && work_frees;
   assign queue_push     = dir_snp_job_valid && job_has_targets && !job_to_work;
@@ -395,7 +485,7 @@ module lhn_snoop
     if (work_valid_q && !work_frees) begin
       work_last_next = !three_or_more(work_q.remaining);
     end else if (queue_pop || victim_pop) begin
-      work_last_next = !two_or_more(queue_fanout.remaining);
+      work_last_next = !queue_many;
     end else if (job_sends_first) begin
       work_last_next = !three_or_more(dir_snp_job.targets);
     end else begin
@@ -407,18 +497,22 @@ module lhn_snoop
     if (work_valid_q && !work_frees) begin
       work_found_next = two_or_more(work_q.remaining);
     end else if (queue_pop || victim_pop) begin
-      work_found_next = |queue_fanout.remaining;
+      work_found_next = queue_any;
     end else begin
       work_found_next = !job_sends_first || !job_single;
     end
   end
 
+  // The flag is cleared when the work register empties, so that it alone can gate
+  // the send strobe toward the owners.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       work_found_q <= 1'b0;
     end else if ((work_valid_q && !work_frees && send_load) || queue_pop || victim_pop ||
                  job_to_work) begin
       work_found_q <= work_found_next;
+    end else if (work_frees) begin
+      work_found_q <= 1'b0;
     end
   end
 
@@ -446,6 +540,16 @@ module lhn_snoop
       work_q <= queue_fanout;
     end else if (job_to_work) begin
       work_q <= job_fanout_rest;
+    end
+  end
+
+  // The owner of the work register as one-hot, so a send reaches its owner through
+  // one gate
+  always_ff @(posedge clk) begin
+    if (queue_pop || victim_pop) begin
+      work_onehot_q <= victim_select ? owner_decode(victim_head) : queue_head_onehot_q;
+    end else if (job_to_work) begin
+      work_onehot_q <= owner_decode(dir_snp_job.owner);
     end
   end
 
@@ -542,8 +646,9 @@ module lhn_snoop
         .job_write        (job_write[owner]),
         .job_op           (job_in[owner].op),
         .job_targets      (job_in[owner].targets),
+        .job_send         (job_send_hit[owner]),
         .send_valid       (send_hit[owner]),
-        .send_attempt     (candidate.attempt),
+        .send_attempt     (work_q.attempt),
         .send_last        (send_last),
         .timeout          (ras_snp_timeout),
         .srsp_valid       (srsp_answer && srsp_decode_q.owner[owner]),

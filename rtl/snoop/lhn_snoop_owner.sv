@@ -16,6 +16,7 @@ module lhn_snoop_owner
     input logic              job_write,
     input snp_op_e           job_op,
     input agent_vec_t        job_targets,
+    input logic              job_send,
     input logic              send_valid,
     input attempt_t          send_attempt,
     input logic              send_last,
@@ -167,7 +168,7 @@ module lhn_snoop_owner
       held_q    <= '0;
       attempt_q <= '0;
       for (int index = 0; index < ATTEMPTS; index++) out_q[index] <= '0;
-      out_q[0] <= out_count_t'(send_valid);
+      out_q[0] <= out_count_t'(job_send || send_valid);
     end else begin
       if (done_grant) active_q <= 1'b0;
       if (expire_settle || settle) begin
@@ -189,7 +190,7 @@ module lhn_snoop_owner
       timer_q   <= '0;
       running_q <= 1'b0;
       expired_q <= 1'b0;
-    end else if ((send_valid && send_last) || expire_wait) begin
+    end else if (((send_valid || job_send) && send_last) || expire_wait) begin
       timer_q   <= timeout;
       running_q <= timeout != '0;
       expired_q <= 1'b0;
