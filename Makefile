@@ -6,7 +6,16 @@ BUILDS    := lhn36 lhn128 lhn_layout
 TOP       := lhn_top
 BUILD_DIR := build
 
-.PHONY: all lint elab test model synth pnr eqcheck coverage mutants formal clean
+# Compiler cache for the Verilator models, which Verilator's makefiles take from
+# OBJCACHE. It is kept in the build folder, and paths below the tree are hashed relative
+# to it, so that the mutants' copies of the tree share it.
+CCACHE ?= $(shell command -v ccache)
+export OBJCACHE ?= $(if $(CCACHE),ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+
+.PHONY: all lint elab test model synth pnr eqcheck coverage mutants formal ccache-stats clean
 
 all: lint elab test
 
@@ -56,6 +65,13 @@ include dv/formal/formal.mk
 include model/model.mk
 include syn/synth.mk
 include tools/layout.mk
+
+# hits and misses of the compiler cache
+ccache-stats:
+	@if [ -n "$(CCACHE)" ]; then $(CCACHE) --print-stats | awk -F'\t' \
+	  '/^(direct|preprocessed)_cache_hit\t/ { hits += $$2 } /^cache_miss\t/ { misses = $$2 } \
+	  END { print "compiler cache: " hits " hits, " misses " misses" }'; \
+	else echo "compiler cache: none"; fi
 
 clean:
 	rm -rf $(BUILD_DIR)
