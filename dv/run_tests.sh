@@ -17,8 +17,11 @@ shift $((OPTIND - 1))
 
 # The lhn36 and lhn128 suites run on their coverage builds, which count line and branch
 # coverage while they test, and coverage-check then tabulates it against the target.
-suites=(test-common test-dir test-ingress test-hazard test-amo-alu test-top-cov
-  test-top-xinit test-top-cov-lhn128 test-top-layout test-fp-cov coverage-check)
+# The top-level suites come first, because make starts the goals in this order and
+# their model builds and long tests set the length of the run. The unit suites fill
+# the cores that are left.
+suites=(test-top-cov test-top-cov-lhn128 test-top-xinit test-top-layout test-common
+  test-dir test-ingress test-hazard test-amo-alu test-fp-cov coverage-check)
 [ $# -gt 0 ] && suites=("$@")
 
 log_dir=build/test_logs
