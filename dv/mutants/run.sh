@@ -6,20 +6,23 @@ cd "$(dirname "$0")/../.."
 root=$(pwd)
 table=dv/mutants/mutants.tsv
 units=${MUTANT_UNITS:-dv/mutants/units.txt}
+rows=${MUTANT_ROWS:-}
 waivers=dv/mutants/waivers.tsv
 equivalents=dv/mutants/equivalent.tsv
 work=build/mutants
 base=build/tb/obj
 cores=$(nproc)
 jobs=${MUTANT_JOBS:-$cores}
-build_jobs=${MUTANT_BUILD_JOBS:-1}
 test_jobs=${MUTANT_TEST_JOBS:-2}
 wall=${MUTANT_WALL_SECONDS:-1200}
 
 # The mutant is verilated on its own, with the harness sources and include path of the
 # unmutated tree, into a folder three levels below the tree like the baseline's. It
-# takes the baseline's file count, so that its files line up with the baseline's.
-verilate_rule='mutant-verilate: ; $(VERILATOR) $(filter-out --build,$(TB_VFLAGS)) --verilate-jobs 1 --Mdir $(MUTANT_GEN) $(abspath $(TB_SRCS))'
+# takes the baseline's file count, so that its files line up with the baseline's. The
+# monitors are named by the relative path the baseline gives them, because Verilator
+# writes their paths into the DPI header, and a different path there would recompile
+# it in every row.
+verilate_rule='mutant-verilate: ; $(VERILATOR) $(subst $(TB_DIR)/,dv/tb/,$(filter-out --build,$(TB_VFLAGS))) --verilate-jobs 1 --Mdir $(MUTANT_GEN) $(abspath $(TB_SRCS))'
 flags_rule='mutant-flags: ; @echo $(filter-out -MAKEFLAGS,$(TB_OPT))'
 lint_rule='mutant-lint: ; $(SLANG) -q --top lhn_top -f $(TB_FILELIST)'
 
@@ -30,7 +33,7 @@ strip_user_dirs() {
 }
 
 build_top() {
-  local copy=$1 gen=$1.gen obj=$1.obj file name
+  local copy=$1 gen=$1.gen obj=$1.obj times=$1.times file name start=$SECONDS
   mkdir -p "$gen"
   (cd "$copy" && timeout "$wall" make --no-print-directory TB_DIR="$root/dv/tb" \
     TB_GROUPS="$base_jobs" MUTANT_GEN="$root/$gen" --eval "$verilate_rule" mutant-verilate) ||
@@ -39,15 +42,24 @@ build_top() {
     echo "the generated makefile differs from the baseline's"
     return 1
   fi
+  echo "verilate $((SECONDS - start))" >"$times"
 
-  # only the generated files that differ are newer than their objects
+  # Only the generated files that differ are newer than their objects. The compile
+  # takes no -j of its own, so that it draws on the job slots of the rows' make and
+  # spreads over the cores that other rows leave free.
+  start=$SECONDS
   cp -a "$base" "$obj"
+  local changed=0
   for file in "$gen"/*; do
     name=${file##*/}
-    [ "$name" = Vlhn_top.mk ] || cmp -s "$file" "$obj/$name" || cp "$file" "$obj/$name"
+    if [ "$name" != Vlhn_top.mk ] && ! cmp -s "$file" "$obj/$name"; then
+      cp "$file" "$obj/$name"
+      changed=$((changed + 1))
+    fi
   done
   rm -rf "$gen"
-  timeout "$wall" make -C "$obj" -f Vlhn_top.mk -j "$build_jobs" $make_flags
+  timeout "$wall" make -C "$obj" -f Vlhn_top.mk $make_flags || return
+  echo "compile $((SECONDS - start)) $changed" >>"$times"
 }
 
 # kill, pass, time-out or crash of one finished test
@@ -135,8 +147,8 @@ prove_equivalent() {
 run_one() {
   local id=$1 unit file number old new test
   IFS=$'\t' read -r id unit file number _ old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$work/selected.tsv")
-  local copy=$work/$id log=$work/$id.log
-  rm -rf "$copy" "$copy".gen "$copy".obj "$copy".logs "$log"
+  local copy=$work/$id log=$work/$id.log row_start=$SECONDS
+  rm -rf "$copy" "$copy".gen "$copy".obj "$copy".logs "$copy".times "$log"
   mkdir -p "$copy"
   tar cf - --exclude=./build --exclude=./.git . | tar xf - -C "$copy"
 
@@ -156,10 +168,13 @@ run_one() {
     "$copy/$file" >"$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
 
   # A row listed as proved equivalent runs its proof instead of its tests
-  local proof
+  local proof status
   proof=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $2 }' "$equivalents")
   if [ -n "$proof" ]; then
-    if prove_equivalent "$copy" "$file" "$proof" >"$log" 2>&1; then
+    prove_equivalent "$copy" "$file" "$proof" >"$log" 2>&1
+    status=$?
+    echo "$id $((SECONDS - row_start)) proof" >"$work/$id.time"
+    if [ "$status" -eq 0 ]; then
       echo "PASS mutant_$id (proved equivalent by $proof$where)"
       rm -rf "$copy" "$copy".proof
     else
@@ -168,7 +183,7 @@ run_one() {
     return
   fi
 
-  local kind=${test%%:*} names=${test#*:} status verdict=survived name
+  local kind=${test%%:*} names=${test#*:} verdict=survived name
   case "$kind" in
     make)
       # The unit targets print FAIL for a test whose bench does not build, so the mutated
@@ -217,7 +232,9 @@ run_one() {
       elif ! build_top "$copy" >"$log" 2>&1; then
         verdict="not built"
       else
+        local tests_start=$SECONDS
         run_top_tests "$copy.obj/Vlhn_top" "$copy.logs" ${names//,/ }
+        echo "tests $((SECONDS - tests_start))" >>"$copy.times"
         cat "$copy.logs/verdicts" >>"$log"
         for name in $(awk '$2 != "pass" { print $1 }' "$copy.logs/verdicts"); do
           tail -n 20 "$copy.logs/$name.log" >>"$log"
@@ -239,12 +256,15 @@ run_one() {
       ;;
   esac
 
+  # seconds of the row and of its steps, for times.txt
+  echo "$id $((SECONDS - row_start)) $(cat "$copy.times" 2>/dev/null | tr '\n' ' ')" >"$work/$id.time"
+
   local reason
   reason=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id { print $2 }' "$waivers")
   case "$verdict" in
     killed)
       echo "PASS mutant_$id (killed by $test$where)"
-      rm -rf "$copy" "$copy".gen "$copy".obj "$copy".logs
+      rm -rf "$copy" "$copy".gen "$copy".obj "$copy".logs "$copy".times
       ;;
     survived)
       if [ -n "$reason" ]; then
@@ -258,8 +278,11 @@ run_one() {
     *) echo "FAIL mutant_$id ($verdict$where, not a kill)" ;;
   esac
 }
-export -f run_one build_top strip_user_dirs judge run_top_tests run_make_tests prove_equivalent
-export root work base waivers equivalents build_jobs test_jobs wall verilate_rule lint_rule
+# a row, run by the rows' make below with the baseline's settings in its environment
+if [ "${1:-}" = --row ]; then
+  run_one "$2"
+  exit 0
+fi
 
 rm -rf "$work"
 mkdir -p "$work"
@@ -277,7 +300,8 @@ if ! awk -F'\t' 'NR == FNR { if (FNR > 1) row[$1] = 1; next }
   exit 1
 fi
 
-awk -F'\t' 'NR == FNR { keep[$1] = 1; next } FNR > 1 && keep[$2] { print }' \
+awk -F'\t' -v rows=",$rows," 'NR == FNR { keep[$1] = 1; next }
+    FNR > 1 && keep[$2] && (rows == ",," || index(rows, "," $1 ",")) { print }' \
   "$units" "$table" >"$work/selected.tsv"
 if [ ! -s "$work/selected.tsv" ]; then
   echo "FAIL mutants (no row selected)"
@@ -300,13 +324,35 @@ export base_jobs make_flags
 
 grep -v '^#' dv/tb/known_failures.txt | awk 'NF { print $1 }' >"$work/known.txt"
 
-# waived rows run every test of their row, so they start first
+# Longest first: the waived rows, which run every test of their row, then the other
+# top-level rows, which verilate the whole model, then the unit rows and the proofs.
 awk -F'\t' 'NR == FNR { if (FNR > 1) waived[$1] = 1; next }
-    { print ($1 in waived ? 0 : 1) "\t" FNR "\t" $1 }' "$waivers" "$work/selected.tsv" |
+    FNR == 1 { file++ }
+    file == 1 { if (FNR > 1) proved[$1] = 1; next }
+    { rank = $1 in waived ? 0 : $1 in proved ? 3 : $8 ~ /^top:/ ? 1 : 2
+      print rank "\t" FNR "\t" $1 }' \
+  "$waivers" "$equivalents" "$work/selected.tsv" |
   sort -k1,1n -k2,2n | cut -f3 >"$work/order.txt"
 
-xargs -P "$jobs" -I{} bash -c 'run_one {}' <"$work/order.txt" |
-  sort -t_ -k2 -n >"$work/results.txt"
+# The rows run as targets of one make, so that a row's compile can take the job slots
+# that the others leave free. A row whose recipe ends without a verdict fails below.
+{
+  printf 'all:'
+  printf ' row-%s' $(cat "$work/order.txt")
+  printf '\n.PHONY: all\nrow-%%:\n\t+@bash %s --row $*\n' "$root/dv/mutants/run.sh"
+} >"$work/rows.mk"
+start=$SECONDS
+make --no-print-directory -k -O -j "$jobs" -f "$work/rows.mk" >"$work/rows.txt" 2>&1
+seconds=$((SECONDS - start))
+
+for id in $(cat "$work/order.txt"); do
+  grep -E "^(PASS|FAIL|WAIVED) mutant_$id " "$work/rows.txt" | head -n 1 |
+    grep . || echo "FAIL mutant_$id (the row ended without a verdict, see $work/rows.txt)"
+done | sort -t_ -k2 -n >"$work/results.txt"
+
+# row, seconds of the row, then of each step it ran
+sort -n "$work"/*.time >"$work/times.txt" 2>/dev/null
+echo "rows: $seconds s on $jobs jobs, times of each row in $work/times.txt"
 
 grep -E '^(PASS|FAIL) ' "$work/results.txt"
 grep '^WAIVED ' "$work/results.txt"
