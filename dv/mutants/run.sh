@@ -278,6 +278,7 @@ run_one() {
     *) echo "FAIL mutant_$id ($verdict$where, not a kill)" ;;
   esac
 }
+
 # a row, run by the rows' make below with the baseline's settings in its environment
 if [ "${1:-}" = --row ]; then
   run_one "$2"
@@ -325,11 +326,12 @@ export base_jobs make_flags
 grep -v '^#' dv/tb/known_failures.txt | awk 'NF { print $1 }' >"$work/known.txt"
 
 # Longest first: the waived rows, which run every test of their row, then the other
-# top-level rows, which verilate the whole model, then the unit rows and the proofs.
+# top-level rows, which verilate the whole model, then the proofs, of which one takes
+# minutes, and the unit rows, which stop within seconds at their first failing test.
 awk -F'\t' 'NR == FNR { if (FNR > 1) waived[$1] = 1; next }
     FNR == 1 { file++ }
     file == 1 { if (FNR > 1) proved[$1] = 1; next }
-    { rank = $1 in waived ? 0 : $1 in proved ? 3 : $8 ~ /^top:/ ? 1 : 2
+    { rank = $1 in waived ? 0 : $1 in proved ? 2 : $8 ~ /^top:/ ? 1 : 3
       print rank "\t" FNR "\t" $1 }' \
   "$waivers" "$equivalents" "$work/selected.tsv" |
   sort -k1,1n -k2,2n | cut -f3 >"$work/order.txt"
