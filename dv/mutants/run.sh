@@ -49,16 +49,23 @@ build_top() {
   # spreads over the cores that other rows leave free.
   start=$SECONDS
   cp -a "$base" "$obj"
-  local changed=0
+  local changed=0 flags=$make_flags
   for file in "$gen"/*; do
     name=${file##*/}
     if [ "$name" != Vlhn_top.mk ] && ! cmp -s "$file" "$obj/$name"; then
       cp "$file" "$obj/$name"
       changed=$((changed + 1))
+      [[ $name == *.h ]] && flags="$make_flags OPT_SLOW=-O0"
     fi
   done
   rm -rf "$gen"
-  timeout "$wall" make -C "$obj" -f Vlhn_top.mk $make_flags || return
+
+  # A changed header recompiles the whole model. The slow-path files (constructors and
+  # initial values, run once) are then compiled without optimization, as in the coverage
+  # build, which takes about 40% off each of them. Their precompiled header goes too,
+  # so that it is built again with the same flags.
+  [ "$flags" != "$make_flags" ] && rm -f "$obj"/*__pch.h.slow.gch
+  timeout "$wall" make -C "$obj" -f Vlhn_top.mk $flags || return
   echo "compile $((SECONDS - start)) $changed" >>"$times"
 }
 
