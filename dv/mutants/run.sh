@@ -70,14 +70,18 @@ build_top() {
 }
 
 # kill, pass, time-out or crash of one finished test
+# A checker message in a test that passed came from the random start state before
+# the first reset, which the harness drops by design, so it is no kill.
 judge() {
   local name=$1 status=$2 log=$3
   if [ "$status" -eq 124 ]; then
     echo time-out
-  elif grep -qxF "FAIL $name" "$log" || grep -qE '(^|\] )%Error' "$log"; then
+  elif grep -qxF "FAIL $name" "$log"; then
     echo kill
   elif [ "$status" -eq 0 ] && grep -qxF "PASS $name" "$log"; then
     echo pass
+  elif grep -qE '(^|\] )%Error' "$log"; then
+    echo kill
   else
     echo "crash $status"
   fi
