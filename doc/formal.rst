@@ -103,7 +103,8 @@ eight cores), so they are upper figures. The cover run was started on its own
 afterwards. Each proof stops at 30 minutes. ``make formal`` runs two proofs at a time
 (``FORMAL_JOBS``) and took 2 min 23 s and 3 min 15 s in all. On the final tree, with
 less load, it took 57 s (4 s, 35 s and 41 s for the three proofs). That is under ten
-minutes, so ``.ci/run`` runs ``make formal`` after the mutants. With the waiter table
+minutes, so ``.ci/run`` runs ``make formal`` on every landing, beside the mutants
+where it has four cores or more. With the waiter table
 proof added, one ``make formal`` run took 4 min 22 s under a load average of about 25,
 of which ``tracker_retire`` took 103 s and ``sync_table`` 3 s.
 
