@@ -68,13 +68,19 @@ that measured it.
 - The RAS unit: APB4 registers, 28 saturating counters per cause, first-error logs,
   interrupt, tracker watchdog and patrol scrubber. The register header is
   [sw/lhn_regs.h](sw/lhn_regs.h).
+- The barrier and queue-lock unit (`rtl/sync`), the first piece of later work: a waiter
+  table with one FIFO per sync word, lock handover in park order, barrier generations,
+  cancel and quarantine. It is specified in the "Sync operations" section of the
+  interface specification and tested on its own, with two unit benches and a proof. It
+  is not yet connected to the request path, so opcode 9 is still answered as a
+  reserved opcode.
 
 ## Building and testing
 
 | command | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on lhn36, lhn128 and the layout build, one job per build and tool |
-| `make elab` | elaboration check for latches, loops, undriven and multiply driven nets |
+| `make lint` | Verilator `-Wall` and slang on lhn36, lhn128 and the layout build, one job per build and tool, and on the sync unit alone |
+| `make elab` | elaboration check for latches, loops, undriven and multiply driven nets, on the three builds and on the sync unit alone |
 | `make test` | unit tests, the lhn36 and lhn128 top-level suites on their coverage builds, a rerun of a short lhn36 selection from two more random start states on the same build, the layout build's suite, the FP check and the coverage check per unit, as one parallel run over `nproc` in which each testbench model is built once (`dv/run_tests.sh -j N` sets the job count); ends with `N passed, N failed` |
 | `make coverage` | line and branch coverage of the RTL over the unit benches and the lhn36 and lhn128 suites, with a table per unit ([dv/coverage](dv/coverage)) |
 | `make mutants` | the planted faults of the units listed in `dv/mutants/units.txt`, every unit today |
@@ -82,12 +88,14 @@ that measured it.
 | `make model` | Murphi models of the message protocol and the directory pipeline ([doc/protocol_models.rst](doc/protocol_models.rst)) |
 | `make synth` | synthesis of lhn36 at full size at 360 MHz, slow corner |
 | `make pnr` | the layout build through synthesis and the OpenROAD flow on ASAP7 ([doc/layout.rst](doc/layout.rst)) |
-| `make eqcheck` | equivalence of the layout build's synthesized netlist with its RTL, as two proofs: the block below the reset synchronizer and the synchronizer alone; `make eqcheck-routed` does the same for the routed netlist |
+| `make eqcheck` | equivalence of the layout build's synthesized netlist with its RTL, as two proofs: the block with the reset synchronizer's module as a box, and that module alone; `make eqcheck-routed` does the same for the routed netlist |
+| `make netlist-sim` | the layout build's synthesized netlist in the four-state simulator with the platform's cell models and our RAM macro models: reset from x with every control output checked, then one top-level test checked against the specification ([dv/netlist](dv/netlist)); `make netlist-sim-routed` runs the routed netlist, and `make netlist-sim-rtl` the RTL, the same way |
 
 The test command used by CI is `make test`. `.ci/run` installs what the checks use and
 runs lint, elaboration, the mutants, the formal proofs and the tests on a clean clone.
-`make model`, `make synth`, `make pnr` and `make eqcheck` run outside CI, because each
-takes from ten minutes to an hour. The tools behind each step and their versions are
+`make model`, `make synth`, `make pnr`, `make eqcheck` and `make netlist-sim` run
+outside CI, because they need the synthesis and layout tools and take from a minute
+to an hour. The tools behind each step and their versions are
 listed in [tools/README.rst](tools/README.rst).
 
 ## Measured results
@@ -105,11 +113,13 @@ says otherwise, on the final tree.
 | 32 requesters on one fetch-add line, FP64 add | an FP64 add every four cycles | 0.463 atomics per cycle | `make test` (`atomic_hot_fp64`) |
 | 32 atomics on one cached line | first to last completion within 62 cycles | 31 cycles | `make test` (`dr12_hot_line_chain`) |
 | atomic on a line owned dirty elsewhere | at most 14 cycles of home time | 14 cycles for FP32 and FP64 add, 12 for integer add, signed min, compare-and-swap and FP64 max, at most 14 over 104 atomics | `make test` (`atomic_home_time`, `dr13_home_time`) |
-| clock, full lhn36 | 360 MHz at the slow corner | worst setup slack -116.4 ps before layout, +10.2 ps by the layout estimate (560,356 cells, 52 RAM macros); the best figure reached was -2.2 ps, on an earlier tree (missed) | `make synth` |
-| layout build after detailed route (256 sets, 16 trackers) | setup met at WC, hold met at BC, no DRC | setup +492.0 ps at WC, hold +7.5 ps at BC, 0 DRCs, 355,775 instances and 38 macros, 42% utilization, 88 mW at WC | `make pnr` |
-| equivalence of the layout build's netlists with its RTL | proved (exit 0) | proved, exit 0 for both jobs of each: the block below the reset synchronizer in 110 s (synthesized) and 229 s (routed), the synchronizer alone in 1 s or less | `make eqcheck`, `make eqcheck-routed` |
+| clock, full lhn36 | 360 MHz at the slow corner | worst setup slack +45.8 ps before layout and +14.5 ps by the layout estimate (565,458 cells, 97,725 registers, 52 RAM macros). A copy that differs in one line of the tracker's write flow gives -28.8 ps, on the snoop unit's expiry pick, so the figure moves by more than 30 ps between such trees (see the known issues) | `make synth` |
+| layout build after detailed route (256 sets, 16 trackers) | setup met at WC, hold met at BC, no DRC | setup +608.4 ps at WC, hold +18.7 ps at BC, 0 DRCs, 359,369 instances and 38 macros, 42% utilization, 88.9 mW at WC | `make pnr` |
+| equivalence of the layout build's netlists with its RTL | proved (exit 0) | proved, exit 0 for both jobs of each: the block with the reset synchronizer's module as a box in 389 s (synthesized) and 419 s (routed), the module alone in 3 s and 2 s, the two checks run side by side | `make eqcheck`, `make eqcheck-routed` |
+| the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the synthesized and on the routed netlist: reset (149 cycles) and traffic (891 cycles), 2 to 3 s each after the netlist's synthesis | `make netlist-sim`, `make netlist-sim-routed` |
+| the barrier and queue-lock unit on its own | every unit test passes | 57 passed, 0 failed, on the simulator in lhn36 and the layout build and on Verilator in lhn36 | `make test-sync` (in `make test`) |
 | line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.6% of lines (1,559 of 1,566) and 99.4% of branches (1,374 of 1,382); lowest unit amo with 94.8% of lines and ras with 97.7% of branches; 36 line and 2 branch points excluded with reasons | `make coverage` (checked in `make test`) |
-| formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers) and bounded retirement (PDR) proved, 65 s in all on a clean clone | `make formal` |
+| formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR) and the waiter table's answers and park order (k-induction, depth 3, at 4 entries) proved, in 8, 77, 86 and 3 s | `make formal` |
 | protocol models | every run ends with no error within 60 minutes | 13 runs of 0.2 to 5.6 million states each pass on a clean clone, the longest in 54 s, 432 s in all with 3 checker threads on a shared machine; the 11 variants that bring back replaced rules fail as recorded | `make model`, `make model-variants` |
 | mutants of every unit | every mutant killed or proved equivalent, at most two waived | 70 rows: 65 killed, 3 proved equivalent (rows 54, 59 and 65), rows 35 and 36 survive and are waived | `make mutants` |
 | the three top-level suites in the simulator | run on the final tree, with pass and fail counts | lhn36 151 of 151, lhn128 18 of 18 and the layout build 15 of 15 passed, in 355, 51 and 26 s with their builds on four jobs | `make test-top-sim`, `make test-top-sim-lhn128`, `make test-top-sim-layout`, each with `TB_JOBS=4 TB_RUN="python3 dv/tb/run_tests.py --jobs 4 --known dv/tb/known_failures.txt --timeout 5400"` for a wall-clock limit of 5,400 s per test |
@@ -132,14 +142,15 @@ other six cores for its first seven minutes.
 
 | issue | reason |
 | --- | --- |
-| Timing is not met for the complete design | `make synth` on the final tree gives -116.4 ps before layout and +10.2 ps by the layout estimate (560,356 cells, 97,527 registers, 52 RAM macros), against at least 0 ps before layout. Four rounds of cuts were made. The line cache queue push is staged for a cycle, so the tag compare and pick start from flops. The head atomic's allocation is registered, the line cache eviction gets a claim cycle, the head candidate's readiness compares done events with its own index, the directory loads its one-ahead bypass row straight into D3 and encodes per bank, the integer unit works on the whole word, and the compares use the carry-tree adder. The tracker's lookup pick has per-entry bank hints and its own round-robin, the snoop unit keeps a registered found flag, the line cache registers the ALU controls a cycle early, and the FP adder clears far-aligned bits in its first stage. The best figure reached was -2.2 ps before layout, on a tree with only the staged queue push. The pre-layout slack of one path moves by 100 to 190 ps between runs of slightly different text, because the timer charges large fan-outs before any buffering: the tree before the lost-line WriteNoSnp write gave -221.1 ps. The 35 failing endpoints of the final tree are 16 bits of the tracker's lookup mask (`u_tracker.lookup_mask_q`, -116.4 to -3.9 ps, launched from `u_tracker.gen_entry[1].u_entry.request_q`), the snoop unit's `work_last_q` and `work_found_q` (-74.9 and -0.8 ps, from its job queue's read pointer), 16 bits of one snoop owner's `pending_q` and `held_q` (-28.2 ps at worst, from the directory's D4 job register) and one bit of the ALU result to the line cache (`u_amo_alu.alu_alc_result`, -32.8 ps, from the line cache data RAM). The ten worst are lookup mask bits 63, 59, 55, 62, 53 and 57 at -116.4, -100.9, -97.3, -87.2, -81.0 and -81.0 ps, `work_last_q` at -74.9 ps and lookup mask bits 56, 51 and 58 at -58.8, -51.0 and -50.4 ps, with 50, 50, 50, 50, 50, 50, 41, 50, 49 and 49 cells on the path, the launching flop included. The layout build, which has the same units at smaller sizes, meets 360 MHz after layout (`make pnr`). |
-| The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, against the architecture's 3 and 5. The operation starts one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read makes up the difference. An atomic that joins the line cache queue is answered a cycle later than before, because its push is staged; the hot-line rates are unchanged. |
+| The pre-layout slack moves with small changes of the text | `make synth` meets 360 MHz on the final tree (+45.8 ps before layout, +14.5 ps by the layout estimate). The tracker's lookup now uses the shared round-robin arbiter, whose mask comes from the search's own prefix ORs, the line block takes are registered before they bind, the snoop unit keeps its job queue's head as a registered one-hot owner and sends a job's first snoop through a port of its own, and the line cache registers the corrected RAM word before the ALU. A copy of the tree that differs in one line of the tracker's write flow gives -28.8 ps, on the snoop unit's expiry pick into an owner's timer (36 cells), the path with the least margin. The synthesis tool draws the gates of a changed module anew, and on paths of 35 to 50 cells the draw alone moves the worst slack by 70 to 250 ps. Its fan-out limits, pin buffer trees, content-based names and repeated tries were measured against the same one-line change and none keeps the two runs within 30 ps (the table is in [tools/README.rst](tools/README.rst)), so the script sets none of them. The layout build meets 360 MHz after layout (`make pnr`). |
+| The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, against the architecture's 3 and 5. The operation starts one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read makes up the difference. An atomic that joins the line cache queue is answered two cycles later than it would be without the staged push and the registered RAM word that the clock needs. The hot-line rates are unchanged. |
 | Dataless trackers are not short-lived | An Evict tracker lives 15.2 cycles in `random_throughput` and 19.6 in `random_throughput_uniform` (about 10 for its lookup and 8 from its Comp to its free), and a CleanUnique 32.4, against the few cycles aimed at. An attempt that sent the Evict's Comp beside its lookup failed `random_throughput` in the home model, which applies an Evict's update when its Comp appears, so an older same-set lookup could still recall the requester. A second attempt, which took the Evict out of the write flow and saved one or two cycles, was not merged, because an Evict that meets a lost line must write it poisoned through that flow. Both throughput targets are met without it. |
 | Stale CompAck after a release | After a watchdog recovery and a release of the requester, a stale CompAck can free a line block that was taken again for the same agent (design review LB-4). The agent protocol forbids the stale CompAck, and tracker home IDs have the same exposure. |
-| Equivalence is proved in two parts | No setting of the equivalence checker pairs the reset synchronizer's output flop with the RTL, so `make eqcheck` proves the block below the synchronizer, with the synchronizer as a box and its reset as a free input, and the synchronizer alone. Glitches on the synchronized reset net are covered only by the synchronizer's own proof and by timing. The routed check gives the two synchronizer flops an ideal clock where their clock-tree leaves meet, and skew is left to timing. Layout can tie the flops' unused set pins to a tie cell that also serves the rest of the block, and the split then gives the synchronizer a tie cell of its own. |
+| Equivalence is proved in two parts | No setting of the equivalence checker pairs the reset synchronizer's output flop with the RTL, so `make eqcheck` proves the block with the synchronizer's module as a box, whose output is then a free reset input, and the module alone. The module is kept through synthesis and layout (the flow's hierarchical mode, and a layout hook that bars new ports on kept modules). The block job reads the netlist through the synthesis tool's reference writer, which boxes the module, so that writer is part of what the proof trusts. A check of its findings stops the job on anything but name listings, and the job fails when the netlist holds no such module. Glitches on the synchronized reset net are covered only by the module's own proof and by timing. The layout was not run without the port hook, so it is not known whether the hierarchical mode alone keeps the module's ports. |
 | One head per line is proved at four trackers only | `make formal` proves the one-head property by k-induction on a build of 4 trackers, 2 victim entries and 2 line blocks. At 16 trackers the same harness was undecided after 20 minutes. The property leaves out trackers accepted before a victim entry was made, the atomic line cache as the head of its line, and resets after the first cycle. The harness assumes that a retire which hands its line to a line block is the only retire of its cycle, and that a victim entry and a line block never hold one line, which the directory's busy ways and replays give and the bound checker tests in simulation. The same rules run as assertions in every top-level test. |
 | Protocol models leave parts out | `make model` has no quarantine or watchdog, so neither releases a CompAck wait in the models, and each run has at most one line block. The read-grant limit of ingress is not modelled. The line protocol runs let a request that does not fit wait at ingress instead of taking Retry, and Retry is checked in separate runs with fewer opcodes. CleanUnique, ReadNoSnp and WriteNoSnp meet Retry only at two agents, and ReadNoSnp and resends beyond ReadShared, ReadUnique, WriteBack and Evict are not checked at two lines. |
 | Coverage | Verilator counts lines only inside procedural blocks, so continuous assignments are not in the line figures. The atomic ALU's missed lines are in a function whose if-else arms end in `return`, which the tool does not count as taken. Counter saturation at 2^32 events and the ingress owed-credit saturation are reachable only after very long runs or with a protocol-breaking agent, and are neither excluded nor tested. The exclusion rows match source text, so an edit of an excluded line needs its row updated. |
 | Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. |
-| Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The home model ties a failed memory read to its requests by assuming that reads of one line never overlap. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. The tracker's lookup round-robin is written out beside `lhn_rr_arb`, and the two must be kept in step. The home model checks that a memory write made for a quarantined agent comes after its last timeout only for victim entries and for a WriteNoSnp whose recall is lost, and not for lost forwards and recalls. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. |
+| Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model does not model an atomic that waits on a quarantined agent (its status, poison and whole-line write), and for a job lost to a quarantine it checks only that nothing comes before the home's quarantine, not that the job ends within a bound. The snoop unit's job queue drops a push that meets it full, and it holds one entry per owner plus one. Two entries for one owner need a quarantine that settles a job while its resend is still queued and a new job for that owner at once, and it is not shown that the spare entry always covers that. No checker asserts that a push never meets a full queue. `rtl/snoop/lhn_snoop.sv` has 872 lines, past the size at which a module is split. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 18 tests and the layout build 15. |
+| The barrier and queue-lock unit is not connected | `rtl/sync` is specified in the "Sync operations" section of the interface specification, built and tested on its own (two unit benches, one of them with a model written from the specification without the RTL, and a proof at 4 entries), with mutant rows 90 to 95. It is not yet in the three builds, so opcode 9 is answered as a reserved opcode and the sync registers are unmapped. The lock handover and barrier targets, the top-level workloads, the protocol model run, the lhn128 and layout suites with waiters and coverage of the unit are still to come. The head waiter, any-waiter flag and free entry are reduced in the execute stage from the registered compare, not in the cycle after the staging cycle, and an answer reaches the wake queue's output two cycles after it is ready, so the 8-cycle handover budget is at risk. The unit has not been synthesized by a make target, and a trial synthesis of it alone missed the clock on its execute-stage table writes. Its table holds about 11,500 flops in lhn36, most of them in the park-order matrix. |
