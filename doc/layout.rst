@@ -100,32 +100,31 @@ power at WC and BC                         ``6_finish.rpt``
 Results
 -------
 
-The figures below are from ``make pnr`` with the synchronizer kept as a module
-through layout, which met every target after detailed route. The run had four
-cores (``NUM_CORES=4``) on a machine that other builds shared, with a load of
-about 25 on eight cores, so its run time is longer than on a quiet machine.
+The figures below are from ``make pnr`` on the final tree, with the synchronizer
+kept as a module through layout, which met every target after detailed route. The
+run had six cores (``NUM_CORES=6``) on a machine that shared them with a test run.
 
 =================================== ===================== =================
 Figure                              Target                ``make pnr``
 =================================== ===================== =================
-setup worst slack, WC               0 ps or more          +510.2 ps
+setup worst slack, WC               0 ps or more          +608.4 ps
 setup total negative slack, WC      0 ps                  0 ps
-hold worst slack, BC                0 ps or more          +12.6 ps
+hold worst slack, BC                0 ps or more          +18.7 ps
 hold total negative slack, BC       0 ps                  0 ps
 routing DRC violations              0                     0
 route warnings of open nets         0                     0
-instances without fill cells                              359,434 (14,316 taps)
+instances without fill cells                              359,369 (14,217 taps)
 RAM macros                                                38
-core area                                                 188,542 um2
-instance area and utilization                             80,049 um2, 42%
-power (default activity)                                  88 mW at WC,
-                                                          108 mW at BC
-run time (NUM_CORES=4)                                    131 s synthesis,
-                                                          1,777 s flow
+core area                                                 188,847 um2
+instance area and utilization                             80,228 um2, 42%
+power (default activity)                                  89 mW at WC,
+                                                          109 mW at BC
+run time (NUM_CORES=6)                                    168 s synthesis,
+                                                          719 s flow
 =================================== ===================== =================
 
-The netlist had 298,365 cells and 59,814 registers before layout, with a worst setup
-slack of -54.4 ps by the synthesis timer and +11.0 ps by its layout estimate. The
+The netlist had 298,283 cells and 59,942 registers before layout, with a worst setup
+slack of +42.7 ps by the synthesis timer and +1.3 ps by its layout estimate. The
 flow's repair and sizing close that gap. The count of open nets comes from the
 router's warnings, and no separate connectivity check was run. The reset
 synchronizer is kept in a module of its own through synthesis and layout (see
@@ -164,20 +163,19 @@ at the instance's pins, and the two flops share the module's clock port. The
 output flop drives the complement of its state, and the inverter behind it
 stays inside the module, as do the tie cells of the two flops.
 
-=================================== =========== ====== ========== ==========
-Netlist                             Job         Exit   Time       CPU time
-=================================== =========== ====== ========== ==========
-synthesized (``eqcheck``)           ``block``   0      905 s      651 s
-synthesized (``eqcheck``)           ``sync``    0      8 s        5 s
-routed (``eqcheck-routed``)         ``block``   0      930 s      661 s
-routed (``eqcheck-routed``)         ``sync``    0      6 s        5 s
-=================================== =========== ====== ========== ==========
+=================================== =========== ====== ==========
+Netlist                             Job         Exit   Time
+=================================== =========== ====== ==========
+synthesized (``eqcheck``)           ``block``   0      389 s
+synthesized (``eqcheck``)           ``sync``    0      3 s
+routed (``eqcheck-routed``)         ``block``   0      419 s
+routed (``eqcheck-routed``)         ``sync``    0      2 s
+=================================== =========== ====== ==========
 
 These runs are on the netlist and layout of the run above, with three threads
-(``EQCHECK_THREADS=3``, the default). The two targets ran side by side on the
-shared machine, whose load kept each job at well under three threads, so the
-CPU time says more than the time. Earlier runs of the block jobs took 1,255 s
-(synthesized, beside ``make pnr``) and 640 s (routed). With the earlier flow,
+(``EQCHECK_THREADS=3``, the default). The two targets ran side by side, beside a
+run of planted faults. On an earlier tree, on a machine loaded about threefold,
+the block jobs took 905 s and 930 s. With the earlier flow,
 which cut the synchronizer out of the netlist by a script, they took from
 110 s to 733 s. The ``sync`` job reads the whole netlist to find its module,
 which takes most of its few seconds.
@@ -198,18 +196,17 @@ are written to ``build/netlist``.
 ========================== =========== ====== ============ =========
 Design                     Part        Result Cycles       Time
 ========================== =========== ====== ============ =========
-synthesized netlist        ``reset``   pass   149          3-5 s
-synthesized netlist        ``traffic`` pass   890          6-17 s
-routed netlist             ``reset``   pass   149          5 s
-routed netlist             ``traffic`` pass   890          17-18 s
-RTL with the macros        ``reset``   pass   149          1-2 s
-RTL with the macros        ``traffic`` pass   890          2-3 s
+synthesized netlist        ``reset``   pass   149          2 s
+synthesized netlist        ``traffic`` pass   891          3 s
+routed netlist             ``reset``   pass   149          2 s
+routed netlist             ``traffic`` pass   891          2 s
+RTL with the macros        ``reset``   pass   149          1 s
+RTL with the macros        ``traffic`` pass   891          1 s
 ========================== =========== ====== ============ =========
 
 The times are wall-clock seconds of each run, the build of the simulation
-included, over several runs on a shared machine. The routed netlist came from a
-``make pnr`` run of the same RTL and was given to the target through
-``NETLIST_SIM_ROUTED``. In every design the readys rose 65 cycles after the first
+included. The rows are from the final tree's ``make netlist-sim``, ``make netlist-sim-routed``
+and ``make netlist-sim-rtl``, after the ``make pnr`` above. In every design the readys rose 65 cycles after the first
 cycle out of reset, the 64 rows of each directory bank and one cycle more.
 
 The runs have zero delay, so they check function and reset, not timing, which
