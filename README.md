@@ -81,7 +81,7 @@ that measured it.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on lhn36, lhn128 and the layout build, one job per build and tool, and on the sync unit alone |
 | `make elab` | elaboration check for latches, loops, undriven and multiply driven nets, on the three builds and on the sync unit alone |
-| `make test` | unit tests, the lhn36 and lhn128 top-level suites on their coverage builds, a rerun of a short lhn36 selection from two more random start states on the same build, the layout build's suite, the FP check and the coverage check per unit, as one parallel run over `nproc` in which each testbench model is built once (`dv/run_tests.sh -j N` sets the job count); ends with `N passed, N failed` |
+| `make test` | unit tests (the sync unit's two benches among them), the lhn36 and lhn128 top-level suites on their coverage builds, a rerun of a short lhn36 selection from two more random start states on the same build, the layout build's suite, the FP check and the coverage check per unit, as one parallel run over `nproc` in which each testbench model is built once (`dv/run_tests.sh -j N` sets the job count); ends with `N passed, N failed` |
 | `make coverage` | line and branch coverage of the RTL over the unit benches and the lhn36 and lhn128 suites, with a table per unit ([dv/coverage](dv/coverage)) |
 | `make mutants` | the planted faults of the units listed in `dv/mutants/units.txt`, every unit today |
 | `make formal` | SymbiYosys proofs on reduced builds ([doc/formal.rst](doc/formal.rst)) |
@@ -118,7 +118,7 @@ says otherwise, on the final tree.
 | equivalence of the layout build's netlists with its RTL | proved (exit 0) | proved, exit 0 for both jobs of each: the block with the reset synchronizer's module as a box in 389 s (synthesized) and 419 s (routed), the module alone in 3 s and 2 s, the two checks run side by side | `make eqcheck`, `make eqcheck-routed` |
 | the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the synthesized and on the routed netlist: reset (149 cycles) and traffic (891 cycles), 2 to 3 s each after the netlist's synthesis | `make netlist-sim`, `make netlist-sim-routed` |
 | the barrier and queue-lock unit on its own | every unit test passes | 57 passed, 0 failed, on the simulator in lhn36 and the layout build and on Verilator in lhn36 | `make test-sync` (in `make test`) |
-| line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.6% of lines (1,559 of 1,566) and 99.4% of branches (1,374 of 1,382); lowest unit amo with 94.8% of lines and ras with 97.7% of branches; 36 line and 2 branch points excluded with reasons | `make coverage` (checked in `make test`) |
+| line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.6% of lines (1,562 of 1,569) and 99.4% of branches (1,386 of 1,394); lowest unit amo with 94.7% of lines and ras with 97.7% of branches; 36 line and 2 branch points excluded with reasons. The sync unit, which is not in the builds, is not counted | `make coverage` (checked in `make test`) |
 | formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR) and the waiter table's answers and park order (k-induction, depth 3, at 4 entries) proved, in 8, 77, 86 and 3 s | `make formal` |
 | protocol models | every run ends with no error within 60 minutes | 13 runs of 0.2 to 5.6 million states each pass on a clean clone, the longest in 54 s, 432 s in all with 3 checker threads on a shared machine; the 11 variants that bring back replaced rules fail as recorded | `make model`, `make model-variants` |
 | mutants of every unit | every mutant killed or proved equivalent, at most two waived | 70 rows: 65 killed, 3 proved equivalent (rows 54, 59 and 65), rows 35 and 36 survive and are waived | `make mutants` |
