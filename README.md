@@ -121,11 +121,11 @@ says otherwise, on the final tree.
 | line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.6% of lines (1,562 of 1,569) and 99.4% of branches (1,386 of 1,394); lowest unit amo with 94.7% of lines and ras with 97.7% of branches; 36 line and 2 branch points excluded with reasons. The sync unit, which is not in the builds, is not counted | `make coverage` (checked in `make test`) |
 | formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR) and the waiter table's answers and park order (k-induction, depth 3, at 4 entries) proved, in 8, 77, 86 and 3 s | `make formal` |
 | protocol models | every run ends with no error within 60 minutes | 13 runs of 0.2 to 5.6 million states each pass on a clean clone, the longest in 54 s, 432 s in all with 3 checker threads on a shared machine; the 11 variants that bring back replaced rules fail as recorded | `make model`, `make model-variants` |
-| mutants of every unit | every mutant killed or proved equivalent, at most two waived | 70 rows: 65 killed, 3 proved equivalent (rows 54, 59 and 65), rows 35 and 36 survive and are waived | `make mutants` |
+| mutants of every unit | every mutant killed or proved equivalent, at most two waived | 85 rows: 80 killed, 3 proved equivalent (rows 54, 59 and 65), rows 35 and 36 survive and are waived | `make mutants` |
 | the three top-level suites in the simulator | run on the final tree, with pass and fail counts | lhn36 151 of 151, lhn128 18 of 18 and the layout build 15 of 15 passed, in 355, 51 and 26 s with their builds on four jobs | `make test-top-sim`, `make test-top-sim-lhn128`, `make test-top-sim-layout`, each with `TB_JOBS=4 TB_RUN="python3 dv/tb/run_tests.py --jobs 4 --known dv/tb/known_failures.txt --timeout 5400"` for a wall-clock limit of 5,400 s per test |
-| CI time | under 35 minutes on this machine, and under 120 on two cores | 1,062 s (17.7 minutes) on all eight cores with nothing beside it, and 3,972 s (66.2 minutes) on two, both passing with 408 tests passed and 0 failed | `bash .ci/run` on a clean clone, see below |
+| CI time | under 35 minutes on this machine, and under 120 on two cores | 1,720 s (28.7 minutes) on all eight cores with nothing beside it, passing with 85 mutant rows and 471 tests passed, 0 failed; the two-core time of this tree is below | `bash .ci/run` on a clean clone, see below |
 
-Both CI times were measured on a clean clone of the final tree, with an empty `HOME` and
+The CI times are measured on a clean clone of the final tree, with an empty `HOME` and
 the system's search path only:
 
 ```
@@ -133,10 +133,23 @@ env -i PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin HOME=$(
 taskset -c 0,1 env -i PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sbin:/bin HOME=$(mktemp -d) bash .ci/run
 ```
 
-The eight-core run spent 629 s on the mutants (68 passed, 0 failed, rows 35 and 36
-waived), 44 s on the formal proofs and 366 s on `make test`. The two-core run spent
-2,064 s, 56 s and 1,825 s on the same steps, while the simulator's suites ran on the
-other six cores for its first seven minutes.
+With four cores or more `.ci/run` starts the mutants at once and runs lint and
+elaboration, the proofs and `make test` beside them; with fewer it runs the steps one
+after another. In the eight-core run lint and elaboration took 44 s, the proofs 87 s
+and `make test` 1,086 s (`test-top-cov` 442 s, `test-sync` 319 s), all beside the
+mutants, which ended 1,712 s after they started (83 passed, 0 failed, rows 35 and 36
+waived). The model compiles went through the compiler cache, which starts empty in a
+clean clone.
+
+CI is slower than before, not faster. The release tree took 1,062 s in an earlier
+measurement (629 s of mutants, 44 s of proofs and 366 s of tests, one after another),
+and 57.4 minutes on another eight-core machine of this kind. The work has grown by 15
+mutant rows and 63 tests (the sync unit's two benches are 57 of them), and the measured
+costs leave little to take out. A top-level mutant row verilates the whole lhn36 model,
+about a minute of one core, which no compiler cache can save. Eight rows change the
+model's header and recompile all of its files. Beside the mutants, `make test` took
+1,086 s, against 366 s alone on the release tree. The compiler cache found 236 hits in
+2,272 compiles in this run, so it pays mostly where the build folder is kept.
 
 ## Known issues
 
