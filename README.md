@@ -123,7 +123,7 @@ says otherwise, on the final tree.
 | protocol models | every run ends with no error within 60 minutes | 13 runs of 0.2 to 5.6 million states each pass on a clean clone, the longest in 54 s, 432 s in all with 3 checker threads on a shared machine; the 11 variants that bring back replaced rules fail as recorded | `make model`, `make model-variants` |
 | mutants of every unit | every mutant killed or proved equivalent, at most two waived | 85 rows: 80 killed, 3 proved equivalent (rows 54, 59 and 65), rows 35 and 36 survive and are waived | `make mutants` |
 | the three top-level suites in the simulator | run on the final tree, with pass and fail counts | lhn36 157 of 157, lhn128 18 of 18 and the layout build 15 of 15 passed, in 432, 67 and 41 s with their builds on four jobs, on six cores beside a two-core CI run | `make test-top-sim`, `make test-top-sim-lhn128`, `make test-top-sim-layout`, each with `TB_JOBS=4 TB_RUN="python3 dv/tb/run_tests.py --jobs 4 --known dv/tb/known_failures.txt --timeout 5400"` for a wall-clock limit of 5,400 s per test |
-| CI time | under 35 minutes on this machine, and under 120 on two cores | 1,720 s (28.7 minutes) on all eight cores with nothing beside it, passing with 85 mutant rows and 471 tests passed, 0 failed; the two-core time of this tree is below | `bash .ci/run` on a clean clone, see below |
+| CI time | under 35 minutes on this machine, and under 120 on two cores | 1,720 s (28.7 minutes) on all eight cores with nothing beside it, passing with 85 mutant rows and 471 tests passed, 0 failed. The two-core time of this tree was not measured to the end (see below) | `bash .ci/run` on a clean clone, see below |
 
 The CI times are measured on a clean clone of the final tree, with an empty `HOME` and
 the system's search path only:
@@ -150,6 +150,13 @@ about a minute of one core, which no compiler cache can save. Eight rows change 
 model's header and recompile all of its files. Beside the mutants, `make test` took
 1,086 s, against 366 s alone on the release tree. The compiler cache found 236 hits in
 2,272 compiles in this run, so it pays mostly where the build folder is kept.
+
+The two-core run of this tree (the second command above) had not finished when these
+figures were written. In its first 40 minutes it passed 52 of the 85 mutant rows and
+failed none, with the simulator's suites on the other six cores for the first 10
+minutes. The release tree took 3,972 s on two cores, and this tree has about a quarter
+more work in its mutants and tests, so its two-core time is not known to stay under
+the 120-minute stop.
 
 ## Known issues
 
