@@ -82,10 +82,14 @@ enum ReqOp : int {
     REQ_EVICT = 5,
     REQ_READ_NOSNP = 6,
     REQ_WRITE_NOSNP = 7,
-    REQ_ATOMIC = 8
+    REQ_ATOMIC = 8,
+    REQ_SYNC = 9
 };
 
 enum AmoOp : int { AMO_ADD = 0, AMO_SWAP = 4, AMO_CAS = 9 };
+
+// sync operations, in amo_op of a Sync request
+enum SyncOp : int { SYNC_LOCK_ACQUIRE = 0, SYNC_LOCK_RELEASE = 1, SYNC_BARRIER_ARRIVE = 2 };
 
 enum CreditClass : int { CLASS_READ = 0, CLASS_WRITEBACK = 1 };
 

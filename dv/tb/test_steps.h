@@ -205,6 +205,12 @@ inline IssueOptions amo(int op, bool size64, bool posted, int offset, uint64_t o
     return options;
 }
 
+// a well-formed Sync request on the word at byte offset `offset` of its line, with the
+// barrier's participant count as its operand
+inline IssueOptions sync_op(int op, int offset, uint32_t participants = 0) {
+    return amo(op, true, false, offset, participants);
+}
+
 inline void expect_status(Env& env, const Agent::Request& request, int status,
                           const char* what) {
     check(env, request.status == status, "%s completed with status %d, expected %d", what,

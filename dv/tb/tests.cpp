@@ -484,7 +484,7 @@ void test_parity_request(Env& env) {
     for (int round = 0; round < 24; ++round) {
         const int agent = 32 + round % 4;
         env.agent(agent).issue_dropped(REQ_READ_NOSNP, lines.fresh(), true);
-        env.agent(agent).issue_dropped(9 + round % 7, lines.fresh(), false);
+        env.agent(agent).issue_dropped(10 + round % 6, lines.fresh(), false);
         IssueOptions bad;
         bad.bad_payload = true;
         const int coherent = round % 4;
