@@ -29,6 +29,9 @@ rtl/dir/lhn_dir_decide.sv
 rtl/dir/lhn_dir_bcast.sv
 rtl/dir/lhn_dir.sv
 rtl/snoop/lhn_snoop_owner.sv
+rtl/snoop/lhn_snoop_fanout.sv
+rtl/snoop/lhn_snoop_answer.sv
+rtl/snoop/lhn_snoop_expire.sv
 rtl/snoop/lhn_snoop.sv
 rtl/victim/lhn_victim.sv
 rtl/linebuf/lhn_linebuf_pkg.sv

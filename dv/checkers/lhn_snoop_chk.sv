@@ -1,7 +1,7 @@
 // Snoop unit rules. A shadow per owner ID keeps the job's targets, the current
 // attempt and the agents snooped in it, and answers are re-registered here so every
 // pending bit that falls can be matched with the answer, quarantine or expiry that
-// cleared it.
+// cleared it. The fan-out's own registers are checked in lhn_snoop_fanout_chk.
 
 // Whole port structs come in, and only some fields are checked
 // verilator lint_off UNUSEDSIGNAL
@@ -39,16 +39,7 @@ module lhn_snoop_chk
     input logic                            expire_is_resend,
     input logic                            expire_is_quarantine,
     input logic       [$clog2(OWNERS)-1:0] expire_index,
-
-    input logic       work_valid_q,
-    input logic       work_last_q,
-    input logic       work_found_q,
-    input agent_vec_t work_remaining,
-    input owner_t     work_owner,
-
-    input logic [OWNERS-1:0] work_onehot_q,
-    input logic              queue_head_valid_q,
-    input logic [OWNERS-1:0] queue_head_onehot_q
+    input logic       [        OWNERS-1:0] done_ready_q
 );
 
   // Assertions are disabled by the asynchronous reset on purpose
@@ -68,6 +59,20 @@ module lhn_snoop_chk
   logic      din_snoop_beat;
 
   assign snoop_fire = snp_egr_snp_valid && egr_snp_snp_ready;
+
+  // A snoop that is new in the output register was loaded in the cycle before.
+  logic snoop_slot_free_q;
+  logic snoop_loaded;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_slot_free_q <= 1'b1;
+    end else begin
+      snoop_slot_free_q <= !snp_egr_snp_valid || egr_snp_snp_ready;
+    end
+  end
+
+  assign snoop_loaded = snp_egr_snp_valid && snoop_slot_free_q;
 
   lhn_handshake_chk #(
       .WIDTH($bits(snp_t))
@@ -122,27 +127,6 @@ module lhn_snoop_chk
     expire_fire && expire_is_quarantine |=> snp_ras_quarantine_valid && snp_ras_quarantine != '0)
   else $error("snoop: quarantine without agents");
 
-  work_last_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) work_valid_q |-> work_last_q == ($countones(
-      work_remaining
-  ) == 1))
-  else $error("snoop: last-target flag %0d with targets %h", work_last_q, work_remaining);
-
-  work_found_flag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    work_found_q == (work_valid_q && work_remaining != '0))
-  else $error("snoop: target-left flag %0d with targets %h", work_found_q, work_remaining);
-
-  work_owner_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    work_valid_q |-> work_onehot_q == (OWNERS)'(1) << work_owner)
-  else $error("snoop: work owner %0d with one-hot %h", work_owner, work_onehot_q);
-
-  queue_head_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    queue_head_valid_q |-> $onehot(queue_head_onehot_q))
-  else $error("snoop: queue head one-hot %h", queue_head_onehot_q);
-
   done_owner_range :
   assert property (@(posedge clk) disable iff (!rst_n)
     snp_trk_done_valid |-> int'(snp_trk_done.owner) < OWNERS)
@@ -170,6 +154,8 @@ module lhn_snoop_chk
 
     logic     job_from_victim;
     snp_job_t job_new;
+    logic     settled_q;
+    logic     send_barred_q;
 
     assign job_from_victim = vic_snp_job_valid && vic_snp_job.owner == OWNER;
     assign job_here   = (dir_snp_job_valid && dir_snp_job.owner == OWNER) || job_from_victim;
@@ -241,6 +227,25 @@ module lhn_snoop_chk
         drained_cycles_q <= 0;
       end
     end
+
+    // A job counts as settled from the cycle after its owner's done flag rises until
+    // the owner's next job. A snoop loaded for it in that time was sent by an entry
+    // that should have been dropped.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        settled_q     <= 1'b0;
+        send_barred_q <= 1'b0;
+      end else begin
+        settled_q     <= !job_here && (settled_q || done_ready_q[index]);
+        send_barred_q <= settled_q && !job_here;
+      end
+    end
+
+    no_send_when_settled :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      snoop_loaded && snp_egr_snp.owner == OWNER |-> !send_barred_q)
+    else $error("snoop: owner %0d sent to agent %0d after its job settled", index,
+                snp_egr_snp.dest);
 
     victim_jobs_for_victims :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -26,12 +26,23 @@ bind lhn_snoop lhn_snoop_chk snoop_chk (
     .expire_is_resend        (expire_is_resend),
     .expire_is_quarantine    (expire_is_quarantine),
     .expire_index            (expire_index),
-    .work_valid_q            (work_valid_q),
-    .work_last_q             (work_last_q),
-    .work_found_q            (work_found_q),
-    .work_remaining          (work_q.remaining),
-    .work_owner              (work_q.owner),
-    .work_onehot_q           (work_onehot_q),
-    .queue_head_valid_q      (queue_head_valid_q),
-    .queue_head_onehot_q     (queue_head_onehot_q)
+    .done_ready_q            (done_ready_q)
+);
+
+bind lhn_snoop_fanout lhn_snoop_fanout_chk snoop_fanout_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .job_write          (job_write),
+    .settled            (settled),
+    .want_q             (want_q),
+    .want_set           (want_set),
+    .queue_head_valid_q (queue_head_valid_q),
+    .queue_head_onehot_q(queue_head_onehot_q),
+    .work_valid_q       (work_valid_q),
+    .work_last_q        (work_last_q),
+    .work_found_q       (work_found_q),
+    .work_remaining     (work_q.remaining),
+    .work_owner         (work_q.owner),
+    .work_onehot_q      (work_onehot_q),
+    .send_hit           (send_hit)
 );
