@@ -940,7 +940,7 @@ snoop of an attempt leaves the snoop unit. When it expires with snoops of any at
 still unanswered, the snoop is resent as the same type, with the same line and
 forward fields, to the agents still pending that have not answered at all, with the
 next attempt number. This happens up to three times, so attempts 0 to 3 can be sent.
-The resend leaves between ``SNOOP_TIMEOUT`` and ``SNOOP_TIMEOUT`` + 16 cycles after
+The resend leaves between ``SNOOP_TIMEOUT`` and ``SNOOP_TIMEOUT`` + 17 cycles after
 the attempt's last snoop, when the snoop channel has credits. Each job whose timeout
 expires counts one snoop timeout, and each resend of a job counts one resend. With
 ``SNOOP_TIMEOUT`` at 0 nothing times out and the home waits for every answer.
@@ -978,6 +978,13 @@ The snoop unit therefore reports a job done when no agent is pending and no atte
 has unanswered snoops, at an expiry as above, or at a quarantine (below). An answer to
 the old job that arrives after that is unexpected, or is taken by the next job of the
 home ID only when it matches that job's agent and attempt.
+
+A job sends nothing more once it has settled. A resend that is still waiting to be
+sent when its job settles, for example because a quarantine settled the job, is
+dropped and sends no snoop. A job or resend that is part way through its snoops sends
+none of the rest from the cycle after it settles. Only a snoop that is already waiting
+for snoop channel credit still leaves. The next job of the home ID can arrive in any
+cycle after the done report, and it sends each of its snoops exactly once.
 
 For example, a forward to A1 is resent after its timeout. A1 answers attempt 1 with
 FwdDone, and the home keeps the tracker and its home ID. A1's NoCopy to attempt 0
