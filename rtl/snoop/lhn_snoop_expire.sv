@@ -47,9 +47,11 @@ module lhn_snoop_expire
   logic       [$clog2(AGENTS)-1:0]   quarantine_index;
 
   // Pick
-  // The owner held in the pick register still shows its expiry for that cycle, so it
-  // is kept out of the next pick.
-  assign pick_request = expired & ~pick_q;
+  // An owner still shows its expiry in the cycle it acts, so when it is the only one
+  // it is picked again. That pick finds the expiry gone and does nothing. Masking
+  // the request with the pick register instead put the register's fan-out in front
+  // of the arbiter and missed the clock.
+  assign pick_request = expired;
 
   lhn_rr_arb #(
       .N(OWNERS)

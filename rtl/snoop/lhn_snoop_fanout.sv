@@ -103,6 +103,12 @@ module lhn_snoop_fanout
   // send flags and head
   owner_vec_t                        want_q;
   owner_vec_t                        want_set;
+  owner_vec_t                        dir_set;
+  owner_vec_t                        victim_set;
+  owner_vec_t                        set_first;
+  owner_vec_t                        head_take;
+  logic                              resend_any;
+  logic                              set_any;
   owner_vec_t                        pick_request;
   owner_vec_t                        pick_grant;
   logic       [ OWNER_INDEX_W-1:0]   pick_index;
@@ -176,9 +182,10 @@ module lhn_snoop_fanout
   // waiting, so a flag is never set twice and never overflows. A settled owner is
   // left out of the pick and loses its flag.
   assign victim_push = vic_snp_job_valid && (|vic_snp_job.targets);
-  assign want_set = (queue_push ? owner_decode(dir_snp_job.owner) : '0) |
-      (victim_push ? owner_decode(vic_snp_job.owner) : '0) | resend;
-  assign pick_request = (want_q & ~settled) | want_set;
+  assign dir_set = queue_push ? owner_decode(dir_snp_job.owner) : '0;
+  assign victim_set = victim_push ? owner_decode(vic_snp_job.owner) : '0;
+  assign want_set = dir_set | victim_set | resend;
+  assign pick_request = want_q & ~settled;
 
   lhn_rr_arb #(
       .N(OWNERS)
@@ -192,18 +199,25 @@ module lhn_snoop_fanout
       .grant_valid(pick_valid)
   );
 
+  // The pick sees only the flags, so the new job's decode does not pass through it.
+  // When no flag waits, the head takes one of the cycle's new entries directly, so
+  // an entry that finds the queue empty waits no longer than behind a FIFO.
+  assign resend_any = |resend;
+  assign set_any = resend_any || queue_push || victim_push;
+  assign set_first = resend_any ? resend : queue_push ? dir_set : victim_set;
+  assign head_take = pick_valid ? pick_grant : set_first;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       want_q <= '0;
     end else begin
-      want_q <= pick_request & ~(queue_head_free ? pick_grant : '0);
+      want_q <= (pick_request | want_set) & ~(queue_head_free ? head_take : '0);
     end
   end
 
   // Queue head register
   // The head is kept in flops as a one-hot owner, so the copy of its job into the
-  // work register starts at a register instead of behind the pick. A flag set in a
-  // cycle that finds the head free goes straight to the head.
+  // work register starts at a register instead of behind the pick.
   assign queue_head_void = |(queue_head_onehot_q & settled);
   assign queue_head_free = !queue_head_valid_q || queue_pop || queue_head_void;
 
@@ -211,13 +225,13 @@ module lhn_snoop_fanout
     if (!rst_n) begin
       queue_head_valid_q <= 1'b0;
     end else if (queue_head_free) begin
-      queue_head_valid_q <= pick_valid;
+      queue_head_valid_q <= pick_valid || set_any;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (queue_head_free && pick_valid) begin
-      queue_head_onehot_q <= pick_grant;
+    if (queue_head_free && (pick_valid || set_any)) begin
+      queue_head_onehot_q <= head_take;
     end
   end
 
