@@ -110,9 +110,9 @@ specification (see the protocol models document).
      - ``make synth`` at 360 MHz on the slow corner. The D3 and D4 paths of the
        directory meet on the final tree, where the one-ahead bypass row is loaded
        straight into the D3 registers and every bank has its own encoders. The whole
-       design meets the clock before layout on the final tree (+45.8 ps), and a
-       tree that differs in one line misses by 28.8 ps on the snoop unit's expiry
-       pick (see the README's known issues)
+       design meets the clock before layout on the final tree (+65.1 ps). The snoop
+       unit's expiry pick, which missed by 28.8 ps on a tree that differed in one
+       line, is registered (see the README's known issues)
    * - DR-12
      - Hot-line atomics serialized on the wait chain.
      - high

@@ -113,7 +113,7 @@ says otherwise, on the final tree.
 | 32 requesters on one fetch-add line, FP64 add | an FP64 add every four cycles | 0.463 atomics per cycle | `make test` (`atomic_hot_fp64`) |
 | 32 atomics on one cached line | first to last completion within 62 cycles | 31 cycles | `make test` (`dr12_hot_line_chain`) |
 | atomic on a line owned dirty elsewhere | at most 14 cycles of home time | 14 cycles for FP32 and FP64 add, 12 for integer add, signed min, compare-and-swap and FP64 max, at most 14 over 104 atomics | `make test` (`atomic_home_time`, `dr13_home_time`) |
-| clock, full lhn36 | 360 MHz at the slow corner | worst setup slack +45.8 ps before layout and +14.5 ps by the layout estimate (565,458 cells, 97,725 registers, 52 RAM macros). A copy that differs in one line of the tracker's write flow gives -28.8 ps, on the snoop unit's expiry pick, so the figure moves by more than 30 ps between such trees (see the known issues) | `make synth` |
+| clock, full lhn36 | 360 MHz at the slow corner | worst setup slack +65.1 ps before layout and +50.2 ps by the layout estimate (564,414 cells, 97,388 registers, 52 RAM macros), on the atomic ALU's FP64 add. The figure moves by tens of ps between trees that differ in a few lines (see the worst endpoints below and the known issues) | `make synth` |
 | layout build after detailed route (256 sets, 16 trackers) | setup met at WC, hold met at BC, no DRC | setup +608.4 ps at WC, hold +18.7 ps at BC, 0 DRCs, 359,369 instances and 38 macros, 42% utilization, 88.9 mW at WC | `make pnr` |
 | equivalence of the layout build's netlists with its RTL | proved (exit 0) | proved, exit 0 for both jobs of each: the block with the reset synchronizer's module as a box in 389 s (synthesized) and 419 s (routed), the module alone in 3 s and 2 s, the two checks run side by side | `make eqcheck`, `make eqcheck-routed` |
 | the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the synthesized and on the routed netlist: reset (149 cycles) and traffic (891 cycles), 2 to 3 s each after the netlist's synthesis | `make netlist-sim`, `make netlist-sim-routed` |
@@ -124,6 +124,23 @@ says otherwise, on the final tree.
 | mutants of every unit | every mutant killed or proved equivalent, at most two waived | 85 rows: 80 killed, 3 proved equivalent (rows 54, 59 and 65), rows 35 and 36 survive and are waived | `make mutants` |
 | the three top-level suites in the simulator | run on the final tree, with pass and fail counts | lhn36 157 of 157, lhn128 18 of 18 and the layout build 15 of 15 passed, in 432, 67 and 41 s with their builds on four jobs, on six cores beside a two-core CI run | `make test-top-sim`, `make test-top-sim-lhn128`, `make test-top-sim-layout`, each with `TB_JOBS=4 TB_RUN="python3 dv/tb/run_tests.py --jobs 4 --known dv/tb/known_failures.txt --timeout 5400"` for a wall-clock limit of 5,400 s per test |
 | CI time | under 35 minutes on this machine, and under 120 on two cores | 1,720 s (28.7 minutes) on all eight cores with nothing beside it, passing with 85 mutant rows and 471 tests passed, 0 failed. The two-core time of this tree was not measured to the end (see below) | `bash .ci/run` on a clean clone, see below |
+
+The ten worst endpoints of `make synth` on the final tree are below. Depth counts the
+cells of the path, its launching register included, and no path of the snoop unit is
+among the 200 worst endpoints.
+
+| slack (ps) | depth | start | end |
+| --- | --- | --- | --- |
+| +65.1 | 33 | `u_amo_alu.u_fadd64.magnitude_s2[49]` | `u_amo_alu.alu_alc_result[120]` |
+| +100.0 | 36 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.trk_haz_pass_line[36]` |
+| +100.0 | 36 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.trk_haz_pass_line[18]` |
+| +103.2 | 33 | `u_amo_alu.u_fadd64.magnitude_s2[49]` | `u_amo_alu.alu_alc_result[121]` |
+| +105.8 | 36 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.trk_haz_pass_line[39]` |
+| +107.6 | 36 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.trk_haz_pass_line[24]` |
+| +108.5 | 36 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.trk_haz_pass_line[19]` |
+| +117.4 | 36 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.trk_haz_pass_line[25]` |
+| +127.4 | 35 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.u_block.src_q[4][0]` |
+| +127.4 | 35 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.u_block.src_q[4][1]` |
 
 The CI times are measured on a clean clone of the final tree, with an empty `HOME` and
 the system's search path only:
@@ -162,7 +179,7 @@ the 120-minute stop.
 
 | issue | reason |
 | --- | --- |
-| The pre-layout slack moves with small changes of the text | `make synth` meets 360 MHz on the final tree (+45.8 ps before layout, +14.5 ps by the layout estimate). The tracker's lookup now uses the shared round-robin arbiter, whose mask comes from the search's own prefix ORs, the line block takes are registered before they bind, the snoop unit keeps its job queue's head as a registered one-hot owner and sends a job's first snoop through a port of its own, and the line cache registers the corrected RAM word before the ALU. A copy of the tree that differs in one line of the tracker's write flow gives -28.8 ps, on the snoop unit's expiry pick into an owner's timer (36 cells), the path with the least margin. The synthesis tool draws the gates of a changed module anew, and on paths of 35 to 50 cells the draw alone moves the worst slack by 70 to 250 ps. Its fan-out limits, pin buffer trees, content-based names and repeated tries were measured against the same one-line change and none keeps the two runs within 30 ps (the table is in [tools/README.rst](tools/README.rst)), so the script sets none of them. The layout build meets 360 MHz after layout (`make pnr`). |
+| The pre-layout slack moves with small changes of the text | `make synth` meets 360 MHz on the final tree (+65.1 ps before layout, +50.2 ps by the layout estimate). The tracker's lookup now uses the shared round-robin arbiter, whose mask comes from the search's own prefix ORs, the line block takes are registered before they bind, the snoop unit keeps the head of its waiting sends as a registered one-hot owner and sends a job's first snoop through a port of its own, and the line cache registers the corrected RAM word before the ALU. The snoop unit's expiry pick, which missed by 28.8 ps on a copy of an earlier tree that differed in one line, is now registered before an owner's timer acts on it. An intermediate form of that change put the tracker's line block take registers, which it did not touch, at -55.1 ps, and with the final form they are not among the 200 worst endpoints (+131.0 ps or more). The synthesis tool draws the gates of a changed module anew, and on paths of 35 to 50 cells the draw alone moves the worst slack by 70 to 250 ps. Its fan-out limits, pin buffer trees, content-based names and repeated tries were measured against the same one-line change and none keeps the two runs within 30 ps (the table is in [tools/README.rst](tools/README.rst)), so the script sets none of them. The layout build meets 360 MHz after layout (`make pnr`). |
 | The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, against the architecture's 3 and 5. The operation starts one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read makes up the difference. An atomic that joins the line cache queue is answered two cycles later than it would be without the staged push and the registered RAM word that the clock needs. The hot-line rates are unchanged. |
 | Dataless trackers are not short-lived | An Evict tracker lives 15.2 cycles in `random_throughput` and 19.6 in `random_throughput_uniform` (about 10 for its lookup and 8 from its Comp to its free), and a CleanUnique 32.4, against the few cycles aimed at. An attempt that sent the Evict's Comp beside its lookup failed `random_throughput` in the home model, which applies an Evict's update when its Comp appears, so an older same-set lookup could still recall the requester. A second attempt, which took the Evict out of the write flow and saved one or two cycles, was not merged, because an Evict that meets a lost line must write it poisoned through that flow. Both throughput targets are met without it. |
 | Stale CompAck after a release | After a watchdog recovery and a release of the requester, a stale CompAck can free a line block that was taken again for the same agent (design review LB-4). The agent protocol forbids the stale CompAck, and tracker home IDs have the same exposure. |
@@ -170,7 +187,7 @@ the 120-minute stop.
 | One head per line is proved at four trackers only | `make formal` proves the one-head property by k-induction on a build of 4 trackers, 2 victim entries and 2 line blocks. At 16 trackers the same harness was undecided after 20 minutes. The property leaves out trackers accepted before a victim entry was made, the atomic line cache as the head of its line, and resets after the first cycle. The harness assumes that a retire which hands its line to a line block is the only retire of its cycle, and that a victim entry and a line block never hold one line, which the directory's busy ways and replays give and the bound checker tests in simulation. The same rules run as assertions in every top-level test. |
 | Protocol models leave parts out | `make model` has no quarantine or watchdog, so neither releases a CompAck wait in the models, and each run has at most one line block. The read-grant limit of ingress is not modelled. The line protocol runs let a request that does not fit wait at ingress instead of taking Retry, and Retry is checked in separate runs with fewer opcodes. CleanUnique, ReadNoSnp and WriteNoSnp meet Retry only at two agents, and ReadNoSnp and resends beyond ReadShared, ReadUnique, WriteBack and Evict are not checked at two lines. |
 | Coverage | Verilator counts lines only inside procedural blocks, so continuous assignments are not in the line figures. The atomic ALU's missed lines are in a function whose if-else arms end in `return`, which the tool does not count as taken. Counter saturation at 2^32 events and the ingress owed-credit saturation are reachable only after very long runs or with a protocol-breaking agent, and are neither excluded nor tested. The exclusion rows match source text, so an edit of an excluded line needs its row updated. |
-| Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. Rows 81 to 95 were drawn for the changed tracker, line cache, ALU and snoop lines and for the sync unit. Row 85 (the line cache's RAM error report) first survived its row's tests, and `alc_ram_correctable_logged`, which kills it, joined its row with `alc_ram_error_slot_logged`. |
-| Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model does not model an atomic that waits on a quarantined agent (its status, poison and whole-line write), and for a job lost to a quarantine it checks only that nothing comes before the home's quarantine, not that the job ends within a bound. The snoop unit's job queue drops a push that meets it full, and it holds one entry per owner plus one. Two entries for one owner need a quarantine that settles a job while its resend is still queued and a new job for that owner at once, and it is not shown that the spare entry always covers that. No checker asserts that a push never meets a full queue. `rtl/snoop/lhn_snoop.sv` has 872 lines, past the size at which a module is split. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. |
+| Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. Rows 81 to 95 were drawn for the changed tracker, line cache, ALU and snoop lines and for the sync unit. Row 87 left the table when the snoop unit's send flags replaced the victim queue turn it changed, and the count of 85 rows above was measured before that. Row 85 (the line cache's RAM error report) first survived its row's tests, and `alc_ram_correctable_logged`, which kills it, joined its row with `alc_ram_error_slot_logged`. |
+| Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model does not model an atomic that waits on a quarantined agent (its status, poison and whole-line write), and for a job lost to a quarantine it checks only that nothing comes before the home's quarantine, not that the job ends within a bound. The snoop unit keeps one send flag per home ID instead of a job queue, and a settled job drops its flag and the rest of its fan-out, so no send is lost or made twice. The snoop checkers assert both in every top-level test. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 18 tests and the layout build 15. |
 | The barrier and queue-lock unit is not connected | `rtl/sync` is specified in the "Sync operations" section of the interface specification, built and tested on its own (two unit benches, one of them with a model written from the specification without the RTL, and a proof at 4 entries), with mutant rows 90 to 95. It is not yet in the three builds, so opcode 9 is answered as a reserved opcode and the sync registers are unmapped. The lock handover and barrier targets, the top-level workloads, the protocol model run, the lhn128 and layout suites with waiters and coverage of the unit are still to come. The head waiter, any-waiter flag and free entry are reduced in the execute stage from the registered compare, not in the cycle after the staging cycle, and an answer reaches the wake queue's output two cycles after it is ready, so the 8-cycle handover budget is at risk. The unit has not been synthesized by a make target, and a trial synthesis of it alone missed the clock on its execute-stage table writes. Its table holds about 11,500 flops in lhn36, most of them in the park-order matrix. |
