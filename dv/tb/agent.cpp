@@ -35,6 +35,8 @@ void Agent::reset() {
     din_out.clear();
     free_txns_.clear();
     snoops_seen.clear();
+    snoops_received.clear();
+    snoop_epochs_.clear();
     held_snoops.clear();
     faults.clear();
     quarantined = false;
@@ -90,6 +92,7 @@ int Agent::allocate_txn() {
 }
 
 void Agent::release(Request& request) {
+    env_.advance_epoch(request.line);
     request.stage = DONE;
     request.done_cycle = env_.now;
     by_txn_.erase(request.txn);
@@ -397,6 +400,7 @@ void Agent::on_data(const DeliveryLine& delivery, bool from_home) {
         return;
     }
     const uint64_t line = request->line;
+    env_.advance_epoch(line);
     env_.golden.check(line, delivery.data, from_home ? "data-out" : "forwarded data", id,
                       delivery.txn);
     request->got_data = true;
@@ -557,6 +561,29 @@ void Agent::answer_data(const Snp& snp, int kind, const CacheLine& entry) {
         copy.ready_at = out.ready_at + static_cast<uint64_t>(delay(0, 6));
         din_out.push_back(copy);
     }
+}
+
+// A job sends each agent at most one snoop per attempt. The same home ID, line and
+// attempt may come back only in a later job, and a later job of a home ID starts with a
+// request accepted after the earlier one ended, or its line was handed to an agent in
+// between (a victim entry), so either moves the line's epoch.
+void Agent::receive_snoop(const Snp& snp) {
+    snoops_received.push_back({env_.now, snp});
+    const uint64_t epoch = env_.line_epoch(snp.line);
+    auto [it, first] = snoop_epochs_.try_emplace({snp.owner, snp.line, snp.attempt}, epoch);
+    if (!first && it->second == epoch)
+        env_.report.error("agent %d: second %s for one job and attempt", id,
+                          describe(snp).c_str());
+    it->second = epoch;
+    on_snp(snp);
+}
+
+int Agent::snoops_received_since(uint64_t cycle, uint64_t line, int owner, int attempt) const {
+    int count = 0;
+    for (const Arrival& arrival : snoops_received)
+        count += arrival.cycle >= cycle && arrival.snp.line == line &&
+                 arrival.snp.owner == owner && arrival.snp.attempt == attempt;
+    return count;
 }
 
 void Agent::on_snp(const Snp& snp) {

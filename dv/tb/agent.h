@@ -3,6 +3,7 @@
 
 #include <deque>
 #include <map>
+#include <tuple>
 #include <unordered_map>
 #include <vector>
 
@@ -164,6 +165,7 @@ public:
     // from the channels
     void on_req_accepted(const OutReq& out);
     void on_rsp(const Rsp& rsp);
+    void receive_snoop(const Snp& snp);
     void on_snp(const Snp& snp);
     void on_data(const DeliveryLine& delivery, bool from_home);
     void on_srsp_sent(const OutSrsp& out);
@@ -172,6 +174,14 @@ public:
     void reset();
 
     std::vector<Snp> snoops_seen;
+
+    // every snoop as it left the home, before the mesh holds or loses it
+    struct Arrival {
+        uint64_t cycle = 0;
+        Snp snp;
+    };
+    std::vector<Arrival> snoops_received;
+    int snoops_received_since(uint64_t cycle, uint64_t line, int owner, int attempt) const;
 
     // statistics
     int retries = 0;
@@ -206,6 +216,8 @@ private:
     std::vector<int> free_txns_;
     int next_handle_ = 0;
     int held_lines_ = 0;
+    // line epoch of the last snoop per home ID, line and attempt
+    std::map<std::tuple<int, uint64_t, int>, uint64_t> snoop_epochs_;
 };
 
 const char* state_name(Agent::State state);

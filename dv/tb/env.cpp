@@ -187,6 +187,7 @@ void Env::reset_models() {
     srsp_index_ = din_index_ = -1;
     dout_open_ = false;
     touched_.clear();
+    line_epochs_.clear();
     apb.phase = Apb::IDLE;
     apb.queue.clear();
     regs.reset();
@@ -552,7 +553,7 @@ void Env::process() {
             report.error("%s names no agent", describe(snp).c_str());
         } else {
             model.on_snp(snp);
-            agents[snp.dest]->on_snp(snp);
+            agents[snp.dest]->receive_snoop(snp);
         }
     }
 
@@ -614,6 +615,7 @@ void Env::process() {
         agent.req_out.pop_front();
         req_agent_ = -1;
         report.debug("req  %s", describe(out.msg.req).c_str());
+        advance_epoch(line_of(out.msg.req.addr));
         model.on_req(out.msg.req, out.meta);
         agent.on_req_accepted(out);
     }

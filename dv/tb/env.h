@@ -7,6 +7,7 @@
 #include <set>
 #include <stdexcept>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "agent.h"
@@ -117,6 +118,13 @@ public:
     // services for the agents
     void schedule_forward(int target, const DeliveryLine& delivery, uint64_t line, int delay);
     void touch(uint64_t line) { touched_.insert(line); }
+    // moved by every request accepted on the line and every line or completion handed to
+    // an agent, so that an agent can tell two jobs of one home ID apart
+    uint64_t line_epoch(uint64_t line) const {
+        auto it = line_epochs_.find(line);
+        return it == line_epochs_.end() ? 0 : it->second;
+    }
+    void advance_epoch(uint64_t line) { ++line_epochs_[line]; }
 
     // APB access driven from the next cycle on
     void apb_read(int addr) { apb.queue.push_back({false, addr, 0}); }
@@ -180,6 +188,7 @@ private:
     std::priority_queue<Forward, std::vector<Forward>, std::greater<Forward>> forwards_;
     uint64_t forward_order_ = 0;
     std::set<uint64_t> touched_;
+    std::unordered_map<uint64_t, uint64_t> line_epochs_;
     int req_low_idle_ = 0;
     bool first_ready_missing_ = false;
     bool powered_up_ = false;
