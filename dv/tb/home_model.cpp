@@ -1602,10 +1602,15 @@ void HomeModel::count_resends(Txn& txn) {
                 if (txn.home_id >= 0) orphans_.insert({txn.home_id, agent, attempt});
                 txn.expired = true;
             }
-    if (txn.rounds > 1 || txn.expired) {
+    // A job lost by another job's quarantine also counts a timeout that expired before
+    // that quarantine took effect, while its resend still waited for a snoop credit.
+    const bool lost_waiting = !txn.expired && txn.waiter_lost && txn.rounds > 0 &&
+                              expiries_before(txn, txn.lost_after) > 0;
+    if (txn.rounds > 1 || txn.expired || lost_waiting) {
         // every timeout up to attempt 3 when the job ran out, otherwise those that expired
         // before its last answer
-        const uint64_t end = txn.expired ? hold_until(txn) : txn.answered_cycle;
+        uint64_t end = txn.expired ? hold_until(txn) : txn.answered_cycle;
+        if (lost_waiting) end = std::max(end, txn.lost_after);
         const int timeouts = txn.rounds - 1 + expiries_before(txn, end);
         ras().count(CNT_RESEND, static_cast<uint64_t>(txn.rounds - 1));
         ras().count(CNT_SNOOP_TIMEOUT, static_cast<uint64_t>(timeouts));
