@@ -50,7 +50,7 @@ The harness in ``dv/tb`` runs on Verilator and on the simulator's verilate mode
 * A cycle watchdog in every test.
 * Agents that lose or hold snoops, lose or delay snoop answers, and lose write data
   or send only its first beat, per line and attempt, and agents that keep a credit
-  grant unused. A register model of the register map, moved by every event the
+  grant unused. Every agent reports a second snoop of one job and attempt. A register model of the register map, moved by every event the
   harness causes, against which the RAS tests read every register.
 
 Directed tests
@@ -531,6 +531,28 @@ Those that fail against the current RTL are listed with their reason in
        and the home model checks that neither the data nor the write comes before the
        quarantine. One quarantine is counted, and the resends and timeouts of both jobs
        match the register model. The agent is released at the end of each round.
+   * - ``snoop_queue_settled_resend``
+     - Agent 4 shares two lines and answers no snoop of either (``SNOOP_TIMEOUT``
+       300). A CleanUnique of the second line starts 450 cycles after the invalidation
+       of the first, so its resend of attempt 2 falls due about 140 cycles before the
+       first job's last timeout quarantines agent 4. The snoop credits are withheld
+       from just before then, and slow reads and writebacks fill the tracker table, so
+       two CleanUniques of lines shared by six agents are retried. The quarantine
+       settles both jobs while the resend waits, and the two freed trackers go to the
+       retried requests, one of them with the settled job's home ID. Once the credits
+       come back, every sharer must get one invalidation per attempt, the requests
+       must complete within 1,000 cycles, the settled CleanUnique gets status poisoned,
+       the duplicate and unexpected answer counters stay at 0, and every register
+       matches the register model.
+   * - ``snoop_queue_settled_many``
+     - The same with four settled jobs and five retried requests. The fillers are
+       forwards, so that every read-class tracker has a snoop queued while the credits
+       are withheld.
+   * - ``snoop_queue_forward_quarantined``
+     - The same with one settled ReadShared forwarded to agent 4 as the dirty owner,
+       and forwards of dirty lines as the retried requests. The settled requester gets
+       the line from memory poisoned, the line is written whole with poison, and each
+       owner of a retried request gets one forward.
    * - ``ras_lost_line_evict``, ``ras_lost_line_writeback``,
        ``ras_lost_line_clean_unique``
      - Agent 4 owns one line dirty and one clean and is quarantined by an

@@ -1370,6 +1370,7 @@ std::vector<TestCase> build_registry() {
     add_atomic_tests(list);
     for (const TestCase& test : ras_tests()) list.push_back(test);
     for (const TestCase& test : fault_tests()) list.push_back(test);
+    for (const TestCase& test : snoop_queue_tests()) list.push_back(test);
     for (const TestCase& test : coverage_tests()) list.push_back(test);
     return list;
 }

@@ -34,6 +34,9 @@ void check_error_registers(Env& env);
 // snoop fan-out under backpressure, quiet counters, line-buffer and line-cache RAM errors
 std::vector<TestCase> fault_tests();
 
+// resends queued behind withheld snoop credits when a quarantine settles their job
+std::vector<TestCase> snoop_queue_tests();
+
 // stimulus for code the other suites leave unreached, in tests_coverage.cpp
 std::vector<TestCase> coverage_tests();
 
