@@ -49,7 +49,6 @@ module lhn_snoop_chk
   // Done is picked round robin among owners, plus two register stages.
   localparam int DONE_BOUND = OWNERS + 2;
 
-  logic      snoop_fire;
   logic      srsp_valid_q;
   srsp_msg_t srsp_q;
   logic      din_valid_q;
@@ -58,9 +57,9 @@ module lhn_snoop_chk
   logic      din_answer;
   logic      din_snoop_beat;
 
-  assign snoop_fire = snp_egr_snp_valid && egr_snp_snp_ready;
-
-  // A snoop that is new in the output register was loaded in the cycle before.
+  // A snoop that is new in the output register was loaded in the cycle before. From
+  // then on it leaves whatever happens to its job, so it is checked against the job
+  // here and not when egress takes it.
   logic snoop_slot_free_q;
   logic snoop_loaded;
 
@@ -160,7 +159,7 @@ module lhn_snoop_chk
     assign job_from_victim = vic_snp_job_valid && vic_snp_job.owner == OWNER;
     assign job_here   = (dir_snp_job_valid && dir_snp_job.owner == OWNER) || job_from_victim;
     assign job_new    = job_from_victim ? vic_snp_job : dir_snp_job;
-    assign snoop_here = snoop_fire && snp_egr_snp.owner == OWNER;
+    assign snoop_here = snoop_loaded && snp_egr_snp.owner == OWNER;
     assign done_here  = snp_trk_done_valid && snp_trk_done.owner == OWNER;
 
     always_comb begin
