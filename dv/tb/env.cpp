@@ -188,6 +188,7 @@ void Env::reset_models() {
     dout_open_ = false;
     touched_.clear();
     line_epochs_.clear();
+    snoop_stall_from_ = snoop_credit_back_ = 0;
     apb.phase = Apb::IDLE;
     apb.queue.clear();
     regs.reset();
@@ -552,9 +553,10 @@ void Env::process() {
         if (snp.dest >= AGENTS) {
             report.error("%s names no agent", describe(snp).c_str());
         } else {
-            model.on_snp(snp);
+            model.on_snp(snp, snoop_stall_from_);
             agents[snp.dest]->receive_snoop(snp);
         }
+        snoop_stall_from_ = snoop_credit_back_ = 0;
     }
 
     if (dout_seen_) {
@@ -680,6 +682,14 @@ void Env::process() {
     }
 
     for (Fabric* fabric : {&rsp_fabric, &snp_fabric, &dout_fabric}) settle_credits(*fabric);
+    if (snp_fabric.available == 0) {
+        if (!snoop_stall_from_) snoop_stall_from_ = now;
+        snoop_credit_back_ = 0;
+    } else if (snoop_stall_from_ && !snoop_credit_back_) {
+        snoop_credit_back_ = now;
+    } else if (snoop_stall_from_ && now > snoop_credit_back_ + 4) {
+        snoop_stall_from_ = snoop_credit_back_ = 0;
+    }
 
     // APB
     if (apb.phase == Apb::ACCESS) {

@@ -50,6 +50,7 @@ void HomeModel::reset() {
     quarantine_cycle_.clear();
     quarantine_effect_.clear();
     orphans_.clear();
+    stale_resends_.clear();
     watch_.clear();
     compack_waits_.clear();
     recovered_compacks_.clear();
@@ -238,13 +239,25 @@ void HomeModel::on_rsp(const Rsp& rsp) {
     enqueue(txn->line, event);
 }
 
-void HomeModel::on_snp(const Snp& snp) {
+void HomeModel::on_snp(const Snp& snp, uint64_t waited_from) {
     // the harness quarantines at the last attempt, the home one timeout later, and a
     // snoop queued by then may still leave
     auto since = quarantine_cycle_.find(snp.dest);
     if (since != quarantine_cycle_.end() && quarantined(snp.dest) &&
-        now_ > since->second + ras().snoop_timeout() + 64)
+        now_ > since->second + ras().snoop_timeout() + 64) {
+        // A resend that already waited for a snoop credit when the quarantine settled its
+        // job leaves once a credit comes back, however long that takes. It belongs to a
+        // job that has ended, so it is not applied to the line.
+        const auto stale = stale_resends_.find({snp.owner, snp.line, snp.dest, snp.attempt});
+        if (waited_from && waited_from <= quarantine_effect(snp.dest) + 64 &&
+            stale != stale_resends_.end()) {
+            stale_resends_.erase(stale);
+            report_.debug("model: %s waited for a credit since cycle %llu", describe(snp).c_str(),
+                          static_cast<unsigned long long>(waited_from));
+            return;
+        }
         report_.error("%s to a quarantined agent", describe(snp).c_str());
+    }
     Event event{EV_SNP};
     event.snp = snp;
     enqueue(snp.line, event);
@@ -1422,6 +1435,9 @@ void HomeModel::mark_lost(Txn& txn, int agent) {
         txn.answers[agent] == A_NONE) {
         txn.answers[agent] = A_LOST;
         txn.waiter_lost = true;
+        const int next = txn.tries[agent].sent;
+        if (next > 0 && next < 4 && txn.home_id >= 0)
+            stale_resends_.insert({txn.home_id, txn.line, agent, next});
         txn.lost_after = std::max(txn.lost_after, quarantine_effect(agent));
         if (txn.tries[agent].sent == 4) {
             // the job whose last timeout found the agent silent
@@ -1603,16 +1619,18 @@ void HomeModel::count_resends(Txn& txn) {
                 txn.expired = true;
             }
     // A job lost by another job's quarantine also counts a timeout that expired before
-    // that quarantine took effect, while its resend still waited for a snoop credit.
-    const bool lost_waiting = !txn.expired && txn.waiter_lost && txn.rounds > 0 &&
-                              expiries_before(txn, txn.lost_after) > 0;
-    if (txn.rounds > 1 || txn.expired || lost_waiting) {
+    // that quarantine took effect, and the resend that it started, which was still
+    // waiting for a snoop credit when the settle dropped it.
+    const int dropped = !txn.expired && txn.waiter_lost && txn.rounds > 0 && txn.rounds < 4
+                            ? std::min(expiries_before(txn, txn.lost_after), 4 - txn.rounds)
+                            : 0;
+    if (txn.rounds > 1 || txn.expired || dropped) {
         // every timeout up to attempt 3 when the job ran out, otherwise those that expired
         // before its last answer
         uint64_t end = txn.expired ? hold_until(txn) : txn.answered_cycle;
-        if (lost_waiting) end = std::max(end, txn.lost_after);
+        if (dropped) end = std::max(end, txn.lost_after);
         const int timeouts = txn.rounds - 1 + expiries_before(txn, end);
-        ras().count(CNT_RESEND, static_cast<uint64_t>(txn.rounds - 1));
+        ras().count(CNT_RESEND, static_cast<uint64_t>(txn.rounds - 1 + dropped));
         ras().count(CNT_SNOOP_TIMEOUT, static_cast<uint64_t>(timeouts));
         if (timeouts) ras().raise(IRQ_SNOOP_TIMEOUT);
     }

@@ -54,7 +54,9 @@ public:
 
     // outputs
     void on_rsp(const Rsp& rsp);
-    void on_snp(const Snp& snp);
+    // `waited_from` is the start of the stretch without snoop credit that this snoop
+    // ended, for the first snoop after one, and 0 otherwise
+    void on_snp(const Snp& snp, uint64_t waited_from = 0);
     void on_dout(const DeliveryLine& line);
 
     // agent-to-agent data of a forward, when it reaches the requester
@@ -431,6 +433,9 @@ private:
     bool resent_before_quarantine(const Txn& txn, const Snp& snp, uint64_t cycle) const;
     // attempts left unanswered when their tracker retired: (home ID, agent, attempt)
     std::multiset<std::tuple<int, int, int>> orphans_;
+    // resends that a quarantine may have caught waiting for a snoop credit: (home ID,
+    // line, agent, attempt)
+    std::set<std::tuple<int, uint64_t, int, int>> stale_resends_;
     std::set<uint64_t> watch_;
 
     RasRegs& ras();
