@@ -533,26 +533,35 @@ Those that fail against the current RTL are listed with their reason in
        match the register model. The agent is released at the end of each round.
    * - ``snoop_queue_settled_resend``
      - Agent 4 shares two lines and answers no snoop of either (``SNOOP_TIMEOUT``
-       300). A CleanUnique of the second line starts 450 cycles after the invalidation
-       of the first, so its resend of attempt 2 falls due about 140 cycles before the
-       first job's last timeout quarantines agent 4. The snoop credits are withheld
-       from just before then, and slow reads and writebacks fill the tracker table, so
-       two CleanUniques of lines shared by six agents are retried. The quarantine
-       settles both jobs while the resend waits, and the two freed trackers go to the
-       retried requests, one of them with the settled job's home ID. Once the credits
-       come back, every sharer must get one invalidation per attempt, the requests
-       must complete within 1,000 cycles, the settled CleanUnique gets status poisoned,
-       the duplicate and unexpected answer counters stay at 0, and every register
-       matches the register model.
+       600). A CleanUnique of the second line starts 1,050 cycles after the first
+       line's invalidation, so its resend of attempt 2 falls due about 140 cycles
+       before the first job's last timeout quarantines agent 4. From 200 cycles before
+       that timeout the snoop credits are withheld, a CleanUnique that invalidates 14
+       sharers takes every credit and leaves six snoops waiting ahead of the resend,
+       and slow reads and writebacks fill the tracker table, so two CleanUniques of
+       lines shared by six agents are retried. The quarantine settles both jobs while
+       the resend waits, and the two freed trackers go to the retried requests, one of
+       them with the settled job's home ID. Once the credits come back, every sharer
+       must get one invalidation per attempt, the requests must complete within 1,000
+       cycles, the settled CleanUnique gets status poisoned, the duplicate and
+       unexpected answer counters stay at 0, and every register matches the register
+       model. The hold is kept shorter than a timeout, so no snoop waits for a credit
+       past its own timeout.
    * - ``snoop_queue_settled_many``
      - The same with four settled jobs and five retried requests. The fillers are
-       forwards, so that every read-class tracker has a snoop queued while the credits
+       forwards, so that every read-class tracker has a snoop waiting while the credits
        are withheld.
    * - ``snoop_queue_forward_quarantined``
      - The same with one settled ReadShared forwarded to agent 4 as the dirty owner,
        and forwards of dirty lines as the retried requests. The settled requester gets
        the line from memory poisoned, the line is written whole with poison, and each
        owner of a retried request gets one forward.
+   * - ``snoop_queue_resend_at_output``
+     - As ``snoop_queue_settled_resend`` with nine invalidations in the sink, so that
+       only one snoop waits ahead of the resend and the resend itself can be waiting for
+       a credit when the job settles. Such a resend may still leave, to the quarantined
+       agent, once the credits come back, and the home model accepts it as the first
+       snoop after the stretch without credit.
    * - ``ras_lost_line_evict``, ``ras_lost_line_writeback``,
        ``ras_lost_line_clean_unique``
      - Agent 4 owns one line dirty and one clean and is quarantined by an

@@ -12,7 +12,7 @@ namespace {
 
 using namespace steps;
 
-constexpr uint32_t TIMEOUT = 300;
+constexpr uint32_t TIMEOUT = 600;
 constexpr int LAST_ATTEMPT = 3;
 constexpr uint64_t WAIT = 20000;
 constexpr int FILL_LATENCY = 3000;  // memory latency that keeps the fillers' trackers
@@ -58,6 +58,7 @@ struct Plan {
     int settled = 1;
     int reusers = 2;
     bool snooping_fillers = false;
+    int sink_sharers = 15;  // the requester and the agents it invalidates
 };
 
 bool poisoned(const LineData& data) { return data.poison[0] && data.poison[1]; }
@@ -97,6 +98,7 @@ void run_plan(Env& env, const Plan& plan) {
     reg_write(env, REG_SNOOP_TIMEOUT, TIMEOUT);
     Lines lines;
     lines.base_set = plan.kind == SINGLE ? 1500 : plan.kind == MANY ? 1600 : 1700;
+    lines.base_set += plan.sink_sharers;
 
     // the silent agent shares the trigger line and holds every settled line
     const uint64_t trigger = lines.fresh();
@@ -140,14 +142,14 @@ void run_plan(Env& env, const Plan& plan) {
         }
     }
 
-    // With the snoop credits held, a sink of nine invalidations takes every credit.
-    // Fillers that snoop are then held by the credit hold itself, the others by a slow
-    // memory.
+    // With the snoop credits held, the sink's invalidations take every credit, and those
+    // left over wait ahead of the settled jobs' resends. Fillers that snoop are then held
+    // by the credit hold itself, the others by a slow memory.
     const int read_slots = TRACKERS - WB_RESERVE - 2 - plan.settled;
     std::vector<Filler> fillers;
     const uint64_t sink_line = lines.fresh();
     std::vector<int> sink_sharers;
-    for (int s = 0; s < 10; ++s) sink_sharers.push_back(fill_agent(s));
+    for (int s = 0; s < plan.sink_sharers; ++s) sink_sharers.push_back(fill_agent(s));
     share(env, sink_sharers, sink_line, WAIT);
     std::vector<std::pair<int, int>> shares;
     for (int k = 0; k < read_slots; ++k) {
@@ -188,13 +190,17 @@ void run_plan(Env& env, const Plan& plan) {
     const uint64_t first_snoop = env.now;
 
     // The settled jobs start so that their attempt 2 expires about 140 cycles before the
-    // trigger's last timeout, with the snoop credits held by then.
+    // trigger's last timeout. The credits are held from 200 cycles before that timeout,
+    // which keeps the hold shorter than a timeout, so that no snoop waits for a credit
+    // past its own job's timeout.
     env.run(2 * TIMEOUT - 150);
     for (Settled& job : settled) job.handle = start(env, job.requester, job.op, job.line);
     env.run_until([&] { return env.agent(SILENT).quarantined; }, 3 * TIMEOUT + 200,
                   "the trigger's attempt 3");
     check(env, env.now >= first_snoop + 3 * TIMEOUT, "the trigger's attempt 3 came %llu cycles "
           "after its first snoop", static_cast<unsigned long long>(env.now - first_snoop));
+    env.run_until([&] { return env.now >= first_snoop + 4 * TIMEOUT - 200; }, TIMEOUT,
+                  "the start of the credit hold");
     for (Settled& job : settled) {
         last_snoop(env, SILENT, job.line, job.home_id, job.last_attempt, job.last_sent);
         check(env, job.last_attempt == 1, "settled job on line 0x%llx had sent attempt %d when "
@@ -275,6 +281,8 @@ void run_plan(Env& env, const Plan& plan) {
     check(env, env.agent(SILENT).quarantined, "agent %d was not quarantined", SILENT);
     check(env, hold_start < settle && settle < release, "the quarantine at cycle %llu fell "
           "outside the credit hold", static_cast<unsigned long long>(settle));
+    check(env, release - hold_start < TIMEOUT, "the credits were held for %llu cycles",
+          static_cast<unsigned long long>(release - hold_start));
 
     // every reuser: one snoop per agent and attempt, answers as the specification gives
     std::set<int> settled_ids, reused_ids;
@@ -343,11 +351,14 @@ void run_plan(Env& env, const Plan& plan) {
 std::vector<TestCase> snoop_queue_tests() {
     return {
         {"snoop_queue_settled_resend", 1, 60000,
-         [](Env& env) { run_plan(env, {SINGLE, 1, 2, false}); }},
+         [](Env& env) { run_plan(env, {SINGLE, 1, 2, false, 15}); }},
         {"snoop_queue_settled_many", 1, 80000,
-         [](Env& env) { run_plan(env, {MANY, 4, 5, true}); }},
+         [](Env& env) { run_plan(env, {MANY, 4, 5, true, 15}); }},
         {"snoop_queue_forward_quarantined", 1, 60000,
-         [](Env& env) { run_plan(env, {FORWARD, 1, 2, true}); }},
+         [](Env& env) { run_plan(env, {FORWARD, 1, 2, true, 15}); }},
+        // one snoop waits ahead of the resend, which may then wait for a credit itself
+        {"snoop_queue_resend_at_output", 1, 60000,
+         [](Env& env) { run_plan(env, {SINGLE, 1, 2, false, 10}); }},
     };
 }
 
