@@ -560,8 +560,8 @@ Those that fail against the current RTL are listed with their reason in
      - As ``snoop_queue_settled_resend`` with nine invalidations in the sink, so that
        only one snoop waits ahead of the resend and the resend itself can be waiting for
        a credit when the job settles. Such a resend may still leave, to the quarantined
-       agent, once the credits come back, and the home model accepts it as the first
-       snoop after the stretch without credit.
+       agent, once the credits come back, and the home model accepts it when it leaves
+       within eight cycles of the credits' return.
    * - ``ras_lost_line_evict``, ``ras_lost_line_writeback``,
        ``ras_lost_line_clean_unique``
      - Agent 4 owns one line dirty and one clean and is quarantined by an

@@ -553,10 +553,11 @@ void Env::process() {
         if (snp.dest >= AGENTS) {
             report.error("%s names no agent", describe(snp).c_str());
         } else {
-            model.on_snp(snp, snoop_stall_from_);
+            // the snoops that waited for a credit leave within a few cycles of its return
+            const bool waited = snoop_credit_back_ && now <= snoop_credit_back_ + SNP_CREDITS;
+            model.on_snp(snp, waited ? snoop_stall_from_ : 0);
             agents[snp.dest]->receive_snoop(snp);
         }
-        snoop_stall_from_ = snoop_credit_back_ = 0;
     }
 
     if (dout_seen_) {
@@ -687,7 +688,7 @@ void Env::process() {
         snoop_credit_back_ = 0;
     } else if (snoop_stall_from_ && !snoop_credit_back_) {
         snoop_credit_back_ = now;
-    } else if (snoop_stall_from_ && now > snoop_credit_back_ + 4) {
+    } else if (snoop_stall_from_ && now > snoop_credit_back_ + SNP_CREDITS) {
         snoop_stall_from_ = snoop_credit_back_ = 0;
     }
 

@@ -189,8 +189,7 @@ private:
     uint64_t forward_order_ = 0;
     std::set<uint64_t> touched_;
     std::unordered_map<uint64_t, uint64_t> line_epochs_;
-    // the last stretch without snoop credit, until a snoop ends it or it is over for a
-    // few cycles with none
+    // the last stretch without snoop credit, kept for a few cycles after a credit returns
     uint64_t snoop_stall_from_ = 0;
     uint64_t snoop_credit_back_ = 0;
     int req_low_idle_ = 0;

@@ -54,8 +54,8 @@ public:
 
     // outputs
     void on_rsp(const Rsp& rsp);
-    // `waited_from` is the start of the stretch without snoop credit that this snoop
-    // ended, for the first snoop after one, and 0 otherwise
+    // `waited_from` is the start of the stretch without snoop credit that ended just
+    // before this snoop, and 0 when the snoop did not wait for a credit
     void on_snp(const Snp& snp, uint64_t waited_from = 0);
     void on_dout(const DeliveryLine& line);
 
