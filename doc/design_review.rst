@@ -7,7 +7,8 @@ they could show. A second review of the plan added the cases marked R. The line
 blocks, which took the CompAck wait out of the trackers after the first release was
 built, were reviewed the same way against the requirements and the specification, and
 their cases are marked LB. The barrier and queue-lock unit, later work after the
-first release, was reviewed in the same way, and its cases are marked SY. Each fault
+first release, was reviewed in the same way, and its cases are marked SY. A review of
+the snoop unit after the release reported the case marked SN. Each fault
 below was fixed in the plan, the specification or the design, or its row says why it
 was not. The last column names the test or run that covers it, or says plainly that
 there is none. Every test named there passes in
@@ -221,6 +222,22 @@ specification (see the protocol models document).
      - It counts one per recovery of a tracker or a line block.
      - ``lb6_watchdog_recovers_block`` and ``lb6_watchdog_recovers_tracker``, against
        the home model's prediction of the recovery.
+   * - SN-1
+     - The snoop job queue held owner IDs, one entry per owner plus the head register,
+       and a popped entry sent from the owner's current state. When a quarantine
+       settled a job whose resend was queued and the home ID took a new job at once,
+       the stale entry sent the new job's snoops and the new job's own entry sent them
+       again, so agents saw a second snoop and their second answers were counted as
+       duplicates. Two such owners at once used up the spare entry, and the next push
+       was dropped, so that job never sent and its tracker waited for the watchdog.
+     - high
+     - One live send per owner, and a settle voids it: the queue is replaced by one
+       send flag per home ID. The specification now says that a settled job sends
+       nothing more, except a snoop that already waits for snoop credit.
+     - ``snoop_queue_settled_resend``, ``snoop_queue_settled_many`` and
+       ``snoop_queue_forward_quarantined``. ``snoop_queue_resend_at_output``, where
+       the resend already waits for credit, fails on the snoop checker (see the known
+       failures)
    * - SY-1
      - A LockAcquire that heads a line not in the atomic line cache recalls a dirty
        owner of another word of the line and parks. Its tracker retired when it
