@@ -234,10 +234,10 @@ specification (see the protocol models document).
      - One live send per owner, and a settle voids it: the queue is replaced by one
        send flag per home ID. The specification now says that a settled job sends
        nothing more, except a snoop that already waits for snoop credit.
-     - ``snoop_queue_settled_resend``, ``snoop_queue_settled_many`` and
-       ``snoop_queue_forward_quarantined``. ``snoop_queue_resend_at_output``, where
-       the resend already waits for credit, fails on the snoop checker (see the known
-       failures)
+     - ``snoop_queue_settled_resend``, ``snoop_queue_settled_many``,
+       ``snoop_queue_forward_quarantined`` and ``snoop_queue_resend_at_output``, where
+       the resend already waits for credit. The snoop checkers assert one live send
+       per home ID and no send from a dropped one in every top-level test
    * - SY-1
      - A LockAcquire that heads a line not in the atomic line cache recalls a dirty
        owner of another word of the line and parks. Its tracker retired when it
