@@ -7,7 +7,8 @@ they could show. A second review of the plan added the cases marked R. The line
 blocks, which took the CompAck wait out of the trackers after the first release was
 built, were reviewed the same way against the requirements and the specification, and
 their cases are marked LB. The barrier and queue-lock unit, later work after the
-first release, was reviewed in the same way, and its cases are marked SY. Each fault
+first release, was reviewed in the same way, and its cases are marked SY. A review of
+the snoop unit after the release reported the case marked SN. Each fault
 below was fixed in the plan, the specification or the design, or its row says why it
 was not. The last column names the test or run that covers it, or says plainly that
 there is none. Every test named there passes in
@@ -110,9 +111,9 @@ specification (see the protocol models document).
      - ``make synth`` at 360 MHz on the slow corner. The D3 and D4 paths of the
        directory meet on the final tree, where the one-ahead bypass row is loaded
        straight into the D3 registers and every bank has its own encoders. The whole
-       design meets the clock before layout on the final tree (+45.8 ps), and a
-       tree that differs in one line misses by 28.8 ps on the snoop unit's expiry
-       pick (see the README's known issues)
+       design meets the clock before layout on the final tree (+65.1 ps). The snoop
+       unit's expiry pick, which missed by 28.8 ps on a tree that differed in one
+       line, is registered (see the README's known issues)
    * - DR-12
      - Hot-line atomics serialized on the wait chain.
      - high
@@ -221,6 +222,22 @@ specification (see the protocol models document).
      - It counts one per recovery of a tracker or a line block.
      - ``lb6_watchdog_recovers_block`` and ``lb6_watchdog_recovers_tracker``, against
        the home model's prediction of the recovery.
+   * - SN-1
+     - The snoop job queue held owner IDs, one entry per owner plus the head register,
+       and a popped entry sent from the owner's current state. When a quarantine
+       settled a job whose resend was queued and the home ID took a new job at once,
+       the stale entry sent the new job's snoops and the new job's own entry sent them
+       again, so agents saw a second snoop and their second answers were counted as
+       duplicates. Two such owners at once used up the spare entry, and the next push
+       was dropped, so that job never sent and its tracker waited for the watchdog.
+     - high
+     - One live send per owner, and a settle voids it: the queue is replaced by one
+       send flag per home ID. The specification now says that a settled job sends
+       nothing more, except a snoop that already waits for snoop credit.
+     - ``snoop_queue_settled_resend``, ``snoop_queue_settled_many``,
+       ``snoop_queue_forward_quarantined`` and ``snoop_queue_resend_at_output``, where
+       the resend already waits for credit. The snoop checkers assert one live send
+       per home ID and no send from a dropped one in every top-level test
    * - SY-1
      - A LockAcquire that heads a line not in the atomic line cache recalls a dirty
        owner of another word of the line and parks. Its tracker retired when it

@@ -187,6 +187,8 @@ void Env::reset_models() {
     srsp_index_ = din_index_ = -1;
     dout_open_ = false;
     touched_.clear();
+    line_epochs_.clear();
+    snoop_stall_from_ = snoop_credit_back_ = 0;
     apb.phase = Apb::IDLE;
     apb.queue.clear();
     regs.reset();
@@ -551,8 +553,10 @@ void Env::process() {
         if (snp.dest >= AGENTS) {
             report.error("%s names no agent", describe(snp).c_str());
         } else {
-            model.on_snp(snp);
-            agents[snp.dest]->on_snp(snp);
+            // the snoops that waited for a credit leave within a few cycles of its return
+            const bool waited = snoop_credit_back_ && now <= snoop_credit_back_ + SNP_CREDITS;
+            model.on_snp(snp, waited ? snoop_stall_from_ : 0);
+            agents[snp.dest]->receive_snoop(snp);
         }
     }
 
@@ -614,6 +618,7 @@ void Env::process() {
         agent.req_out.pop_front();
         req_agent_ = -1;
         report.debug("req  %s", describe(out.msg.req).c_str());
+        advance_epoch(line_of(out.msg.req.addr));
         model.on_req(out.msg.req, out.meta);
         agent.on_req_accepted(out);
     }
@@ -678,6 +683,14 @@ void Env::process() {
     }
 
     for (Fabric* fabric : {&rsp_fabric, &snp_fabric, &dout_fabric}) settle_credits(*fabric);
+    if (snp_fabric.available == 0) {
+        if (!snoop_stall_from_) snoop_stall_from_ = now;
+        snoop_credit_back_ = 0;
+    } else if (snoop_stall_from_ && !snoop_credit_back_) {
+        snoop_credit_back_ = now;
+    } else if (snoop_stall_from_ && now > snoop_credit_back_ + SNP_CREDITS) {
+        snoop_stall_from_ = snoop_credit_back_ = 0;
+    }
 
     // APB
     if (apb.phase == Apb::ACCESS) {
