@@ -36,6 +36,11 @@ int operand_offset(const Req& req) { return static_cast<int>(req.addr & (LINE_BY
 
 unsigned long long hex(uint64_t value) { return static_cast<unsigned long long>(value); }
 
+// Every waiter on a quarantined agent completes with poison ("Quarantine"), so an atomic
+// whose recall is lost gets status poisoned, not the status error of an atomic that
+// finds its operand poisoned ("Atomics").
+constexpr int LOST_ATOMIC_STATUS = STATUS_POISON;
+
 }  // namespace
 
 bool HomeModel::line_cached(uint64_t line) const {
@@ -191,6 +196,10 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
     const int beat = offset / BEAT_BYTES;
     LineData value = golden_.get(txn.line);
     if (!end_cycle) end_cycle = now_;
+    if (txn.waiter_lost && !txn.amo_cached) {
+        lost_atomic(line, txn, end_cycle);
+        return;
+    }
 
     // The line was looked up while still cached, but after the error the atomic may not
     // have reached the operation queue yet. Such an atomic is a head atomic again and
@@ -306,6 +315,11 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
             for (int b = 0; b < BEATS; ++b) poisoned.poison[b] = poisoned.poison[b] || poison[b];
             golden_.set(txn.line, poisoned);
         }
+        for (int b = 0; b < BEATS; ++b) {
+            if (!line.lost_bytes || !poison[b] || merged.loose_beat == b) continue;
+            if (merged.loose_beat >= 0) merged.any_bytes = true;
+            merged.loose_beat = b;
+        }
         line.expected_writes.push_back(merged);
         match_writes(txn.line);
     };
@@ -351,6 +365,36 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
     match_writes(txn.line);
 }
 
+// The owner of the line was quarantined before it answered the recall. Nothing is
+// executed, the line is not installed, and because the owner may have held it dirty the
+// whole line goes to memory with poison on both beats. Its bytes are not defined.
+void HomeModel::lost_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
+    take_read(line, txn, end_cycle);
+    txn.amo_status = LOST_ATOMIC_STATUS;
+    if (!txn.lost_line) {
+        report_.error("testbench: %s waited on an invalidation lost to a quarantine, which "
+                      "the model does not predict", name(txn).c_str());
+        return;
+    }
+    ++lost_atomics;
+    report_.debug("model: %s lost its recall to a quarantine, line 0x%llx written poisoned",
+                  name(txn).c_str(), hex(txn.line));
+
+    ExpectedWrite write;
+    write.cause = "whole line of an atomic whose recall was lost";
+    write.strb = full_mask();
+    write.data.poison = {true, true};
+    write.any_bytes = true;
+    write.not_before = txn.lost_after;
+    write.due = settle_due(txn, end_cycle);
+    line.expected_writes.push_back(write);
+    LineData lost = golden_.get(txn.line);
+    lost.poison = {true, true};
+    golden_.set(txn.line, lost);
+    line.lost_bytes = true;
+    match_writes(txn.line);
+}
+
 void HomeModel::atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
     const bool posted = txn.req.amo_posted;
     const int expected_op = posted ? RSP_COMP : RSP_AMO_RESULT;
@@ -391,6 +435,10 @@ void HomeModel::atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
     if (rsp.result != result)
         report_.error("%s for %s: result 0x%llx, expected 0x%llx", describe(rsp).c_str(),
                       name(txn).c_str(), hex(rsp.result), hex(result));
+    if (txn.waiter_lost && !txn.amo_cached) {
+        check_lost_timing(txn, cycle, "atomic answer");
+        ++poisoned_waiters;
+    }
 
     for (auto& version : line.versions)
         if (version.serial == txn.serial) version.completion_cycle = cycle;

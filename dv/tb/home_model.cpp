@@ -940,6 +940,7 @@ void HomeModel::apply_rsp(Txn& txn, const Rsp& rsp, uint64_t cycle) {
         if (rsp.status != STATUS_ERROR)
             report_.error("%s for %s, whose write data never came, must carry an error",
                           describe(rsp).c_str(), name(txn).c_str());
+        check_lost_timing(txn, cycle, "Comp");
     } else if (txn.waiter_lost && rsp.op == RSP_COMP &&
                (txn.kind == K_CU_COMP || recall_lost(txn))) {
         if (rsp.status != STATUS_POISON)
@@ -1288,6 +1289,32 @@ void HomeModel::check_lost_timing(const Txn& txn, uint64_t cycle, const char* wh
         report_.error("%s for %s %llu cycles before the last timeout of its quarantined agent "
                       "expired", what, name(txn).c_str(),
                       static_cast<unsigned long long>(txn.lost_after - cycle));
+    const uint64_t due = settle_due(txn, cycle);
+    if (due)
+        report_.debug("model: %s for %s %lld cycles into its settle bound", what,
+                      name(txn).c_str(),
+                      static_cast<long long>(cycle + QUARANTINE_SETTLE_BOUND - due));
+    if (due && cycle > due)
+        report_.error("%s for %s %llu cycles after the last timeout of its quarantined agent "
+                      "expired, %llu cycles past the settle bound", what, name(txn).c_str(),
+                      static_cast<unsigned long long>(cycle - txn.lost_after),
+                      static_cast<unsigned long long>(cycle - due));
+}
+
+// The last cycle in which a job lost to a quarantine may still show an end event at
+// `cycle`, or 0 when no bound applies. Waits that the quarantine does not end (its own
+// memory read, write data from a live writer, the answer of another agent) move the
+// start of the bound.
+uint64_t HomeModel::settle_due(const Txn& txn, uint64_t cycle) const {
+    if (!txn.settle_bounded) return 0;
+    uint64_t start = std::max(txn.lost_after, txn.last_answer_cycle);
+    if (txn.write_seen && !txn.write_lost) start = std::max(start, txn.write_cycle);
+    auto line = lines_.find(txn.line);
+    if (line != lines_.end())
+        for (const MemRead& read : line->second.reads)
+            if (read.issue >= txn.accept_cycle && read.done && read.done <= cycle)
+                start = std::max(start, read.done);
+    return start + QUARANTINE_SETTLE_BOUND;
 }
 
 void HomeModel::quarantine(int agent) {
@@ -1422,6 +1449,7 @@ void HomeModel::mark_lost(Txn& txn, int agent) {
         txn.answers[agent] == A_NONE) {
         txn.answers[agent] = A_LOST;
         txn.waiter_lost = true;
+        txn.settle_bounded = true;
         txn.lost_after = std::max(txn.lost_after, quarantine_effect(agent));
         if (txn.tries[agent].sent == 4) {
             // the job whose last timeout found the agent silent
@@ -1439,6 +1467,7 @@ void HomeModel::mark_lost(Txn& txn, int agent) {
         (txn.kind == K_WB_DBID || txn.kind == K_WRITE_NOSNP) && txn.looked_up &&
         !txn.write_seen) {
         txn.write_lost = true;
+        txn.settle_bounded = true;
         txn.lost_after = std::max(txn.lost_after, quarantine_effect(agent));
     }
     if (txn.waiter_lost || txn.write_lost) watch_.insert(txn.line);
@@ -1557,10 +1586,12 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
                       : recall_lost(*txn)   ? "non-coherent write whose recall was lost"
                                             : "lost line";
         write.not_before = txn->lost_after;
+        write.due = settle_due(*txn, now_);
         writes = true;
         LineData lost = golden_.get(txn->line);
         lost.poison = {true, true};
         golden_.set(txn->line, lost);
+        line.lost_bytes = true;
     }
     if (writes) {
         line.expected_writes.push_back(write);
@@ -1627,6 +1658,17 @@ void HomeModel::match_writes(uint64_t line_addr) {
                           "of its quarantined agent expired", expected.cause.c_str(),
                           static_cast<unsigned long long>(line_addr),
                           static_cast<unsigned long long>(expected.not_before - seen.cycle));
+        if (expected.due)
+            report_.debug("model: memory write (%s) line 0x%llx %lld cycles into its settle "
+                          "bound", expected.cause.c_str(),
+                          static_cast<unsigned long long>(line_addr),
+                          static_cast<long long>(seen.cycle + QUARANTINE_SETTLE_BOUND -
+                                                 expected.due));
+        if (expected.due && seen.cycle > expected.due)
+            report_.error("memory write (%s) line 0x%llx %llu cycles past the settle bound of "
+                          "its quarantine", expected.cause.c_str(),
+                          static_cast<unsigned long long>(line_addr),
+                          static_cast<unsigned long long>(seen.cycle - expected.due));
         for (int beat = 0; beat < BEATS; ++beat) {
             if (seen.strb[beat] != expected.strb[beat]) {
                 report_.error("memory write (%s) line 0x%llx beat %d: strobes %08x, expected "

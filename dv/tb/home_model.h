@@ -156,6 +156,18 @@ public:
     int late_answers_dropped = 0;
     int lost_lines = 0;
     int poisoned_waiters = 0;
+    int lost_atomics = 0;  // atomics whose recall ended with the owner quarantined
+
+    // A job lost to a quarantine must end this many cycles after the home acts on the
+    // quarantine at the latest, counted from the last timeout, or from the end of a
+    // memory read, write data or another agent's answer that it still waits for then.
+    // The interface specification gives no such figure under "Quarantine". The 16 cycles
+    // in which a timeout may act ("Timeouts and resends") come first, then 16 for the
+    // snoop unit to report the job done and the tracker to see it, as for an event to
+    // reach the registers ("Event counters"), then the 14 cycles of home time of an
+    // atomic ("Targets") for the tracker to hand out its answer and its memory write,
+    // rounded up.
+    static constexpr uint64_t QUARANTINE_SETTLE_BOUND = 46;
     int rejected_requests = 0;
 
 private:
@@ -255,6 +267,7 @@ private:
         uint64_t lost_after = 0;     // quarantine acts only after the last timeout
         bool rejected = false;       // from a quarantined agent, answered with an error
         bool expired = false;        // the last timeout ended the job
+        bool settle_bounded = false; // lost while it waited, so it ends within the bound
         uint64_t answered_cycle = 0; // the last answer of any attempt
         std::vector<std::pair<uint64_t, uint64_t>> held_spans;  // cycles with a held answer
     };
@@ -278,6 +291,7 @@ private:
         bool any_bytes = false;  // a poisoned line whose bytes are not defined
         int loose_beat = -1;     // a beat poisoned by a RAM error, its bytes not defined
         uint64_t not_before = 0;  // a write of a lost line waits for the last timeout
+        uint64_t due = 0;         // and one of a job lost to a quarantine comes by then
     };
 
     // the memory read of a request, by the poison merge rule
@@ -330,6 +344,9 @@ private:
         uint64_t closed_cycle = 0;      // response of the atomic that found the error
         int closed_beat = -1;           // the beat the error poisoned
         uint64_t last_served_read = 0;  // memory read of the last atomic served from memory
+        // A lost line was written whole with poison, so its poisoned beats hold bytes that
+        // no request defined.
+        bool lost_bytes = false;
     };
 
     using Key = std::pair<int, int>;
@@ -441,6 +458,8 @@ private:
     int expiries_before(const Txn& txn, uint64_t cycle) const;
     void settle(Txn& txn, int agent, Answer answer, uint64_t cycle);
     void check_lost_timing(const Txn& txn, uint64_t cycle, const char* what);
+    uint64_t settle_due(const Txn& txn, uint64_t cycle) const;
+    void lost_atomic(LineRec& line, Txn& txn, uint64_t end_cycle);
     // a WriteNoSnp whose recall is marked lost, not one whose lookup dropped the owner
     static bool recall_lost(const Txn& txn) {
         return txn.kind == K_WRITE_NOSNP && txn.lost_line && !txn.owner_dropped;

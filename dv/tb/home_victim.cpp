@@ -237,8 +237,10 @@ void HomeModel::retire_victim(LineRec& line, Txn* victim) {
         write.data.poison = {true, true};
         write.any_bytes = true;
         write.not_before = victim->lost_after;
+        write.due = settle_due(*victim, now_);
         write.cause = "lost line of a victim";
         line.expected_writes.push_back(write);
+        line.lost_bytes = true;
         LineData lost = golden_.get(line.address);
         lost.poison = {true, true};
         golden_.set(line.address, lost);
@@ -284,6 +286,7 @@ bool HomeModel::lost_victim(LineRec& line) {
     write.not_before = quarantine_effect(line.owner);
     write.cause = "lost line of a victim";
     line.expected_writes.push_back(write);
+    line.lost_bytes = true;
     LineData lost = golden_.get(line.address);
     lost.poison = {true, true};
     golden_.set(line.address, lost);

@@ -4,6 +4,7 @@
 #include <functional>
 #include <set>
 
+#include "amo_ref.h"
 #include "env.h"
 #include "ram_flip.h"
 #include "test_steps.h"
@@ -681,6 +682,108 @@ void write_nosnp_recall_lost(Env& env, const LineMask& mask) {
         release_agent(env, silent);
         expect_registers(env, "after the release");
     }
+}
+
+enum LostAtomic { LOST_INT, LOST_FP64, LOST_CAS };
+
+// the word the owner holds dirty at byte 16 of the line, and an atomic on it that would
+// change it if it executed
+IssueOptions lost_atomic_op(LostAtomic kind, bool posted, uint64_t old) {
+    switch (kind) {
+        case LOST_INT: return steps::amo(AMO_CODE_ADD, false, posted, 16, 0x11);
+        case LOST_FP64: return steps::amo(AMO_CODE_FADD, true, posted, 16, 0x3ff0000000000000ull);
+        default: return steps::amo(AMO_CODE_CAS, true, posted, 16, 0x5555, old);
+    }
+}
+
+// The owner of a line holds it dirty and loses every attempt of the recall that a head
+// atomic sends it, so this job quarantines it. A second atomic waits behind the head on
+// the line. The head waits on the quarantined owner and completes with status poisoned,
+// executes nothing and writes the whole line with WUSER on both beats. The second atomic
+// then finds the line poisoned in memory and completes with status error, and so does a
+// third one sent after agent 34 has read the line back poisoned. The home model predicts
+// every answer and memory write and checks the end of the lost job against its settle
+// bound. After the release a WriteNoSnp of the whole line makes it good again, and an
+// atomic on it executes.
+void atomic_recall_quarantined(Env& env, LostAtomic kind) {
+    const uint32_t timeout = 100;
+    ras_setup(env, timeout);
+    Lines lines(2300 + 16 * kind);
+    const int head_agent = 12, queued_agent = 13, late_agent = 20, reader = 34, writer = 33;
+    uint32_t quarantines = reg_read(env, counter_offset(CNT_QUARANTINE));
+    for (bool posted : {false, true}) {
+        const char* pass = posted ? "posted" : "value-returning";
+        const int silent = posted ? 5 : 4;
+        const uint64_t line = lines.fresh();
+        own(env, silent, line, true, WAIT);
+        const uint64_t old = kind == LOST_FP64 ? 0x4000000000000000ull : 0x1234;
+        std::vector<uint8_t> bytes(8);
+        for (int i = 0; i < 8; ++i) bytes[i] = static_cast<uint8_t>(old >> (8 * i));
+        env.agent(silent).store(line, 16, bytes);
+        env.agent(silent).faults.lose_snoops(line, 0, LAST_ATTEMPT);
+        const uint32_t resends = reg_read(env, counter_offset(CNT_RESEND));
+        const uint32_t timeouts = reg_read(env, counter_offset(CNT_SNOOP_TIMEOUT));
+        const int lost_before = env.model.lost_atomics;
+
+        const IssueOptions options = lost_atomic_op(kind, posted, old);
+        const int head = start(env, head_agent, REQ_ATOMIC, line, options);
+        env.run(timeout / 2);
+        const int queued = start(env, queued_agent, REQ_ATOMIC, line, options);
+        wait_done(env, head_agent, head, 8 * timeout + 4000);
+        wait_done(env, queued_agent, queued, WAIT);
+        const auto& first = request_of(env, head_agent, head);
+        const auto& second = request_of(env, queued_agent, queued);
+        check(env, env.agent(silent).quarantined, "%s pass: agent %d never lost its last "
+              "attempt", pass, silent);
+        steps::expect_status(env, first, STATUS_POISON, "head atomic whose recall was lost");
+        check(env, first.done_cycle - first.accept_cycle >= 4 * timeout, "%s pass: the head "
+              "atomic completed %llu cycles after acceptance, before four timeouts", pass,
+              static_cast<unsigned long long>(first.done_cycle - first.accept_cycle));
+        steps::expect_status(env, second, STATUS_ERROR, "atomic queued behind the lost recall");
+        check(env, second.done_cycle > first.done_cycle, "%s pass: the queued atomic completed "
+              "before the head", pass);
+        check(env, env.model.lost_atomics - lost_before == 1, "%s pass: the model saw %d lost "
+              "atomics, expected one", pass, env.model.lost_atomics - lost_before);
+        check(env, !env.model.line_cached(line), "%s pass: the lost line was installed", pass);
+
+        // one quarantine with three resends and four timeouts, and no lost line
+        ++quarantines;
+        const uint32_t quarantined = reg_read(env, REG_QUARANTINE0);
+        check(env, ((quarantined >> silent) & 1u) != 0, "QUARANTINE0 reads 0x%08x after the "
+              "%s pass, agent %d is not set", quarantined, pass, silent);
+        const uint32_t count = reg_read(env, counter_offset(CNT_QUARANTINE));
+        check(env, count == quarantines, "QUARANTINE_COUNT is %u after the %s pass, expected %u",
+              count, pass, quarantines);
+        const uint32_t resent = reg_read(env, counter_offset(CNT_RESEND)) - resends;
+        const uint32_t expired = reg_read(env, counter_offset(CNT_SNOOP_TIMEOUT)) - timeouts;
+        check(env, resent == 3 && expired == 4, "%s pass: %u resends and %u snoop timeouts, "
+              "expected 3 and 4", pass, resent, expired);
+        const uint32_t lost = reg_read(env, counter_offset(CNT_LOST_LINE));
+        check(env, lost == 0, "LOST_LINE_COUNT is %u after the %s pass, expected 0", lost, pass);
+        expect_registers(env, "after the quarantine");
+
+        // the line reads back poisoned, from the home and in memory
+        const int read = complete(env, reader, REQ_READ_NOSNP, line, {}, WAIT);
+        check(env, poisoned(request_of(env, reader, read).received), "%s pass: the line of the "
+              "lost recall read back without poison", pass);
+        const LineData memory = env.ddr.read_line(line);
+        check(env, poisoned(memory), "%s pass: memory holds the line with poison %d/%d", pass,
+              memory.poison[0], memory.poison[1]);
+        const int late = complete(env, late_agent, REQ_ATOMIC, line, options, WAIT);
+        steps::expect_status(env, request_of(env, late_agent, late), STATUS_ERROR,
+                             "atomic on the poisoned line");
+        expect_registers(env, "after the read back");
+
+        // a whole-line write makes the line good again
+        release_agent(env, silent);
+        IssueOptions whole = steps::partial_write(env, 0xffffffffu, 0xffffffffu);
+        complete(env, writer, REQ_WRITE_NOSNP, line, whole, WAIT);
+        const int again = complete(env, late_agent, REQ_ATOMIC, line, options, WAIT);
+        steps::expect_ok(env, request_of(env, late_agent, again), "atomic after the line was "
+                         "written whole");
+        expect_registers(env, "after the release");
+    }
+    steps::flush_atomic_lines(env);
 }
 
 // A late answer to an attempt of a job that has ended is dropped and counted.
@@ -1501,6 +1604,36 @@ public:
         at(18);
     }
 
+    // agent 32's atomic with home ID 9 recalls the owner four times, so agent 1 is
+    // quarantined with the recall lost and the last timeout expires at 412. Agent 33's
+    // atomic waits behind it on the line.
+    void atomic_recall_to_silence(uint64_t line) {
+        owned_by_one(line);
+        at(10);
+        req(REQ_ATOMIC, 32, 4, line);
+        at(11);
+        req(REQ_ATOMIC, 33, 6, line);
+        for (int attempt = 0; attempt <= LAST_ATTEMPT; ++attempt) {
+            at(12 + 100 * static_cast<uint64_t>(attempt));
+            snp(SNP_RECALL, 1, 9, attempt, line);
+        }
+        at(313);
+        model.quarantine(1);
+    }
+
+    // the head's answer and whole-line write, then the queued atomic's error and write
+    void lost_atomic_ends(uint64_t line, uint64_t answer, uint64_t write, int status) {
+        at(answer);
+        rsp(RSP_AMO_RESULT, 32, 4, 9, status);
+        at(write);
+        poison_write(line);
+        at(std::max(answer, write) + 20);
+        rsp(RSP_AMO_RESULT, 33, 6, 9, STATUS_ERROR);
+        at(now + 5);
+        poison_write(line);
+        at(now + 20);
+    }
+
     // agent 32's WriteNoSnp with home ID 9 recalls the owner four times, so agent 1 is
     // quarantined with the recall lost and the last timeout expires at 412
     void write_recall_to_silence(uint64_t line, const LineData& data, const LineMask& mask) {
@@ -1545,6 +1678,7 @@ void test_model_selfcheck(Env& env) {
                b.regs.counter(CNT_LOST_LINE) == 0 && b.model.lost_lines == 0 &&
                value.poison[0] && value.poison[1];
     };
+    const uint64_t settle = HomeModel::QUARANTINE_SETTLE_BOUND;
     struct Case {
         const char* name;
         bool legal;
@@ -1922,6 +2056,123 @@ void test_model_selfcheck(Env& env) {
              b.at(30);
          },
          nullptr},
+        {"atomic whose recall is lost, poisoned answer, error behind it", true,
+         [&](Bench& b) {
+             b.atomic_recall_to_silence(line);
+             b.lost_atomic_ends(line, 420, 425, STATUS_POISON);
+         },
+         [&](Bench& b) { return recall_lost_counted(b) && b.model.lost_atomics == 1; }},
+        {"atomic whose recall is lost answered with status OK", false,
+         [&](Bench& b) {
+             b.atomic_recall_to_silence(line);
+             b.lost_atomic_ends(line, 420, 425, STATUS_OK);
+         },
+         nullptr},
+        {"atomic whose recall is lost answered with status error", false,
+         [&](Bench& b) {
+             b.atomic_recall_to_silence(line);
+             b.lost_atomic_ends(line, 420, 425, STATUS_ERROR);
+         },
+         nullptr},
+        {"atomic whose recall is lost answered before the last timeout", false,
+         [&](Bench& b) {
+             b.atomic_recall_to_silence(line);
+             b.lost_atomic_ends(line, 400, 425, STATUS_POISON);
+         },
+         nullptr},
+        {"atomic whose recall is lost answered past the settle bound", false,
+         [&](Bench& b) {
+             b.atomic_recall_to_silence(line);
+             b.lost_atomic_ends(line, 413 + settle, 425, STATUS_POISON);
+         },
+         nullptr},
+        {"atomic whose recall is lost writes memory past the settle bound", false,
+         [&](Bench& b) {
+             b.atomic_recall_to_silence(line);
+             b.lost_atomic_ends(line, 420, 413 + settle, STATUS_POISON);
+         },
+         nullptr},
+        {"atomic whose recall is lost writes the line without poison", false,
+         [&](Bench& b) {
+             b.atomic_recall_to_silence(line);
+             b.at(420);
+             b.rsp(RSP_AMO_RESULT, 32, 4, 9, STATUS_POISON);
+             b.mem_write(line, written, full_mask());
+             b.at(440);
+             b.rsp(RSP_AMO_RESULT, 33, 6, 9, STATUS_ERROR);
+             b.poison_write(line);
+             b.at(460);
+         },
+         nullptr},
+        {"atomic whose recall is lost writes nothing", false,
+         [&](Bench& b) {
+             b.atomic_recall_to_silence(line);
+             b.at(420);
+             b.rsp(RSP_AMO_RESULT, 32, 4, 9, STATUS_POISON);
+             b.at(440);
+             b.rsp(RSP_AMO_RESULT, 33, 6, 9, STATUS_ERROR);
+             b.poison_write(line);
+             b.at(460);
+         },
+         nullptr},
+        {"recall lost, data and write at the settle bound", true,
+         [&](Bench& b) {
+             b.recall_to_silence(line);
+             b.at(412 + settle);
+             b.data(32, 4, 9, GRANT_I, line, true, true);
+             b.poison_write(line);
+             b.at(b.now + 20);
+         },
+         nullptr},
+        {"recall lost, data past the settle bound", false,
+         [&](Bench& b) {
+             b.recall_to_silence(line);
+             b.at(413 + settle);
+             b.data(32, 4, 9, GRANT_I, line, true, true);
+             b.poison_write(line);
+             b.at(b.now + 20);
+         },
+         nullptr},
+        {"recall lost, memory written past the settle bound", false,
+         [&](Bench& b) {
+             b.recall_to_silence(line);
+             b.at(420);
+             b.data(32, 4, 9, GRANT_I, line, true, true);
+             b.at(413 + settle);
+             b.poison_write(line);
+             b.at(b.now + 20);
+         },
+         nullptr},
+        {"forward lost, served from a memory read made after the quarantine", true,
+         [&](Bench& b) {
+             b.forward_to_silence(line);
+             b.at(420);
+             b.poison_write(line);
+             b.model.on_mem_read(line, 1);
+             b.at(480);
+             b.model.on_mem_read_done(line, 1);
+             b.at(480 + settle);
+             b.data(0, 1, 7, GRANT_S, line, true, true);
+             b.at(b.now + 4);
+             b.srsp(SRSP_COMP_ACK, 0, 7, 0, line);
+             b.at(b.now + 20);
+         },
+         nullptr},
+        {"forward lost, data past the settle bound after its memory read", false,
+         [&](Bench& b) {
+             b.forward_to_silence(line);
+             b.at(420);
+             b.poison_write(line);
+             b.model.on_mem_read(line, 1);
+             b.at(480);
+             b.model.on_mem_read_done(line, 1);
+             b.at(481 + settle);
+             b.data(0, 1, 7, GRANT_S, line, true, true);
+             b.at(b.now + 4);
+             b.srsp(SRSP_COMP_ACK, 0, 7, 0, line);
+             b.at(b.now + 20);
+         },
+         nullptr},
         {"WriteNoSnp of a lost line completed with poison", false,
          [&](Bench& b) {
              b.write_lost_line(line, written, first_beat, STATUS_POISON);
@@ -2023,6 +2274,7 @@ void test_model_selfcheck(Env& env) {
                 check(env, test.counts(bench), "model self-check '%s': counters differ",
                       test.name);
         } else {
+            bench.model.final_check();
             check(env, bench.report.errors > 0, "model self-check '%s': an illegal sequence "
                   "passed", test.name);
         }
@@ -2082,6 +2334,12 @@ std::vector<TestCase> ras_tests() {
          [](Env& env) { write_nosnp_recall_lost(env, {0x00ff0ff0u, 0x0u}); }},
         {"ras_write_nosnp_recall_lost_full", 1, 60000,
          [](Env& env) { write_nosnp_recall_lost(env, full_mask()); }},
+        {"ras_atomic_recall_quarantined_int", 1, 60000,
+         [](Env& env) { atomic_recall_quarantined(env, LOST_INT); }},
+        {"ras_atomic_recall_quarantined_fp64", 1, 60000,
+         [](Env& env) { atomic_recall_quarantined(env, LOST_FP64); }},
+        {"ras_atomic_recall_quarantined_cas", 1, 60000,
+         [](Env& env) { atomic_recall_quarantined(env, LOST_CAS); }},
         {"dr09_resent_forward_no_double_data", 1, 60000, test_dr09_resent_forward},
         {"test_model_forward_resend_nocopy_first", 1, 40000,
          test_model_forward_resend_nocopy_first},
