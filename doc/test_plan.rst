@@ -388,6 +388,20 @@ shows that the design has recovered it, but never before one period less 64 cycl
 A CompAck that arrives between those bounds cannot be judged, and the model reports
 it as a testbench error.
 
+A job lost to a quarantine must also end soon after it. The home model starts a settle
+bound of 46 cycles at the nominal expiry of the timeout that quarantined the agent, or
+later at the end of a memory read, write data or another agent's answer that the job
+still waited for, and reports the job's data, Comp, atomic answer or memory write when
+it comes after the bound. This holds for every job that waited on the agent when it was
+quarantined: forwards, recalls, reads and CleanUniques behind an invalidation,
+WriteNoSnp, atomics, victim entries, and the writebacks and WriteNoSnps whose writer
+was quarantined. The interface specification gives no such bound. The figure is the
+sum of the 16 cycles in which a timeout may act, 16 cycles for the snoop unit to report
+the job done and the tracker to see it, and the 14 cycles of home time of an atomic.
+The check assumes that the output channels have credits and that the memory port
+accepts, which holds in every test that quarantines an agent. On the current RTL the
+lost jobs of the quarantine tests end 5 to 12 cycles into the bound.
+
 The line-buffer and line-cache tests flip chosen bits through the RAM wrappers' hook
 and compute the syndrome they expect from the extended Hamming code. Data bit i takes
 the i-th codeword position from 3 that is not a power of two, and the syndrome holds
@@ -424,7 +438,14 @@ Those that fail against the current RTL are listed with their reason in
        recall and a ReadShared's forward that lose every attempt, and for a forward lost
        when another job's last timeout quarantines its owner, it accepts poisoned data
        and a poisoned write of the whole line after that timeout, and reports home data
-       or a memory write before it. Runs without the RAS unit.
+       or a memory write before it. For an atomic whose recall is lost it accepts
+       status poisoned with result zero and a poisoned write of the whole line after
+       the last timeout, and status error for the atomic queued behind it, and reports
+       status OK or error for the head, an answer before the last timeout, a write
+       without poison and a missing write. It accepts the data and write of a lost
+       recall exactly at the settle bound, and a lost forward's data at the bound after
+       a memory read made after the quarantine, and reports each of them, and the
+       atomic's answer and write, one cycle later. Runs without the RAS unit.
    * - ``ras_registers_reset``
      - Every register at its reset value from the cycle the reset pin rises, PSLVERR and
        0 on every unmapped word, unmapped writes dropped with PSLVERR, writes to
@@ -579,6 +600,21 @@ Those that fail against the current RTL are listed with their reason in
      - The same with the whole line written. Unlike a WriteNoSnp that meets a lost
        line, the memory write still carries ``WUSER`` on both beats, and the ReadShared
        returns the line poisoned.
+   * - ``ras_atomic_recall_quarantined_int``, ``ras_atomic_recall_quarantined_fp64``,
+       ``ras_atomic_recall_quarantined_cas``
+     - Agent 4, and agent 5 in a second pass with posted atomics, holds a line dirty
+       with a known word at byte 16 and loses every attempt of the recall that agent
+       12's atomic on that word sends it (a 32-bit add, an FP64 add, or a
+       compare-and-swap whose compare value is the owner's word). Agent 13's atomic
+       waits behind it. The head atomic waits on the quarantined owner, so it gets
+       status poisoned with result zero no earlier than four timeouts after it was
+       accepted, executes nothing and is not installed, and the whole line is written
+       with ``WUSER`` on both beats. The queued atomic then finds the line poisoned in
+       memory and gets status error. Agent 34's ReadNoSnp returns both beats poisoned,
+       memory holds them poisoned, and a third atomic gets status error. The quarantine
+       counts as in the WriteNoSnp tests above, with no lost line. After the release a
+       WriteNoSnp of the whole line makes the line good and an atomic on it succeeds.
+       The tests fail on the current RTL and are listed in ``known_failures.txt``.
    * - ``dr09_resent_forward_no_double_data``
      - DR-09. The owner serves attempt 0 of a forward but answers late, the resent
        forward finds it in S or I, and the requester receives the line once.
