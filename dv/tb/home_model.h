@@ -158,15 +158,12 @@ public:
     int poisoned_waiters = 0;
     int lost_atomics = 0;  // atomics whose recall ended with the owner quarantined
 
-    // A job lost to a quarantine must end this many cycles after the home acts on the
-    // quarantine at the latest, counted from the last timeout, or from the end of a
-    // memory read, write data or another agent's answer that it still waits for then.
-    // The interface specification gives no such figure under "Quarantine". The 16 cycles
-    // in which a timeout may act ("Timeouts and resends") come first, then 16 for the
-    // snoop unit to report the job done and the tracker to see it, as for an event to
-    // reach the registers ("Event counters"), then the 14 cycles of home time of an
-    // atomic ("Targets") for the tracker to hand out its answer and its memory write,
-    // rounded up.
+    // Cycles within which a job lost to a quarantine ends, from the nominal expiry of the
+    // quarantining timeout or from the end of a memory read, write data or another
+    // agent's answer that the job still waits for. The specification gives no figure.
+    // This one adds the 16 cycles in which a timeout may act, 16 for the snoop unit to
+    // report the job done, as for an event to reach the registers, and the 14 cycles of
+    // an atomic's home time.
     static constexpr uint64_t QUARANTINE_SETTLE_BOUND = 46;
     int rejected_requests = 0;
 
