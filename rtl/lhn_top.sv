@@ -166,6 +166,7 @@ module lhn_top
   trk_vec_t trk_alc_read_last;
   trk_vec_t trk_alc_exec_req;
   trk_vec_t trk_alc_line_poison;
+  trk_vec_t trk_alc_recall_lost;
   logic lb_alc_din_valid;
   din_t lb_alc_din;
   logic lb_alc_rbeat_valid;
@@ -468,6 +469,7 @@ module lhn_top
       .trk_alc_read_last          (trk_alc_read_last),
       .trk_alc_exec_req           (trk_alc_exec_req),
       .trk_alc_line_poison        (trk_alc_line_poison),
+      .trk_alc_recall_lost        (trk_alc_recall_lost),
       .ras_trk_quarantine    (ras_quarantine),
       .ras_watchdog_tick     (ras_watchdog_tick),
       .trk_ras_evt_valid     (trk_ras_evt_valid),
@@ -683,8 +685,10 @@ module lhn_top
       .trk_alc_read_last          (trk_alc_read_last),
       .trk_alc_exec_req           (trk_alc_exec_req),
       .trk_alc_line_poison        (trk_alc_line_poison),
+      .trk_alc_recall_lost        (trk_alc_recall_lost),
       .snp_trk_done_valid         (snp_trk_done_valid),
       .snp_trk_done_owner         (snp_trk_done.owner),
+      .snp_trk_done_lost          (snp_trk_done.lost),
       .axi_trk_rd_done_valid      (axi_trk_rd_done_valid),
       .axi_trk_rd_done_owner      (axi_trk_rd_done_owner),
       .axi_trk_rd_done_error      (axi_trk_rd_done_error),

@@ -54,6 +54,8 @@ module lhn_tracker_chk
     input logic alc_trk_installed_valid,
     input trk_t alc_trk_installed_trk,
     input logic alc_trk_installed_writeback,
+    input logic         trk_alc_install_valid,
+    input alc_install_t trk_alc_install,
 
     input logic lookup_valid_q,
 
@@ -181,6 +183,8 @@ module lhn_tracker_chk
     logic    sent_q;
     owner_t  sent_home_q;
     logic    rsp_here;
+    logic    recall_q;
+    logic    recall_lost_q;
 
     assign alloc_here = ing_alloc_valid && ing_alloc_id == TRK_W'(index);
     assign result_here = dir_trk_result_valid && dir_trk_result.owner == OWNER;
@@ -335,6 +339,31 @@ module lhn_tracker_chk
               trk_egr_rsp.home_id) < BLOCK_BASE + LINE_BLOCKS))
     else $error("tracker %0d: message with home ID of neither the tracker nor a line block",
                 index);
+
+    // An atomic whose recall was reported lost has no good copy of its line, so it must
+    // ask for a poisoned install, which the line cache never places in a slot.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        recall_q      <= 1'b0;
+        recall_lost_q <= 1'b0;
+      end else if (alloc_here) begin
+        recall_q      <= 1'b0;
+        recall_lost_q <= 1'b0;
+      end else begin
+        if (result_here && !dir_trk_result.replay) begin
+          recall_q <= dir_trk_result.snoop && dir_trk_result.snoop_op == SNP_RECALL;
+        end
+        if (done_here && snp_trk_done.lost && recall_q && op_q == REQ_ATOMIC) begin
+          recall_lost_q <= 1'b1;
+        end
+      end
+    end
+
+    lost_recall_not_installed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      trk_alc_install_valid && trk_alc_install.trk == TRK_W'(index) && recall_lost_q |->
+        trk_alc_install.poison)
+    else $error("tracker %0d: atomic whose recall was lost installs its line", index);
 
     // Nothing owed at retire
     retire_complete :

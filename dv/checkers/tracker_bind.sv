@@ -41,6 +41,8 @@ bind lhn_tracker lhn_tracker_chk tracker_chk (
     .alc_trk_installed_valid(alc_trk_installed_valid),
     .alc_trk_installed_trk (alc_trk_installed_trk),
     .alc_trk_installed_writeback(alc_trk_installed_writeback),
+    .trk_alc_install_valid (trk_alc_install_valid),
+    .trk_alc_install       (trk_alc_install),
     .lookup_valid_q        (lookup_valid_q),
     .rsp_out_index         (rsp_out_index),
     .trk_haz_free          (trk_haz_free),

@@ -41,6 +41,7 @@ module lhn_alc_head
     input trk_vec_t trk_alc_line_poison,
     input logic     snp_done_valid,
     input owner_t   snp_done_owner,
+    input logic     snp_done_lost,
     input logic     rd_done_valid,
     input owner_t   rd_done_owner,
     input logic     rd_done_error,
@@ -328,7 +329,10 @@ module lhn_alc_head
   assign cand_read_wait = |(cand_onehot_q & trk_alc_read_wait);
   assign cand_read_last = |(cand_onehot_q & trk_alc_read_last);
 
-  assign cand_ready = cand_valid && cand_gather && (!cand_snoop_wait || snoop_now) &&
+  // A lost recall poisons the line in its tracker one cycle after the done event, so a
+  // lost done does not make the candidate ready.
+  assign cand_ready = cand_valid && cand_gather &&
+      (!cand_snoop_wait || (snoop_now && !snp_done_lost)) &&
       (!cand_read_wait || (cand_read_last && read_now));
 
   // The line buffer takes a read error with the read's done event, in the cycle the

@@ -70,6 +70,9 @@ module lhn_alc_issue
     input  logic        alu_alc_result_valid,
     input  alu_result_t alu_alc_result,
 
+    // head atomics whose recall was lost
+    input trk_vec_t recall_lost,
+
     // answers
     output logic alc_egr_rsp_valid,
     input  logic egr_alc_rsp_ready,
@@ -496,12 +499,14 @@ module lhn_alc_issue
 
   assign result_trk = trk_t'(alu_alc_result.owner);
   assign result_ctl = ctl_q[result_trk];
+  // A head atomic whose recall was lost ran on a poisoned line and wrote nothing, but
+  // it waited on a quarantined owner, so it is answered with poison and not an error.
   assign rsp_push = '{
           op: result_ctl.posted ? RSP_COMP : RSP_AMO_RESULT,
           dest: result_ctl.src,
           txn: result_ctl.txn,
           home_id: alu_alc_result.owner,
-          status: alu_alc_result.status,
+          status: recall_lost[result_trk] ? STATUS_POISON : alu_alc_result.status,
           credit_class: CLASS_READ,
           grant: GRANT_I,
           result: result_ctl.posted ? '0 : alu_alc_result.result

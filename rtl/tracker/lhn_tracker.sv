@@ -108,6 +108,7 @@ module lhn_tracker
     output trk_vec_t     trk_alc_read_last,
     output trk_vec_t     trk_alc_exec_req,
     output trk_vec_t     trk_alc_line_poison,
+    output trk_vec_t     trk_alc_recall_lost,
 
     // RAS
     input  agent_vec_t ras_trk_quarantine,
@@ -459,6 +460,7 @@ module lhn_tracker
         .atomic_read_wait (trk_alc_read_wait[index]),
         .atomic_read_last (trk_alc_read_last[index]),
         .atomic_exec_req  (trk_alc_exec_req[index]),
+        .atomic_recall_lost(trk_alc_recall_lost[index]),
         .flushed       (entry_flushed[index]),
         .write_line    (entry_write_line[index]),
         .request       (entry_request[index]),

@@ -6,7 +6,8 @@
 // which it does once the result is in, and EXEC waits until the answer has left and
 // any line the cache handed back has been written to memory.
 // A lookup that replays may have let a victim write of our line pass the early read,
-// so after a replay the line is read again once the first read is done.
+// so after a replay the line is read again once the first read is done. A recall lost
+// to a quarantine spoils the line like a lost line, and the answer carries poison.
 module lhn_tracker_atomic_fsm
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -25,6 +26,7 @@ module lhn_tracker_atomic_fsm
     input logic         retire,
 
     input logic snoop_done,
+    input logic snoop_lost,
     input logic rd_grant,
     input logic rd_done,
     input logic exec_fired,
@@ -42,6 +44,7 @@ module lhn_tracker_atomic_fsm
     output logic read_wait,
     output logic read_last,
     output logic exec_req,
+    output logic recall_lost,
     output logic finished
 );
 
@@ -55,6 +58,9 @@ module lhn_tracker_atomic_fsm
   atomic_state_e state_q;
   atomic_state_e state_next;
   logic          snoop_wait_q;
+  logic          recall_q;
+  logic          lost_answer;
+  logic          recall_lost_q;
   logic          rd_req_q;
   logic          rd_wait_q;
   logic          rd_stale_q;
@@ -118,13 +124,24 @@ module lhn_tracker_atomic_fsm
     end
   end
 
-  // A lost line poisons the whole line. A memory error poisons only the beats that
-  // memory still supplies a byte of, which the line buffers keep.
+  always_ff @(posedge clk) begin
+    if (start) begin
+      recall_q <= result.snoop && result.snoop_op == SNP_RECALL;
+    end
+  end
+
+  // A lost line or a lost recall poisons the whole line, because the owner's dirty
+  // copy may be gone. A memory error poisons only the beats that memory still
+  // supplies a byte of, which the line buffers keep. A lost invalidation took no data.
+  assign lost_answer = snoop_done && snoop_wait_q && snoop_lost && recall_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lost_q <= 1'b0;
-    end else if (start) begin
-      lost_q <= result.lost_line;
+      lost_q        <= 1'b0;
+      recall_lost_q <= 1'b0;
+    end else if (start || lost_answer) begin
+      lost_q        <= !start || result.lost_line;
+      recall_lost_q <= !start;
     end
   end
 
@@ -152,6 +169,8 @@ module lhn_tracker_atomic_fsm
   assign read_wait = rd_wait_q || rd_stale_q;
   assign read_last = rd_wait_q && !rd_req_q && !rd_stale_q;
   assign exec_req = state_q == ATOMIC_GATHER && !snoop_wait_q && !rd_wait_q && !rd_stale_q;
+  // cleared for a queued atomic, whose answer the line cache also sends
+  assign recall_lost = recall_lost_q && state_q != ATOMIC_IDLE;
   assign finished = state_q == ATOMIC_EXEC && installed_q && done_q && (!writeback_q || flushed_q);
 
 endmodule

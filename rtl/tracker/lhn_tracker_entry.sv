@@ -68,6 +68,7 @@ module lhn_tracker_entry
     output logic  atomic_read_wait,
     output logic  atomic_read_last,
     output logic  atomic_exec_req,
+    output logic  atomic_recall_lost,
     output logic  flushed,
     output line_t write_line,
 
@@ -391,6 +392,7 @@ module lhn_tracker_entry
       .result             (result),
       .retire             (retire_grant),
       .snoop_done         (snoop_done),
+      .snoop_lost         (snoop_lost),
       .rd_grant           (rd_grant),
       .rd_done            (rd_done),
       .exec_fired         (exec_fired),
@@ -407,6 +409,7 @@ module lhn_tracker_entry
       .read_wait          (atomic_read_wait),
       .read_last          (atomic_read_last),
       .exec_req           (atomic_exec_req),
+      .recall_lost        (atomic_recall_lost),
       .finished           (atomic_finished)
   );
 
