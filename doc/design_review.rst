@@ -7,7 +7,9 @@ they could show. A second review of the plan added the cases marked R. The line
 blocks, which took the CompAck wait out of the trackers after the first release was
 built, were reviewed the same way against the requirements and the specification, and
 their cases are marked LB. The barrier and queue-lock unit, later work after the
-first release, was reviewed in the same way, and its cases are marked SY. Each fault
+first release, was reviewed in the same way, and its cases are marked SY. Faults that
+the top-level tests found later in the built design are listed the same way and
+marked V. Each fault
 below was fixed in the plan, the specification or the design, or its row says why it
 was not. The last column names the test or run that covers it, or says plainly that
 there is none. Every test named there passes in
@@ -285,3 +287,15 @@ specification (see the protocol models document).
        removal in between.
      - none yet. The unit is not in ``make synth``, and neither it nor the lhn128
        build has been synthesized with it
+   * - V-1
+     - The owner of a line held it dirty and never answered a head atomic's recall,
+       so it was quarantined. The atomic then executed on stale memory data with
+       status OK and installed the line, an atomic behind it ran on the cached line,
+       and no poisoned write was made, so the owner's lost bytes were dropped as good
+       data.
+     - high
+     - The atomic flow takes the lost flag of its recall as the read and write flows
+       do. The atomic executes nothing, is answered with status poisoned, and its line
+       goes to the scratch row, which writes it whole and poisoned. The tracker
+       checker asserts that such an atomic asks for a poisoned install.
+     - ``ras_atomic_recall_quarantined_int``, ``_fp64`` and ``_cas``

@@ -1022,6 +1022,12 @@ Every waiter on a quarantined agent completes with poison:
   recall is marked lost is written the same way, its own bytes poisoned with the rest,
   and its Comp has status poisoned. A forward marked
   lost is served by the home from memory, poisoned, like a NoCopy.
+* A head atomic whose recall is marked lost executes nothing. It is answered with
+  status poisoned and ``result`` zero (a posted atomic with Comp of status poisoned),
+  its line is not installed in the atomic line cache, and the line is written to
+  memory whole and poisoned, as for a recall above. An atomic queued behind it on the
+  line then finds its operand poisoned in memory (see Atomics). An atomic whose lost
+  snoop was an invalidation executes as usual, because a sharer holds no dirty data.
 * A tracker that waits for write data from a quarantined agent writes its whole line
   to memory poisoned (all 64 strobes, ``WUSER`` on both beats), sends Comp with status
   error where a Comp is still owed (WriteNoSnp), and retires.

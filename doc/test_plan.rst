@@ -400,7 +400,9 @@ sum of the 16 cycles in which a timeout may act, 16 cycles for the snoop unit to
 the job done and the tracker to see it, and the 14 cycles of home time of an atomic.
 The check assumes that the output channels have credits and that the memory port
 accepts, which holds in every test that quarantines an agent. On the current RTL the
-lost jobs of the quarantine tests end 5 to 12 cycles into the bound.
+lost jobs of the quarantine tests end 5 to 12 cycles into the bound. The memory write
+of an atomic whose recall was lost is the exception, at 27 cycles, because the line
+goes to memory through the atomic line cache's scratch row after the answer.
 
 The line-buffer and line-cache tests flip chosen bits through the RAM wrappers' hook
 and compute the syndrome they expect from the extended Hamming code. Data bit i takes
@@ -614,7 +616,6 @@ Those that fail against the current RTL are listed with their reason in
        memory holds them poisoned, and a third atomic gets status error. The quarantine
        counts as in the WriteNoSnp tests above, with no lost line. After the release a
        WriteNoSnp of the whole line makes the line good and an atomic on it succeeds.
-       The tests fail on the current RTL and are listed in ``known_failures.txt``.
    * - ``dr09_resent_forward_no_double_data``
      - DR-09. The owner serves attempt 0 of a forward but answers late, the resent
        forward finds it in S or I, and the requester receives the line once.
