@@ -54,6 +54,8 @@ module lhn_tracker_chk
     input logic alc_trk_installed_valid,
     input trk_t alc_trk_installed_trk,
     input logic alc_trk_installed_writeback,
+
+    // install requests toward the line cache
     input logic         trk_alc_install_valid,
     input alc_install_t trk_alc_install,
 
