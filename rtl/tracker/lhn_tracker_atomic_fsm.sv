@@ -7,7 +7,8 @@
 // any line the cache handed back has been written to memory.
 // A lookup that replays may have let a victim write of our line pass the early read,
 // so after a replay the line is read again once the first read is done. A recall lost
-// to a quarantine spoils the line like a lost line, and the answer carries poison.
+// to a quarantine poisons the whole line as a lost line does, and the line cache then
+// answers with status poisoned.
 module lhn_tracker_atomic_fsm
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -169,7 +170,7 @@ module lhn_tracker_atomic_fsm
   assign read_wait = rd_wait_q || rd_stale_q;
   assign read_last = rd_wait_q && !rd_req_q && !rd_stale_q;
   assign exec_req = state_q == ATOMIC_GATHER && !snoop_wait_q && !rd_wait_q && !rd_stale_q;
-  // cleared for a queued atomic, whose answer the line cache also sends
+  // only in the head flow, because the line cache answers queued atomics as well
   assign recall_lost = recall_lost_q && state_q != ATOMIC_IDLE;
   assign finished = state_q == ATOMIC_EXEC && installed_q && done_q && (!writeback_q || flushed_q);
 
