@@ -10,9 +10,8 @@ their cases are marked LB. The barrier and queue-lock unit, later work after the
 first release, was reviewed in the same way, and its cases are marked SY. A review of
 the snoop unit after the release reported the case marked SN. Faults that the
 top-level tests found later in the built design are listed the same way and marked V.
-Each fault
-below was fixed in the plan, the specification or the design, or its row says why it
-was not. The last column names the test or run that covers it, or says plainly that
+Each fault below was fixed in the plan, the specification or the design, or its row
+says why it was not. The last column names the test or run that covers it, or says plainly that
 there is none. Every test named there passes in
 ``make test`` on this tree unless its row says otherwise. The protocol models are the
 ones of ``make model``, whose runs all pass within their limit on the final
