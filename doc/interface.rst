@@ -1050,6 +1050,14 @@ Every waiter on a quarantined agent completes with poison:
   WriteNoSnp of the whole line therefore writes it without poison. Its DBID and Comp
   keep status OK. The lost line is logged and counted.
 
+A job that a quarantine settles ends within 46 cycles. Its data, Comp or atomic answer
+leaves, and its memory write is issued, at most 46 cycles after the timeout that
+quarantined the agent expired, or after the later end of a memory read, write data or
+another agent's answer that the job still waits for. The bound holds while the output
+channels have credits and the memory port accepts. It is the 16 cycles in which a
+timeout may act, the 16 in which a settled job's done report reaches its owner, and
+the 14 cycles of an atomic's home time.
+
 Software releases an agent by writing 1 to its bit in the ``QUARANTINE`` registers.
 Release clears the bit and nothing else. From the next cycle the agent's requests are
 served, it is snooped again, and its answers are taken. The home does not walk the
