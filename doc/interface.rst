@@ -1054,9 +1054,9 @@ A job that a quarantine settles ends within 46 cycles. Its data, Comp or atomic 
 leaves, and its memory write is issued, at most 46 cycles after the timeout that
 quarantined the agent expired, or after the later end of a memory read, write data or
 another agent's answer that the job still waits for. The bound holds while the output
-channels have credits and the memory port accepts. It is the 16 cycles in which a
-timeout may act, the 16 in which a settled job's done report reaches its owner, and
-the 14 cycles of an atomic's home time.
+channels have credits and the memory port accepts. It leaves room for an expiry that
+acts late, for the done report to reach the job's owner and for an atomic's home
+time.
 
 Software releases an agent by writing 1 to its bit in the ``QUARANTINE`` registers.
 Release clears the bit and nothing else. From the next cycle the agent's requests are
