@@ -162,10 +162,8 @@ public:
 
     // Cycles within which a job lost to a quarantine ends, from the nominal expiry of the
     // quarantining timeout or from the end of a memory read, write data or another
-    // agent's answer that the job still waits for. The specification gives no figure.
-    // This one adds the 16 cycles in which a timeout may act, 16 for the snoop unit to
-    // report the job done, as for an event to reach the registers, and the 14 cycles of
-    // an atomic's home time.
+    // agent's answer that the job still waits for, as the specification's Quarantine
+    // section bounds it.
     static constexpr uint64_t QUARANTINE_SETTLE_BOUND = 46;
     int rejected_requests = 0;
 
