@@ -395,14 +395,19 @@ still waited for, and reports the job's data, Comp, atomic answer or memory writ
 it comes after the bound. This holds for every job that waited on the agent when it was
 quarantined: forwards, recalls, reads and CleanUniques behind an invalidation,
 WriteNoSnp, atomics, victim entries, and the writebacks and WriteNoSnps whose writer
-was quarantined. The interface specification gives no such bound. The figure is the
-sum of the 16 cycles in which a timeout may act, 16 cycles for the snoop unit to report
-the job done and the tracker to see it, and the 14 cycles of home time of an atomic.
-The check assumes that the output channels have credits and that the memory port
+was quarantined. The bound is the one of the interface specification's Quarantine
+section. The check assumes that the output channels have credits and that the memory port
 accepts, which holds in every test that quarantines an agent. On the current RTL the
 lost jobs of the quarantine tests end 5 to 12 cycles into the bound. The memory write
 of an atomic whose recall was lost is the exception, at 27 cycles, because the line
 goes to memory through the atomic line cache's scratch row after the answer.
+
+A deliberate test bug on a copy of the tree shows that the check fires: the snoop
+unit's done report of a job marked lost was held back 64 cycles. All five quarantine
+tests run on the copy failed (``victim_quarantined_owner``, ``ras_quarantine_waiters``,
+``dr08_quarantine_lost_line``, ``ras_recall_lost_by_other_job`` and
+``ras_write_nosnp_recall_lost_partial``), each with data-out, Comp or memory write
+reported 24 to 29 cycles past the settle bound.
 
 The line-buffer and line-cache tests flip chosen bits through the RAM wrappers' hook
 and compute the syndrome they expect from the extended Hamming code. Data bit i takes
