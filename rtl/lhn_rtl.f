@@ -1,4 +1,5 @@
 rtl/pkg/lhn_pkg.sv
+rtl/sync/lhn_sync_pkg.sv
 rtl/common/lhn_secded_pkg.sv
 rtl/common/lhn_secded_enc.sv
 rtl/common/lhn_secded_dec.sv
@@ -52,4 +53,8 @@ rtl/amo/lhn_amo_int.sv
 rtl/amo/lhn_amo_fminmax.sv
 rtl/amo/lhn_amo_fadd.sv
 rtl/amo/lhn_amo_alu.sv
+rtl/sync/lhn_sync_table.sv
+rtl/sync/lhn_sync_lookup.sv
+rtl/sync/lhn_sync_wake.sv
+rtl/sync/lhn_sync.sv
 rtl/lhn_top.sv

@@ -2,13 +2,15 @@
 // Requests enter through ingress, are serialized per line by the hazard unit and
 // run in the tracker table, which drives the directory pipeline, the snoop unit,
 // the memory port and the line buffers. Atomics run at home in the atomic line
-// cache and its ALU, and the victim engine drains entries that the directory
-// evicts. Egress arbitrates the three fabric output channels under credits, and
-// the RAS unit collects every unit's error events behind the register port.
+// cache and its ALU, with the barrier and queue-lock unit beside the ALU for sync
+// requests, and the victim engine drains entries that the directory evicts. Egress
+// arbitrates the three fabric output channels under credits, and the RAS unit
+// collects every unit's error events behind the register port.
 module lhn_top
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
   import lhn_ras_pkg::*;
+  import lhn_sync_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -156,6 +158,8 @@ module lhn_top
   line_t alc_trk_flush_line;
   logic alc_trk_done_valid;
   trk_t alc_trk_done_trk;
+  logic alc_trk_parked_valid;
+  trk_t alc_trk_parked_trk;
   logic alc_trk_exec_valid;
   trk_t alc_trk_exec_trk;
   logic alc_trk_hold_valid;
@@ -190,6 +194,33 @@ module lhn_top
   evt_t alc_ras_evt;
   evt_count_t alc_ras_evt_count;
   evt_count_t trk_ras_evt_count;
+
+  // barrier and queue-lock unit
+  localparam int SYNC_OCCUPANCY_W = $clog2(SYNC_WAITERS + 1);
+
+  logic alc_sync_lookup_valid;
+  trk_t alc_sync_lookup_trk;
+  word_addr_t alc_sync_lookup_addr;
+  logic sync_alc_lookup_ready;
+  logic alc_sync_exec_valid;
+  sync_exec_t alc_sync_exec;
+  word_t alu_sync_old_word;
+  logic alu_sync_old_poison;
+  logic sync_alc_result_valid;
+  sync_result_t sync_alc_result;
+  logic sync_egr_rsp_valid;
+  logic egr_sync_rsp_ready;
+  rsp_t sync_egr_rsp;
+  logic ras_sync_cancel_valid;
+  logic ras_sync_cancel_all;
+  word_addr_t ras_sync_cancel_addr;
+  logic sync_ras_cancel_ready;
+  logic ras_sync_high_water_clear;
+  sync_evt_t sync_ras_evt;
+  logic sync_ras_err_valid;
+  sync_err_t sync_ras_err;
+  logic [SYNC_OCCUPANCY_W-1:0] sync_ras_occupancy;
+  logic [SYNC_OCCUPANCY_W-1:0] sync_ras_high_water;
   release_count_t trk_ras_release_count;
 
   // directory
@@ -458,6 +489,8 @@ module lhn_top
       .trk_alc_flushed_trk        (trk_alc_flushed_trk),
       .alc_trk_done_valid         (alc_trk_done_valid),
       .alc_trk_done_trk           (alc_trk_done_trk),
+      .alc_trk_parked_valid       (alc_trk_parked_valid),
+      .alc_trk_parked_trk         (alc_trk_parked_trk),
       .alc_trk_exec_valid         (alc_trk_exec_valid),
       .alc_trk_exec_trk           (alc_trk_exec_trk),
       .alc_trk_hold_valid         (alc_trk_hold_valid),
@@ -707,6 +740,8 @@ module lhn_top
       .trk_alc_flushed_trk        (trk_alc_flushed_trk),
       .alc_trk_done_valid         (alc_trk_done_valid),
       .alc_trk_done_trk           (alc_trk_done_trk),
+      .alc_trk_parked_valid       (alc_trk_parked_valid),
+      .alc_trk_parked_trk         (alc_trk_parked_trk),
       .alc_lb_read_valid          (alc_lb_read_valid),
       .lb_alc_read_ready          (lb_alc_read_ready),
       .alc_lb_read_line           (alc_lb_read_line),
@@ -728,6 +763,13 @@ module lhn_top
       .alc_alu_op                 (alc_alu_op),
       .alu_alc_result_valid       (alu_alc_result_valid),
       .alu_alc_result             (alu_alc_result),
+      .alc_sync_lookup_valid      (alc_sync_lookup_valid),
+      .alc_sync_lookup_trk        (alc_sync_lookup_trk),
+      .alc_sync_lookup_addr       (alc_sync_lookup_addr),
+      .sync_alc_lookup_ready      (sync_alc_lookup_ready),
+      .ras_sync_cancel_valid      (ras_sync_cancel_valid),
+      .alc_sync_exec_valid        (alc_sync_exec_valid),
+      .alc_sync_exec              (alc_sync_exec),
       .alc_egr_rsp_valid          (alc_egr_rsp_valid),
       .egr_alc_rsp_ready          (egr_alc_rsp_ready),
       .alc_egr_rsp                (alc_egr_rsp),
@@ -737,12 +779,47 @@ module lhn_top
   );
 
   lhn_amo_alu u_amo_alu (
-      .clk                 (clk),
-      .rst_n               (rst_n_sync),
-      .alc_alu_valid       (alc_alu_valid),
-      .alc_alu_op          (alc_alu_op),
-      .alu_alc_result_valid(alu_alc_result_valid),
-      .alu_alc_result      (alu_alc_result)
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .alc_alu_valid        (alc_alu_valid),
+      .alc_alu_op           (alc_alu_op),
+      .alu_alc_result_valid (alu_alc_result_valid),
+      .alu_alc_result       (alu_alc_result),
+      .alu_sync_old_word    (alu_sync_old_word),
+      .alu_sync_old_poison  (alu_sync_old_poison),
+      .sync_alc_result_valid(sync_alc_result_valid),
+      .sync_alc_result      (sync_alc_result)
+  );
+
+  lhn_sync #(
+      .WAITERS(SYNC_WAITERS)
+  ) u_sync (
+      .clk                      (clk),
+      .rst_n                    (rst_n_sync),
+      .alc_sync_lookup_valid    (alc_sync_lookup_valid),
+      .alc_sync_lookup_trk      (alc_sync_lookup_trk),
+      .alc_sync_lookup_addr     (alc_sync_lookup_addr),
+      .sync_alc_lookup_ready    (sync_alc_lookup_ready),
+      .alc_sync_exec_valid      (alc_sync_exec_valid),
+      .alc_sync_exec            (alc_sync_exec),
+      .alu_sync_old_word        (alu_sync_old_word),
+      .alu_sync_old_poison      (alu_sync_old_poison),
+      .sync_alc_result_valid    (sync_alc_result_valid),
+      .sync_alc_result          (sync_alc_result),
+      .sync_egr_rsp_valid       (sync_egr_rsp_valid),
+      .egr_sync_rsp_ready       (egr_sync_rsp_ready),
+      .sync_egr_rsp             (sync_egr_rsp),
+      .ras_sync_quarantine      (ras_quarantine),
+      .ras_sync_cancel_valid    (ras_sync_cancel_valid),
+      .ras_sync_cancel_all      (ras_sync_cancel_all),
+      .ras_sync_cancel_addr     (ras_sync_cancel_addr),
+      .sync_ras_cancel_ready    (sync_ras_cancel_ready),
+      .ras_sync_high_water_clear(ras_sync_high_water_clear),
+      .sync_ras_evt             (sync_ras_evt),
+      .sync_ras_err_valid       (sync_ras_err_valid),
+      .sync_ras_err             (sync_ras_err),
+      .sync_ras_occupancy       (sync_ras_occupancy),
+      .sync_ras_high_water      (sync_ras_high_water)
   );
 
   lhn_victim u_victim (
@@ -797,6 +874,9 @@ module lhn_top
   assign src_egr_rsp_valid[RSP_SRC_ALC]     = alc_egr_rsp_valid;
   assign src_egr_rsp[RSP_SRC_ALC]           = alc_egr_rsp;
   assign egr_alc_rsp_ready                  = egr_src_rsp_ready[RSP_SRC_ALC];
+  assign src_egr_rsp_valid[RSP_SRC_SYNC]    = sync_egr_rsp_valid;
+  assign src_egr_rsp[RSP_SRC_SYNC]          = sync_egr_rsp;
+  assign egr_sync_rsp_ready                 = egr_src_rsp_ready[RSP_SRC_SYNC];
 
   lhn_egress u_egress (
       .clk               (clk),
@@ -891,7 +971,17 @@ module lhn_top
       .dir_ras_global_bcast     (dir_ras_global_bcast),
       .ras_dir_bcast_clear_valid(ras_dir_bcast_clear_valid),
       .ras_dir_bcast_clear_index(ras_dir_bcast_clear_index),
-      .ras_dir_global_clear     (ras_dir_global_clear)
+      .ras_dir_global_clear     (ras_dir_global_clear),
+      .ras_sync_cancel_valid    (ras_sync_cancel_valid),
+      .ras_sync_cancel_all      (ras_sync_cancel_all),
+      .ras_sync_cancel_addr     (ras_sync_cancel_addr),
+      .sync_ras_cancel_ready    (sync_ras_cancel_ready),
+      .ras_sync_high_water_clear(ras_sync_high_water_clear),
+      .sync_ras_evt             (sync_ras_evt),
+      .sync_ras_err_valid       (sync_ras_err_valid),
+      .sync_ras_err             (sync_ras_err),
+      .sync_ras_occupancy       (sync_ras_occupancy),
+      .sync_ras_high_water      (sync_ras_high_water)
   );
 
 endmodule

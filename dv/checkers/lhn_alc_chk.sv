@@ -1,5 +1,6 @@
 // Checker for the atomic line cache: one copy of a line, no poisoned install, the
-// operation queue, the ALU issue rules and the word a queued operation starts from.
+// operation queue, the ALU issue rules, the word a queued operation starts from, and
+// the lookups and answers of sync requests.
 
 module lhn_alc_chk
   import lhn_pkg::*;
@@ -42,6 +43,15 @@ module lhn_alc_chk
 
     input logic    alc_alu_valid,
     input alu_op_t alc_alu_op,
+
+    // sync requests
+    input logic alc_sync_lookup_valid,
+    input trk_t alc_sync_lookup_trk,
+    input logic stage_hold,
+    input logic stage_sync,
+    input trk_t stage_trk,
+    input logic head_sync,
+    input logic head_looked_up,
 
     // ALU results and the words written by installs
     input logic                           alu_alc_result_valid,
@@ -259,6 +269,8 @@ module lhn_alc_chk
 
   assign queued_ok = alu_alc_result_valid && !head_result &&
       alu_alc_result.status == STATUS_OK;
+
+  // A sync answer carries the done flag in bit 63 in place of the word's own bit
   assign result_slot = alu_alc_result.tag[ALU_TAG_W-1-:ALC_SLOT_W];
   assign result_word = alu_alc_result.tag[LINE_WORD_W-1:0];
   assign shadow_word = shadow_q[result_slot][result_word];
@@ -287,7 +299,8 @@ module lhn_alc_chk
 
   queued_reads_newest_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-    queued_ok |-> alu_alc_result.result == expected_old)
+    queued_ok |-> alu_alc_result.sync ? alu_alc_result.result[62:0] == expected_old[62:0] :
+        alu_alc_result.result == expected_old)
   else $error("alc: operation on slot %0d word %0d started from 0x%0h, the word holds 0x%0h",
               result_slot, result_word, alu_alc_result.result, expected_old);
 
@@ -323,6 +336,35 @@ module lhn_alc_chk
     evict_request |-> slot_valid_q[evict_slot] && !slot_flushing_q[evict_slot] &&
       !flush_pending_q[evict_slot] && row_count_q[evict_slot] == '0 && !alc_haz_ready)
   else $error("alc: eviction of slot %0d, which is not idle", evict_slot);
+
+  // Sync requests
+  // A staged sync request enters the queue only with its lookup, and the hazard unit
+  // picks nothing while it waits. A head sync request fires only after its lookup.
+  sync_push_with_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push_valid && stage_sync |-> alc_sync_lookup_valid && alc_sync_lookup_trk == stage_trk)
+  else $error("alc: sync request of tracker %0d queued without a lookup", stage_trk);
+
+  no_pick_while_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage_hold |-> !haz_alc_enqueue_valid && !haz_alc_flush_valid && !push_valid)
+  else $error("alc: pick or push while a staged sync request waits for its lookup");
+
+  sync_fire_after_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) head_fire && head_sync |-> head_looked_up)
+  else $error("alc: head sync request of tracker %0d fired without a lookup", cand_trk);
+
+  only_sync_parks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_alc_result_valid && alu_alc_result.parked |-> alu_alc_result.sync)
+  else $error("alc: atomic result of tracker %0d parked", alu_alc_result.owner);
+
+  sync_failure_without_value :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_alc_result_valid && alu_alc_result.sync && alu_alc_result.status != STATUS_OK |->
+      alu_alc_result.result == '0 && !alu_alc_result.parked)
+  else $error("alc: failed sync request of tracker %0d returns a value or parks",
+              alu_alc_result.owner);
 
   // verilator lint_on SYNCASYNCNET
 

@@ -14,6 +14,8 @@ module lhn_amo_alu_chk
     input logic                                               fp32_load_s1,
     input logic                                               fp64_load_s0,
     input logic                                               fp64_load_s1,
+    input logic                                               sync_alc_result_valid,
+    input lhn_sync_pkg::sync_result_t                         sync_alc_result,
     input logic        [$bits(owner_t)+$bits(alu_tag_t)+66:0] fadd_side_s1
 );
 
@@ -29,6 +31,7 @@ module lhn_amo_alu_chk
     logic     error;
     logic     poison;
     logic     cas;
+    logic     sync;
     owner_t   owner;
     alu_tag_t tag;
   } accepted_t;
@@ -69,11 +72,12 @@ module lhn_amo_alu_chk
   always_comb begin
     accepted_now        = '0;
     accepted_now.valid  = alc_alu_valid;
-    accepted_now.fadd   = alc_alu_op.op == AMO_FADD;
+    accepted_now.fadd   = alc_alu_op.op == AMO_FADD && !alc_alu_op.sync;
     accepted_now.size64 = alc_alu_op.size64;
     accepted_now.error  = poison_now || (alc_alu_op.op > AMO_FMAX);
     accepted_now.poison = poison_now;
     accepted_now.cas    = alc_alu_op.op == AMO_CAS;
+    accepted_now.sync   = alc_alu_op.sync;
     accepted_now.owner  = alc_alu_op.owner;
     accepted_now.tag    = alc_alu_op.tag;
   end
@@ -117,7 +121,8 @@ module lhn_amo_alu_chk
   // Status
   error_exactly_when_poisoned_or_undefined :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alu_alc_result_valid |-> (alu_alc_result.status == STATUS_ERROR) == finishing.error)
+    alu_alc_result_valid && !finishing.sync |->
+        (alu_alc_result.status == STATUS_ERROR) == finishing.error)
   else
     $error(
         "amo_alu: status %0d for tag %0h, error expected %b",
@@ -134,19 +139,20 @@ module lhn_amo_alu_chk
 
   status_defined :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alu_alc_result_valid |->
+    alu_alc_result_valid && !finishing.sync |->
         alu_alc_result.status inside {STATUS_OK, STATUS_ERROR})
   else $error("amo_alu: status %0d", alu_alc_result.status);
 
   no_write_with_error :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alu_alc_result_valid && alu_alc_result.status == STATUS_ERROR |->
+    alu_alc_result_valid && !finishing.sync && alu_alc_result.status == STATUS_ERROR |->
         !alu_alc_result.write && alu_alc_result.result == '0)
   else $error("amo_alu: error result writes or returns a value");
 
   only_failed_compare_skips_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-    alu_alc_result_valid && alu_alc_result.status == STATUS_OK && !alu_alc_result.write |->
+    alu_alc_result_valid && !finishing.sync && alu_alc_result.status == STATUS_OK &&
+        !alu_alc_result.write |->
         finishing.cas)
   else $error("amo_alu: OK result without a write for tag %0h", alu_alc_result.tag);
 
@@ -154,6 +160,37 @@ module lhn_amo_alu_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     alu_alc_result_valid && !finishing.size64 |-> alu_alc_result.result[63:32] == '0)
   else $error("amo_alu: 32-bit result %h", alu_alc_result.result);
+
+  // Sync requests
+  // The sync unit's outcome comes in step with the result register and replaces it
+  // whole. A poisoned word is never written.
+  sync_outcome_in_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sync_alc_result_valid == (alu_alc_result_valid && finishing.sync))
+  else $error("amo_alu: sync outcome valid %b, sync result due %b", sync_alc_result_valid,
+              alu_alc_result_valid && finishing.sync);
+
+  sync_result_of_unit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_alc_result_valid && finishing.sync |->
+        alu_alc_result.sync && owner_t'(sync_alc_result.trk) == alu_alc_result.owner &&
+        alu_alc_result.word == sync_alc_result.word &&
+        alu_alc_result.write == sync_alc_result.write &&
+        alu_alc_result.result == sync_alc_result.result &&
+        alu_alc_result.status == sync_alc_result.status &&
+        alu_alc_result.parked == !sync_alc_result.answer)
+  else $error("amo_alu: sync result for owner %0h differs from the sync unit's outcome",
+              alu_alc_result.owner);
+
+  no_sync_write_on_poison :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_alc_result_valid && finishing.sync && finishing.poison |-> !alu_alc_result.write)
+  else $error("amo_alu: sync request wrote a poisoned word");
+
+  only_sync_parks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alu_alc_result_valid && !finishing.sync |-> !alu_alc_result.sync && !alu_alc_result.parked)
+  else $error("amo_alu: atomic result marked as a sync result");
 
   // Issue rules that the line cache must keep
   no_result_collision :

@@ -33,7 +33,16 @@ module lhn_ras_chk
 
     input logic ras_dir_scrub_valid,
     input set_t ras_dir_scrub_set,
-    input logic dir_ras_scrub_ready
+    input logic dir_ras_scrub_ready,
+
+    // sync unit
+    input logic                             ras_sync_cancel_valid,
+    input logic                             sync_ras_cancel_ready,
+    input logic                             ras_sync_cancel_all,
+    input lhn_sync_pkg::word_addr_t         ras_sync_cancel_addr,
+    input logic                [SYNC_COUNTERS-1:0] sync_strobe,
+    input logic                [SYNC_COUNTERS-1:0] sync_counter_clear,
+    input logic                [      COUNT_W-1:0] sync_counter_q     [SYNC_COUNTERS]
 );
 
   // Assertions are disabled by the asynchronous reset on purpose
@@ -156,6 +165,38 @@ module lhn_ras_chk
       .ready(dir_ras_scrub_ready),
       .data (ras_dir_scrub_set)
   );
+
+  // Sync cancel command
+  lhn_handshake_chk #(
+      .WIDTH(1 + $bits(lhn_sync_pkg::word_addr_t))
+  ) cancel_handshake (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(ras_sync_cancel_valid),
+      .ready(sync_ras_cancel_ready),
+      .data ({ras_sync_cancel_all, ras_sync_cancel_addr})
+  );
+
+  // Sync counters add their strobe, saturate, and restart from it on a clear
+  for (genvar counter = 0; counter < SYNC_COUNTERS; counter++) begin : gen_sync_counter
+    logic [COUNT_W-1:0] value_prev_q;
+    logic               clear_prev_q;
+    logic               strobe_prev_q;
+
+    always_ff @(posedge clk) begin
+      value_prev_q  <= sync_counter_q[counter];
+      clear_prev_q  <= sync_counter_clear[counter];
+      strobe_prev_q <= sync_strobe[counter];
+    end
+
+    sync_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(!rst_n) |-> sync_counter_q[counter] ==
+        (clear_prev_q ? COUNT_W'(strobe_prev_q) :
+         value_prev_q == SATURATED ? SATURATED : value_prev_q + COUNT_W'(strobe_prev_q)))
+    else $error("ras: sync counter %0d holds %0d after %0d", SYNC_COUNTER_FIRST + counter,
+                sync_counter_q[counter], value_prev_q);
+  end
 
   // verilator lint_on SYNCASYNCNET
 

@@ -51,6 +51,8 @@ module lhn_tracker_chk
     input rsp_t trk_egr_rsp,
     input logic alc_trk_done_valid,
     input trk_t alc_trk_done_trk,
+    input logic alc_trk_parked_valid,
+    input trk_t alc_trk_parked_trk,
     input logic alc_trk_installed_valid,
     input trk_t alc_trk_installed_trk,
     input logic alc_trk_installed_writeback,
@@ -194,10 +196,12 @@ module lhn_tracker_chk
     // hands the tracker a line to write when it evicts or does not install.
     // Completion is a Comp, CompDBID or AtomicResult, the last data beat read out for
     // the requester, an owner's answer that it forwarded the line itself, or the
-    // atomic line cache's answer.
+    // atomic line cache's answer, or a sync request parking, whose answer the sync unit
+    // sends later.
     assign completion_here = (rsp_here &&
                               trk_egr_rsp.op inside {RSP_COMP, RSP_COMP_DBID, RSP_AMO_RESULT}) ||
         (alc_trk_done_valid && alc_trk_done_trk == TRK_W'(index)) ||
+        (alc_trk_parked_valid && alc_trk_parked_trk == TRK_W'(index)) ||
         (lb_trk_send_done_valid && lb_trk_send_done_owner == OWNER) ||
         (done_here && snp_trk_done.fwd_done);
 
@@ -267,7 +271,7 @@ module lhn_tracker_chk
 
         if ((result_here && !dir_trk_result.replay && !dir_trk_result.stale &&
              op_q inside {REQ_WRITEBACK_FULL, REQ_WRITEBACK_PARTIAL, REQ_WRITE_NOSNP}) ||
-            (done_here && snp_trk_done.got_data && op_q != REQ_ATOMIC) ||
+            (done_here && snp_trk_done.got_data && !req_is_amo(op_q)) ||
             (alc_trk_installed_valid && alc_trk_installed_trk == TRK_W'(index) &&
              alc_trk_installed_writeback)) begin
           write_owed_q <= 1'b1;

@@ -23,5 +23,12 @@ bind lhn_ras lhn_ras_chk ras_chk (
     .ras_quarantine          (ras_quarantine),
     .ras_dir_scrub_valid     (ras_dir_scrub_valid),
     .ras_dir_scrub_set       (ras_dir_scrub_set),
-    .dir_ras_scrub_ready     (dir_ras_scrub_ready)
+    .dir_ras_scrub_ready     (dir_ras_scrub_ready),
+    .ras_sync_cancel_valid   (ras_sync_cancel_valid),
+    .sync_ras_cancel_ready   (sync_ras_cancel_ready),
+    .ras_sync_cancel_all     (ras_sync_cancel_all),
+    .ras_sync_cancel_addr    (ras_sync_cancel_addr),
+    .sync_strobe             (sync_strobe),
+    .sync_counter_clear      (sync_counter_clear),
+    .sync_counter_q          (sync_counter_q)
 );

@@ -38,6 +38,8 @@ bind lhn_tracker lhn_tracker_chk tracker_chk (
     .trk_egr_rsp           (trk_egr_rsp),
     .alc_trk_done_valid    (alc_trk_done_valid),
     .alc_trk_done_trk      (alc_trk_done_trk),
+    .alc_trk_parked_valid  (alc_trk_parked_valid),
+    .alc_trk_parked_trk    (alc_trk_parked_trk),
     .alc_trk_installed_valid(alc_trk_installed_valid),
     .alc_trk_installed_trk (alc_trk_installed_trk),
     .alc_trk_installed_writeback(alc_trk_installed_writeback),

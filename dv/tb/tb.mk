@@ -7,7 +7,7 @@ TB_JOBS ?= $(shell nproc)
 # a mutant recompiles a small part of it.
 TB_GROUPS ?= 32
 TB_FILELIST ?= rtl/lhn36.f
-TB_CHECKERS ?= $(sort $(wildcard dv/checkers/*.sv))
+TB_CHECKERS ?= $(sort $(wildcard dv/checkers/*.sv dv/checkers/sync/*.sv))
 VERILATOR_COVERAGE ?= verilator_coverage
 # testbench monitors bound into the design, beside the checkers
 TB_MONITORS := $(addprefix $(TB_DIR)/,lhn_tracker_profile.sv lhn_linebuf_profile.sv \

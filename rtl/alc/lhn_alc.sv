@@ -12,6 +12,7 @@
 module lhn_alc
   import lhn_pkg::*;
   import lhn_cfg_pkg::*;
+  import lhn_sync_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -66,6 +67,8 @@ module lhn_alc
     input  trk_t         trk_alc_flushed_trk,
     output logic         alc_trk_done_valid,
     output trk_t         alc_trk_done_trk,
+    output logic         alc_trk_parked_valid,
+    output trk_t         alc_trk_parked_trk,
 
     // line buffers
     output logic                                 alc_lb_read_valid,
@@ -91,6 +94,15 @@ module lhn_alc
     output alu_op_t     alc_alu_op,
     input  logic        alu_alc_result_valid,
     input  alu_result_t alu_alc_result,
+
+    // sync unit
+    output logic       alc_sync_lookup_valid,
+    output trk_t       alc_sync_lookup_trk,
+    output word_addr_t alc_sync_lookup_addr,
+    input  logic       sync_alc_lookup_ready,
+    input  logic       ras_sync_cancel_valid,
+    output logic       alc_sync_exec_valid,
+    output sync_exec_t alc_sync_exec,
 
     // answers
     output logic alc_egr_rsp_valid,
@@ -170,6 +182,7 @@ module lhn_alc
   word_t                                  op_wr_data;
 
   // Issue
+  logic                                   stage_hold;
   logic                                   push_valid;
   trk_t                                   push_trk;
   logic      [      ROW_W-1:0]            push_row;
@@ -196,8 +209,8 @@ module lhn_alc
 
   // The install takes the cycle in which its slot becomes valid. While an install picks
   // its slot the slot states must hold still, so no new operation or flush can reach a
-  // victim.
-  assign alc_haz_ready = !install_push && !install_placing;
+  // victim. A staged sync request that waits for its lookup holds the pick as well.
+  assign alc_haz_ready = !install_push && !install_placing && !stage_hold;
 
   // Queue pushes. The installing atomic has already executed, so only the hazard
   // unit pushes.
@@ -499,6 +512,8 @@ module lhn_alc
       .push_trk            (push_trk),
       .push_row            (push_row),
       .stall               (line_rd_valid),
+      .slot_line           (slot_line_q),
+      .stage_hold          (stage_hold),
       .cand_valid          (cand_valid),
       .cand_trk            (cand_trk),
       .cand_word           (cand_word),
@@ -529,11 +544,20 @@ module lhn_alc
       .alc_alu_op          (alc_alu_op),
       .alu_alc_result_valid(alu_alc_result_valid),
       .alu_alc_result      (alu_alc_result),
+      .alc_sync_lookup_valid(alc_sync_lookup_valid),
+      .alc_sync_lookup_trk (alc_sync_lookup_trk),
+      .alc_sync_lookup_addr(alc_sync_lookup_addr),
+      .sync_alc_lookup_ready(sync_alc_lookup_ready),
+      .ras_sync_cancel_valid(ras_sync_cancel_valid),
+      .alc_sync_exec_valid (alc_sync_exec_valid),
+      .alc_sync_exec       (alc_sync_exec),
       .alc_egr_rsp_valid   (alc_egr_rsp_valid),
       .egr_alc_rsp_ready   (egr_alc_rsp_ready),
       .alc_egr_rsp         (alc_egr_rsp),
       .done_valid          (alc_trk_done_valid),
       .done_trk            (alc_trk_done_trk),
+      .parked_valid        (alc_trk_parked_valid),
+      .parked_trk          (alc_trk_parked_trk),
       .finish_valid        (finish_valid),
       .finish_row          (finish_row),
       .ecc_valid           (ecc_valid),

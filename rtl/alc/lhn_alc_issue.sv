@@ -11,10 +11,15 @@
 // install instead of going to the data store.
 // The hazard unit's pick settles late in its cycle, so a push waits one cycle in a
 // staging register and enters the queue from there.
+// A sync request makes its lookup in the sync unit from the staging register, or as the
+// candidate in the cycle after it is ready, and enters the ALU like an atomic. A staged
+// sync request that finds no free lookup slot waits in the staging register and holds
+// the hazard unit's picks until it gets one.
 
 module lhn_alc_issue
   import lhn_pkg::*;
   import lhn_cfg_pkg::*;
+  import lhn_sync_pkg::*;
 #(
     parameter int ROWS = ALC_LINES + 1
 ) (
@@ -31,6 +36,8 @@ module lhn_alc_issue
     input trk_t                    push_trk,
     input logic [$clog2(ROWS)-1:0] push_row,
     input logic                    stall,
+    input line_t                   slot_line   [ALC_LINES],
+    output logic                   stage_hold,
 
     // head atomic candidate
     input  logic  cand_valid,
@@ -70,12 +77,23 @@ module lhn_alc_issue
     input  logic        alu_alc_result_valid,
     input  alu_result_t alu_alc_result,
 
+    // sync unit
+    output logic       alc_sync_lookup_valid,
+    output trk_t       alc_sync_lookup_trk,
+    output word_addr_t alc_sync_lookup_addr,
+    input  logic       sync_alc_lookup_ready,
+    input  logic       ras_sync_cancel_valid,
+    output logic       alc_sync_exec_valid,
+    output sync_exec_t alc_sync_exec,
+
     // answers
     output logic alc_egr_rsp_valid,
     input  logic egr_alc_rsp_ready,
     output rsp_t alc_egr_rsp,
     output logic done_valid,
     output trk_t done_trk,
+    output logic parked_valid,
+    output trk_t parked_trk,
 
     // an operation has finished with its row, written or not
     output logic                    finish_valid,
@@ -102,6 +120,7 @@ module lhn_alc_issue
     agent_t  src;
     txn_t    txn;
     logic    posted;
+    logic    sync;
     amo_op_e op;
     logic    size64;
     logic [LINE_WORD_W-1:0] word;
@@ -144,6 +163,22 @@ module lhn_alc_issue
   logic                                  valid_i1_q;
   queue_entry_t                          entry_i1_q;
 
+  // A sync request has no compare value, so the compare half of its entry holds its word
+  // address for the candidate's lookup.
+  localparam int COMPARE_LSB = 64;
+
+  logic       [AMO_OPERAND_W-1:0] alloc_operand;
+  word_addr_t                     alloc_word_addr;
+
+  assign alloc_word_addr = ing_alloc_req.addr[ADDR_W-1:3];
+
+  always_comb begin
+    alloc_operand = ing_alloc_req.amo_operand;
+    if (ing_alloc_req.op == REQ_SYNC) begin
+      alloc_operand[AMO_OPERAND_W-1:COMPARE_LSB] = (AMO_OPERAND_W - COMPARE_LSB)'(alloc_word_addr);
+    end
+  end
+
   // A candidate load reads the table in a cycle with no queue operation in I1
   lhn_ram_1r1w #(
       .WIDTH (AMO_OPERAND_W),
@@ -156,13 +191,14 @@ module lhn_alc_issue
       .rd_data(operand_i2),
       .wr_en  (ing_alloc_valid),
       .wr_addr(ing_alloc_id),
-      .wr_data(ing_alloc_req.amo_operand)
+      .wr_data(alloc_operand)
   );
 
   assign alloc_ctl = '{
           src: ing_alloc_req.src,
           txn: ing_alloc_req.txn,
           posted: ing_alloc_req.amo_posted,
+          sync: ing_alloc_req.op == REQ_SYNC,
           op: ing_alloc_req.amo_op,
           size64: ing_alloc_req.amo_size64,
           word: ing_alloc_req.addr[LINE_OFFSET_W-1:3],
@@ -171,13 +207,18 @@ module lhn_alc_issue
 
   // Staged push
   // A staged tracker was allocated at least two cycles before, so its fields are kept.
+  // The hazard unit picks nothing while the stage holds.
+  logic queue_push_valid;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
-    end else if (push_valid || stage_valid_q) begin
+    end else if (push_valid || (stage_valid_q && !stage_hold)) begin
       stage_valid_q <= push_valid;
     end
   end
+
+  assign queue_push_valid = stage_valid_q && !stage_hold;
 
   always_ff @(posedge clk) begin
     if (push_valid) begin
@@ -203,7 +244,7 @@ module lhn_alc_issue
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(stage_valid_q),
+      .push_valid(queue_push_valid),
       .push_ready(queue_push_ready),
       .push_data (queue_push),
       .pop_valid (queue_valid),
@@ -230,6 +271,15 @@ module lhn_alc_issue
   logic                   fadd_block;
   logic                   head_block;
   logic                   rsp_block;
+  logic                   cand_ready_q;
+  logic                   cand_looked_q;
+  logic                   cand_lookup_want;
+  logic                   cand_lookup;
+  logic                   cand_lookup_done;
+  logic                   stage_lookup;
+  logic                   lookup_open;
+  word_addr_t             stage_addr;
+  word_addr_t             cand_addr;
 
   assign same_row_i1 = entry_i1_q.row == queue_head.row;
   assign same_word_i1 = same_row_i1 && entry_i1_q.word == queue_head.word;
@@ -262,7 +312,7 @@ module lhn_alc_issue
 
   assign alu_clean = pending_q == '0 && !result_seen_q && !result_seen2_q && !head_busy_q &&
       head_gap_q == '0 && int'(rsp_count) < RSP_DEPTH;
-  assign head_fire = cand_valid && cand_ready && alu_clean;
+  assign head_fire = cand_valid && cand_ready && alu_clean && cand_lookup_done;
   assign cand_load_allowed = !valid_i1_q;
 
   // The operand table answers a load in the next cycle, and the operand is kept
@@ -273,7 +323,8 @@ module lhn_alc_issue
       head_wanted_q   <= 1'b0;
     end else begin
       operand_fresh_q <= cand_load;
-      head_wanted_q   <= (cand_valid && cand_ready && !head_fire) || fallback_waiting;
+      head_wanted_q   <= (cand_valid && cand_ready && cand_lookup_done && !head_fire) ||
+          fallback_waiting;
     end
   end
 
@@ -293,6 +344,38 @@ module lhn_alc_issue
       cand_ctl <= cand_load_ctl;
     end
   end
+
+  // Sync lookups
+  // A candidate looks up in the cycle after it is first seen ready, from its kept
+  // operand. A ready candidate is never replaced, so it keeps its slot until it fires,
+  // and it goes ahead of the staged requests, whose slots free as the queue runs. The
+  // queue is not held for a candidate that waits for its lookup. Nothing looks up while
+  // a cancel waits, because the cancel takes the compare only in a cycle without one.
+  assign lookup_open = sync_alc_lookup_ready && !ras_sync_cancel_valid;
+  assign cand_lookup_want = cand_ready_q && cand_ctl.sync && !cand_looked_q;
+  assign cand_lookup = cand_lookup_want && lookup_open;
+  assign cand_lookup_done = !cand_ctl.sync || cand_looked_q;
+  assign stage_lookup = stage_valid_q && push_ctl.sync && lookup_open && !cand_lookup_want;
+  assign stage_hold = stage_valid_q && push_ctl.sync && !stage_lookup;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_ready_q  <= 1'b0;
+      cand_looked_q <= 1'b0;
+    end else begin
+      cand_ready_q <= cand_valid && cand_ready && !head_fire;
+      if (cand_lookup || head_fire) begin
+        cand_looked_q <= cand_lookup;
+      end
+    end
+  end
+
+  assign stage_addr = {slot_line[alc_slot_t'(stage_row_q)], push_ctl.word};
+  assign cand_addr = head_operand_q[COMPARE_LSB+:WORD_ADDR_W];
+
+  assign alc_sync_lookup_valid = cand_lookup || stage_lookup;
+  assign alc_sync_lookup_trk = cand_lookup_want ? cand_trk : stage_trk_q;
+  assign alc_sync_lookup_addr = cand_lookup_want ? cand_addr : stage_addr;
 
   assign op_rd_valid = issue_i0;
   assign op_rd_row   = queue_head.row;
@@ -373,6 +456,10 @@ module lhn_alc_issue
   // because the I2 valid fans out to every field. The candidate never loads while an
   // operation is in I1, so these registers follow the candidate whenever I1 is empty.
   logic                         op_table_i2_q;
+  logic                         op_sync_i2_q;
+  agent_t                       op_src_i2_q;
+  txn_t                         op_txn_i2_q;
+  amo_ctl_t                     ctl_i1;
   amo_op_e                      op_code_i2_q;
   logic                         op_size64_i2_q;
   logic                         op_upper_i2_q;
@@ -387,22 +474,33 @@ module lhn_alc_issue
     end
   end
 
+  assign ctl_i1 = ctl_q[entry_i1_q.trk];
+
   always_ff @(posedge clk) begin
     if (valid_i1_q) begin
       op_code_i2_q   <= entry_i1_q.op;
       op_size64_i2_q <= entry_i1_q.size64;
       op_upper_i2_q  <= entry_i1_q.upper;
       op_tag_i2_q    <= {entry_i1_q.row[ALC_SLOT_W-1:0], entry_i1_q.word};
+      op_sync_i2_q   <= ctl_i1.sync;
+      op_src_i2_q    <= ctl_i1.src;
+      op_txn_i2_q    <= ctl_i1.txn;
     end else if (cand_load) begin
       op_code_i2_q   <= cand_load_ctl.op;
       op_size64_i2_q <= cand_load_ctl.size64;
       op_upper_i2_q  <= cand_load_ctl.upper;
       op_tag_i2_q    <= '0;
+      op_sync_i2_q   <= cand_load_ctl.sync;
+      op_src_i2_q    <= cand_load_ctl.src;
+      op_txn_i2_q    <= cand_load_ctl.txn;
     end else begin
       op_code_i2_q   <= cand_ctl.op;
       op_size64_i2_q <= cand_ctl.size64;
       op_upper_i2_q  <= cand_ctl.upper;
       op_tag_i2_q    <= '0;
+      op_sync_i2_q   <= cand_ctl.sync;
+      op_src_i2_q    <= cand_ctl.src;
+      op_txn_i2_q    <= cand_ctl.txn;
     end
   end
 
@@ -413,6 +511,7 @@ module lhn_alc_issue
     alc_alu_op = '{
         owner: valid_i2_q ? OWNER_W'(trk_i2_q) : OWNER_W'(cand_trk),
         tag: op_tag_i2_q,
+        sync: op_sync_i2_q,
         op: op_code_i2_q,
         size64: op_size64_i2_q,
         upper: op_upper_i2_q,
@@ -422,6 +521,16 @@ module lhn_alc_issue
         old_poison: valid_i2_q ? old_poison_i2_q : cand_poison
     };
   end
+
+  // The sync unit decides a sync request's outcome beside the ALU
+  assign alc_sync_exec_valid = alc_alu_valid && op_sync_i2_q;
+  assign alc_sync_exec = '{
+          trk: trk_t'(alc_alu_op.owner),
+          op: sync_op_e'(op_code_i2_q[1:0]),
+          src: op_src_i2_q,
+          txn: op_txn_i2_q,
+          participants: alu_operand_i2[BARRIER_COUNT_W-1:0]
+      };
 
   // Operations in the ALU, and the head operation's turn
   always_ff @(posedge clk or negedge rst_n) begin
@@ -513,7 +622,11 @@ module lhn_alc_issue
   rsp_t rsp_head;
   logic rsp_direct;
 
-  assign rsp_direct = alu_alc_result_valid && !rsp_queued;
+  // A parked sync request is answered later by the sync unit's wake queue.
+  logic rsp_new;
+
+  assign rsp_new = alu_alc_result_valid && !alu_alc_result.parked;
+  assign rsp_direct = rsp_new && !rsp_queued;
 
   lhn_fifo #(
       .WIDTH($bits(rsp_t)),
@@ -521,7 +634,7 @@ module lhn_alc_issue
   ) u_rsp_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(alu_alc_result_valid && !(rsp_direct && egr_alc_rsp_ready)),
+      .push_valid(rsp_new && !(rsp_direct && egr_alc_rsp_ready)),
       .push_ready(rsp_push_ready),
       .push_data (rsp_push),
       .pop_valid (rsp_queued),
@@ -530,22 +643,24 @@ module lhn_alc_issue
       .count     (rsp_count)
   );
 
-  assign alc_egr_rsp_valid = rsp_queued || alu_alc_result_valid;
+  assign alc_egr_rsp_valid = rsp_queued || rsp_new;
   assign alc_egr_rsp = rsp_queued ? rsp_head : rsp_push;
 
   assign done_valid = alc_egr_rsp_valid && egr_alc_rsp_ready;
   assign done_trk = trk_t'(alc_egr_rsp.home_id);
+  assign parked_valid = alu_alc_result_valid && alu_alc_result.parked;
+  assign parked_trk = trk_t'(alu_alc_result.owner);
 
   // Space is reserved at issue, so the bound checker watches these readies
   // verilator lint_off UNUSEDSIGNAL
   logic unused_ready;
   assign unused_ready = ^{queue_push_ready, rsp_push_ready, queue_count,
                           result_ctl.op, result_ctl.size64, result_ctl.word, result_ctl.upper,
-                          push_ctl.src, push_ctl.txn, push_ctl.posted,
-                          cand_ctl.src, cand_ctl.txn, cand_ctl.posted, cand_ctl.word,
-                          ing_alloc_req.op, ing_alloc_req.credit_used,
-                          ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W],
-                          ing_alloc_req.addr[1:0]};
+                          result_ctl.sync, push_ctl.src, push_ctl.txn, push_ctl.posted,
+                          cand_ctl.posted, cand_ctl.word, ctl_i1.posted, ctl_i1.op,
+                          ctl_i1.size64, ctl_i1.word, ctl_i1.upper, ing_alloc_req.credit_used,
+                          head_operand_q[AMO_OPERAND_W-1:COMPARE_LSB+WORD_ADDR_W],
+                          op_code_i2_q[3:2], alu_alc_result.sync};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

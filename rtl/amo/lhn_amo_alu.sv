@@ -5,21 +5,29 @@
 // FP add takes two more stages. Both paths share the one result register. The
 // integer unit, the FP64 adder and the FP64 min and max take the forwarded word
 // without a lane select, because they hold the longest paths from the old word.
+// A sync request hands its forwarded old word to the sync unit, and the unit's outcome,
+// registered like ours, takes the place of our result in the cycle after.
 
 module lhn_amo_alu
   import lhn_pkg::*;
+  import lhn_sync_pkg::*;
 (
-    input  logic        clk,
-    input  logic        rst_n,
+    input  logic         clk,
+    input  logic         rst_n,
     // One operation per cycle, no backpressure. For 32 bits, operand and compare
     // are always taken from bits 31:0, whichever half upper selects.
-    input  logic        alc_alu_valid,
-    input  alu_op_t     alc_alu_op,
+    input  logic         alc_alu_valid,
+    input  alu_op_t      alc_alu_op,
     // Result one cycle after acceptance, three for FP add. The issuer must never let
     // two results meet, and must not start an operation on a word while an FP add on
     // that word is in its first two stages.
-    output logic        alu_alc_result_valid,
-    output alu_result_t alu_alc_result
+    output logic         alu_alc_result_valid,
+    output alu_result_t  alu_alc_result,
+    // sync requests
+    output word_t        alu_sync_old_word,
+    output logic         alu_sync_old_poison,
+    input  logic         sync_alc_result_valid,
+    input  sync_result_t sync_alc_result
 );
 
   localparam int HALF_W = 32;
@@ -117,7 +125,11 @@ module lhn_amo_alu
   assign old_lane_s0 = alc_alu_op.size64 ? old_word_s0 : {{HALF_W{1'b0}}, old_half_s0};
   assign opcode_bad_s0 = alc_alu_op.op > AMO_FMAX;
   assign error_s0 = old_poison_s0 || opcode_bad_s0;
-  assign is_fadd_s0 = alc_alu_op.op == AMO_FADD;
+  assign is_fadd_s0 = alc_alu_op.op == AMO_FADD && !alc_alu_op.sync;
+
+  // Sync requests
+  assign alu_sync_old_word   = old_word_s0;
+  assign alu_sync_old_poison = old_poison_s0;
 
   // One-stage operations
   // The integer unit and the FP64 min and max take the word as it comes from the
@@ -170,7 +182,8 @@ module lhn_amo_alu
   assign new_word_s0 = fp_minmax_s0 ? merge_lane(
       old_word_s0, fp_lane_s0, alc_alu_op.size64, alc_alu_op.upper
   ) : int_word_s0;
-  assign write_s0 = !error_s0 && ((alc_alu_op.op != AMO_CAS) || compare_hit_s0);
+  assign write_s0 = !error_s0 && !alc_alu_op.sync &&
+      ((alc_alu_op.op != AMO_CAS) || compare_hit_s0);
 
   // FP add pipeline
   logic                  fadd_valid_s1;
@@ -272,6 +285,8 @@ module lhn_amo_alu
       result_d.result = fadd_poison_s2 ? '0 : fadd_old_lane_s2;
       result_d.write  = !fadd_poison_s2;
       result_d.status = fadd_poison_s2 ? STATUS_ERROR : STATUS_OK;
+      result_d.sync   = 1'b0;
+      result_d.parked = 1'b0;
       result_poison_d = fadd_poison_s2;
     end else begin
       result_d.owner  = alc_alu_op.owner;
@@ -280,9 +295,13 @@ module lhn_amo_alu
       result_d.result = error_s0 ? '0 : old_lane_s0;
       result_d.write  = write_s0;
       result_d.status = error_s0 ? STATUS_ERROR : STATUS_OK;
+      result_d.sync   = alc_alu_op.sync;
+      result_d.parked = 1'b0;
       result_poison_d = old_poison_s0;
     end
   end
+
+  alu_result_t result_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,10 +313,29 @@ module lhn_amo_alu
 
   always_ff @(posedge clk) begin
     if (result_valid_d) begin
-      alu_alc_result  <= result_d;
+      result_q        <= result_d;
       result_poison_q <= result_poison_d;
     end
   end
+
+  // A sync result takes the sync unit's word, answer and status. The select is a flop,
+  // so the forwarded word passes one more mux level, beside the cache word's own.
+  always_comb begin
+    alu_alc_result = result_q;
+    if (result_q.sync) begin
+      alu_alc_result.word   = sync_alc_result.word;
+      alu_alc_result.result = sync_alc_result.result;
+      alu_alc_result.write  = sync_alc_result.write;
+      alu_alc_result.status = sync_alc_result.status;
+      alu_alc_result.parked = !sync_alc_result.answer;
+    end
+  end
+
+  // The sync outcome names its tracker, which our owner already does
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_sync;
+  assign unused_sync = ^{sync_alc_result_valid, sync_alc_result.trk};
+  // verilator lint_on UNUSEDSIGNAL
 
   // A 32-bit lane replaces only its half of the word
   function automatic word_t merge_lane(word_t old_word, logic [63:0] lane, logic size64,

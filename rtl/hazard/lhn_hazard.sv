@@ -146,7 +146,7 @@ module lhn_hazard
 
   assign alloc_line = ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W];
   assign alloc_atomic = amo_request_valid(ing_alloc_req);
-  assign alloc_bypass = ing_alloc_req.op == REQ_ATOMIC && !alloc_atomic;
+  assign alloc_bypass = req_is_amo(ing_alloc_req.op) && !alloc_atomic;
   assign alloc_onehot = ing_alloc_valid ? trk_vec_t'(1) << ing_alloc_id : '0;
   assign install_leave = alc_haz_queued_valid ? trk_vec_t'(1) << alc_haz_queued_trk : '0;
   assign leave = trk_haz_retire | queued_q | install_leave;

@@ -53,10 +53,11 @@ package lhn_pkg;
   localparam int RAM_ID_ALC_OPERAND = 16;
 
   // egress sources
-  localparam int RSP_SOURCES = 3;
+  localparam int RSP_SOURCES = 4;
   localparam int RSP_SRC_INGRESS = 0;
   localparam int RSP_SRC_TRACKER = 1;
   localparam int RSP_SRC_ALC = 2;
+  localparam int RSP_SRC_SYNC = 3;
   localparam int SNP_SOURCES = 1;
   localparam int DOUT_SOURCES = 1;
 
@@ -92,7 +93,8 @@ package lhn_pkg;
     REQ_EVICT             = 4'd5,
     REQ_READ_NOSNP        = 4'd6,
     REQ_WRITE_NOSNP       = 4'd7,
-    REQ_ATOMIC            = 4'd8
+    REQ_ATOMIC            = 4'd8,
+    REQ_SYNC              = 4'd9
   } req_op_e;
 
   typedef enum logic [3:0] {
@@ -438,9 +440,12 @@ package lhn_pkg;
   typedef logic [ALU_TAG_W-1:0] alu_tag_t;
   typedef logic [63:0] word_t;
 
+  // A sync request reads its word through the ALU, and the sync unit decides its
+  // outcome beside it.
   typedef struct packed {
     owner_t   owner;
     alu_tag_t tag;
+    logic     sync;
     amo_op_e  op;
     logic     size64;
     logic     upper;
@@ -450,7 +455,8 @@ package lhn_pkg;
     logic     old_poison;
   } alu_op_t;
 
-  // ALU result: the new word to write, the value returned to the requester
+  // ALU result: the new word to write, the value returned to the requester. A parked
+  // sync request is answered later by the sync unit, so it has no answer here.
   typedef struct packed {
     owner_t   owner;
     alu_tag_t tag;
@@ -458,6 +464,8 @@ package lhn_pkg;
     word_t    result;
     logic     write;
     status_e  status;
+    logic     sync;
+    logic     parked;
   } alu_result_t;
 
   // atomic line cache toward the hazard unit: the slots, then the line being evicted
@@ -490,12 +498,26 @@ package lhn_pkg;
     beat_data_t data;
   } lb_copy_t;
 
-  // An atomic is served by the line cache only when its opcode is known and its
-  // address is aligned to its size.
+  // Atomics and sync requests share the line order, the recall and the line cache
+  function automatic logic req_is_amo(req_op_e op);
+    return op inside {REQ_ATOMIC, REQ_SYNC};
+  endfunction
+
+  // A sync request takes amo_op 0 to 2 on an aligned 64-bit word, and is never posted
+  localparam logic [3:0] SYNC_OP_LAST = 4'd2;
+
   /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic sync_request_valid(req_t req);
+    return req.op == REQ_SYNC && 4'(req.amo_op) <= SYNC_OP_LAST && req.amo_size64 &&
+        !req.amo_posted && req.addr[2:0] == 3'd0;
+  endfunction
+
+  // An atomic or sync request is served by the line cache only when its operation is
+  // known and its address is aligned to its size.
   function automatic logic amo_request_valid(req_t req);
-    return req.op == REQ_ATOMIC && req.amo_op inside {[AMO_ADD : AMO_FMAX]} &&
-        (req.amo_size64 ? req.addr[2:0] == 3'd0 : req.addr[1:0] == 2'd0);
+    return (req.op == REQ_ATOMIC && req.amo_op inside {[AMO_ADD : AMO_FMAX]} &&
+            (req.amo_size64 ? req.addr[2:0] == 3'd0 : req.addr[1:0] == 2'd0)) ||
+        sync_request_valid(req);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -537,7 +559,7 @@ package lhn_pkg;
   function automatic logic req_op_known(req_op_e op);
     return op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_WRITEBACK_FULL,
                       REQ_WRITEBACK_PARTIAL, REQ_EVICT, REQ_READ_NOSNP, REQ_WRITE_NOSNP,
-                      REQ_ATOMIC};
+                      REQ_ATOMIC, REQ_SYNC};
   endfunction
 
   // address fields, each taking part of its argument

@@ -1,5 +1,6 @@
 // RAS unit: APB4 register file, error counters and logs, interrupt, quarantine mask,
-// watchdog period, patrol scrub requests and the broadcast-set table view.
+// watchdog period, patrol scrub requests, the broadcast-set table view and the sync
+// unit's cancel command, occupancy, counters and error log.
 // The APB read word is picked in the setup phase and registered, so the access phase
 // drives it from a flop and PREADY is always high. A write's word address is also
 // registered in the setup phase, and the write acts at the end of the access phase.
@@ -7,7 +8,10 @@ module lhn_ras
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
   import lhn_ras_pkg::*;
-(
+  import lhn_sync_pkg::*;
+#(
+    localparam int SYNC_OCCUPANCY_W = $clog2(SYNC_WAITERS + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -48,7 +52,19 @@ module lhn_ras
     input  logic                             dir_ras_global_bcast,
     output logic                             ras_dir_bcast_clear_valid,
     output logic         [BCAST_INDEX_W-1:0] ras_dir_bcast_clear_index,
-    output logic                             ras_dir_global_clear
+    output logic                             ras_dir_global_clear,
+
+    // sync unit
+    output logic                        ras_sync_cancel_valid,
+    output logic                        ras_sync_cancel_all,
+    output word_addr_t                  ras_sync_cancel_addr,
+    input  logic                        sync_ras_cancel_ready,
+    output logic                        ras_sync_high_water_clear,
+    input  sync_evt_t                   sync_ras_evt,
+    input  logic                        sync_ras_err_valid,
+    input  sync_err_t                   sync_ras_err,
+    input  logic      [SYNC_OCCUPANCY_W-1:0] sync_ras_occupancy,
+    input  logic      [SYNC_OCCUPANCY_W-1:0] sync_ras_high_water
 );
 
   localparam int QUARANTINE_BITS = QUARANTINE_REGS * 32;
@@ -312,6 +328,116 @@ module lhn_ras
     end
   end
 
+  // Sync cancel
+  // The command keeps the address and mode of its start write, so the address
+  // registers may be rewritten while it waits. A start while a cancel is still in
+  // progress is dropped.
+  localparam int WORD_ADDR_LO_W = 32 - 3;
+  localparam int WORD_ADDR_HI_W = WORD_ADDR_W - WORD_ADDR_LO_W;
+
+  logic [WORD_ADDR_LO_W-1:0] cancel_lo_q;
+  logic [WORD_ADDR_HI_W-1:0] cancel_hi_q;
+  logic                      cancel_every_q;
+  logic                      cancel_applying_q;
+  logic                      cancel_busy;
+  logic                      cancel_start;
+  logic                      write_cancel;
+
+  assign write_cancel = apb_write && write_word_q == word_of(REG_SYNC_CANCEL);
+  assign cancel_busy  = ras_sync_cancel_valid || cancel_applying_q;
+  assign cancel_start = write_cancel && write_data[0] && !cancel_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_lo_q           <= '0;
+      cancel_hi_q           <= '0;
+      cancel_every_q        <= 1'b0;
+      ras_sync_cancel_valid <= 1'b0;
+      cancel_applying_q     <= 1'b0;
+    end else begin
+      if (apb_write && write_word_q == word_of(REG_SYNC_CANCEL_LO)) begin
+        cancel_lo_q <= write_data[31:3];
+      end
+      if (apb_write && write_word_q == word_of(REG_SYNC_CANCEL_HI)) begin
+        cancel_hi_q <= write_data[WORD_ADDR_HI_W-1:0];
+      end
+      if (write_cancel) begin
+        cancel_every_q <= write_data[1];
+      end
+      if (cancel_start || (ras_sync_cancel_valid && sync_ras_cancel_ready)) begin
+        ras_sync_cancel_valid <= cancel_start;
+      end
+      // the unit applies a cancel in the cycle after it takes it
+      cancel_applying_q <= ras_sync_cancel_valid && sync_ras_cancel_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cancel_start) begin
+      ras_sync_cancel_all  <= write_data[1];
+      ras_sync_cancel_addr <= {cancel_hi_q, cancel_lo_q};
+    end
+  end
+
+  // A write to SYNC_OCCUPANCY restarts the high-water mark at the end of its access
+  // phase, so the next transfer reads the new value.
+  assign ras_sync_high_water_clear = apb_write && write_word_q == word_of(REG_SYNC_OCCUPANCY);
+
+  // Sync counters
+  logic [SYNC_COUNTERS-1:0] sync_strobe;
+  logic [SYNC_COUNTERS-1:0] sync_counter_clear;
+  logic [      COUNT_W-1:0] sync_counter_q    [SYNC_COUNTERS];
+
+  assign sync_strobe = {
+    sync_ras_evt.poison,
+    sync_ras_evt.quarantine,
+    sync_ras_evt.cancel,
+    sync_ras_evt.release_error,
+    sync_ras_evt.not_queued,
+    sync_ras_evt.wake,
+    sync_ras_evt.park
+  };
+
+  for (genvar counter = 0; counter < SYNC_COUNTERS; counter++) begin : gen_sync_counter
+    assign sync_counter_clear[counter] = apb_write && write_word_q == word_of(
+        REG_COUNTER_BASE
+    ) + word_index_t'(SYNC_COUNTER_FIRST + counter);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        sync_counter_q[counter] <= '0;
+      end else if (sync_counter_clear[counter] || sync_strobe[counter]) begin
+        if (sync_counter_clear[counter]) begin
+          sync_counter_q[counter] <= COUNT_W'(sync_strobe[counter]);
+        end else if (sync_counter_q[counter] != '1) begin
+          sync_counter_q[counter] <= sync_counter_q[counter] + COUNT_W'(1);
+        end
+      end
+    end
+  end
+
+  // Sync error log
+  // It keeps the last error, and an error in the cycle of a clear is logged.
+  logic       sync_log_valid_q;
+  logic       sync_log_overflow_q;
+  sync_err_t  sync_log_q;
+  logic       sync_log_clear;
+
+  assign sync_log_clear = apb_write && write_word_q == word_of(REG_SYNC_ERR_LOG) &&
+      write_data[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sync_log_valid_q    <= 1'b0;
+      sync_log_overflow_q <= 1'b0;
+      sync_log_q          <= '0;
+    end else if (sync_ras_err_valid || sync_log_clear) begin
+      sync_log_valid_q    <= sync_ras_err_valid;
+      sync_log_overflow_q <= sync_ras_err_valid && sync_log_valid_q && !sync_log_clear;
+      sync_log_q          <= sync_ras_err_valid ? sync_ras_err : '0;
+    end
+  end
+
   // Read mux, picked in the setup phase
   // Every offset selects one source, so the words are ORed under their selects rather
   // than picked by a priority chain, which keeps the port's input delay short of it.
@@ -419,6 +545,50 @@ module lhn_ras
     for (int counter = 0; counter < COUNTERS; counter++) begin
       hit = access_word == word_of(REG_COUNTER_BASE) + word_index_t'(counter);
       read_word |= hit ? counter_q[counter] : '0;
+      read_mapped |= hit;
+    end
+
+    // Sync unit
+    hit = access_word == word_of(REG_SYNC_CANCEL_LO);
+    read_word |= hit ? {cancel_lo_q, 3'b000} : '0;
+    read_mapped |= hit;
+
+    hit = access_word == word_of(REG_SYNC_CANCEL_HI);
+    read_word |= hit ? 32'(cancel_hi_q) : '0;
+    read_mapped |= hit;
+
+    hit = access_word == word_of(REG_SYNC_CANCEL);
+    read_word |= hit ? 32'({cancel_every_q, cancel_busy}) : '0;
+    read_mapped |= hit;
+
+    word = '0;
+    word[15:0] = 16'(sync_ras_occupancy);
+    word[31:16] = 16'(sync_ras_high_water);
+    hit = access_word == word_of(REG_SYNC_OCCUPANCY);
+    read_word |= hit ? word : '0;
+    read_mapped |= hit;
+
+    word = '0;
+    word[0] = sync_log_valid_q;
+    word[3:1] = sync_log_q.cause;
+    word[14:8] = 7'(sync_log_q.agent);
+    word[23:16] = sync_log_q.txn;
+    word[31] = sync_log_overflow_q;
+    hit = access_word == word_of(REG_SYNC_ERR_LOG);
+    read_word |= hit ? word : '0;
+    read_mapped |= hit;
+
+    hit = access_word == word_of(REG_SYNC_ERR_ADDR_LO);
+    read_word |= hit ? {sync_log_q.addr[WORD_ADDR_LO_W-1:0], 3'b000} : '0;
+    read_mapped |= hit;
+
+    hit = access_word == word_of(REG_SYNC_ERR_ADDR_HI);
+    read_word |= hit ? 32'(sync_log_q.addr[WORD_ADDR_W-1:WORD_ADDR_LO_W]) : '0;
+    read_mapped |= hit;
+
+    for (int counter = 0; counter < SYNC_COUNTERS; counter++) begin
+      hit = access_word == word_of(REG_COUNTER_BASE) + word_index_t'(SYNC_COUNTER_FIRST + counter);
+      read_word |= hit ? sync_counter_q[counter] : '0;
       read_mapped |= hit;
     end
   end

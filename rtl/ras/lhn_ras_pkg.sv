@@ -125,7 +125,18 @@ package lhn_ras_pkg;
   localparam logic [11:0] REG_BCAST_BASE = 12'h0A0;
   localparam logic [11:0] REG_SCRUB_STATUS = 12'h0C0;
   localparam logic [11:0] REG_BCAST_MODE = 12'h0C4;
+  localparam logic [11:0] REG_SYNC_CANCEL_LO = 12'h0D0;
+  localparam logic [11:0] REG_SYNC_CANCEL_HI = 12'h0D4;
+  localparam logic [11:0] REG_SYNC_CANCEL = 12'h0D8;
+  localparam logic [11:0] REG_SYNC_OCCUPANCY = 12'h0DC;
+  localparam logic [11:0] REG_SYNC_ERR_LOG = 12'h0E0;
+  localparam logic [11:0] REG_SYNC_ERR_ADDR_LO = 12'h0E4;
+  localparam logic [11:0] REG_SYNC_ERR_ADDR_HI = 12'h0E8;
   localparam logic [11:0] REG_COUNTER_BASE = 12'h100;
+
+  // sync counters follow the event counters, from k = 28
+  localparam int SYNC_COUNTERS = 7;
+  localparam int SYNC_COUNTER_FIRST = COUNTERS;
 
   localparam int QUARANTINE_REGS = 4;
   localparam int BLOCK_REVISION = 1;

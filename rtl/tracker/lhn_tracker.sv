@@ -98,6 +98,8 @@ module lhn_tracker
     output trk_t         trk_alc_flushed_trk,
     input  logic         alc_trk_done_valid,
     input  trk_t         alc_trk_done_trk,
+    input  logic         alc_trk_parked_valid,
+    input  trk_t         alc_trk_parked_trk,
     input  logic         alc_trk_exec_valid,
     input  trk_t         alc_trk_exec_trk,
     input  logic         alc_trk_hold_valid,
@@ -314,8 +316,9 @@ module lhn_tracker
   evt_count_t             evt_count_next;
 
   // Shared buses toward the entries
+  // A Sync runs the atomic flow, so the entries and the directory see it as an atomic
   assign alloc_request = '{
-          op: ing_alloc_req.op,
+          op: req_is_amo(ing_alloc_req.op) ? REQ_ATOMIC : ing_alloc_req.op,
           src: ing_alloc_req.src,
           txn: ing_alloc_req.txn,
           line: ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W],
@@ -355,7 +358,10 @@ module lhn_tracker
       OWNER_W'(alc_trk_installed_trk)
   ) : '0;
   assign alc_flush_hit = alc_trk_flush_valid ? owner_decode(OWNER_W'(alc_trk_flush_trk)) : '0;
-  assign alc_done_hit = alc_trk_done_valid ? owner_decode(OWNER_W'(alc_trk_done_trk)) : '0;
+  // A parked sync request has no answer of its own, so its execution ends its part in
+  // the line cache as a sent answer would.
+  assign alc_done_hit = (alc_trk_done_valid ? owner_decode(OWNER_W'(alc_trk_done_trk)) : '0) |
+      (alc_trk_parked_valid ? owner_decode(OWNER_W'(alc_trk_parked_trk)) : '0);
   assign exec_hit = alc_trk_exec_valid ? owner_decode(OWNER_W'(alc_trk_exec_trk)) : '0;
   assign hold_hit = alc_trk_hold_valid ? owner_decode(OWNER_W'(alc_trk_hold_trk)) : '0;
 
