@@ -1,4 +1,5 @@
 ../../../rtl/pkg/lhn_pkg.sv
+../../../rtl/sync/lhn_sync_pkg.sv
 ../../../rtl/common/lhn_ffs.sv
 ../../../rtl/amo/lhn_amo_add.sv
 ../../../rtl/amo/lhn_amo_int.sv

@@ -10,13 +10,18 @@ module tb_amo_alu;
   logic        alu_alc_result_valid;
   alu_result_t alu_alc_result;
 
+  // The vectors hold no sync request, so the sync unit's side is tied off
   lhn_amo_alu dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .alc_alu_valid       (alc_alu_valid),
-      .alc_alu_op          (alc_alu_op),
-      .alu_alc_result_valid(alu_alc_result_valid),
-      .alu_alc_result      (alu_alc_result)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .alc_alu_valid        (alc_alu_valid),
+      .alc_alu_op           (alc_alu_op),
+      .alu_alc_result_valid (alu_alc_result_valid),
+      .alu_alc_result       (alu_alc_result),
+      .alu_sync_old_word    (),
+      .alu_sync_old_poison  (),
+      .sync_alc_result_valid(1'b0),
+      .sync_alc_result      ('0)
   );
 
   initial clk = 1'b0;

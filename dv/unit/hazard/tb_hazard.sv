@@ -660,8 +660,13 @@ module tb_hazard;
         case ($urandom_range(9))
           0: begin
             kind[entry] = KIND_BYPASS;
-            request.op = REQ_ATOMIC;
-            request.amo_op = amo_op_e'(13 + $urandom_range(2));
+            if ($urandom_range(1) == 0) begin
+              request.op = REQ_ATOMIC;
+              request.amo_op = amo_op_e'(13 + $urandom_range(2));
+            end else begin
+              request.op = REQ_SYNC;
+              request.amo_op = amo_op_e'(3 + $urandom_range(12));
+            end
           end
           1, 2, 3, 4, 5: begin
             kind[entry] = KIND_ATOMIC;
@@ -669,6 +674,11 @@ module tb_hazard;
             request.amo_op = amo_op_e'($urandom_range(12));
             request.amo_size64 = 1'b1;
             request.addr[2:0] = 3'd0;
+            if ($urandom_range(3) == 0) begin
+              request.op = REQ_SYNC;
+              request.amo_op = amo_op_e'($urandom_range(2));
+              request.amo_posted = 1'b0;
+            end
           end
           default: begin
             kind[entry] = KIND_OTHER;

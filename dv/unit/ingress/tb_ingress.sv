@@ -512,13 +512,14 @@ module tb_ingress;
         return req_op_e'(REQ_WRITEBACK_FULL + $urandom_range(2));
       end
       case ($urandom_range(
-          5
+          6
       ))
         0: return REQ_READ_SHARED;
         1: return REQ_READ_UNIQUE;
         2: return REQ_CLEAN_UNIQUE;
         3: return REQ_READ_NOSNP;
         4: return REQ_WRITE_NOSNP;
+        5: return REQ_SYNC;
         default: return REQ_ATOMIC;
       endcase
     endfunction
@@ -576,7 +577,7 @@ module tb_ingress;
         ))
           0: msg.header_parity = !msg.header_parity;
           1: begin
-            msg.req.op        = req_op_e'(9 + $urandom_range(6));
+            msg.req.op        = req_op_e'(10 + $urandom_range(5));
             msg.header_parity = req_header_parity(msg.req);
           end
           default: begin
