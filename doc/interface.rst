@@ -221,13 +221,18 @@ Even parity means that the parity bit equals the XOR of the covered fields.
    * - 8
      - Atomic
      - read
-   * - 9 to 15
+   * - 9
+     - Sync (see Sync operations)
+     - read
+   * - 10 to 15
      - reserved, treated as a header error
      -
 
 ``amo_op`` codes are 0 add, 1 and, 2 or, 3 xor, 4 swap, 5 signed min, 6 signed max,
 7 unsigned min, 8 unsigned max, 9 compare-and-swap, 10 FP add, 11 FP min, 12 FP max.
-For an atomic, ``addr`` is the byte address of the operand, aligned to its size.
+For an atomic, ``addr`` is the byte address of the operand, aligned to its size. A Sync
+request carries its operation in ``amo_op`` and the address of its 64-bit word in
+``addr``.
 
 Response message (``rsp_msg``, 94 / 95 / 92 bits)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -525,7 +530,7 @@ snoop-response and data-in channels and generates parity on its outputs.
 
    * - Error
      - Home action
-   * - Request header parity, or a reserved opcode
+   * - Request header parity, or a reserved opcode (10 to 15)
      - The request is dropped. No answer is sent, because its source, transaction ID
        or opcode cannot be trusted. The event is logged and counted.
    * - Request payload parity
@@ -544,7 +549,7 @@ Request classes, retry and credits
 ----------------------------------
 
 Requests belong to two classes. WriteBackFull, WriteBackPartial and Evict are the
-writeback class. Every other request is the read class. Each accepted request takes
+writeback class. Every other request, Atomic and Sync included, is the read class. Each accepted request takes
 one tracker, and its line buffer has the same index.
 
 Eight trackers are reserved for the writeback class. A writeback-class request may
@@ -1584,17 +1589,15 @@ the answers of queued operations ahead of it.
 Sync operations
 ---------------
 
-Until the barrier and queue-lock unit is connected to the request path, opcode 9 is
-answered as a reserved opcode (see Parity), and the registers of this section are
-unmapped.
-
 A core can wait for a lock or a barrier at home instead of spinning on a shared line.
 Its request parks in the waiter table, and the home answers it when the lock is handed
 to it or the barrier completes. A sync word is an ordinary 64-bit word of memory, so
 plain loads and stores reach it as usual. A sync request is request opcode 9 (Sync),
 class read, value-returning, with its operation in ``amo_op``. It takes the line order,
 recall and atomic line cache path of an atomic and executes once, in line order, where
-an atomic executes. Everything below refers to that execution.
+an atomic executes. Everything below refers to that execution. A head sync request
+installs its line in the atomic line cache whatever its answer, unless the merged line
+has a poisoned beat.
 
 .. list-table::
    :header-rows: 1
@@ -1853,7 +1856,8 @@ Registers and counters
      - RW
      - 0x0
      - 0 start (writing 1 starts a cancel, reads 1 until it has taken effect),
-       1 every word (the address is then ignored)
+       1 every word (the address is then ignored). A start written while a cancel
+       is in progress is dropped
    * - 0x0DC
      - ``SYNC_OCCUPANCY``
      - RC
@@ -2089,11 +2093,22 @@ Map
      - 0x0
      - 0 whole-directory broadcast mode, set by a ninth broadcast set. Software
        writes 1 to leave the mode after flushing the caches
+   * - 0x0D0 to 0x0E8
+     - sync registers
+     - each its own
+     - 0x0
+     - cancel command, occupancy and error log of the waiter table (see Sync
+       operations, Registers and counters)
    * - 0x100 + 4k, k = 0 to 27
      - event counters
      - RC
      - 0x0
      - 31:0 saturating count of event k (table below)
+   * - 0x170 + 4k, k = 28 to 34
+     - sync counters
+     - RC
+     - 0x0
+     - 31:0 saturating count (see Sync operations, Registers and counters)
 
 Every other offset from 0x000 to 0xFFC is unmapped.
 
@@ -2193,7 +2208,7 @@ transfer, memory response or RAM read that caused them.
    * - 6
      - 0x118
      - ``REQ_HEADER_PARITY_COUNT``
-     - request dropped for header parity or a reserved opcode
+     - request dropped for header parity or a reserved opcode (10 to 15)
    * - 7
      - 0x11C
      - ``REQ_PAYLOAD_PARITY_COUNT``
@@ -2310,7 +2325,7 @@ other event.
        31 overflow
    * - ``REQ_ERR_LOG``
      - counters 6, 7, 14, 20, 22
-     - 0 valid, 3:1 cause (0 header parity or reserved opcode, 1 payload parity,
+     - 0 valid, 3:1 cause (0 header parity or reserved opcode 10 to 15, 1 payload parity,
        2 credit misuse, 3 request from a quarantined agent, 4 agent quarantined),
        14:8 agent, 23:16 transaction ID, or for cause 4 the home ID of the job that
        timed out, 31 overflow. For cause 4 the agent is the lowest silent agent

@@ -145,6 +145,36 @@
 #define LHN_BCAST_MODE               0x0c4u
 #define LHN_BCAST_MODE_ALL           (1u << 0)
 
+/* barrier and queue-lock unit: cancel, occupancy and error log */
+#define LHN_SYNC_CANCEL_LO           0x0d0u
+#define LHN_SYNC_CANCEL_LO_MASK      0xfffffff8u
+#define LHN_SYNC_CANCEL_HI           0x0d4u
+#define LHN_SYNC_CANCEL_HI_MASK      0x0000ffffu
+#define LHN_SYNC_CANCEL              0x0d8u
+#define LHN_SYNC_CANCEL_START        (1u << 0)
+#define LHN_SYNC_CANCEL_ALL          (1u << 1)
+#define LHN_SYNC_OCCUPANCY           0x0dcu
+#define LHN_SYNC_OCCUPANCY_NOW_MASK  0x0000ffffu
+#define LHN_SYNC_OCCUPANCY_HIGH_SHIFT 16
+#define LHN_SYNC_OCCUPANCY_HIGH_MASK 0xffff0000u
+#define LHN_SYNC_ERR_LOG             0x0e0u
+#define LHN_SYNC_ERR_CAUSE_SHIFT     1
+#define LHN_SYNC_ERR_CAUSE_MASK      0x0000000eu
+#define LHN_SYNC_ERR_RELEASE         0u
+#define LHN_SYNC_ERR_POISONED        1u
+#define LHN_SYNC_ERR_MALFORMED       2u
+#define LHN_SYNC_ERR_QUARANTINED     3u
+#define LHN_SYNC_ERR_BARRIER         4u
+#define LHN_SYNC_ERR_HOLDER          5u
+#define LHN_SYNC_ERR_AGENT_SHIFT     8
+#define LHN_SYNC_ERR_AGENT_MASK      0x00007f00u
+#define LHN_SYNC_ERR_TXN_SHIFT       16
+#define LHN_SYNC_ERR_TXN_MASK        0x00ff0000u
+#define LHN_SYNC_ERR_ADDR_LO         0x0e4u
+#define LHN_SYNC_ERR_ADDR_LO_MASK    0xfffffff8u
+#define LHN_SYNC_ERR_ADDR_HI         0x0e8u
+#define LHN_SYNC_ERR_ADDR_HI_MASK    0x0000ffffu
+
 /* patrol scrubber */
 #define LHN_SCRUB_STATUS             0x0c0u
 #define LHN_SCRUB_NEXT_SET_MASK      0x000007ffu
@@ -181,5 +211,15 @@
 #define LHN_CNT_LOST_LINE            25
 #define LHN_CNT_BCAST_OVERFLOW       26
 #define LHN_CNT_QUARANTINE_RELEASE   27
+
+/* sync counters, after the event counters at LHN_COUNT(k) */
+#define LHN_SYNC_COUNTERS            7
+#define LHN_CNT_SYNC_PARK            28
+#define LHN_CNT_SYNC_WAKE            29
+#define LHN_CNT_SYNC_NOT_QUEUED      30
+#define LHN_CNT_SYNC_RELEASE_ERROR   31
+#define LHN_CNT_SYNC_CANCEL          32
+#define LHN_CNT_SYNC_QUARANTINE      33
+#define LHN_CNT_SYNC_POISON          34
 
 #endif
