@@ -73,12 +73,16 @@ read_lef $platform/lef/asap7_tech_1x_201209.lef \
 # the platform's own list of cells that layout does not take
 set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
 
-# The reset synchronizer keeps its own module and ports, so that the
-# equivalence check can take it apart from the block that it resets.
-set_keep_hierarchy -ports lhn_reset_sync
-
 set sources {}
 read_file_list $file_list sources
+
+# The reset synchronizer keeps its own module and ports, so that the
+# equivalence check can take it apart from the block that it resets. A unit
+# synthesized alone has no synchronizer, and gatesyn refuses to keep a module
+# that is not there.
+if {[lsearch -glob $sources *lhn_reset_sync.sv] >= 0} {
+  set_keep_hierarchy -ports lhn_reset_sync
+}
 read_rtl -top $top -define LHN_RAM_MACROS {*}$sources
 
 # Registers keep the polarity of the RTL, for the equivalence check.
