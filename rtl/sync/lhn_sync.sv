@@ -5,6 +5,11 @@
 // stage it takes the old word from the ALU, decides its outcome and makes every table
 // write of that cycle, and the outcome goes back a cycle later with the ALU result.
 // Parked waiters are answered through the wake queue.
+//
+// The table keeps one head flag per word, so the execute stage only selects its word's
+// head with the registered compare. Removals by a cancel or a quarantine are found a
+// cycle before they are made, and every head flag is written for the table as it will
+// stand after this cycle's removals, wakes and park.
 
 module lhn_sync
   import lhn_cfg_pkg::*;
@@ -56,7 +61,7 @@ module lhn_sync
     output logic      [OCCUPANCY_W-1:0] sync_ras_high_water
 );
 
-  // Table and wake queue
+  // Table
   logic                      park_valid;
   logic        [ENTRY_W-1:0] park_entry;
   sync_entry_t               park_fields;
@@ -65,15 +70,36 @@ module lhn_sync
   logic        [WAITERS-1:0] ready_quarantine;
   logic        [WAITERS-1:0] ready_poison;
   logic        [WAITERS-1:0] holder_write;
-  agent_t                    head_agent;
+  logic        [WAITERS-1:0] head_next;
   logic                      pop_valid;
   logic        [ENTRY_W-1:0] pop_entry;
   wake_cause_e               pop_cause;
   logic        [WAITERS-1:0] entry_waiting;
   logic        [WAITERS-1:0] entry_ready;
+  logic        [WAITERS-1:0] entry_head;
   sync_entry_t               entry_fields     [WAITERS];
   logic        [WAITERS-1:0] entry_older      [WAITERS];
+  logic        [WAITERS-1:0] entry_ahead      [WAITERS];
   word_addr_t                entry_addr       [WAITERS];
+  agent_t                    entry_agent      [WAITERS];
+
+  // Lookup slots and the executing word
+  logic                      exec_found;
+  word_addr_t                exec_addr;
+  logic        [WAITERS-1:0] exec_match;
+  logic                      any_waiter;
+  agent_t                    head_agent;
+  logic                      head_stays;
+  logic                      first_on_word;
+  logic                      second_on_word;
+  logic                      cancel_apply;
+  logic                      cancel_apply_all;
+  logic        [WAITERS-1:0] cancel_match;
+
+  // Waiters after removals, and the first two of every word among them
+  logic        [WAITERS-1:0] staying;
+  logic        [WAITERS-1:0] first;
+  logic        [WAITERS-1:0] second;
 
   lhn_sync_table #(
       .WAITERS(WAITERS)
@@ -83,74 +109,65 @@ module lhn_sync
       .park_valid      (park_valid),
       .park_entry      (park_entry),
       .park_fields     (park_fields),
+      .park_same_word  (exec_match),
       .ready_done      (ready_done),
       .ready_cancel    (ready_cancel),
       .ready_quarantine(ready_quarantine),
       .ready_poison    (ready_poison),
       .holder_write    (holder_write),
       .holder_agent    (head_agent),
+      .head_next       (head_next),
       .pop_valid       (pop_valid),
       .pop_entry       (pop_entry),
       .entry_waiting   (entry_waiting),
       .entry_ready     (entry_ready),
+      .entry_head      (entry_head),
       .entry_fields    (entry_fields),
-      .entry_older     (entry_older)
+      .entry_older     (entry_older),
+      .entry_ahead     (entry_ahead)
   );
 
-  lhn_sync_wake #(
-      .WAITERS(WAITERS)
-  ) u_wake (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .entry_ready       (entry_ready),
-      .entry_fields      (entry_fields),
-      .entry_older       (entry_older),
-      .sync_egr_rsp_valid(sync_egr_rsp_valid),
-      .egr_sync_rsp_ready(egr_sync_rsp_ready),
-      .sync_egr_rsp      (sync_egr_rsp),
-      .pop_valid         (pop_valid),
-      .pop_entry         (pop_entry),
-      .pop_cause         (pop_cause)
-  );
-
-  // Lookup slots
-  logic                     exec_found;
-  word_addr_t               exec_addr;
-  logic       [WAITERS-1:0] exec_match;
-  logic                     cancel_apply;
-  logic                     cancel_apply_all;
-  logic       [WAITERS-1:0] cancel_match;
-
-  for (genvar entry = 0; entry < WAITERS; entry++) begin : gen_entry_addr
-    assign entry_addr[entry] = entry_fields[entry].addr;
+  for (genvar entry = 0; entry < WAITERS; entry++) begin : gen_entry_fields
+    assign entry_addr[entry]  = entry_fields[entry].addr;
+    assign entry_agent[entry] = entry_fields[entry].src;
   end
 
   lhn_sync_lookup #(
       .WAITERS(WAITERS),
       .LOOKUPS(LOOKUPS)
   ) u_lookup (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .lookup_valid    (alc_sync_lookup_valid),
-      .lookup_trk      (alc_sync_lookup_trk),
-      .lookup_addr     (alc_sync_lookup_addr),
-      .lookup_ready    (sync_alc_lookup_ready),
-      .cancel_valid    (ras_sync_cancel_valid),
-      .cancel_all      (ras_sync_cancel_all),
-      .cancel_addr     (ras_sync_cancel_addr),
-      .cancel_ready    (sync_ras_cancel_ready),
-      .entry_addr      (entry_addr),
-      .park_valid      (park_valid),
-      .park_entry      (park_entry),
-      .park_addr       (exec_addr),
-      .exec_valid      (alc_sync_exec_valid),
-      .exec_trk        (alc_sync_exec.trk),
-      .exec_found      (exec_found),
-      .exec_addr       (exec_addr),
-      .exec_match      (exec_match),
-      .cancel_apply    (cancel_apply),
-      .cancel_apply_all(cancel_apply_all),
-      .cancel_match    (cancel_match)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lookup_valid       (alc_sync_lookup_valid),
+      .lookup_trk         (alc_sync_lookup_trk),
+      .lookup_addr        (alc_sync_lookup_addr),
+      .lookup_ready       (sync_alc_lookup_ready),
+      .cancel_valid       (ras_sync_cancel_valid),
+      .cancel_all         (ras_sync_cancel_all),
+      .cancel_addr        (ras_sync_cancel_addr),
+      .cancel_ready       (sync_ras_cancel_ready),
+      .entry_addr         (entry_addr),
+      .entry_agent        (entry_agent),
+      .entry_head         (entry_head),
+      .entry_staying      (staying),
+      .entry_first        (first),
+      .entry_second       (second),
+      .park_valid         (park_valid),
+      .park_entry         (park_entry),
+      .park_addr          (exec_addr),
+      .exec_valid         (alc_sync_exec_valid),
+      .exec_trk           (alc_sync_exec.trk),
+      .exec_found         (exec_found),
+      .exec_addr          (exec_addr),
+      .exec_match         (exec_match),
+      .exec_any_waiter    (any_waiter),
+      .exec_head_agent    (head_agent),
+      .exec_head_stays    (head_stays),
+      .exec_first_on_word (first_on_word),
+      .exec_second_on_word(second_on_word),
+      .cancel_apply       (cancel_apply),
+      .cancel_apply_all   (cancel_apply_all),
+      .cancel_match       (cancel_match)
   );
 
   // Quarantine mask, taken a cycle late because it comes from the register block
@@ -164,9 +181,16 @@ module lhn_sync
     end
   end
 
-  // Waiters removed this cycle ahead of the executing request
+  // Removals. Those of the next cycle are found now from flops and registered, so
+  // that this cycle's head flags can already leave them out.
   logic [WAITERS-1:0] own_quarantined;
   logic [WAITERS-1:0] holder_quarantined;
+  logic [WAITERS-1:0] error_next;
+  logic [WAITERS-1:0] poison_next;
+  logic [WAITERS-1:0] cancel_next;
+  logic [WAITERS-1:0] error_q;
+  logic [WAITERS-1:0] poison_q;
+  logic [WAITERS-1:0] cancel_q;
   logic [WAITERS-1:0] quarantine_error;
   logic [WAITERS-1:0] quarantine_poison;
   logic [WAITERS-1:0] cancel_hit;
@@ -179,187 +203,157 @@ module lhn_sync
     );
   end
 
-  assign quarantine_error = entry_waiting & own_quarantined;
-  assign quarantine_poison = entry_waiting & ~own_quarantined & holder_quarantined;
-  assign cancel_hit = cancel_apply ?
-      entry_waiting & ~quarantine_error & ~quarantine_poison &
+  assign error_next = entry_waiting & own_quarantined;
+  assign poison_next = entry_waiting & ~own_quarantined & holder_quarantined;
+  assign cancel_next = cancel_apply ?
+      entry_waiting & ~own_quarantined & ~holder_quarantined &
       (cancel_apply_all ? '1 : cancel_match) : '0;
-  assign live = entry_waiting & ~quarantine_error & ~quarantine_poison & ~cancel_hit;
 
-  // Reduce to the word's waiters, its head and a free entry. These come from flops
-  // only, so they settle while the old word is still on its way from the cache.
-  logic [WAITERS-1:0] waiters;
-  logic [WAITERS-1:0] head;
-  logic               any_waiter;
-  logic [WAITERS-1:0] taken;
-  logic               free_found;
-
-  assign waiters    = exec_found ? live & exec_match : '0;
-  assign any_waiter = waiters != '0;
-  assign taken      = entry_waiting | entry_ready;
-
-  always_comb begin
-    head_agent = '0;
-    for (int entry = 0; entry < WAITERS; entry++) begin
-      head[entry] = waiters[entry] && (entry_older[entry] & waiters) == '0;
-      head_agent |= head[entry] ? entry_fields[entry].src : '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      error_q  <= '0;
+      poison_q <= '0;
+      cancel_q <= '0;
+    end else begin
+      error_q  <= error_next;
+      poison_q <= poison_next;
+      cancel_q <= cancel_next;
     end
   end
 
+  // An entry answered by the execute stage in between stays as it was answered
+  assign quarantine_error = error_q & entry_waiting;
+  assign quarantine_poison = poison_q & entry_waiting;
+  assign cancel_hit = cancel_q & entry_waiting;
+  assign live = entry_waiting & ~quarantine_error & ~quarantine_poison & ~cancel_hit;
+  assign staying = live & ~error_next & ~poison_next & ~cancel_next;
+
+  lhn_sync_order #(
+      .WAITERS(WAITERS)
+  ) u_order (
+      .staying    (staying),
+      .entry_ahead(entry_ahead),
+      .first      (first),
+      .second     (second)
+  );
+
+  // The executing word's waiters and head
+  logic        [WAITERS-1:0] waiters;
+  logic        [WAITERS-1:0] head;
+  sync_entry_t               head_fields;
+
+  assign waiters = exec_found ? live & exec_match : '0;
+  assign head    = exec_found ? entry_head & exec_match : '0;
+
   always_comb begin
-    free_found = 1'b0;
-    park_entry = '0;
+    head_fields = '0;
+    for (int entry = 0; entry < WAITERS; entry++) begin
+      head_fields |= head[entry] ? entry_fields[entry] : '0;
+    end
+  end
+
+  // Free entry. The lowest and the highest free entry are registered, and the
+  // previous cycle's park and pop correct them, so one of the three is free whenever
+  // the table has room.
+  logic [WAITERS-1:0] taken;
+  logic               free_low_found;
+  logic               free_high_found;
+  logic [ENTRY_W-1:0] free_low;
+  logic [ENTRY_W-1:0] free_high;
+  logic               free_low_found_q;
+  logic               free_high_found_q;
+  logic [ENTRY_W-1:0] free_low_q;
+  logic [ENTRY_W-1:0] free_high_q;
+  logic               park_valid_q;
+  logic [ENTRY_W-1:0] park_entry_q;
+  logic               pop_valid_q;
+  logic [ENTRY_W-1:0] pop_entry_q;
+  logic               free_low_ok;
+  logic               free_high_ok;
+  logic               free_found;
+
+  assign taken = entry_waiting | entry_ready;
+
+  always_comb begin
+    free_low_found  = 1'b0;
+    free_high_found = 1'b0;
+    free_low        = '0;
+    free_high       = '0;
     for (int entry = WAITERS - 1; entry >= 0; entry--) begin
       if (!taken[entry]) begin
-        free_found = 1'b1;
-        park_entry = ENTRY_W'(entry);
+        free_low_found = 1'b1;
+        free_low       = ENTRY_W'(entry);
+      end
+    end
+    for (int entry = 0; entry < WAITERS; entry++) begin
+      if (!taken[entry]) begin
+        free_high_found = 1'b1;
+        free_high       = ENTRY_W'(entry);
       end
     end
   end
 
-  // Old word
-  logic           [LOCK_HOLDER_W-1:0] holder_field;
-  agent_t                             holder;
-  logic                               held;
-  logic                               lock_malformed;
-  logic                               barrier_malformed;
-  barrier_count_t                     count;
-  barrier_count_t                     count_next;
-  logic                               generation;
-  logic                               requester_quarantined;
-  logic                               holder_is_quarantined;
-
-  assign holder_field = alu_sync_old_word[LOCK_HOLDER_W-1:0];
-  assign holder = agent_t'(holder_field - LOCK_HOLDER_W'(1));
-  assign held = holder_field != '0;
-  assign lock_malformed = alu_sync_old_word[63:LOCK_HOLDER_W] != '0 || int'(holder_field) > AGENTS;
-  assign barrier_malformed = alu_sync_old_word[63:BARRIER_GENERATION+1] != '0;
-  assign count = alu_sync_old_word[BARRIER_COUNT_W-1:0];
-  assign count_next = count + BARRIER_COUNT_W'(1);
-  assign generation = alu_sync_old_word[BARRIER_GENERATION];
-  assign requester_quarantined = agent_in(quarantine_q, alc_sync_exec.src);
-  assign holder_is_quarantined = agent_in(quarantine_q, holder);
-
-  // Outcome
-  typedef enum logic [1:0] {
-    ANSWER_DONE,
-    ANSWER_NOT_QUEUED,
-    ANSWER_ERROR,
-    ANSWER_POISON
-  } answer_e;
-
-  logic      exec;
-  logic      park_wanted;
-  logic      handover;
-  logic      wake_all;
-  logic      poison_all;
-  logic      write;
-  word_t     word_next;
-  answer_e   answer_kind;
-  logic      answer_now;
-  logic      error_valid;
-  sync_err_e error_cause;
-  agent_t    park_holder;
-
-  assign exec = alc_sync_exec_valid && exec_found;
-
-  always_comb begin
-    park_wanted = 1'b0;
-    handover    = 1'b0;
-    wake_all    = 1'b0;
-    poison_all  = 1'b0;
-    write       = 1'b0;
-    word_next   = alu_sync_old_word;
-    answer_kind = ANSWER_ERROR;
-    error_valid = 1'b0;
-    error_cause = SYNC_ERR_QUARANTINED;
-    park_holder = holder;
-
-    if (!exec) begin
-      answer_kind = ANSWER_ERROR;
-    end else if (requester_quarantined) begin
-      error_valid = 1'b1;
-      error_cause = SYNC_ERR_QUARANTINED;
-    end else if (alu_sync_old_poison) begin
-      poison_all  = 1'b1;
-      error_valid = 1'b1;
-      error_cause = SYNC_ERR_POISON;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_low_found_q  <= 1'b0;
+      free_high_found_q <= 1'b0;
+      park_valid_q      <= 1'b0;
+      pop_valid_q       <= 1'b0;
     end else begin
-      case (alc_sync_exec.op)
-        SYNC_LOCK_ACQUIRE: begin
-          if (lock_malformed) begin
-            poison_all  = 1'b1;
-            error_valid = 1'b1;
-            error_cause = SYNC_ERR_MALFORMED;
-          end else if (!held && !any_waiter) begin
-            write       = 1'b1;
-            word_next   = word_t'(alc_sync_exec.src) + word_t'(1);
-            answer_kind = ANSWER_DONE;
-          end else if (!held) begin
-            handover    = 1'b1;
-            write       = 1'b1;
-            word_next   = word_t'(head_agent) + word_t'(1);
-            park_wanted = 1'b1;
-            park_holder = head_agent;
-          end else if (holder_is_quarantined) begin
-            answer_kind = ANSWER_POISON;
-            error_valid = 1'b1;
-            error_cause = SYNC_ERR_HOLDER;
-          end else begin
-            park_wanted = 1'b1;
-          end
-        end
-        SYNC_LOCK_RELEASE: begin
-          if (lock_malformed) begin
-            poison_all  = 1'b1;
-            error_valid = 1'b1;
-            error_cause = SYNC_ERR_MALFORMED;
-          end else if (held && (holder == alc_sync_exec.src || holder_is_quarantined)) begin
-            handover    = any_waiter;
-            write       = 1'b1;
-            word_next   = any_waiter ? word_t'(head_agent) + word_t'(1) : '0;
-            answer_kind = ANSWER_DONE;
-          end else begin
-            handover    = !held && any_waiter;
-            write       = !held && any_waiter;
-            word_next   = word_t'(head_agent) + word_t'(1);
-            error_valid = 1'b1;
-            error_cause = SYNC_ERR_RELEASE;
-          end
-        end
-        SYNC_BARRIER_ARRIVE: begin
-          if (barrier_malformed) begin
-            poison_all  = 1'b1;
-            error_valid = 1'b1;
-            error_cause = SYNC_ERR_MALFORMED;
-          end else if (alc_sync_exec.participants == '0 || count >= alc_sync_exec.participants) begin
-            error_valid = 1'b1;
-            error_cause = SYNC_ERR_BARRIER;
-          end else if (count_next == alc_sync_exec.participants) begin
-            wake_all    = 1'b1;
-            write       = 1'b1;
-            word_next   = word_t'({!generation, BARRIER_COUNT_W'(0)});
-            answer_kind = ANSWER_DONE;
-          end else begin
-            park_wanted = 1'b1;
-            write       = 1'b1;
-            word_next   = word_t'({generation, count_next});
-          end
-        end
-        default: begin
-          error_valid = 1'b1;
-          error_cause = SYNC_ERR_MALFORMED;
-        end
-      endcase
-    end
-
-    if (park_wanted) begin
-      answer_kind = ANSWER_NOT_QUEUED;
+      free_low_found_q  <= free_low_found;
+      free_high_found_q <= free_high_found;
+      park_valid_q      <= park_valid;
+      pop_valid_q       <= pop_valid;
     end
   end
 
-  assign park_valid = park_wanted && free_found;
-  assign answer_now = !park_valid;
+  always_ff @(posedge clk) begin
+    free_low_q   <= free_low;
+    free_high_q  <= free_high;
+    park_entry_q <= park_entry;
+    pop_entry_q  <= pop_entry;
+  end
+
+  assign free_low_ok = free_low_found_q && !(park_valid_q && park_entry_q == free_low_q);
+  assign free_high_ok = free_high_found_q && !(park_valid_q && park_entry_q == free_high_q);
+  assign free_found = free_low_ok || free_high_ok || pop_valid_q;
+  assign park_entry = free_low_ok ? free_low_q : free_high_ok ? free_high_q : pop_entry_q;
+
+  // Outcome
+  logic         exec;
+  logic         park_wanted;
+  agent_t       park_holder;
+  logic         handover;
+  logic         wake_all;
+  logic         poison_all;
+  logic         error_valid;
+  sync_err_e    error_cause;
+  sync_result_t result_next;
+
+  assign exec = alc_sync_exec_valid && exec_found;
+
+  lhn_sync_decide u_decide (
+      .exec        (exec),
+      .trk         (alc_sync_exec.trk),
+      .op          (alc_sync_exec.op),
+      .src         (alc_sync_exec.src),
+      .participants(alc_sync_exec.participants),
+      .old_word    (alu_sync_old_word),
+      .old_poison  (alu_sync_old_poison),
+      .quarantine_q(quarantine_q),
+      .any_waiter  (any_waiter),
+      .head_agent  (head_agent),
+      .free_found  (free_found),
+      .park_wanted (park_wanted),
+      .park_valid  (park_valid),
+      .park_holder (park_holder),
+      .handover    (handover),
+      .wake_all    (wake_all),
+      .poison_all  (poison_all),
+      .error_valid (error_valid),
+      .error_cause (error_cause),
+      .result_next (result_next)
+  );
 
   // Table writes
   assign ready_done = handover ? head : (wake_all ? waiters : '0);
@@ -378,30 +372,68 @@ module lhn_sync
           cause: WAKE_DONE
       };
 
-  // Outcome toward the line cache, in step with the ALU result
-  sync_result_t result_next;
+  // Head flags of the next cycle. Away from the executing word, an entry heads its
+  // word when it is the first waiter that stays. On the executing word, a handover to
+  // a head that stays leaves the second, a wake or a poison of the word leaves none,
+  // and a park heads the word when nothing else is left on it.
+  logic               promote;
+  logic               clear_word;
+  logic               word_left_empty;
+  logic [WAITERS-1:0] exec_word;
+  logic [WAITERS-1:0] park_onehot;
+
+  assign promote = handover && head_stays;
+  assign clear_word = wake_all || poison_all;
+  assign word_left_empty = promote ? !second_on_word : !first_on_word;
+  assign exec_word = exec_found ? exec_match : '0;
+  assign park_onehot = park_valid ? WAITERS'(1) << park_entry : '0;
 
   always_comb begin
-    result_next = '{
-        trk: alc_sync_exec.trk,
-        answer: answer_now,
-        status: STATUS_OK,
-        result: '0,
-        write: write,
-        word: word_next
-    };
-    case (answer_kind)
-      ANSWER_DONE: begin
-        result_next.result = {1'b1, alu_sync_old_word[DONE_BIT-1:0]};
+    for (int entry = 0; entry < WAITERS; entry++) begin
+      if (park_onehot[entry]) begin
+        head_next[entry] = clear_word || word_left_empty;
+      end else if (exec_word[entry] && clear_word) begin
+        head_next[entry] = 1'b0;
+      end else if (exec_word[entry] && promote) begin
+        head_next[entry] = second[entry];
+      end else begin
+        head_next[entry] = first[entry];
       end
-      ANSWER_NOT_QUEUED: begin
-        result_next.result = {1'b0, alu_sync_old_word[DONE_BIT-1:0]};
-      end
-      ANSWER_POISON: result_next.status = STATUS_POISON;
-      default: result_next.status = STATUS_ERROR;
-    endcase
+    end
   end
 
+  // Wake queue. The head of the executing word is the only answer of the execute
+  // stage that can be the oldest, so it is the only one offered in the next cycle.
+  logic        head_wake;
+  wake_cause_e head_cause;
+
+  assign head_wake  = handover || ((wake_all || poison_all) && any_waiter);
+  assign head_cause = poison_all ? WAKE_POISON : WAKE_DONE;
+
+  lhn_sync_wake #(
+      .WAITERS(WAITERS)
+  ) u_wake (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .entry_ready       (entry_ready),
+      .entry_fields      (entry_fields),
+      .entry_older       (entry_older),
+      .removed_cancel    (cancel_hit),
+      .removed_quarantine(quarantine_error),
+      .removed_poison    (quarantine_poison),
+      .head              (head),
+      .head_fields       (head_fields),
+      .head_wake         (head_wake),
+      .head_cause        (head_cause),
+      .sync_egr_rsp_valid(sync_egr_rsp_valid),
+      .egr_sync_rsp_ready(egr_sync_rsp_ready),
+      .sync_egr_rsp      (sync_egr_rsp),
+      .pop_valid         (pop_valid),
+      .pop_entry         (pop_entry),
+      .pop_cause         (pop_cause)
+  );
+
+  // Outcome toward the line cache, in step with the ALU result
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sync_alc_result_valid <= 1'b0;
@@ -455,22 +487,29 @@ module lhn_sync
     end
   end
 
-  // Occupancy and high-water mark
+  // Occupancy and high-water mark. Both sums and the three compares are taken before
+  // the park of this cycle is known, which only selects among them.
   logic [OCCUPANCY_W-1:0] occupancy_q;
+  logic [OCCUPANCY_W-1:0] occupancy_kept;
+  logic [OCCUPANCY_W-1:0] occupancy_parked;
   logic [OCCUPANCY_W-1:0] occupancy_next;
   logic [OCCUPANCY_W-1:0] high_water_q;
+  logic                   above_kept;
+  logic                   above_parked;
 
-  assign occupancy_next = occupancy_q + OCCUPANCY_W'(park_valid) - OCCUPANCY_W'(pop_valid);
+  assign occupancy_kept   = occupancy_q - OCCUPANCY_W'(pop_valid);
+  assign occupancy_parked = occupancy_q + OCCUPANCY_W'(!pop_valid);
+  assign above_kept       = occupancy_kept > high_water_q;
+  assign above_parked     = occupancy_parked > high_water_q;
+  assign occupancy_next   = park_valid ? occupancy_parked : occupancy_kept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       occupancy_q  <= '0;
       high_water_q <= '0;
     end else begin
-      if (park_valid || pop_valid) begin
-        occupancy_q <= occupancy_next;
-      end
-      if (ras_sync_high_water_clear || occupancy_next > high_water_q) begin
+      occupancy_q <= occupancy_next;
+      if (ras_sync_high_water_clear || (park_valid ? above_parked : above_kept)) begin
         high_water_q <= occupancy_next;
       end
     end

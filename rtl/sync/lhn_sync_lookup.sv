@@ -2,7 +2,9 @@
 // table entry in the line cache's staging cycle and keeps the match vector in a slot
 // until it executes. Every park rewrites one entry's bit in every slot, so a slot
 // always holds the compare against the table as it is now, whatever executed ahead.
-// The cancel command uses the same compare in a cycle without a lookup.
+// The cancel command uses the same compare in a cycle without a lookup. Every slot
+// also reduces its word's head and waiter flags from flops, and the execute stage
+// picks one slot's results by tracker, which arrives late.
 
 module lhn_sync_lookup
   import lhn_pkg::*;
@@ -27,8 +29,13 @@ module lhn_sync_lookup
     input  word_addr_t cancel_addr,
     output logic       cancel_ready,
 
-    // table addresses and the park of this cycle
+    // table addresses and flags, and the park of this cycle
     input word_addr_t               entry_addr[WAITERS],
+    input agent_t                   entry_agent[WAITERS],
+    input logic       [WAITERS-1:0] entry_head,
+    input logic       [WAITERS-1:0] entry_staying,
+    input logic       [WAITERS-1:0] entry_first,
+    input logic       [WAITERS-1:0] entry_second,
     input logic                     park_valid,
     input logic       [ENTRY_W-1:0] park_entry,
     input word_addr_t               park_addr,
@@ -39,6 +46,11 @@ module lhn_sync_lookup
     output logic                     exec_found,
     output word_addr_t               exec_addr,
     output logic       [WAITERS-1:0] exec_match,
+    output logic                     exec_any_waiter,
+    output agent_t                   exec_head_agent,
+    output logic                     exec_head_stays,
+    output logic                     exec_first_on_word,
+    output logic                     exec_second_on_word,
 
     // cancel taking effect in this cycle
     output logic               cancel_apply,
@@ -92,14 +104,48 @@ module lhn_sync_lookup
 
   assign lookup_ready = !(&slot_valid_q);
 
+  // Head and waiter flags of every slot's word
+  logic   [LOOKUPS-1:0] slot_any_waiter;
+  agent_t               slot_head_agent [LOOKUPS];
+  logic   [LOOKUPS-1:0] slot_head_stays;
+  logic   [LOOKUPS-1:0] slot_first_on_word;
+  logic   [LOOKUPS-1:0] slot_second_on_word;
+
+  for (genvar slot = 0; slot < LOOKUPS; slot++) begin : gen_reduce
+    logic [WAITERS-1:0] head;
+
+    assign head = entry_head & slot_match_q[slot];
+    assign slot_any_waiter[slot] = head != '0;
+    assign slot_head_stays[slot] = (head & entry_staying) != '0;
+    assign slot_first_on_word[slot] = (entry_first & slot_match_q[slot]) != '0;
+    assign slot_second_on_word[slot] = (entry_second & slot_match_q[slot]) != '0;
+
+    always_comb begin
+      slot_head_agent[slot] = '0;
+      for (int entry = 0; entry < WAITERS; entry++) begin
+        slot_head_agent[slot] |= head[entry] ? entry_agent[entry] : '0;
+      end
+    end
+  end
+
   // Execute stage finds its slot by tracker
   always_comb begin
-    exec_addr  = '0;
-    exec_match = '0;
+    exec_addr           = '0;
+    exec_match          = '0;
+    exec_any_waiter     = 1'b0;
+    exec_head_agent     = '0;
+    exec_head_stays     = 1'b0;
+    exec_first_on_word  = 1'b0;
+    exec_second_on_word = 1'b0;
     for (int slot = 0; slot < LOOKUPS; slot++) begin
       slot_hit[slot] = exec_valid && slot_valid_q[slot] && slot_trk_q[slot] == exec_trk;
       exec_addr |= slot_hit[slot] ? slot_addr_q[slot] : '0;
       exec_match |= slot_hit[slot] ? slot_match_q[slot] : '0;
+      exec_any_waiter |= slot_hit[slot] && slot_any_waiter[slot];
+      exec_head_agent |= slot_hit[slot] ? slot_head_agent[slot] : '0;
+      exec_head_stays |= slot_hit[slot] && slot_head_stays[slot];
+      exec_first_on_word |= slot_hit[slot] && slot_first_on_word[slot];
+      exec_second_on_word |= slot_hit[slot] && slot_second_on_word[slot];
     end
   end
 

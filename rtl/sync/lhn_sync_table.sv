@@ -1,7 +1,9 @@
 // Waiter table of the sync unit. Each entry is free, waiting on its word or ready to
-// be answered. Entries of one word form a FIFO in park order, which we keep as an age
-// matrix over the whole table: a parking entry is younger than every entry taken at
-// that time, and masking the matrix with a word's waiters gives that word's order.
+// be answered. Two matrices keep the park order: entry_older over the whole table for
+// the wake queue, and entry_ahead over the entries of the entry's own word. A parking
+// entry is younger than every entry taken at that time, and an entry's column is
+// cleared when it frees. The table also keeps one head flag per word, written from
+// the next-state flags that the unit works out in the execute stage.
 
 module lhn_sync_table
   import lhn_pkg::*;
@@ -17,6 +19,7 @@ module lhn_sync_table
     input logic                      park_valid,
     input logic        [ENTRY_W-1:0] park_entry,
     input sync_entry_t               park_fields,
+    input logic        [WAITERS-1:0] park_same_word,
 
     // answers made ready, one cause per entry
     input logic [WAITERS-1:0] ready_done,
@@ -28,18 +31,24 @@ module lhn_sync_table
     input logic   [WAITERS-1:0] holder_write,
     input agent_t               holder_agent,
 
+    // head of every word from the next cycle on
+    input logic [WAITERS-1:0] head_next,
+
     // answer taken by egress
     input logic               pop_valid,
     input logic [ENTRY_W-1:0] pop_entry,
 
     output logic        [WAITERS-1:0] entry_waiting,
     output logic        [WAITERS-1:0] entry_ready,
+    output logic        [WAITERS-1:0] entry_head,
     output sync_entry_t               entry_fields [WAITERS],
-    output logic        [WAITERS-1:0] entry_older  [WAITERS]
+    output logic        [WAITERS-1:0] entry_older  [WAITERS],
+    output logic        [WAITERS-1:0] entry_ahead  [WAITERS]
 );
 
   logic [WAITERS-1:0] waiting_q;
   logic [WAITERS-1:0] ready_q;
+  logic [WAITERS-1:0] head_q;
   logic [WAITERS-1:0] taken;
   logic [WAITERS-1:0] park_onehot;
   logic [WAITERS-1:0] pop_onehot;
@@ -55,9 +64,11 @@ module lhn_sync_table
     if (!rst_n) begin
       waiting_q <= '0;
       ready_q   <= '0;
-    end else if (park_valid || pop_valid || ready_any != '0) begin
+      head_q    <= '0;
+    end else begin
       waiting_q <= (waiting_q & ~ready_any) | park_onehot;
       ready_q   <= (ready_q & ~pop_onehot) | ready_any;
+      head_q    <= head_next;
     end
   end
 
@@ -92,18 +103,24 @@ module lhn_sync_table
       end
     end
 
-    // A parking entry is younger than every taken entry, and every other entry is
-    // older than nothing that parks now.
-    always_ff @(posedge clk) begin
-      if (park_onehot[entry]) begin
-        entry_older[entry] <= taken;
-      end else if (park_valid) begin
-        entry_older[entry][park_entry] <= 1'b0;
+    // The parking entry's row is written whole. A free entry's column is already
+    // clear, because it was cleared when the entry freed, so a park writes no column.
+    // This keeps the late park strobe off every row but its own.
+    for (genvar other = 0; other < WAITERS; other++) begin : gen_order
+      always_ff @(posedge clk) begin
+        if (park_onehot[entry]) begin
+          entry_older[entry][other] <= taken[other] && !pop_onehot[other];
+          entry_ahead[entry][other] <= waiting_q[other] && park_same_word[other];
+        end else if (pop_onehot[other]) begin
+          entry_older[entry][other] <= 1'b0;
+          entry_ahead[entry][other] <= 1'b0;
+        end
       end
     end
   end
 
   assign entry_waiting = waiting_q;
   assign entry_ready   = ready_q;
+  assign entry_head    = head_q;
 
 endmodule

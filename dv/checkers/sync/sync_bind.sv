@@ -32,7 +32,7 @@ bind lhn_sync lhn_sync_chk #(
     .entry_fields         (entry_fields),
     .entry_older          (entry_older),
     .pop_valid            (pop_valid),
-    .pop_entry            (u_wake.out_entry_q),
+    .pop_entry            (pop_entry),
     .occupancy_q          (occupancy_q),
     .slot_valid_q         (u_lookup.slot_valid_q),
     .slot_trk_q           (u_lookup.slot_trk_q),

@@ -110,6 +110,7 @@ module tb_sync;
     word_t        memory              [word_addr_t];
     bit           poisoned            [word_addr_t];
     agent_vec_t   quarantine_q;
+    wake_cause_e  removal_q           [longint];
     bit           cancel_pending;
     bit           cancel_pending_all;
     word_addr_t   cancel_pending_addr;
@@ -139,6 +140,7 @@ module tb_sync;
       out_valid = 0;
       seq = 0;
       quarantine_q = '0;
+      removal_q.delete();
       cancel_pending = 0;
       result_expected = 0;
       evt_next = '0;
@@ -224,7 +226,6 @@ module tb_sync;
                        bit cancel_all_in, word_addr_t cancel_addr_in, agent_vec_t quarantine_in,
                        bit clear_high_water);
       int        live          [$];
-      bit        start_ready   [$];
       bit        popped;
       int        pop_index;
       int        taken_before;
@@ -248,18 +249,25 @@ module tb_sync;
       err_expected = 0;
       evt_next = '0;
       taken_before = taken();
-      foreach (waiters[index]) start_ready.push_back(waiters[index].ready);
 
-      // Removals ahead of the request: quarantine first, then a cancel
+      // Removals found in the previous cycle, for the waiters not answered since. The
+      // next cycle's are found now, with the quarantine mask and the cancel of the
+      // previous cycle and the holders as they stand before this cycle's handover.
+      foreach (waiters[index]) begin
+        if (!waiters[index].ready && removal_q.exists(waiters[index].seq)) begin
+          make_ready(index, removal_q[waiters[index].seq]);
+        end
+      end
+      removal_q.delete();
       foreach (waiters[index]) begin
         if (!waiters[index].ready) begin
           if (quarantined(waiters[index].src)) begin
-            make_ready(index, WAKE_QUARANTINE);
+            removal_q[waiters[index].seq] = WAKE_QUARANTINE;
           end else if (waiters[index].lock && quarantined(waiters[index].holder)) begin
-            make_ready(index, WAKE_POISON);
+            removal_q[waiters[index].seq] = WAKE_POISON;
           end else if (cancel_pending && (cancel_pending_all ||
                                           waiters[index].addr == cancel_pending_addr)) begin
-            make_ready(index, WAKE_CANCEL);
+            removal_q[waiters[index].seq] = WAKE_CANCEL;
           end
         end
       end
@@ -378,7 +386,6 @@ module tb_sync;
           };
           seq++;
           waiters.push_back(waiter);
-          start_ready.push_back(1'b0);
           result_next.answer = 0;
           evt_next.park = 1;
         end else if (park) begin
@@ -401,7 +408,7 @@ module tb_sync;
       end
 
       // Wake queue: the answer taken now frees its entry, and the next one is the
-      // oldest parked among those ready before this edge.
+      // oldest parked among those ready by the end of this cycle.
       popped = out_valid && egress_ready;
       if (popped) begin
         answer_t answer;
@@ -420,7 +427,7 @@ module tb_sync;
         oldest = -1;
         oldest_seq = 0;
         foreach (waiters[index]) begin
-          if (start_ready[index] && !(out_valid && waiters[index].seq == out.seq) &&
+          if (waiters[index].ready && !(out_valid && waiters[index].seq == out.seq) &&
               (oldest < 0 || waiters[index].seq < oldest_seq)) begin
             oldest = index;
             oldest_seq = waiters[index].seq;
@@ -853,8 +860,8 @@ module tb_sync;
       void'(issue(SYNC_LOCK_ACQUIRE, 3, WORD_X));
       run(6);
       release_request = issue(SYNC_LOCK_RELEASE, 1, WORD_X, 0, 5);
-      // the cancel is taken one cycle before it takes effect
-      while (now < release_request.exec_at + offset - 1) clock();
+      // the cancel is taken two cycles before it takes effect
+      while (now < release_request.exec_at + offset - 2) clock();
       cancel_wanted = 1'b1;
       cancel_wanted_all = 1'b0;
       cancel_wanted_addr = WORD_X;
