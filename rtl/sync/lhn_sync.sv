@@ -6,10 +6,10 @@
 // write of that cycle, and the outcome goes back a cycle later with the ALU result.
 // Parked waiters are answered through the wake queue.
 //
-// The table keeps one head flag per word, so the execute stage only selects its word's
-// head with the registered compare. Removals by a cancel or a quarantine are found a
-// cycle before they are made, and every head flag is written for the table as it will
-// stand after this cycle's removals, wakes and park.
+// We keep one head flag per word, so the execute stage only selects its word's head
+// with the registered compare. Removals by a cancel or a quarantine are found a cycle
+// before they are made, and the head flags are kept for the table as it will stand
+// after this cycle's removals, wakes and park.
 
 module lhn_sync
   import lhn_cfg_pkg::*;
@@ -70,7 +70,6 @@ module lhn_sync
   logic        [WAITERS-1:0] ready_quarantine;
   logic        [WAITERS-1:0] ready_poison;
   logic        [WAITERS-1:0] holder_write;
-  logic        [WAITERS-1:0] head_next;
   logic                      pop_valid;
   logic        [ENTRY_W-1:0] pop_entry;
   wake_cause_e               pop_cause;
@@ -90,16 +89,14 @@ module lhn_sync
   logic                      any_waiter;
   agent_t                    head_agent;
   logic                      head_stays;
-  logic                      first_on_word;
-  logic                      second_on_word;
+  logic                      one_staying;
+  logic                      two_staying;
   logic                      cancel_apply;
   logic                      cancel_apply_all;
   logic        [WAITERS-1:0] cancel_match;
 
-  // Waiters after removals, and the first two of every word among them
+  // Waiters that stay after the removals
   logic        [WAITERS-1:0] staying;
-  logic        [WAITERS-1:0] first;
-  logic        [WAITERS-1:0] second;
 
   lhn_sync_table #(
       .WAITERS(WAITERS)
@@ -116,12 +113,10 @@ module lhn_sync
       .ready_poison    (ready_poison),
       .holder_write    (holder_write),
       .holder_agent    (head_agent),
-      .head_next       (head_next),
       .pop_valid       (pop_valid),
       .pop_entry       (pop_entry),
       .entry_waiting   (entry_waiting),
       .entry_ready     (entry_ready),
-      .entry_head      (entry_head),
       .entry_fields    (entry_fields),
       .entry_older     (entry_older),
       .entry_ahead     (entry_ahead)
@@ -150,8 +145,6 @@ module lhn_sync
       .entry_agent        (entry_agent),
       .entry_head         (entry_head),
       .entry_staying      (staying),
-      .entry_first        (first),
-      .entry_second       (second),
       .park_valid         (park_valid),
       .park_entry         (park_entry),
       .park_addr          (exec_addr),
@@ -163,8 +156,8 @@ module lhn_sync
       .exec_any_waiter    (any_waiter),
       .exec_head_agent    (head_agent),
       .exec_head_stays    (head_stays),
-      .exec_first_on_word (first_on_word),
-      .exec_second_on_word(second_on_word),
+      .exec_one_staying   (one_staying),
+      .exec_two_staying   (two_staying),
       .cancel_apply       (cancel_apply),
       .cancel_apply_all   (cancel_apply_all),
       .cancel_match       (cancel_match)
@@ -197,7 +190,7 @@ module lhn_sync
   logic [WAITERS-1:0] live;
 
   for (genvar entry = 0; entry < WAITERS; entry++) begin : gen_removal
-    assign own_quarantined[entry] = agent_in(quarantine_q, entry_fields[entry].src);
+    assign own_quarantined[entry] = agent_marked(quarantine_q, entry_fields[entry].src);
     assign holder_quarantined[entry] = entry_fields[entry].lock && agent_in(
         quarantine_q, entry_fields[entry].holder
     );
@@ -228,22 +221,15 @@ module lhn_sync
   assign live = entry_waiting & ~quarantine_error & ~quarantine_poison & ~cancel_hit;
   assign staying = live & ~error_next & ~poison_next & ~cancel_next;
 
-  lhn_sync_order #(
-      .WAITERS(WAITERS)
-  ) u_order (
-      .staying    (staying),
-      .entry_ahead(entry_ahead),
-      .first      (first),
-      .second     (second)
-  );
-
   // The executing word's waiters and head
   logic        [WAITERS-1:0] waiters;
   logic        [WAITERS-1:0] head;
   sync_entry_t               head_fields;
 
-  assign waiters = exec_found ? live & exec_match : '0;
-  assign head    = exec_found ? entry_head & exec_match : '0;
+  // These are read only under the outcome of an executing request, which also
+  // takes the execute valid, so they leave it out.
+  assign waiters = live & exec_match;
+  assign head    = entry_head & exec_match;
 
   always_comb begin
     head_fields = '0;
@@ -372,35 +358,30 @@ module lhn_sync
           cause: WAKE_DONE
       };
 
-  // Head flags of the next cycle. Away from the executing word, an entry heads its
-  // word when it is the first waiter that stays. On the executing word, a handover to
-  // a head that stays leaves the second, a wake or a poison of the word leaves none,
-  // and a park heads the word when nothing else is left on it.
-  logic               promote;
-  logic               clear_word;
-  logic               word_left_empty;
-  logic [WAITERS-1:0] exec_word;
-  logic [WAITERS-1:0] park_onehot;
+  // Head flags
+  logic promote;
+  logic clear_word;
+  logic park_head;
 
-  assign promote = handover && head_stays;
+  assign promote    = handover && head_stays;
   assign clear_word = wake_all || poison_all;
-  assign word_left_empty = promote ? !second_on_word : !first_on_word;
-  assign exec_word = exec_found ? exec_match : '0;
-  assign park_onehot = park_valid ? WAITERS'(1) << park_entry : '0;
+  assign park_head  = clear_word || (promote ? !two_staying : !one_staying);
 
-  always_comb begin
-    for (int entry = 0; entry < WAITERS; entry++) begin
-      if (park_onehot[entry]) begin
-        head_next[entry] = clear_word || word_left_empty;
-      end else if (exec_word[entry] && clear_word) begin
-        head_next[entry] = 1'b0;
-      end else if (exec_word[entry] && promote) begin
-        head_next[entry] = second[entry];
-      end else begin
-        head_next[entry] = first[entry];
-      end
-    end
-  end
+  lhn_sync_head #(
+      .WAITERS(WAITERS)
+  ) u_head (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .staying    (staying),
+      .entry_ahead(entry_ahead),
+      .exec_match (exec_match),
+      .promote    (promote),
+      .clear_word (clear_word),
+      .park_valid (park_valid),
+      .park_entry (park_entry),
+      .park_head  (park_head),
+      .head       (entry_head)
+  );
 
   // Wake queue. The head of the executing word is the only answer of the execute
   // stage that can be the oldest, so it is the only one offered in the next cycle.

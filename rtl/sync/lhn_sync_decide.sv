@@ -32,6 +32,22 @@ module lhn_sync_decide
     output sync_result_t result_next
 );
 
+  // Whether a count is at least a limit, as a balanced tree of per-bit compares.
+  // Written as a plain compare, it is drawn as a ripple from the low bit up.
+  function automatic logic at_least(barrier_count_t value, barrier_count_t limit);
+    barrier_count_t above;
+    barrier_count_t same;
+    above = value & ~limit;
+    same  = ~(value ^ limit);
+    for (int width = BARRIER_COUNT_W; width > 1; width = width / 2) begin
+      for (int node = 0; node < width / 2; node++) begin
+        above[node] = above[2*node+1] || (same[2*node+1] && above[2*node]);
+        same[node]  = same[2*node+1] && same[2*node];
+      end
+    end
+    return above[0] || same[0];
+  endfunction
+
   // Old word
   logic           [LOCK_HOLDER_W-1:0] holder_field;
   logic           [LOCK_HOLDER_W-1:0] src_field;
@@ -56,14 +72,8 @@ module lhn_sync_decide
   assign count_last = participants - BARRIER_COUNT_W'(1);
   assign completes = count == count_last;
   assign generation = old_word[BARRIER_GENERATION];
-  assign requester_quarantined = agent_in(quarantine_q, src);
-
-  always_comb begin
-    holder_is_quarantined = 1'b0;
-    for (int agent = 0; agent < AGENTS; agent++) begin
-      holder_is_quarantined |= quarantine_q[agent] && holder_field == LOCK_HOLDER_W'(agent + 1);
-    end
-  end
+  assign requester_quarantined = agent_marked(quarantine_q, src);
+  assign holder_is_quarantined = holder_marked(quarantine_q, holder_field);
 
   // Outcome
   typedef enum logic [1:0] {
@@ -150,7 +160,7 @@ module lhn_sync_decide
             poison_all  = 1'b1;
             error_valid = 1'b1;
             error_cause = SYNC_ERR_MALFORMED;
-          end else if (participants == '0 || count >= participants) begin
+          end else if (participants == '0 || at_least(count, participants)) begin
             error_valid = 1'b1;
             error_cause = SYNC_ERR_BARRIER;
           end else if (completes) begin

@@ -34,8 +34,6 @@ module lhn_sync_lookup
     input agent_t                   entry_agent[WAITERS],
     input logic       [WAITERS-1:0] entry_head,
     input logic       [WAITERS-1:0] entry_staying,
-    input logic       [WAITERS-1:0] entry_first,
-    input logic       [WAITERS-1:0] entry_second,
     input logic                     park_valid,
     input logic       [ENTRY_W-1:0] park_entry,
     input word_addr_t               park_addr,
@@ -49,8 +47,8 @@ module lhn_sync_lookup
     output logic                     exec_any_waiter,
     output agent_t                   exec_head_agent,
     output logic                     exec_head_stays,
-    output logic                     exec_first_on_word,
-    output logic                     exec_second_on_word,
+    output logic                     exec_one_staying,
+    output logic                     exec_two_staying,
 
     // cancel taking effect in this cycle
     output logic               cancel_apply,
@@ -104,21 +102,38 @@ module lhn_sync_lookup
 
   assign lookup_ready = !(&slot_valid_q);
 
-  // Head and waiter flags of every slot's word
+  // Head and waiter flags of every slot's word, and whether one or two of its waiters
+  // stay after the removals
   logic   [LOOKUPS-1:0] slot_any_waiter;
   agent_t               slot_head_agent [LOOKUPS];
   logic   [LOOKUPS-1:0] slot_head_stays;
-  logic   [LOOKUPS-1:0] slot_first_on_word;
-  logic   [LOOKUPS-1:0] slot_second_on_word;
+  logic   [LOOKUPS-1:0] slot_one_staying;
+  logic   [LOOKUPS-1:0] slot_two_staying;
 
   for (genvar slot = 0; slot < LOOKUPS; slot++) begin : gen_reduce
     logic [WAITERS-1:0] head;
+    logic [WAITERS-1:0] staying;
 
     assign head = entry_head & slot_match_q[slot];
+    assign staying = entry_staying & slot_match_q[slot];
     assign slot_any_waiter[slot] = head != '0;
     assign slot_head_stays[slot] = (head & entry_staying) != '0;
-    assign slot_first_on_word[slot] = (entry_first & slot_match_q[slot]) != '0;
-    assign slot_second_on_word[slot] = (entry_second & slot_match_q[slot]) != '0;
+
+    always_comb begin
+      logic [WAITERS-1:0] any_node;
+      logic [WAITERS-1:0] many_node;
+      any_node  = staying;
+      many_node = '0;
+      for (int width = WAITERS; width > 1; width = width / 2) begin
+        for (int node = 0; node < width / 2; node++) begin
+          many_node[node] = many_node[2*node] || many_node[2*node+1] ||
+              (any_node[2*node] && any_node[2*node+1]);
+          any_node[node] = any_node[2*node] || any_node[2*node+1];
+        end
+      end
+      slot_one_staying[slot] = any_node[0];
+      slot_two_staying[slot] = many_node[0];
+    end
 
     always_comb begin
       slot_head_agent[slot] = '0;
@@ -128,27 +143,32 @@ module lhn_sync_lookup
     end
   end
 
-  // Execute stage finds its slot by tracker
+  // Execute stage finds its slot by tracker. The select leaves out the execute valid,
+  // which would otherwise fan out to every compare bit, because the unit only acts on
+  // the results when the request executes.
+  logic [LOOKUPS-1:0] slot_select;
+
   always_comb begin
     exec_addr           = '0;
     exec_match          = '0;
     exec_any_waiter     = 1'b0;
     exec_head_agent     = '0;
     exec_head_stays     = 1'b0;
-    exec_first_on_word  = 1'b0;
-    exec_second_on_word = 1'b0;
+    exec_one_staying    = 1'b0;
+    exec_two_staying    = 1'b0;
     for (int slot = 0; slot < LOOKUPS; slot++) begin
-      slot_hit[slot] = exec_valid && slot_valid_q[slot] && slot_trk_q[slot] == exec_trk;
-      exec_addr |= slot_hit[slot] ? slot_addr_q[slot] : '0;
-      exec_match |= slot_hit[slot] ? slot_match_q[slot] : '0;
-      exec_any_waiter |= slot_hit[slot] && slot_any_waiter[slot];
-      exec_head_agent |= slot_hit[slot] ? slot_head_agent[slot] : '0;
-      exec_head_stays |= slot_hit[slot] && slot_head_stays[slot];
-      exec_first_on_word |= slot_hit[slot] && slot_first_on_word[slot];
-      exec_second_on_word |= slot_hit[slot] && slot_second_on_word[slot];
+      slot_select[slot] = slot_valid_q[slot] && slot_trk_q[slot] == exec_trk;
+      exec_addr |= slot_select[slot] ? slot_addr_q[slot] : '0;
+      exec_match |= slot_select[slot] ? slot_match_q[slot] : '0;
+      exec_any_waiter |= slot_select[slot] && slot_any_waiter[slot];
+      exec_head_agent |= slot_select[slot] ? slot_head_agent[slot] : '0;
+      exec_head_stays |= slot_select[slot] && slot_head_stays[slot];
+      exec_one_staying |= slot_select[slot] && slot_one_staying[slot];
+      exec_two_staying |= slot_select[slot] && slot_two_staying[slot];
     end
   end
 
+  assign slot_hit   = exec_valid ? slot_select : '0;
   assign exec_found = slot_hit != '0;
 
   // Slots

@@ -95,4 +95,19 @@ package lhn_sync_pkg;
     wake_cause_e cause;
   } sync_entry_t;
 
+  // Whether an agent is in a mask, as one indexed read. The shared agent_in builds a
+  // chain of compares, which sits on the execute stage's late paths here.
+  function automatic logic agent_marked(agent_vec_t agents, agent_t agent);
+    logic [2**AGENT_W-1:0] map;
+    map = (2 ** AGENT_W)'(agents);
+    return map[agent];
+  endfunction
+
+  // Whether a lock word's holder field (agent plus one) names an agent in a mask
+  function automatic logic holder_marked(agent_vec_t agents, logic [LOCK_HOLDER_W-1:0] field);
+    logic [2**LOCK_HOLDER_W-1:0] map;
+    map = (2 ** LOCK_HOLDER_W)'({agents, 1'b0});
+    return map[field];
+  endfunction
+
 endpackage

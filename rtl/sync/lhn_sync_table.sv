@@ -2,8 +2,7 @@
 // be answered. Two matrices keep the park order: entry_older over the whole table for
 // the wake queue, and entry_ahead over the entries of the entry's own word. A parking
 // entry is younger than every entry taken at that time, and an entry's column is
-// cleared when it frees. The table also keeps one head flag per word, written from
-// the next-state flags that the unit works out in the execute stage.
+// cleared when it frees.
 
 module lhn_sync_table
   import lhn_pkg::*;
@@ -31,16 +30,12 @@ module lhn_sync_table
     input logic   [WAITERS-1:0] holder_write,
     input agent_t               holder_agent,
 
-    // head of every word from the next cycle on
-    input logic [WAITERS-1:0] head_next,
-
     // answer taken by egress
     input logic               pop_valid,
     input logic [ENTRY_W-1:0] pop_entry,
 
     output logic        [WAITERS-1:0] entry_waiting,
     output logic        [WAITERS-1:0] entry_ready,
-    output logic        [WAITERS-1:0] entry_head,
     output sync_entry_t               entry_fields [WAITERS],
     output logic        [WAITERS-1:0] entry_older  [WAITERS],
     output logic        [WAITERS-1:0] entry_ahead  [WAITERS]
@@ -48,7 +43,6 @@ module lhn_sync_table
 
   logic [WAITERS-1:0] waiting_q;
   logic [WAITERS-1:0] ready_q;
-  logic [WAITERS-1:0] head_q;
   logic [WAITERS-1:0] taken;
   logic [WAITERS-1:0] park_onehot;
   logic [WAITERS-1:0] pop_onehot;
@@ -64,11 +58,9 @@ module lhn_sync_table
     if (!rst_n) begin
       waiting_q <= '0;
       ready_q   <= '0;
-      head_q    <= '0;
     end else begin
       waiting_q <= (waiting_q & ~ready_any) | park_onehot;
       ready_q   <= (ready_q & ~pop_onehot) | ready_any;
-      head_q    <= head_next;
     end
   end
 
@@ -121,6 +113,5 @@ module lhn_sync_table
 
   assign entry_waiting = waiting_q;
   assign entry_ready   = ready_q;
-  assign entry_head    = head_q;
 
 endmodule

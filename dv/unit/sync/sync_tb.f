@@ -1,7 +1,7 @@
 ../../../rtl/pkg/lhn_pkg.sv
 ../../../rtl/sync/lhn_sync_pkg.sv
 ../../../rtl/sync/lhn_sync_table.sv
-../../../rtl/sync/lhn_sync_order.sv
+../../../rtl/sync/lhn_sync_head.sv
 ../../../rtl/sync/lhn_sync_lookup.sv
 ../../../rtl/sync/lhn_sync_wake.sv
 ../../../rtl/sync/lhn_sync_decide.sv
