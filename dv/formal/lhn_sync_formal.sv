@@ -152,9 +152,25 @@ module lhn_sync_formal
     assign fields[entry] = u_sync.entry_fields[entry];
   end
 
+  // Quarantine mask of the cycle before, which the head flags were kept with, and
+  // whether the wake queue's answer is a new offer
+  agent_vec_t quarantine_before_q;
+  logic       rsp_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quarantine_before_q <= '0;
+    end else begin
+      quarantine_before_q <= u_sync.quarantine_q;
+    end
+  end
+
   // Properties
   logic order_broken;
   logic age_broken;
+  logic ahead_broken;
+  logic head_broken;
+  logic offer_overtakes;
   logic wake_overtakes;
   logic done_before_older;
   logic done_quarantined;
@@ -170,8 +186,13 @@ module lhn_sync_formal
     done_quarantined  = 1'b0;
     slot_stale        = 1'b0;
     slot_lost         = 1'b0;
+    ahead_broken      = 1'b0;
+    head_broken       = 1'b0;
+    offer_overtakes   = 1'b0;
     for (int entry = 0; entry < WAITERS; entry++) begin
-      if (u_sync.ready_done[entry] && agent_in(u_sync.quarantine_q, fields[entry].src)) begin
+      logic first_of_word;
+      first_of_word = u_sync.live[entry];
+      if (u_sync.ready_done[entry] && agent_in(quarantine_before_q, fields[entry].src)) begin
         done_quarantined = 1'b1;
       end
       if (owed_q[entry] && u_sync.entry_older[entry][entry]) begin
@@ -192,6 +213,26 @@ module lhn_sync_formal
             end
           end
         end
+        // An entry's columns are clear while it is free, the entries ahead of a
+        // waiter in its word are the older waiters of that word, and the head of a
+        // word is its first waiter that is not removed.
+        if (owed_q[entry] && !owed_q[other] &&
+            (u_sync.entry_older[entry][other] || u_sync.entry_ahead[entry][other])) begin
+          ahead_broken = 1'b1;
+        end
+        if (owed_q[entry] && waiting[other] && other != entry &&
+            u_sync.entry_ahead[entry][other] !=
+            (older_q[entry][other] && fields[other].addr == fields[entry].addr)) begin
+          ahead_broken = 1'b1;
+        end
+        if (u_sync.live[other] && other != entry && older_q[entry][other] &&
+            fields[other].addr == fields[entry].addr) begin
+          first_of_word = 1'b0;
+        end
+        if (rsp_new && u_sync.pop_entry == ENTRY_W'(entry) && ready[other] && other != entry &&
+            older_q[entry][other]) begin
+          offer_overtakes = 1'b1;
+        end
         if (u_sync.ready_done[entry] && waiting[other] && !ready_any[other] &&
             fields[other].addr == fields[entry].addr && older_q[entry][other]) begin
           wake_overtakes = 1'b1;
@@ -208,6 +249,9 @@ module lhn_sync_formal
             older_q[entry][other]) begin
           done_before_older = 1'b1;
         end
+      end
+      if (u_sync.entry_head[entry] != first_of_word) begin
+        head_broken = 1'b1;
       end
       for (int slot = 0; slot < LOOKUPS; slot++) begin
         if (u_sync.u_lookup.slot_valid_q[slot] && taken[entry] &&
@@ -274,6 +318,8 @@ module lhn_sync_formal
     rsp_q <= rsp;
   end
 
+  assign rsp_new = rsp_valid && !rsp_waiting_q;
+
   // The assertions check the current state, so induction assumes them in the steps
   // it starts from.
   always_comb begin
@@ -301,6 +347,11 @@ module lhn_sync_formal
       woken_in_park_order : assert (!wake_overtakes);
       answered_in_park_order : assert (!done_before_older);
       no_done_to_quarantined : assert (!done_quarantined);
+      ahead_matches_park_order : assert (!ahead_broken);
+      head_is_first_of_word : assert (!head_broken);
+      oldest_offered_first : assert (!offer_overtakes);
+      idle_only_when_empty : assert (rsp_valid || ready == '0);
+      not_queued_only_when_full : assert (!u_sync.park_wanted || u_sync.free_found || taken == '1);
       lookup_matches_table : assert (!slot_stale && !cancel_stale);
       lookup_kept : assert (!slot_lost);
       rsp_held : assert (!rsp_waiting_q || (rsp_valid && rsp == rsp_q));

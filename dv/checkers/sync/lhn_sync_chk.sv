@@ -1,6 +1,6 @@
 // Checker for the barrier and queue-lock unit: every parked waiter answered exactly
-// once, a word's waiters woken in park order, the lookup slots kept exact against the
-// table, and the wake queue's handshake.
+// once, a word's waiters woken in park order, the head flags and lookup slots kept
+// exact against the table, and the wake queue's order and handshake.
 
 module lhn_sync_chk
   import lhn_cfg_pkg::*;
@@ -39,12 +39,17 @@ module lhn_sync_chk
     input logic       [WAITERS-1:0] ready_quarantine,
     input logic       [WAITERS-1:0] ready_poison,
     input agent_vec_t               quarantine_q,
+    input logic                     park_wanted,
+    input logic                     free_found,
 
     // table and wake queue
     input logic        [    WAITERS-1:0]              waiting_q,
     input logic        [    WAITERS-1:0]              ready_q,
     input sync_entry_t                                entry_fields  [WAITERS],
     input logic        [    WAITERS-1:0]              entry_older   [WAITERS],
+    input logic        [    WAITERS-1:0]              entry_ahead   [WAITERS],
+    input logic        [    WAITERS-1:0]              entry_head,
+    input logic        [    WAITERS-1:0]              live,
     input logic                                       pop_valid,
     input logic        [    ENTRY_W-1:0]              pop_entry,
     input logic        [OCCUPANCY_W-1:0]              occupancy_q,
@@ -167,6 +172,17 @@ module lhn_sync_chk
         )
     );
 
+  // An answer still offered from the cycle before
+  logic rsp_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_held_q <= 1'b0;
+    end else begin
+      rsp_held_q <= sync_egr_rsp_valid && !egr_sync_rsp_ready;
+    end
+  end
+
   // Park order. Our own order is a park sequence number per entry.
   longint park_seq_q;
   longint entry_seq_q[WAITERS];
@@ -186,18 +202,45 @@ module lhn_sync_chk
   end
 
   logic age_broken;
+  logic ahead_broken;
+  logic head_broken;
   logic wake_overtakes;
   logic done_before_older;
+  logic offer_overtakes;
 
   always_comb begin
     age_broken        = 1'b0;
+    ahead_broken      = 1'b0;
+    head_broken       = 1'b0;
     wake_overtakes    = 1'b0;
     done_before_older = 1'b0;
+    offer_overtakes   = 1'b0;
     for (int entry = 0; entry < WAITERS; entry++) begin
+      logic first_of_word;
+      first_of_word = live[entry];
       for (int other = 0; other < WAITERS; other++) begin
         if (taken[entry] && taken[other] && other != entry &&
             entry_older[entry][other] != (entry_seq_q[other] < entry_seq_q[entry])) begin
           age_broken = 1'b1;
+        end
+        // an entry's column is clear while it is free, and the entries ahead of a
+        // waiter in its word are the older waiters of that word
+        if (taken[entry] && !taken[other] && (entry_older[entry][other] || entry_ahead[entry][other])) begin
+          ahead_broken = 1'b1;
+        end
+        if (taken[entry] && waiting_q[other] && other != entry &&
+            entry_ahead[entry][other] != (entry_seq_q[other] < entry_seq_q[entry] &&
+                                          entry_fields[other].addr == entry_fields[entry].addr)) begin
+          ahead_broken = 1'b1;
+        end
+        if (live[other] && other != entry && entry_seq_q[other] < entry_seq_q[entry] &&
+            entry_fields[other].addr == entry_fields[entry].addr) begin
+          first_of_word = 1'b0;
+        end
+        // a new offer is the oldest answer ready
+        if (sync_egr_rsp_valid && !rsp_held_q && pop_entry == ENTRY_W'(entry) && ready_q[other] &&
+            other != entry && entry_seq_q[other] < entry_seq_q[entry]) begin
+          offer_overtakes = 1'b1;
         end
         // a waiter woken with done while an older waiter of its word still waits
         if (ready_done[entry] && waiting_q[other] && !ready_any[other] &&
@@ -219,12 +262,23 @@ module lhn_sync_chk
           done_before_older = 1'b1;
         end
       end
+      if (entry_head[entry] != first_of_word) begin
+        head_broken = 1'b1;
+      end
     end
   end
 
   age_matches_park_order :
   assert property (@(posedge clk) disable iff (!rst_n) !age_broken)
   else $error("sync: age matrix out of park order");
+
+  ahead_matches_park_order :
+  assert property (@(posedge clk) disable iff (!rst_n) !ahead_broken)
+  else $error("sync: word order matrix out of park order");
+
+  head_is_first_of_word :
+  assert property (@(posedge clk) disable iff (!rst_n) !head_broken)
+  else $error("sync: head flags %h do not mark the first waiter of each word", $sampled(entry_head));
 
   woken_in_park_order :
   assert property (@(posedge clk) disable iff (!rst_n) !wake_overtakes)
@@ -234,13 +288,36 @@ module lhn_sync_chk
   assert property (@(posedge clk) disable iff (!rst_n) !done_before_older)
   else $error("sync: done answer sent ahead of an older one of its word");
 
-  // A handover never picks a quarantined waiter
-  logic done_quarantined;
+  oldest_offered_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !offer_overtakes)
+  else $error("sync: wake answer of entry %0d offered ahead of an older one", $sampled(pop_entry));
+
+  idle_only_when_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !sync_egr_rsp_valid |-> ready_q == '0)
+  else $error("sync: wake queue idle with answers ready");
+
+  not_queued_only_when_full :
+  assert property (@(posedge clk) disable iff (!rst_n) park_wanted && !free_found |-> taken == '1)
+  else $error("sync: request not queued with a free entry");
+
+  // A handover never picks a waiter quarantined by the mask of the cycle before, which
+  // is the one the head flags were kept with. A quarantine in the mask of this cycle
+  // is within the two-cycle window of the request.
+  agent_vec_t quarantine_before_q;
+  logic       done_quarantined;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quarantine_before_q <= '0;
+    end else begin
+      quarantine_before_q <= quarantine_q;
+    end
+  end
 
   always_comb begin
     done_quarantined = 1'b0;
     for (int entry = 0; entry < WAITERS; entry++) begin
-      if (ready_done[entry] && agent_in(quarantine_q, entry_fields[entry].src)) begin
+      if (ready_done[entry] && agent_in(quarantine_before_q, entry_fields[entry].src)) begin
         done_quarantined = 1'b1;
       end
     end
