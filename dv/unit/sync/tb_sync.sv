@@ -517,6 +517,7 @@ module tb_sync;
   bit         cancel_wanted_all;
   word_addr_t cancel_wanted_addr;
   txn_t       next_txn;
+  longint     wake_cycles        [$];
 
   function automatic request_t issue(sync_op_e op, int src, word_addr_t addr, int participants = 0,
                                      int gap = 2);
@@ -591,6 +592,7 @@ module tb_sync;
     #1;
     cancel_take = cancel_valid && cancel_ready;
     model.check_outputs(rsp_valid, rsp, occupancy);
+    if (rsp_valid && rsp_ready) wake_cycles.push_back(now);
     model.step(exec, executing, egress, cancel_take, cancel_all, cancel_addr, quarantine,
                high_water_clear);
     if (cancel_take) cancel_wanted = 1'b0;
@@ -872,6 +874,140 @@ module tb_sync;
     end
   endtask
 
+  // One barrier arrival per cycle, each executing in the cycle after its lookup. The
+  // waiters leave at one per cycle from the cycle after the completing arrival.
+  task automatic barrier_per_cycle();
+    request_t last;
+    int       participants;
+    int       expected     [$];
+    egress_pct = 100;
+    participants = (WAITERS >= 31) ? 32 : WAITERS + 1;
+    model.memory[WORD_Y] = '0;
+    wake_cycles.delete();
+    for (int agent = 0; agent < participants - 1; agent++) begin
+      void'(issue(SYNC_BARRIER_ARRIVE, agent, WORD_Y, participants, 1));
+      expected.push_back(agent);
+    end
+    last = issue(SYNC_BARRIER_ARRIVE, participants - 1, WORD_Y, participants, 1);
+    run(2 * participants + 8);
+    expect_own("completing arrival", last, STATUS_OK, 1);
+    expect_wakes("arrivals at one per cycle", expected);
+    if (wake_cycles.size() != participants - 1 || wake_cycles[0] != last.exec_at + 1 ||
+        wake_cycles[$] != last.exec_at + participants - 1) begin
+      model.fail($sformatf(
+                 "barrier answers taken in cycles %0d to %0d, expected %0d to %0d",
+                 wake_cycles.size() ? wake_cycles[0] : -1,
+                 wake_cycles.size() ? wake_cycles[$] : -1,
+                 last.exec_at + 1,
+                 last.exec_at + participants - 1
+                 ));
+    end
+    settle();
+    model.memory.delete();
+  endtask
+
+  // Releases at one per cycle, each by the holder that the one before made, so every
+  // handover goes to the waiter behind the head of the cycle before.
+  task automatic handover_per_cycle();
+    request_t releases[$];
+    int       holders;
+    int       expected[$];
+    egress_pct = 100;
+    holders = (WAITERS >= 8) ? 8 : WAITERS;
+    model.memory[WORD_X] = lock_word(1);
+    for (int agent = 2; agent <= holders + 1; agent++) begin
+      void'(issue(SYNC_LOCK_ACQUIRE, agent, WORD_X, 0, 1));
+      expected.push_back(agent);
+    end
+    run(holders + 4);
+    wake_cycles.delete();
+    for (int agent = 1; agent <= holders; agent++) begin
+      releases.push_back(issue(SYNC_LOCK_RELEASE, agent, WORD_X, 0, 1));
+    end
+    run(holders + 6);
+    foreach (releases[index]) expect_own("release at one per cycle", releases[index], STATUS_OK, 1);
+    expect_wakes("handovers at one per cycle", expected);
+    if (wake_cycles.size() != holders) begin
+      model.fail($sformatf("%0d handover answers taken, expected %0d", wake_cycles.size(), holders));
+    end else begin
+      foreach (releases[index]) begin
+        if (wake_cycles[index] != releases[index].exec_at + 1) begin
+          model.fail($sformatf(
+                     "handover %0d taken in cycle %0d, its release executed in %0d",
+                     index,
+                     wake_cycles[index],
+                     releases[index].exec_at
+                     ));
+        end
+      end
+    end
+    void'(issue(SYNC_LOCK_RELEASE, holders + 1, WORD_X));
+    settle();
+    model.memory.delete();
+  endtask
+
+  // The entry that egress frees is taken by a park that executes in the next cycle, and
+  // a park on another word right behind it finds the table full.
+  task automatic park_after_pop();
+    request_t first;
+    request_t second;
+    egress_pct = 0;
+    model.memory[WORD_Z] = lock_word(1);
+    for (int index = 0; index < WAITERS; index++) begin
+      void'(issue(SYNC_LOCK_ACQUIRE, 2 + index % (AGENTS - 2), WORD_Z, 0, 1));
+    end
+    run(WAITERS + 4);
+    void'(issue(SYNC_LOCK_RELEASE, 1, WORD_Z, 0, 1));
+    run(4);
+    if (!model.out_valid || model.taken() != WAITERS) model.fail("table not full with an answer held");
+    model.memory[WORD_X] = lock_word(1);
+    model.memory[WORD_Y] = lock_word(1);
+    egress_pct = 100;
+    first = issue(SYNC_LOCK_ACQUIRE, 3, WORD_X, 0, 1);
+    second = issue(SYNC_LOCK_ACQUIRE, 4, WORD_Y, 0, 1);
+    clock();
+    egress_pct = 0;
+    run(6);
+    expect_own("park in the entry freed the cycle before", first, STATUS_OK, 0, 1);
+    expect_own("park behind it on another word", second, STATUS_OK, 0);
+    cancel_wanted = 1'b1;
+    cancel_wanted_all = 1'b1;
+    settle();
+    model.memory.delete();
+    model.wakes.delete();
+  endtask
+
+  // A cancel of the word, or a quarantine of the second waiter's agent, taking effect
+  // in each cycle around two handovers in a row
+  task automatic removal_around_handovers(bit quarantine_second);
+    request_t first_release;
+    egress_pct = 100;
+    for (int offset = -3; offset <= 4; offset++) begin
+      model.memory[WORD_X] = lock_word(1);
+      for (int agent = 2; agent <= 4; agent++) void'(issue(SYNC_LOCK_ACQUIRE, agent, WORD_X, 0, 1));
+      run(6);
+      first_release = issue(SYNC_LOCK_RELEASE, 1, WORD_X, 0, 4);
+      void'(issue(SYNC_LOCK_RELEASE, 2, WORD_X, 0, 1));
+      // a cancel takes effect two cycles after it is taken, and a quarantine two
+      // cycles after the mask changes
+      while (now < first_release.exec_at + offset - 2) clock();
+      if (quarantine_second) begin
+        quarantine[3] = 1'b1;
+      end else begin
+        cancel_wanted = 1'b1;
+        cancel_wanted_all = 1'b0;
+        cancel_wanted_addr = WORD_X;
+      end
+      run(10);
+      quarantine = '0;
+      model.memory[WORD_X] = '0;
+      cancel_wanted = 1'b1;
+      cancel_wanted_all = 1'b1;
+      settle();
+      model.wakes.delete();
+    end
+  endtask
+
   task automatic quarantine_cases();
     request_t request;
     egress_pct = 100;
@@ -1044,7 +1180,7 @@ module tb_sync;
   endtask
 
   // Random traffic on three words with backpressure, cancels, quarantines and stores
-  task automatic random_traffic(int requests);
+  task automatic random_traffic(int requests, int min_gap = 2);
     word_addr_t words[3];
     words = '{WORD_X, WORD_Y, WORD_Z};
     for (int index = 0; index < requests; index++) begin
@@ -1054,12 +1190,12 @@ module tb_sync;
       pick = $urandom_range(99);
       addr = words[$urandom_range(2)];
       if (pick < 35) begin
-        void'(issue(SYNC_LOCK_ACQUIRE, $urandom_range(AGENTS - 1), addr, 0, $urandom_range(2, 4)));
+        void'(issue(SYNC_LOCK_ACQUIRE, $urandom_range(AGENTS - 1), addr, 0, $urandom_range(min_gap, 4)));
       end else if (pick < 60) begin
         int holder;
         holder = int'(model.read(addr) [7:0]) - 1;
         if (holder < 0 || $urandom_range(9) == 0) holder = $urandom_range(AGENTS - 1);
-        void'(issue(SYNC_LOCK_RELEASE, holder, addr, 0, $urandom_range(2, 4)));
+        void'(issue(SYNC_LOCK_RELEASE, holder, addr, 0, $urandom_range(min_gap, 4)));
       end else if (pick < 85) begin
         void'(issue(
             SYNC_BARRIER_ARRIVE,
@@ -1071,7 +1207,7 @@ module tb_sync;
                 1, 6
             ),
             $urandom_range(
-                2, 4)
+                min_gap, 4)
         ));
       end else if (pick < 88) begin
         if (!cancel_wanted) begin
@@ -1123,6 +1259,16 @@ module tb_sync;
       "sync_poison": poison_cases();
       "sync_reset": reset_cases();
       "sync_random": random_traffic(3000);
+      "sync_rate": begin
+        barrier_per_cycle();
+        handover_per_cycle();
+        park_after_pop();
+      end
+      "sync_window": begin
+        removal_around_handovers(0);
+        removal_around_handovers(1);
+      end
+      "sync_random_fast": random_traffic(3000, 1);
       default: begin
         $display("unknown test %s", test_name);
         model.errors++;
