@@ -17,6 +17,7 @@ TB_SRCS := $(addprefix $(TB_DIR)/,tb_main.cpp env.cpp agent.cpp home_model.cpp \
   ddr_model.cpp msg.cpp common.cpp tests.cpp ram_flip.cpp ras_regs.cpp ras_account.cpp \
   tests_ras.cpp tests_faults.cpp tracker_profile.cpp tests_coverage.cpp)
 TB_SRCS += $(addprefix $(TB_DIR)/,amo_ref.cpp home_atomic.cpp tests_atomic.cpp)
+TB_SRCS += $(TB_DIR)/tests_sync_load.cpp
 TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.h) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv \
   rtl/*/*.f) $(TB_CHECKERS) $(TB_MONITORS)
 

@@ -1371,6 +1371,7 @@ std::vector<TestCase> build_registry() {
     for (const TestCase& test : ras_tests()) list.push_back(test);
     for (const TestCase& test : fault_tests()) list.push_back(test);
     for (const TestCase& test : coverage_tests()) list.push_back(test);
+    for (const TestCase& test : sync_load_tests()) list.push_back(test);
     return list;
 }
 

@@ -37,4 +37,7 @@ std::vector<TestCase> fault_tests();
 // stimulus for code the other suites leave unreached, in tests_coverage.cpp
 std::vector<TestCase> coverage_tests();
 
+// lock and barrier workloads and the sync targets, in tests_sync_load.cpp
+std::vector<TestCase> sync_load_tests();
+
 }  // namespace lhn

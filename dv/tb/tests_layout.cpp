@@ -1,6 +1,7 @@
 // Top-level suite of the layout build
 #include <algorithm>
 
+#include "sync_load.h"
 #include "test_steps.h"
 
 namespace lhn {
@@ -80,6 +81,16 @@ std::vector<TestCase> layout_tests(const std::vector<TestCase>& lhn36) {
         list.push_back(test);
     }
     list.push_back({"layout_reserve", 1, 60000, test_reserve});
+
+    // the lhn36 sync workloads park up to 31 waiters, so the table of 16 gets its own sizes
+    list.push_back({"layout_sync_table_full", 1, 60000, syncload::table_full});
+    list.push_back({"layout_sync_lock_handover", 1, 100000, [](Env& env) {
+                        syncload::lock_handover(env, 16, 8, "layout_sync_lock_handover");
+                    }});
+    list.push_back({"layout_sync_lock_counter_16", 1, 100000,
+                    [](Env& env) { syncload::lock_counter(env, 16, 4, false); }});
+    list.push_back({"layout_sync_barrier_phases_16", 1, 100000,
+                    [](Env& env) { syncload::barrier_phases(env, 16, 12, false); }});
     return list;
 }
 

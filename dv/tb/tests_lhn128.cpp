@@ -1,6 +1,7 @@
 // Top-level suite of the lhn128 build
 #include <algorithm>
 
+#include "sync_load.h"
 #include "test_steps.h"
 
 namespace lhn {
@@ -632,6 +633,11 @@ std::vector<TestCase> lhn128_tests() {
         {"lhn128_atomic_coarse", 1, 20000, test_atomic_coarse},
         {"lhn128_victim_coarse", 1, 30000, test_victim_coarse},
         {"lhn128_quarantine_in_group", 1, 20000, test_quarantine_in_group},
+        {"lhn128_sync_table_full", 1, 100000, syncload::table_full},
+        {"lhn128_sync_barrier_128", 1, 60000,
+         [](Env& env) {
+             syncload::barrier_together(env, AGENTS, 2, "lhn128_sync_barrier_128", 0);
+         }},
     };
     const Shape mix{0.005, 0.005, 0.3, 32, 6, 8};
     const Shape hot{0.01, 0.005, 0.8, 4, 4, 4};
