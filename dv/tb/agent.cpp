@@ -42,8 +42,19 @@ void Agent::reset() {
     held_lines_ = 0;
 }
 
+// A Sync request parked at home may wait for as long as the test runs, so an accepted
+// one does not keep the agent busy. The home model knows which answers are due.
+int Agent::parked_syncs() const {
+    int parked = 0;
+    for (auto [line, handle] : by_line_) {
+        const Request& request = requests_.at(handle);
+        if (request.op == REQ_SYNC && request.stage == WAIT_RSP) ++parked;
+    }
+    return parked;
+}
+
 bool Agent::idle() const {
-    return by_line_.empty() && req_out.empty() && srsp_out.empty() && din_out.empty() &&
+    return static_cast<int>(by_line_.size()) == parked_syncs() && req_out.empty() && srsp_out.empty() && din_out.empty() &&
            retried_[0].empty() && retried_[1].empty() && held_snoops.empty();
 }
 
@@ -158,7 +169,7 @@ void Agent::present(Request& request, bool credit_used) {
     req.txn = request.txn;
     req.credit_used = credit_used;
     req.addr = addr_of(request.line);
-    if (request.op == REQ_ATOMIC) {
+    if (executes_at_home(request.op)) {
         req.addr += static_cast<uint64_t>(request.options.offset);
         req.amo_op = request.options.amo_op;
         req.amo_size64 = request.options.amo_size64;
@@ -374,7 +385,7 @@ void Agent::on_rsp(const Rsp& rsp) {
             break;
 
         case RSP_AMO_RESULT:
-            if (request->op != REQ_ATOMIC) break;
+            if (!executes_at_home(request->op)) break;
             release(*request);
             return;
 

@@ -134,6 +134,8 @@ public:
     State state(uint64_t line) const;
     const CacheLine* copy(uint64_t line) const;
     bool idle() const;
+    // Sync requests accepted and not yet answered, parked or still on their way
+    int parked_syncs() const;
 
     // answer timing, in cycles
     int snoop_delay_min = 0, snoop_delay_max = 4;

@@ -267,7 +267,16 @@ inline int req_class(int op) {
                : CLASS_READ;
 }
 
-inline bool req_op_known(int op) { return op >= REQ_READ_SHARED && op <= REQ_ATOMIC; }
+// Opcode 9 and the sync registers are live once the barrier and queue-lock unit is on
+// the request path. Until then opcode 9 is a reserved opcode.
+constexpr bool SYNC_CONNECTED = false;
+
+inline bool req_op_known(int op) {
+    return op >= REQ_READ_SHARED && op <= (SYNC_CONNECTED ? REQ_SYNC : REQ_ATOMIC);
+}
+
+// requests that execute where an atomic executes
+inline bool executes_at_home(int op) { return op == REQ_ATOMIC || op == REQ_SYNC; }
 
 const char* req_op_name(int op);
 const char* rsp_op_name(int op);

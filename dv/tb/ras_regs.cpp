@@ -14,7 +14,9 @@ const char* const counter_names[COUNTERS] = {
     "CREDIT_MISUSE_COUNT", "RETRY_COUNT", "AXI_READ_ERROR_COUNT", "AXI_WRITE_ERROR_COUNT",
     "SNOOP_TIMEOUT_COUNT", "RESEND_COUNT", "QUARANTINE_COUNT", "QUARANTINE_DROP_COUNT",
     "REQ_QUARANTINED_COUNT", "WATCHDOG_COUNT", "CREDIT_RECLAIM_COUNT", "LOST_LINE_COUNT",
-    "BCAST_OVERFLOW_COUNT", "QUARANTINE_RELEASE_COUNT"};
+    "BCAST_OVERFLOW_COUNT", "QUARANTINE_RELEASE_COUNT", "SYNC_PARK_COUNT", "SYNC_WAKE_COUNT",
+    "SYNC_NOT_QUEUED_COUNT", "SYNC_RELEASE_ERROR_COUNT", "SYNC_CANCEL_COUNT",
+    "SYNC_QUARANTINE_COUNT", "SYNC_POISON_COUNT"};
 
 std::vector<RegSpec> build_table() {
     std::vector<RegSpec> table = {
@@ -49,7 +51,17 @@ std::vector<RegSpec> build_table() {
     for (int i = 0; i < 8; ++i)
         table.push_back({REG_BCAST_SET0 + 4 * i, "BCAST_SET" + std::to_string(i), REG_BCAST,
                          0x87ffffffu, 0});
-    for (int k = 0; k < COUNTERS; ++k)
+    if (SYNC_CONNECTED) {
+        table.push_back({REG_SYNC_CANCEL_LO, "SYNC_CANCEL_LO", REG_RW, 0xfffffff8u, 0});
+        table.push_back({REG_SYNC_CANCEL_HI, "SYNC_CANCEL_HI", REG_RW, 0xffffu, 0});
+        table.push_back({REG_SYNC_CANCEL, "SYNC_CANCEL", REG_SYNC_START, 0x3u, 0});
+        table.push_back({REG_SYNC_OCCUPANCY, "SYNC_OCCUPANCY", REG_SYNC_MARK, 0xffffffffu, 0});
+        table.push_back({REG_SYNC_ERR_LOG, "SYNC_ERR_LOG", REG_LOG, 0x80ff7f0fu, 0});
+        table.push_back({REG_SYNC_ERR_ADDR_LO, "SYNC_ERR_ADDR_LO", REG_RO, 0xfffffff8u, 0});
+        table.push_back({REG_SYNC_ERR_ADDR_HI, "SYNC_ERR_ADDR_HI", REG_RO, 0xffffu, 0});
+    }
+    const int counters = SYNC_CONNECTED ? COUNTERS : CNT_SYNC_PARK;
+    for (int k = 0; k < counters; ++k)
         table.push_back({counter_offset(k), counter_names[k], REG_RC, 0xffffffffu, 0});
     std::sort(table.begin(), table.end(),
               [](const RegSpec& a, const RegSpec& b) { return a.offset < b.offset; });
@@ -70,9 +82,11 @@ const RegSpec* find_register(int offset) {
 }
 
 void RasRegs::reset() {
+    sync_entries_ = 0;
     std::fill(std::begin(value_), std::end(value_), 0u);
     std::fill(std::begin(loose_), std::end(loose_), 0u);
     for (const RegSpec& spec : register_table()) value_[index(spec.offset)] = spec.reset;
+    loose_[index(REG_SYNC_CANCEL)] = 1u;
 }
 
 uint32_t RasRegs::read(int offset) const {
@@ -108,8 +122,33 @@ void RasRegs::write(int offset, uint32_t data) {
             // software can only clear an entry
             if (!(data & (1u << 31))) value = 0;
             break;
+        case REG_SYNC_START:
+            // the start bit reads 1 only until the cancel takes effect
+            value = data & spec->mask & ~1u;
+            break;
+        case REG_SYNC_MARK:
+            value = static_cast<uint32_t>(sync_entries_) * 0x10001u;
+            break;
     }
 }
+
+void RasRegs::sync_error(int cause, int agent, int txn, uint64_t address) {
+    uint32_t& value = value_[index(REG_SYNC_ERR_LOG)];
+    const uint32_t overflow = (value & LOG_VALID) ? LOG_OVERFLOW : 0u;
+    value = LOG_VALID | overflow | (static_cast<uint32_t>(cause) << 1) |
+            (static_cast<uint32_t>(agent & 0x7f) << 8) | (static_cast<uint32_t>(txn & 0xff) << 16);
+    value_[index(REG_SYNC_ERR_ADDR_LO)] = static_cast<uint32_t>(address) & 0xfffffff8u;
+    value_[index(REG_SYNC_ERR_ADDR_HI)] = static_cast<uint32_t>(address >> 32) & 0xffffu;
+}
+
+void RasRegs::sync_occupancy(int entries) {
+    sync_entries_ = entries;
+    uint32_t& value = value_[index(REG_SYNC_OCCUPANCY)];
+    const uint32_t mark = std::max<uint32_t>(value >> 16, static_cast<uint32_t>(entries));
+    value = (mark << 16) | static_cast<uint32_t>(entries);
+}
+
+
 
 void RasRegs::count(int counter, uint64_t events) {
     uint32_t& value = value_[index(counter_offset(counter))];

@@ -9,7 +9,10 @@
 
 namespace lhn {
 
-enum RegAccess { REG_RO, REG_RW, REG_RW1C, REG_RC, REG_LOG, REG_BCAST };
+// REG_SYNC_START is SYNC_CANCEL, whose start bit is not compared, REG_SYNC_MARK is
+// SYNC_OCCUPANCY, whose write sets the high-water mark to the entries taken now
+enum RegAccess { REG_RO, REG_RW, REG_RW1C, REG_RC, REG_LOG, REG_BCAST, REG_SYNC_START,
+                 REG_SYNC_MARK };
 
 struct RegSpec {
     int offset;
@@ -40,6 +43,13 @@ constexpr int REG_QUARANTINE0 = 0x080;
 constexpr int REG_BCAST_SET0 = 0x0a0;
 constexpr int REG_SCRUB_STATUS = 0x0c0;
 constexpr int REG_BCAST_MODE = 0x0c4;
+constexpr int REG_SYNC_CANCEL_LO = 0x0d0;
+constexpr int REG_SYNC_CANCEL_HI = 0x0d4;
+constexpr int REG_SYNC_CANCEL = 0x0d8;
+constexpr int REG_SYNC_OCCUPANCY = 0x0dc;
+constexpr int REG_SYNC_ERR_LOG = 0x0e0;
+constexpr int REG_SYNC_ERR_ADDR_LO = 0x0e4;
+constexpr int REG_SYNC_ERR_ADDR_HI = 0x0e8;
 constexpr int REG_COUNTER0 = 0x100;
 
 // event counters, at REG_COUNTER0 + 4k
@@ -72,6 +82,13 @@ enum Counter : int {
     CNT_LOST_LINE,
     CNT_BCAST_OVERFLOW,
     CNT_QUARANTINE_RELEASE,
+    CNT_SYNC_PARK,
+    CNT_SYNC_WAKE,
+    CNT_SYNC_NOT_QUEUED,
+    CNT_SYNC_RELEASE_ERROR,
+    CNT_SYNC_CANCEL,
+    CNT_SYNC_QUARANTINE,
+    CNT_SYNC_POISON,
     COUNTERS
 };
 
@@ -116,6 +133,9 @@ enum AnswerErrCause { ANSWER_UNEXPECTED = 0, ANSWER_DUPLICATE = 1, ANSWER_SRSP_P
                       ANSWER_FROM_QUARANTINED = 5 };
 enum AnswerMessage { MSG_SNOOP_RESPONSE = 0, MSG_COMPACK = 1, MSG_SNOOP_DATA = 2,
                      MSG_WRITE_DATA = 3 };
+enum SyncErrCause { SYNC_ERR_RELEASE = 0, SYNC_ERR_POISONED_WORD = 1,
+                    SYNC_ERR_MALFORMED_WORD = 2, SYNC_ERR_QUARANTINED = 3,
+                    SYNC_ERR_BARRIER = 4, SYNC_ERR_HOLDER_QUARANTINED = 5 };
 enum RecoveryCause { RECOVERY_WRITE_DATA = 0, RECOVERY_COMPACK = 1, RECOVERY_CREDIT = 2,
                      RECOVERY_LOST_LINE = 3 };
 
@@ -152,6 +172,11 @@ public:
     uint32_t counter(int counter) const { return read(counter_offset(counter)); }
     bool quarantined(int agent) const;
 
+    // SYNC_ERR_LOG keeps the last error and sets overflow when it replaces one
+    void sync_error(int cause, int agent, int txn, uint64_t address);
+    // entries of the waiter table taken now, and the high-water mark with them
+    void sync_occupancy(int entries);
+
     static uint32_t req_log(int cause, int agent, int txn);
     static uint32_t answer_log(int cause, int message, int op, int agent, int home_id,
                                int attempt);
@@ -160,6 +185,7 @@ public:
 private:
     static int index(int offset) { return offset >> 2; }
 
+    int sync_entries_ = 0;
     uint32_t value_[1024] = {};
     uint32_t loose_[1024] = {};
 };

@@ -211,6 +211,29 @@ inline IssueOptions sync_op(int op, int offset, uint32_t participants = 0) {
     return amo(op, true, false, offset, participants);
 }
 
+// the answer of a Sync request: AtomicResult with its status, and with status OK the
+// done flag in bit 63 over bits 62:0 of the word the request found
+inline void expect_sync(Env& env, const Agent::Request& request, int status, bool done,
+                        uint64_t word, const char* what) {
+    check(env, request.stage == Agent::DONE, "%s has no answer", what);
+    check(env, request.last_rsp == RSP_AMO_RESULT, "%s completed with %s", what,
+          rsp_op_name(request.last_rsp));
+    check(env, request.status == status, "%s completed with status %d, expected %d", what,
+          request.status, status);
+    const uint64_t result =
+        status == STATUS_OK ? (static_cast<uint64_t>(done) << 63) | (word & ~(1ull << 63)) : 0;
+    check(env, request.result == result, "%s returned 0x%llx, expected 0x%llx", what,
+          hex(request.result), hex(result));
+}
+
+// a Sync request that is still parked at home
+inline void expect_parked(Env& env, int agent, int handle, const char* what) {
+    const Agent::Request& request = env.agent(agent).request(handle);
+    check(env, request.accept_cycle != 0 && request.stage == Agent::WAIT_RSP,
+          "%s is not parked (stage %d, status %d, result 0x%llx)", what, request.stage,
+          request.status, hex(request.result));
+}
+
 inline void expect_status(Env& env, const Agent::Request& request, int status,
                           const char* what) {
     check(env, request.status == status, "%s completed with status %d, expected %d", what,
