@@ -618,6 +618,90 @@ the read-class trackers' lifetime, phase by phase, which is informative only.
 atomics on the hot lines, some of them reserved or misaligned. The earlier seeds
 stay as they are.
 
+Lock and barrier workloads
+--------------------------
+
+The workloads in ``tests_sync_load.cpp`` send Sync requests from the agents and check
+every answer against the outcome rows of the Sync operations section. The request port
+gives the line order, so the harness keeps the cycle in which the port took each
+request (for a retried request, its resend) and applies the rows in that order after
+the run. That order alone decides the word each request finds, which acquires park,
+the waiter each release hands the lock to and the generation of each arrival. Every
+sync word starts at zero through a swap of zero from a non-coherent agent, which also
+puts its line in the atomic line cache.
+
+In every workload each answer must be an AtomicResult with the status and result that
+the rows give, and a parked waiter's answer must carry home ID 0. A lock grant must
+reach the response port after the request port took the release that ended the tenure
+before it, so at most one agent holds the lock as seen at the ports, and the grants
+come in the order the rows make them, which is park order for every handover. No
+waiter leaves a barrier generation before its last arrival was taken, the waiters of a
+generation are answered in park order, and no answer of a generation comes before the
+last arrival of the one before. Every non-coherent read or ReadUnique of a sync line,
+and a non-coherent read at the end, must return the word the rows give at its place in
+the line order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it shows
+   * - ``sync_lock_handover_time``
+     - Agent 0 holds a lock whose line is in the atomic line cache, and 31 acquires
+       park, one per cycle. Each holder releases as soon as its grant arrives and
+       acquires again once its release is answered, eight tenures per agent, with
+       response credits returned a cycle after use. The handover time of each release
+       that finds waiters is measured.
+   * - ``sync_barrier_32_time``
+     - 32 agents send BarrierArrive with N of 32 in the same cycle, for eight
+       generations, each once every answer of the last one is in. The time from the
+       last arrival to the last answer of each generation is measured.
+   * - ``sync_lock_counter_32``
+     - 32 agents take one lock four times each. Each critical section reads a counter
+       line with ReadUnique (or keeps it from its own last section), adds one through
+       its L2 and gives the line up by a writeback before the release or to the next
+       holder's forward. Each section must read the number of sections before it, and
+       a non-coherent read at the end must find 128.
+   * - ``sync_barrier_phases_32``
+     - 32 agents pass 12 generations of a barrier, each arriving again 0 to 30 cycles
+       after its answer, so arrivals of a generation meet answers of the last one. The
+       word must end with count 0 and the generation it started with.
+   * - ``sync_lock_counter_mixed``, ``sync_barrier_phases_mixed`` (seeds 1 and 2)
+     - The same workloads beside random traffic of all 36 agents on other lines, with
+       a third of it atomics on 24 lines, more than the atomic line cache holds, so the
+       sync line is evicted. While sync requests wait, the sync line is read by
+       non-coherent agents (a flush from the line cache), written on its other words by
+       non-coherent agents, and taken with ReadUnique by L2s, which may store to another
+       word and then give the line up by Evict, writeback or the next request's recall.
+       Each test prints how many of each it made.
+
+The targets of the barrier and queue-lock unit are checked by these tests, which print
+their figures under their own name:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Test
+     - Measurement
+     - Target
+   * - ``sync_lock_handover_time``
+     - from the cycle the request port takes a LockRelease to the cycle the next
+       holder's AtomicResult is on the response port, line in the atomic line cache,
+       response credits available, over every handover of 256 tenures
+     - at most 8 cycles
+   * - ``sync_barrier_32_time``
+     - from the cycle the request port takes the last of 32 arrivals to the cycle the
+       last of the 32 answers is on the response port, over eight generations
+     - at most 40 cycles
+
+The harness cannot see when a request executes, only when the port took it. A full
+waiter table is therefore predicted only where no answer is on its way, and a
+workload that leaves the outcome open stops with a testbench error. The lock rows for
+a quarantined holder, a poisoned or malformed word and a plain store that frees a lock
+are not exercised by these workloads, and neither are cancels.
+
 Builds
 ------
 
@@ -689,6 +773,20 @@ by Evicts, so it stays S until such a request.
        snoop of the set's lines after the miss must be an invalidation from a victim
        entry, exactly one line is evicted, and its entry invalidates exactly the
        agents of its set groups.
+   * - ``lhn128_sync_table_full``
+     - Agent 0 holds a first lock and agent 1 a second. Agents 1 to 127, one per cycle,
+       park on the first and agent 0 on the second, 128 waiters from 120 L2 agents and 8
+       non-coherent ones, so agents 0 and 1 each hold a lock and wait on the other.
+       ``SYNC_OCCUPANCY`` must read 128. The next LockAcquire is answered at once with
+       status OK, done clear and the holder's word, and a BarrierArrive with N of 2
+       that would park gets done clear and count 0 but still writes count 1. Every
+       holder then releases as soon as it is granted, and the locks pass through every
+       waiter in park order. One more arrival completes the barrier alone, because the
+       arrival that was not queued is not a waiter, and ``SYNC_OCCUPANCY`` reads 0.
+   * - ``lhn128_sync_barrier_128``
+     - All 128 agents arrive at a barrier with N of 128, for two generations, with the
+       checks of the barrier workloads. The time from the last arrival to the last
+       answer is printed and has no target.
    * - ``lhn128_quarantine_in_group``
      - An agent inside a coarse group, which holds no copy, loses every attempt of
        the invalidation and is quarantined with a 200-cycle ``SNOOP_TIMEOUT``. The
@@ -708,6 +806,14 @@ prefix: ``reset_init``, the five ``rows_`` tests, ``order_same_line``,
 ``layout_reserve`` test then fills the read share of the trackers with eight reads on
 slow memory. None of them may be retried, the ninth read must be, and eight
 writebacks must still be taken without a Retry.
+
+The lhn36 sync workloads park up to 31 waiters, more than the 16 entries of the layout
+build's waiter table, so the layout suite runs the same workloads at its own sizes.
+``layout_sync_table_full`` is ``lhn128_sync_table_full`` with agents 1 to 16 parked on
+the first lock. ``layout_sync_lock_handover`` is ``sync_lock_handover_time`` with 16
+agents, against the same 8-cycle target, and ``layout_sync_lock_counter_16`` and
+``layout_sync_barrier_phases_16`` are ``sync_lock_counter_32`` and
+``sync_barrier_phases_32`` with 16 agents.
 ``random_errors`` ends by reading every register and comparing it with the register
 model, which has counted the memory errors and retries the run caused.
 
