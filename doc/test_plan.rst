@@ -262,6 +262,118 @@ their own name:
 A test here that fails on a known design issue is listed in
 ``dv/tb/known_failures.txt`` with its reason.
 
+Sync requests
+-------------
+
+A Sync request takes an atomic's path through the home model, and the model executes it
+in line order where an atomic executes, with a waiter table of its own
+(``dv/tb/home_sync.cpp``) of 64 entries in lhn36, 128 in lhn128 and 16 in the layout
+build. The table keeps every parked request in park order with the word it found, the
+recorded holder of each lock waiter and, once the waiter is woken, the answer it is due.
+Each execution follows the outcome table of the specification, after the cases that take
+precedence: a quarantined requester, then a poisoned word (in memory, in recalled data or
+in the line cache), then a malformed word, whose waiters are all due status poisoned. The
+new word goes into the line's value as an atomic's result does, so reads, flushes and
+evictions are checked against it. An answer at execution is checked like an atomic's, with
+``result[63]`` the done flag over bits 62:0 of the word found. A woken waiter must get
+AtomicResult with home ID 0, its status, and the word it parked on. Done answers of one
+word must leave in park order. An entry is freed when its answer reaches the port, which
+is also when ``SYNC_OCCUPANCY`` moves and the waiter's counter counts. A quarantine takes
+effect in the table at the cycle the home acts on it (one timeout after the harness loses
+the last attempt), and ``SYNC_CANCEL`` at the cycle the test writes it.
+
+The ports show no execution that parks. The model takes a request that has had no Retry
+for 32 cycles, or that a later request of its line has passed, as accepted, and executes a
+head that will park once its snoop answers and memory read are in. An answer that reaches
+the port before the model has woken its waiter is held until it has, and an answer of a
+word with an execution the model has not reached waits for that execution. When a request
+that the model would park is answered not queued, and requests the model has not reached
+could have taken the last entries, the model takes the answer. The model sees an execution
+only when its answer leaves, so it accepts either order of a cancel and a LockRelease
+handover on the same word within 24 cycles of each other, and settles the order from the
+head waiter's answer. It keeps no such choice for a quarantine, and the tests keep
+quarantines away from executions on the words they touch.
+
+The tests are in ``dv/tb/tests_sync.cpp`` and run in the lhn36 suite. Each ends by
+comparing every register with the register model and reading back every line it touched.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``sync_lock_rows``
+     - Every LockAcquire and LockRelease row on a lock word: acquire of a free lock,
+       two waiters woken in park order by releases, a release by a non-holder and of a
+       free lock (release errors), a release without waiters, and the holder's own
+       LockAcquire, which parks until a cancel answers it.
+   * - ``sync_store_frees_lock``
+     - A plain store frees a lock with two waiters, which stay parked. The next
+       LockAcquire hands the lock to the head waiter and parks. After a second store a
+       LockRelease from a non-holder hands it on with a release error.
+   * - ``sync_barrier_rows``
+     - N zero, a completion with two waiters answered in park order with counts 0 and
+       1, an arrival that parks on count 0 of the next generation, a plain store that
+       sets the count above N (status error, the waiter stays), and a second completion.
+   * - ``sync_table_full``
+     - 64 waiters fill the table. A LockAcquire and two BarrierArrives are answered
+       not queued, and the barrier count still moves. A handover frees an entry that a
+       later park takes. ``SYNC_OCCUPANCY`` is checked full, after the handover and after
+       a write, and a cancel of every word answers every waiter.
+   * - ``sync_cancel_words``
+     - A cancel of one word answers its two waiters only. A request that parks after
+       it stays parked, and a cancel of every word answers the waiters of two other
+       words. The holder's releases then find no waiters.
+   * - ``sync_reset_waiters``
+     - Reset with two waiters parked, a BarrierArrive in the first cycle after reset,
+       then a LockAcquire and LockRelease that find no waiter. An answer to a request
+       from before the reset fails the test.
+   * - ``sync_registers``
+     - ``SYNC_ERR_LOG`` with a release error and then a barrier error (the second
+       replaces the first and sets overflow), its bit 31 and bit 0 writes, the
+       occupancy's high-water mark after a cancel and after a write, and the counters
+       cleared by writes.
+   * - ``sync_malformed_requests``
+     - ``amo_op`` 3 to 15, posted, 32-bit and misaligned Sync requests on a lock with a
+       waiter get status error and result zero, are not logged, and leave the word and
+       the waiter as they were.
+   * - ``sy1_parked_head_dirty_line``
+     - Review case SY-1. A LockAcquire heads a line whose other beat is dirty in
+       another agent, recalls it with the line cache full of 16 lines, and parks. A read
+       of the line right after must return the recalled bytes.
+   * - ``sy2_back_to_back_parks``
+     - Review case SY-2. With 63 entries taken, two LockAcquires on two words are
+       issued in the same cycle. Exactly one parks and the other is not queued.
+   * - ``sy2_cancel_around_handover``
+     - Review case SY-2. A cancel of a lock word is written while the holder's
+       LockRelease is issued 0 to 15 cycles later, so it lands on each side of the
+       handover. The second waiter is always cancelled, the head waiter is handed the
+       lock or cancelled, and the lock ends free.
+   * - ``sy3_poisoned_word``
+     - Review case SY-3. A lock and a barrier word, each with two waiters, are written
+       back poisoned by a plain store. The release and the final arrival get status
+       error, and all four waiters get status poisoned.
+   * - ``sy3_malformed_word``
+     - Review case SY-3. The same with reserved bits set by plain stores.
+   * - ``sy4_holder_quarantined``
+     - Review case SY-4. The holder of a lock with two waiters is quarantined over
+       another line. Both waiters get status poisoned, a later LockAcquire gets status
+       poisoned, the agent's own request gets Comp with status error, and a release from
+       another agent frees the lock.
+   * - ``sy4_new_holder_quarantined``
+     - Review case SY-4. The new holder, handed the lock by a release, is quarantined,
+       and the waiter left behind it gets status poisoned.
+   * - ``sy4_chained_requester``
+     - Review case SY-4. A LockAcquire waits behind a read whose CompAck is withheld,
+       its agent is quarantined, and it gets status error when it executes. The holder
+       then releases.
+
+The SY-4 case of a new holder whose answer is still in the wake queue when it is
+quarantined needs the response channel held at that moment, which these tests do not
+do. The poisoned words of SY-3 come from poisoned memory, not from a lost line or a line
+cache RAM error.
+
 Victim engine and broadcast sets
 --------------------------------
 

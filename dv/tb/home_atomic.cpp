@@ -126,16 +126,15 @@ HomeModel::ReadOutcome HomeModel::read_outcome(LineRec& line, Txn& txn, uint64_t
 
 void HomeModel::lookup_atomic(LineRec& line, Txn& txn, std::string& row) {
     txn.kind = K_ATOMIC;
-    const int size = operand_size(txn.req);
-    if (!amo_op_valid(txn.req.amo_op) || operand_offset(txn.req) % size != 0) {
+    if (rejected_at_home(txn.req)) {
         // keeps its place in the order, touches neither directory nor line
         txn.amo_bad = true;
-        row = "Atomic/bad";
+        row = std::string(req_op_name(txn.req.op)) + "/bad";
         return;
     }
     if (line.cached) {
         txn.amo_cached = true;
-        row = "Atomic/cache";
+        row = std::string(req_op_name(txn.req.op)) + "/cache";
         return;
     }
     const int requester = txn.req.src;
@@ -238,7 +237,7 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
         // a write after a later non-atomic request was accepted may be its flush
         uint64_t first_other = UINT64_MAX;
         for (const Txn* other : line.order)
-            if (other->req.op != REQ_ATOMIC)
+            if (!executes_at_home(other->req.op))
                 first_other = std::min(first_other, other->accept_cycle);
         if (eviction && first_other < eviction->cycle) eviction = nullptr;
 
@@ -312,6 +311,7 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
 
     if (failed) {
         txn.amo_status = STATUS_ERROR;
+        if (req.op == REQ_SYNC) sync_poisoned(line, txn, end_cycle);
         report_.debug("model: %s finds its word poisoned, nothing written", name(txn).c_str());
         if (ram_error) line.versions.push_back({txn.serial, txn.accept_cycle, 0, value});
         if (!txn.amo_cached) write_back(value);
@@ -319,10 +319,12 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
     }
 
     const uint64_t old = read_word(value, offset, size);
-    const AmoOutcome outcome =
-        amo_execute(req.amo_op, req.amo_size64, old, operand_field(req, 0), operand_field(req, 8));
     txn.amo_status = STATUS_OK;
     txn.amo_result = old;
+    const AmoOutcome outcome =
+        req.op == REQ_SYNC ? execute_sync(line, txn, old, end_cycle)
+                           : amo_execute(req.amo_op, req.amo_size64, old, operand_field(req, 0),
+                                         operand_field(req, 8));
     if (outcome.writes) {
         write_word(value, offset, size, outcome.value);
         golden_.set(txn.line, value);
@@ -370,12 +372,11 @@ void HomeModel::atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
         for (const Event& event : line.events) {
             if (event.kind != EV_RSP || event.cycle >= cycle) continue;
             for (const Txn* later : line.order) {
-                if (later == &txn || later->req.op != REQ_ATOMIC || later->serial < txn.serial ||
-                    later->req.src != event.rsp.dest || later->req.txn != event.rsp.txn)
+                if (later == &txn || !executes_at_home(later->req.op) ||
+                    later->serial < txn.serial || later->req.src != event.rsp.dest ||
+                    later->req.txn != event.rsp.txn)
                     continue;
-                const int size = operand_size(later->req);
-                const bool rejected = !amo_op_valid(later->req.amo_op) ||
-                                      operand_offset(later->req) % size != 0;
+                const bool rejected = rejected_at_home(later->req);
                 if (event.rsp.op != RSP_RETRY && !rejected)
                     report_.error("%s left before %s, which is ahead of it on the line",
                                   describe(event.rsp).c_str(), name(txn).c_str());
@@ -477,7 +478,8 @@ void HomeModel::settle_exits(LineRec& line) {
     while (!line.exits.empty()) {
         const MemWrite write = line.exits.front();
         for (const Txn* txn : line.order)
-            if (txn->req.op == REQ_ATOMIC && !txn->amo_executed && txn->accept_cycle < write.cycle)
+            if (executes_at_home(txn->req.op) && !txn->amo_executed &&
+                txn->accept_cycle < write.cycle)
                 return;
 
         // The value holds every operation that completed before the write and at most
@@ -520,7 +522,7 @@ void HomeModel::defer_behind_atomic(uint64_t address, int agent, int txn) {
     if (!pending) return;
     for (const Txn* ahead : line.order) {
         if (ahead->req.src == agent && ahead->req.txn == txn) return;
-        if (ahead->req.op == REQ_ATOMIC) {
+        if (executes_at_home(ahead->req.op)) {
             golden_.defer(agent, txn, address);
             return;
         }

@@ -58,6 +58,7 @@ void HomeModel::reset() {
     read_grants_over_writeback_ = 0;
     atomic_lines_.clear();
     cache_ram_errors_.clear();
+    sync_reset();
 }
 
 bool HomeModel::dir_coarse(uint64_t line) const {
@@ -100,7 +101,8 @@ void HomeModel::on_req(const Req& req, const ReqMeta& meta) {
     txn->cls = req_class(req.op);
     txn->accept_cycle = now_;
     by_key_[key] = std::move(owned);
-    if (req.op == REQ_ATOMIC) atomic_lines_.insert(txn->line);
+    if (executes_at_home(req.op)) atomic_lines_.insert(txn->line);
+    if (req.op == REQ_SYNC) sync_lines_.insert(txn->line);
 
     if (meta.bad_payload) {
         txn->must_retry = true;
@@ -182,6 +184,7 @@ void HomeModel::on_rsp(const Rsp& rsp) {
         return;
     }
     auto it = by_key_.find(key);
+    if (it == by_key_.end() && sync_answer(rsp, now_)) return;
     if (it == by_key_.end()) {
         report_.error("%s matches no outstanding request", describe(rsp).c_str());
         return;
@@ -382,7 +385,8 @@ HomeModel::Decision HomeModel::decide_head(LineRec& line) {
     }
     // An atomic changes the line, so its place in the order must be known before
     // anything behind it is judged. It waits for its own Retry or completion.
-    if (head->req.op == REQ_ATOMIC) return D_WAIT;
+    if (head->req.op == REQ_SYNC && sync_accepted(line, *head)) return D_DECIDED;
+    if (executes_at_home(head->req.op)) return D_WAIT;
     for (const Event& event : line.events) {
         int dest = -1, txn = -1;
         if (event.kind == EV_RSP) {
@@ -466,6 +470,7 @@ void HomeModel::drain(uint64_t line_addr) {
             if (decision == D_GONE) continue;
         }
         if (!head->looked_up) lookup(line, *head);
+        if (head->req.op == REQ_SYNC) sync_progress(line, *head);
         expire_holds(*head);
         if (retire_ready(*head)) {
             retire(line, head);
@@ -559,8 +564,8 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
     const bool coarse = line.coarse;
     std::string row = std::string(req_op_name(txn.req.op)) + "/" + dir_name(state);
     if (coarse) row += "/coarse";
-    if (txn.req.op != REQ_ATOMIC && line.cached) begin_flush(line, txn);
-    if (txn.req.op != REQ_ATOMIC) line.closing = false;
+    if (!executes_at_home(txn.req.op) && line.cached) begin_flush(line, txn);
+    if (!executes_at_home(txn.req.op)) line.closing = false;
 
     auto forward = [&](int op, int grant) {
         txn.kind = K_FORWARD;
@@ -686,6 +691,7 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
             break;
 
         case REQ_ATOMIC:
+        case REQ_SYNC:
             lookup_atomic(line, txn, row);
             break;
     }
@@ -929,6 +935,7 @@ void HomeModel::apply_snp(Txn& txn, const Snp& snp, uint64_t cycle) {
 }
 
 void HomeModel::apply_rsp(Txn& txn, const Rsp& rsp, uint64_t cycle) {
+    if (txn.req.op == REQ_SYNC && sync_response(txn, rsp, cycle)) return;
     bind_home_id(txn, rsp.home_id, rsp_op_name(rsp.op), cycle);
     if (rsp.result != 0 && rsp.op != RSP_AMO_RESULT)
         report_.error("%s for %s carries a non-zero result", describe(rsp).c_str(),
@@ -1325,6 +1332,7 @@ void HomeModel::quarantine(int agent) {
             release_compack(*txn, now_);
             watch_.insert(txn->line);
         }
+    sync_quarantine(agent);
     tick();
 }
 
@@ -1445,6 +1453,7 @@ void HomeModel::mark_lost(Txn& txn, int agent) {
 }
 
 void HomeModel::tick() {
+    sync_tick();
     const uint64_t period = regs ? regs->watchdog() : 0;
     if (period && !compack_waits_.empty()) {
         const std::vector<Txn*> waits(compack_waits_.begin(), compack_waits_.end());
@@ -1656,7 +1665,7 @@ void HomeModel::match_writes(uint64_t line_addr) {
 }
 
 bool HomeModel::idle() const {
-    if (!by_key_.empty()) return false;
+    if (!by_key_.empty() || !sync_idle()) return false;
     for (auto& [addr, line] : lines_)
         if (!line.order.empty() || !line.events.empty() || !line.expected_writes.empty() ||
             !line.seen_writes.empty())
@@ -1666,6 +1675,7 @@ bool HomeModel::idle() const {
 
 void HomeModel::final_check() {
     atomic_final_check();
+    sync_final_check();
     for (auto& [addr, line] : lines_) {
         for (Txn* txn : line.order)
             report_.error("%s never %s%s", name(*txn).c_str(),

@@ -8,6 +8,7 @@
 #include <tuple>
 #include <vector>
 
+#include "amo_ref.h"
 #include "presence.h"
 #include "common.h"
 #include "ras_regs.h"
@@ -15,6 +16,19 @@
 namespace lhn {
 
 enum DirState { DIR_I = 0, DIR_S = 1, DIR_O = 2 };
+
+// an atomic with a reserved op or a misaligned address, or a malformed Sync request:
+// it keeps its place in the line order and is answered with status error
+bool rejected_at_home(const Req& req);
+
+// entries of the waiter table
+#if defined(LHN_BUILD_LHN128)
+constexpr int SYNC_WAITERS = 128;
+#elif defined(LHN_BUILD_LAYOUT)
+constexpr int SYNC_WAITERS = 16;
+#else
+constexpr int SYNC_WAITERS = 64;
+#endif
 
 // a data-in message, both beats, as the home saw it
 struct DinLine {
@@ -158,6 +172,14 @@ public:
     int poisoned_waiters = 0;
     int rejected_requests = 0;
 
+    // barrier and queue-lock unit, in home_sync.cpp
+    // SYNC_CANCEL as written by a test, of one word (byte address) or of every word
+    void sync_cancel(bool every_word, uint64_t word_address);
+    int sync_entries() const { return static_cast<int>(sync_table_.size()); }
+    int sync_parks = 0, sync_wakes = 0, sync_not_queued = 0;
+    // a cancel that met a handover and whose order the answers settled
+    int sync_open_orders = 0;
+
 private:
     enum Kind {
         K_READ_HOME,     // data from memory after any invalidations
@@ -239,6 +261,7 @@ private:
 
         // atomics
         bool amo_bad = false;       // reserved op or misaligned, touches nothing
+        bool sync_parked = false;   // a Sync request that parked, answered through the table
         bool amo_cached = false;    // served by the atomic line cache
         bool amo_executed = false;
         int amo_status = STATUS_OK;
@@ -386,6 +409,78 @@ private:
     void settle_exits(LineRec& line);
     void defer_behind_atomic(uint64_t line, int agent, int txn);
     void atomic_final_check();
+
+    // the waiter table, in home_sync.cpp
+    struct SyncAnswer {
+        int status = STATUS_OK;
+        uint64_t result = 0;
+    };
+    struct SyncWaiter {
+        int agent = 0;
+        int txn = 0;
+        uint64_t word = 0;      // byte address
+        uint64_t line = 0;
+        uint64_t order = 0;     // park order over the whole table
+        uint64_t found = 0;     // the word when it parked
+        bool lock = false;
+        int holder = -1;        // recorded holder of a lock waiter
+        bool ready = false;     // its answer is due
+        uint64_t ready_cycle = 0;
+        SyncAnswer answer;
+        int counter = -1;       // counted when the answer is taken, or -1
+        bool handed = false;    // handed the lock by a LockRelease
+        // The other order of a cancel and a handover on its word, taken when the
+        // answer shows it: the answer and the word the line then holds.
+        bool alternative = false;
+        SyncAnswer other;
+        uint64_t other_word = 0;
+        int other_counter = -1;
+    };
+    struct SyncPlan {
+        int status = STATUS_OK;
+        bool done = false;
+        bool park = false;
+        bool writes = false;
+        uint64_t value = 0;
+        bool handover = false;   // to the head waiter of the word
+        bool wake_all = false;   // barrier completion
+        bool poison_waiters = false;
+        int cause = -1;          // SYNC_ERR_LOG cause, or -1
+        int holder = -1;         // recorded with a parked lock waiter
+    };
+    struct SyncCancelRecord {
+        uint64_t cycle = 0;
+        bool every_word = false;
+        uint64_t word = 0;
+        std::vector<uint64_t> removed;  // park order of the waiters it answered
+    };
+    std::deque<SyncWaiter> sync_table_;
+    std::vector<std::pair<Rsp, uint64_t>> sync_early_;  // answers before the model woke them
+    std::set<uint64_t> sync_lines_;
+    std::vector<SyncCancelRecord> sync_cancels_;
+    std::set<int> sync_quarantine_applied_;
+    uint64_t sync_order_ = 0;
+    bool sync_full_forced_ = false;
+    bool sync_quarantined(int agent, uint64_t cycle) const;
+    void sync_apply_quarantines(uint64_t cycle);
+    void sync_quarantine(int agent);
+    bool sync_accepted(LineRec& line, Txn& txn);
+    void sync_progress(LineRec& line, Txn& txn);
+    bool sync_response(Txn& txn, const Rsp& rsp, uint64_t cycle);
+    bool sync_answer(const Rsp& rsp, uint64_t cycle);
+    bool sync_poison_peek(LineRec& line, const Txn& txn);
+    SyncPlan plan_sync(const Txn& txn, uint64_t old, uint64_t cycle) const;
+    AmoOutcome execute_sync(LineRec& line, Txn& txn, uint64_t old, uint64_t cycle);
+    void sync_poisoned(LineRec& line, Txn& txn, uint64_t cycle);
+    void sync_wake(SyncWaiter& waiter, int status, bool done, int counter, uint64_t cycle);
+    void sync_poison_word(uint64_t word, uint64_t cycle);
+    void sync_occupancy();
+    void sync_settle_early();
+    bool sync_line_open(uint64_t address);
+    void sync_tick();
+    void sync_reset();
+    bool sync_idle() const;
+    void sync_final_check();
 
     Report& report_;
     Golden& golden_;

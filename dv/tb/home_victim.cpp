@@ -12,7 +12,7 @@ constexpr AgentSet ALL_AGENTS = ~AgentSet(0) >> (8 * sizeof(AgentSet) - AGENTS);
 
 bool requester_in_broadcast(int op) {
     return op == REQ_WRITEBACK_FULL || op == REQ_WRITEBACK_PARTIAL || op == REQ_READ_NOSNP ||
-           op == REQ_WRITE_NOSNP || op == REQ_ATOMIC;
+           op == REQ_WRITE_NOSNP || executes_at_home(op);
 }
 
 }  // namespace
@@ -164,7 +164,7 @@ void HomeModel::start_victim(LineRec& line, const Snp& snp, Txn* behind) {
     // An atomic already at the head of the line may have read memory before its lookup
     // found the victim, and then reads again.
     for (Txn* waiting : line.order)
-        if (waiting->req.op == REQ_ATOMIC && !waiting->amo_executed) waiting->relooked = true;
+        if (executes_at_home(waiting->req.op) && !waiting->amo_executed) waiting->relooked = true;
     line.order.push_front(victim);
     bind_home_id(*victim, snp.owner, "snoop", now_);
     report_.debug("model: %s started%s", name(*victim).c_str(),

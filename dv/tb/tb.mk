@@ -16,7 +16,8 @@ TB_MONITORS := $(addprefix $(TB_DIR)/,lhn_tracker_profile.sv lhn_linebuf_profile
 TB_SRCS := $(addprefix $(TB_DIR)/,tb_main.cpp env.cpp agent.cpp home_model.cpp \
   ddr_model.cpp msg.cpp common.cpp tests.cpp ram_flip.cpp ras_regs.cpp ras_account.cpp \
   tests_ras.cpp tests_faults.cpp tracker_profile.cpp tests_coverage.cpp)
-TB_SRCS += $(addprefix $(TB_DIR)/,amo_ref.cpp home_atomic.cpp tests_atomic.cpp)
+TB_SRCS += $(addprefix $(TB_DIR)/,amo_ref.cpp home_atomic.cpp tests_atomic.cpp home_sync.cpp \
+  tests_sync.cpp)
 TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.h) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv \
   rtl/*/*.f) $(TB_CHECKERS) $(TB_MONITORS)
 

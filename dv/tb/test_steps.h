@@ -234,6 +234,24 @@ inline void expect_parked(Env& env, int agent, int handle, const char* what) {
           request.status, hex(request.result));
 }
 
+// SYNC_CANCEL of one word (its byte address) or of every word, with the home model told
+// in the cycle the start bit is written; sync_cancel also waits for the start bit to clear
+inline void sync_cancel_start(Env& env, bool every_word, uint64_t word_address = 0) {
+    reg_write(env, REG_SYNC_CANCEL_LO, static_cast<uint32_t>(word_address) & ~7u);
+    reg_write(env, REG_SYNC_CANCEL_HI, static_cast<uint32_t>(word_address >> 32) & 0xffffu);
+    reg_write(env, REG_SYNC_CANCEL, every_word ? 3u : 1u);
+    env.model.sync_cancel(every_word, word_address);
+}
+
+inline void sync_cancel(Env& env, bool every_word, uint64_t word_address = 0) {
+    sync_cancel_start(env, every_word, word_address);
+    for (int tries = 0; reg_read(env, REG_SYNC_CANCEL) & 1u; ++tries)
+        if (tries == 64) {
+            env.report.error("SYNC_CANCEL still reads its start bit after 64 reads");
+            break;
+        }
+}
+
 inline void expect_status(Env& env, const Agent::Request& request, int status,
                           const char* what) {
     check(env, request.status == status, "%s completed with status %d, expected %d", what,

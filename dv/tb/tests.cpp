@@ -1368,6 +1368,7 @@ std::vector<TestCase> build_registry() {
         list.push_back({"random_hot." + std::to_string(seed), seed, 400000,
                         [](Env& env) { random_hot(env, 60000); }});
     add_atomic_tests(list);
+    add_sync_tests(list);
     for (const TestCase& test : ras_tests()) list.push_back(test);
     for (const TestCase& test : fault_tests()) list.push_back(test);
     for (const TestCase& test : coverage_tests()) list.push_back(test);

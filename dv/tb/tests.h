@@ -19,6 +19,8 @@ struct TestCase {
 
 // far atomics and the atomic line cache, in tests_atomic.cpp
 void add_atomic_tests(std::vector<TestCase>& list);
+// barrier and queue-lock requests, in tests_sync.cpp
+void add_sync_tests(std::vector<TestCase>& list);
 // victim engine and broadcast sets, in tests_victim.cpp
 std::vector<TestCase> victim_tests();
 // suites of the other builds, each in a file of its own
