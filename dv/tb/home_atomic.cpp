@@ -354,7 +354,7 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
 }
 
 void HomeModel::atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
-    const bool posted = txn.req.amo_posted;
+    const bool posted = txn.req.amo_posted && txn.req.op != REQ_SYNC;
     const int expected_op = posted ? RSP_COMP : RSP_AMO_RESULT;
     if (rsp.op != expected_op)
         report_.error("%s for %s, a %s atomic completes with %s", describe(rsp).c_str(),
