@@ -474,7 +474,7 @@ struct Disturber {
             if (!it->read_done) {
                 if (load.done(it->call)) {
                     it->read_done = true;
-                    it->at = env.now + static_cast<uint64_t>(env.rng.range(10, 200));
+                    it->at = env.now + static_cast<uint64_t>(env.rng.range(0, 16));
                     if (agent.state(line) == Agent::E && env.rng.chance(0.6)) {
                         std::vector<uint8_t> bytes(8);
                         for (auto& byte : bytes) byte = static_cast<uint8_t>(env.rng.next());
@@ -500,11 +500,21 @@ struct Disturber {
             it = holders.erase(it);
         }
 
-        if (!load.outstanding_sync() || !env.rng.chance(1.0 / 80)) return;
+        if (!load.outstanding_sync() || !env.rng.chance(1.0 / 40)) return;
+        std::vector<int> noncoherent, coherent;
+        for (int agent = 0; agent < AGENTS; ++agent) {
+            const Agent& candidate = env.agent(agent);
+            if (candidate.busy(line)) continue;
+            if (agent >= COHERENT_AGENTS)
+                noncoherent.push_back(agent);
+            else if (candidate.state(line) == Agent::I &&
+                     std::none_of(holders.begin(), holders.end(),
+                                  [&](const Holder& holder) { return holder.agent == agent; }))
+                coherent.push_back(agent);
+        }
         const int choice = env.rng.range(0, 2);
-        if (choice < 2) {
-            const int agent = env.rng.range(COHERENT_AGENTS, AGENTS - 1);
-            if (env.agent(agent).busy(line)) return;
+        if (choice < 2 && !noncoherent.empty()) {
+            const int agent = env.rng.pick(noncoherent);
             if (choice == 0) {
                 load.plain(agent, REQ_READ_NOSNP, line);
                 ++reads;
@@ -518,10 +528,8 @@ struct Disturber {
             ++writes;
             return;
         }
-        const int agent = env.rng.range(0, COHERENT_AGENTS - 1);
-        if (env.agent(agent).busy(line) || env.agent(agent).state(line) != Agent::I) return;
-        for (const Holder& holder : holders)
-            if (holder.agent == agent) return;
+        if (choice < 2 || coherent.empty()) return;
+        const int agent = env.rng.pick(coherent);
         holders.push_back({agent, load.plain(agent, REQ_READ_UNIQUE, line), false, 0});
         ++owned;
     }
@@ -531,6 +539,8 @@ struct Disturber {
                         "L2 (%d dirtied), %d Evicts, %d writebacks, %d line cache writes",
                         reads, writes, owned, dirtied, evicts, writebacks,
                         env.model.atomic_cache_writes);
+        check(env, reads > 0 && writes > 0 && owned > 0, "the sync line was not read, written "
+              "and taken by an L2 while requests waited");
     }
 };
 
@@ -597,6 +607,10 @@ void lock_handover(Env& env, int requesters, int rounds, const char* name) {
     read_back(env, load, line);
     load.settle();
     const uint64_t worst = worst_of(load.handovers);
+    env.report.info("handovers took %llu to %llu cycles",
+                    hex(load.handovers.empty() ? 0 : *std::min_element(load.handovers.begin(),
+                                                                       load.handovers.end())),
+                    hex(worst));
     std::printf("%s: at most %llu cycles from a LockRelease at the request port to the next "
                 "holder's AtomicResult, mean %.2f, over %zu handovers (target %llu)\n",
                 name, hex(worst), mean_of(load.handovers), load.handovers.size(),
@@ -637,6 +651,9 @@ void barrier_together(Env& env, int participants, int phases, const char* name,
     load.settle();
     check(env, load.barrier_times.size() == static_cast<size_t>(phases),
           "%zu of %d generations completed", load.barrier_times.size(), phases);
+    std::string each;
+    for (uint64_t time : load.barrier_times) each += " " + std::to_string(time);
+    env.report.info("last arrival to last answer per generation:%s", each.c_str());
     check(env, load.final_word(line) == (phases % 2 ? GENERATION : 0),
           "the barrier word ends as 0x%llx", hex(load.final_word(line)));
     const uint64_t worst = worst_of(load.barrier_times);
@@ -782,7 +799,8 @@ void lock_counter(Env& env, int requesters, int sections, bool mixed) {
 }
 
 // Every participant arrives again as soon as it has left the last generation, after a
-// short random delay.
+// short random delay. Beside random traffic two non-coherent agents take part, so that
+// two L2 agents and two non-coherent ones are left to disturb the line.
 void barrier_phases(Env& env, int participants, int phases, bool mixed) {
     SyncLoad load(env);
     Lines lines;
@@ -797,6 +815,9 @@ void barrier_phases(Env& env, int participants, int phases, bool mixed) {
         uint64_t ready_at = 0;
     };
     std::vector<Member> members(participants);
+    std::vector<int> agents(participants);
+    for (int k = 0; k < participants; ++k)
+        agents[k] = mixed && k >= participants - 2 ? COHERENT_AGENTS + k - (participants - 2) : k;
     bool refused = false;
 
     std::unique_ptr<Background> background;
@@ -808,8 +829,9 @@ void barrier_phases(Env& env, int participants, int phases, bool mixed) {
 
     load.drive = [&] {
         if (disturber) disturber->tick();
-        for (int agent = 0; agent < participants; ++agent) {
-            Member& member = members[agent];
+        for (int k = 0; k < participants; ++k) {
+            const int agent = agents[k];
+            Member& member = members[k];
             if (!member.answered) {
                 if (!load.done(member.call)) continue;
                 member.answered = true;
@@ -986,7 +1008,7 @@ std::vector<TestCase> sync_load_tests() {
         list.push_back({"sync_lock_counter_mixed." + std::to_string(seed), seed, 400000,
                         [](Env& env) { lock_counter(env, 32, 4, true); }});
         list.push_back({"sync_barrier_phases_mixed." + std::to_string(seed), seed, 400000,
-                        [](Env& env) { barrier_phases(env, 32, 12, true); }});
+                        [](Env& env) { barrier_phases(env, 32, 24, true); }});
     }
     return list;
 }
