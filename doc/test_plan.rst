@@ -782,11 +782,13 @@ the line order.
    * - ``sync_lock_counter_mixed``, ``sync_barrier_phases_mixed`` (seeds 1 and 2)
      - The same workloads beside random traffic of all 36 agents on other lines, with
        a third of it atomics on 24 lines, more than the atomic line cache holds, so the
-       sync line is evicted. While sync requests wait, the sync line is read by
-       non-coherent agents (a flush from the line cache), written on its other words by
-       non-coherent agents, and taken with ReadUnique by L2s, which may store to another
-       word and then give the line up by Evict, writeback or the next request's recall.
-       Each test prints how many of each it made.
+       sync line is evicted. The barrier runs 24 generations, and two of its 32
+       participants are non-coherent agents. While sync requests wait, agents that have
+       no request on the sync line read it non-coherently (a flush from the line cache),
+       write its other words non-coherently, and take it with ReadUnique into an L2,
+       which stores to another word in most cases and then gives the line up by Evict,
+       writeback or the next request's recall. Each test prints how many of each it
+       made and fails when no read, write or ReadUnique was made.
 
 The targets of the barrier and queue-lock unit are checked by these tests, which print
 their figures under their own name:
