@@ -232,7 +232,7 @@ specification (see the protocol models document).
        Sync operations, Waiter table).
      - ``sy1_parked_head_dirty_line`` at the top level: a parked head LockAcquire on
        a line with dirty bytes of another word and a full atomic line cache, then a
-       read of those bytes. See the known failures for its state on this tree
+       read of those bytes
    * - SY-2
      - With one free entry, a LockAcquire on X parked in it and a LockAcquire on Y
        that had looked up a cycle earlier parked in the same entry and overwrote it.
@@ -248,8 +248,7 @@ specification (see the protocol models document).
        ``sync_cancel`` (a cancel taking effect in each cycle from three before to
        three after a handover) in the unit testbench, the proof ``sync_table``
        (``lookup_matches_table``) and ``lhn_sync_chk``, and at the top level
-       ``sy2_back_to_back_parks`` and ``sy2_cancel_around_handover`` (see the known
-       failures)
+       ``sy2_back_to_back_parks`` and ``sy2_cancel_around_handover``
    * - SY-3
      - A LockRelease with three waiters found its word poisoned, answered with an
        error and woke nothing, and no later request could wake the waiters.
@@ -259,9 +258,8 @@ specification (see the protocol models document).
      - ``sync_poison`` in the unit testbench: a release and a final barrier arrival
        on a poisoned word, and a release and a final barrier arrival on words with
        reserved bits set by a plain store. At the top level ``sy3_poisoned_word``
-       (memory written back poisoned) and ``sy3_malformed_word`` (see the known
-       failures). A lost line or a line cache RAM error under a sync word is not
-       tested at the top level
+       (memory written back poisoned) and ``sy3_malformed_word``. A lost line or a
+       line cache RAM error under a sync word is not tested at the top level
    * - SY-4
      - A holder H of lock L with two waiters was quarantined over another line, and
        nobody could release L because every contender was parked. The same held when
@@ -279,7 +277,7 @@ specification (see the protocol models document).
        holder's release. ``no_done_to_quarantined`` in the proof and the checker. At
        the top level ``sy4_holder_quarantined``, ``sy4_new_holder_quarantined`` (after
        the new holder's answer has left, not while it is queued) and
-       ``sy4_chained_requester`` (see the known failures)
+       ``sy4_chained_requester``
    * - SY-5
      - The lhn128 lookup compared 128 entries of 45-bit addresses and reduced them to
        a head waiter, flags and a free entry in one 2.78 ns stage, beside an ALU path

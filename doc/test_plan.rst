@@ -294,8 +294,10 @@ handover on the same word within 24 cycles of each other, and settles the order 
 head waiter's answer. It keeps no such choice for a quarantine, and the tests keep
 quarantines away from executions on the words they touch.
 
-The tests are in ``dv/tb/tests_sync.cpp`` and run in the lhn36 suite. Each ends by
-comparing every register with the register model and reading back every line it touched.
+The tests are in ``dv/tb/tests_sync.cpp`` and run in the lhn36 suite. Each compares
+every register with the register model at its quiet points and reads back every line it
+touched at the end. ``sync_registers`` and ``sync_malformed_requests`` fail on the
+current RTL and are listed in ``dv/tb/known_failures.txt``.
 
 .. list-table::
    :header-rows: 1

@@ -267,9 +267,9 @@ inline int req_class(int op) {
                : CLASS_READ;
 }
 
-// Opcode 9 and the sync registers are live once the barrier and queue-lock unit is on
-// the request path. Until then opcode 9 is a reserved opcode.
-constexpr bool SYNC_CONNECTED = false;
+// Opcode 9 and the sync registers are live since the barrier and queue-lock unit is on
+// the request path. Set it false for a tree without it, where opcode 9 is reserved.
+constexpr bool SYNC_CONNECTED = true;
 
 inline bool req_op_known(int op) {
     return op >= REQ_READ_SHARED && op <= (SYNC_CONNECTED ? REQ_SYNC : REQ_ATOMIC);

@@ -113,6 +113,11 @@ void RasRegs::write(int offset, uint32_t data) {
             value &= ~(data & spec->mask);
             break;
         case REG_LOG:
+            // the address of a cleared sync error is not defined until the next one
+            if ((data & LOG_VALID) && offset == REG_SYNC_ERR_LOG) {
+                loose_[index(REG_SYNC_ERR_ADDR_LO)] = 0xffffffffu;
+                loose_[index(REG_SYNC_ERR_ADDR_HI)] = 0xffffffffu;
+            }
             if (data & LOG_VALID)
                 value = 0;
             else if (data & LOG_OVERFLOW)
@@ -137,6 +142,7 @@ void RasRegs::sync_error(int cause, int agent, int txn, uint64_t address) {
     const uint32_t overflow = (value & LOG_VALID) ? LOG_OVERFLOW : 0u;
     value = LOG_VALID | overflow | (static_cast<uint32_t>(cause) << 1) |
             (static_cast<uint32_t>(agent & 0x7f) << 8) | (static_cast<uint32_t>(txn & 0xff) << 16);
+    loose_[index(REG_SYNC_ERR_ADDR_LO)] = loose_[index(REG_SYNC_ERR_ADDR_HI)] = 0;
     value_[index(REG_SYNC_ERR_ADDR_LO)] = static_cast<uint32_t>(address) & 0xfffffff8u;
     value_[index(REG_SYNC_ERR_ADDR_HI)] = static_cast<uint32_t>(address >> 32) & 0xffffu;
 }

@@ -1,4 +1,5 @@
 // Barrier and queue-lock requests at the top level
+#include <algorithm>
 #include <cstdio>
 #include <vector>
 
@@ -147,6 +148,11 @@ std::vector<std::pair<int, int>> fill_table(Env& env, Lines& lines, int count,
         env.run(SETTLE);
     }
     for (auto [agent, handle] : waiters) expect_parked(env, agent, handle, "a filling waiter");
+    // requests issued in one cycle are accepted, and park, in the port's order
+    std::stable_sort(waiters.begin(), waiters.end(), [&](const auto& a, const auto& b) {
+        return env.agent(a.first).request(a.second).accept_cycle <
+               env.agent(b.first).request(b.second).accept_cycle;
+    });
     return waiters;
 }
 
@@ -422,14 +428,14 @@ void test_sync_malformed_requests(Env& env) {
 
     std::vector<IssueOptions> bad;
     for (int op = 3; op <= 15; ++op) bad.push_back(sync_op(op, 0, 2));
-    IssueOptions posted = sync_op(SYNC_LOCK_RELEASE, 0);
-    posted.posted = true;
-    bad.push_back(posted);
     IssueOptions narrow = sync_op(SYNC_LOCK_RELEASE, 0);
     narrow.amo_size64 = false;
     bad.push_back(narrow);
     bad.push_back(sync_op(SYNC_LOCK_RELEASE, 4));
     bad.push_back(sync_op(SYNC_BARRIER_ARRIVE, 1, 1));
+    IssueOptions posted = sync_op(SYNC_LOCK_RELEASE, 0);
+    posted.posted = true;
+    bad.push_back(posted);
     for (const IssueOptions& options : bad) {
         const auto& request = answer(env, 1, start(env, 1, REQ_SYNC, line, options));
         char what[80];
