@@ -812,6 +812,9 @@ their figures under their own name:
        last of the 32 answers is on the response port, over eight generations
      - at most 40 cycles
 
+A test here that fails on a known design issue is listed in
+``dv/tb/known_failures.txt`` with its reason.
+
 The harness cannot see when a request executes, only when the port took it. A full
 waiter table is therefore predicted only where no answer is on its way, and a
 workload that leaves the outcome open stops with a testbench error. The lock rows for
