@@ -348,10 +348,10 @@ current RTL and are listed in ``dv/tb/known_failures.txt``.
      - Review case SY-2. With 63 entries taken, two LockAcquires on two words are
        issued in the same cycle. Exactly one parks and the other is not queued.
    * - ``sy2_cancel_around_handover``
-     - Review case SY-2. A cancel of a lock word is written while the holder's
-       LockRelease is issued 0 to 15 cycles later, so it lands on each side of the
-       handover. The second waiter is always cancelled, the head waiter is handed the
-       lock or cancelled, and the lock ends free.
+     - Review case SY-2. A cancel of a lock word is written 0 to 23 cycles after the
+       holder's LockRelease is issued, so it lands on each side of the handover. The
+       second waiter is always cancelled, the head waiter is handed the lock or
+       cancelled, and the lock ends free.
    * - ``sy3_poisoned_word``
      - Review case SY-3. A lock and a barrier word, each with two waiters, are written
        back poisoned by a plain store. The release and the final arrival get status

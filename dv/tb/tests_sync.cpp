@@ -28,7 +28,6 @@ using steps::release_agent;
 using steps::share;
 using steps::start;
 using steps::sync_cancel;
-using steps::sync_cancel_start;
 using steps::sync_op;
 using steps::wait_done;
 
@@ -526,12 +525,13 @@ void test_sy2_back_to_back_parks(Env& env) {
     flush_atomic_lines(env);
 }
 
-// SY-2: a cancel of the word that takes effect in each cycle around a handover. The
-// head waiter is handed the lock or cancelled, and either is correct.
+// SY-2: a cancel of the word written 0 to 23 cycles after the holder's LockRelease, so
+// it takes effect on either side of the handover. The head waiter is handed the lock or
+// cancelled, and either is correct.
 void test_sy2_cancel_around_handover(Env& env) {
     Lines lines(2000);
     int handed = 0, cancelled = 0;
-    for (int delay = 0; delay < 16; ++delay) {
+    for (int delay = 0; delay < 24; ++delay) {
         const uint64_t line = lines.fresh();
         set_word(env, line, 0, 0);
         const int holder = 10;
@@ -539,9 +539,12 @@ void test_sy2_cancel_around_handover(Env& env) {
                     "LockAcquire of the holder");
         const int head = park(env, 11, line, SYNC_LOCK_ACQUIRE, 0);
         const int next = park(env, 12, line, SYNC_LOCK_ACQUIRE, 0);
-        const int release = sync_start(env, holder, line, SYNC_LOCK_RELEASE, 0, 0,
-                                       static_cast<uint64_t>(delay));
-        sync_cancel_start(env, false, address(line, 0));
+        reg_write(env, REG_SYNC_CANCEL_LO, static_cast<uint32_t>(address(line, 0)) & ~7u);
+        reg_write(env, REG_SYNC_CANCEL_HI, static_cast<uint32_t>(address(line, 0) >> 32));
+        const int release = sync_start(env, holder, line, SYNC_LOCK_RELEASE, 0);
+        env.run(static_cast<uint64_t>(delay));
+        reg_write(env, REG_SYNC_CANCEL, 1);
+        env.model.sync_cancel(false, address(line, 0));
         expect_sync(env, answer(env, holder, release), STATUS_OK, true, lock_of(holder),
                     "LockRelease beside the cancel");
         expect_sync(env, answer(env, 12, next), STATUS_ERROR, false, 0, "the second waiter");
