@@ -54,7 +54,9 @@ rtl/amo/lhn_amo_fminmax.sv
 rtl/amo/lhn_amo_fadd.sv
 rtl/amo/lhn_amo_alu.sv
 rtl/sync/lhn_sync_table.sv
+rtl/sync/lhn_sync_head.sv
 rtl/sync/lhn_sync_lookup.sv
 rtl/sync/lhn_sync_wake.sv
+rtl/sync/lhn_sync_decide.sv
 rtl/sync/lhn_sync.sv
 rtl/lhn_top.sv
