@@ -417,24 +417,32 @@ module lhn_ras
   end
 
   // Sync error log
-  // It keeps the last error, and an error in the cycle of a clear is logged.
+  // It keeps the last error, and an error in the cycle of a clear is logged. Writing 1
+  // to bit 0 clears the whole log, and writing 1 to bit 31 clears the overflow bit.
   logic       sync_log_valid_q;
   logic       sync_log_overflow_q;
   sync_err_t  sync_log_q;
+  logic       write_sync_log;
   logic       sync_log_clear;
+  logic       sync_overflow_clear;
 
-  assign sync_log_clear = apb_write && write_word_q == word_of(REG_SYNC_ERR_LOG) &&
-      write_data[0];
+  assign write_sync_log = apb_write && write_word_q == word_of(REG_SYNC_ERR_LOG);
+  assign sync_log_clear = write_sync_log && write_data[0];
+  assign sync_overflow_clear = write_sync_log && write_data[31];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sync_log_valid_q    <= 1'b0;
       sync_log_overflow_q <= 1'b0;
       sync_log_q          <= '0;
-    end else if (sync_ras_err_valid || sync_log_clear) begin
-      sync_log_valid_q    <= sync_ras_err_valid;
-      sync_log_overflow_q <= sync_ras_err_valid && sync_log_valid_q && !sync_log_clear;
-      sync_log_q          <= sync_ras_err_valid ? sync_ras_err : '0;
+    end else begin
+      if (sync_ras_err_valid || sync_log_clear) begin
+        sync_log_valid_q <= sync_ras_err_valid;
+        sync_log_q       <= sync_ras_err_valid ? sync_ras_err : '0;
+      end
+      if (sync_ras_err_valid || sync_log_clear || sync_overflow_clear) begin
+        sync_log_overflow_q <= sync_ras_err_valid && sync_log_valid_q && !sync_log_clear;
+      end
     end
   end
 

@@ -316,14 +316,15 @@ module lhn_tracker
   evt_count_t             evt_count_next;
 
   // Shared buses toward the entries
-  // A Sync runs the atomic flow, so the entries and the directory see it as an atomic
+  // A Sync runs the atomic flow, so the entries and the directory see it as an atomic.
+  // Every Sync is answered with AtomicResult, a malformed one with a posted flag too.
   assign alloc_request = '{
           op: req_is_amo(ing_alloc_req.op) ? REQ_ATOMIC : ing_alloc_req.op,
           src: ing_alloc_req.src,
           txn: ing_alloc_req.txn,
           line: ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W],
           amo_valid: amo_request_valid(ing_alloc_req),
-          amo_posted: ing_alloc_req.amo_posted
+          amo_posted: ing_alloc_req.amo_posted && ing_alloc_req.op != REQ_SYNC
       };
 
   assign outcome = '{
