@@ -70,10 +70,12 @@ that measured it.
   [sw/lhn_regs.h](sw/lhn_regs.h).
 - The barrier and queue-lock unit (`rtl/sync`), the first piece of later work: a waiter
   table with one FIFO per sync word, lock handover in park order, barrier generations,
-  cancel and quarantine. It is specified in the "Sync operations" section of the
-  interface specification and tested on its own, with two unit benches and a proof. It
-  is not yet connected to the request path, so opcode 9 is still answered as a
-  reserved opcode.
+  cancel and quarantine. Sync requests (opcode 9) take the line order and the line
+  cache path of an atomic, the unit decides their outcome beside the ALU, and its wake
+  queue is a fourth source of the response channel. The RAS unit holds its cancel
+  command, occupancy, counters and error log. It is specified in the "Sync operations"
+  section of the interface specification, and tested on its own with two unit benches
+  and a proof.
 
 ## Building and testing
 
@@ -113,12 +115,12 @@ says otherwise, on the final tree.
 | 32 requesters on one fetch-add line, FP64 add | an FP64 add every four cycles | 0.463 atomics per cycle | `make test` (`atomic_hot_fp64`) |
 | 32 atomics on one cached line | first to last completion within 62 cycles | 31 cycles | `make test` (`dr12_hot_line_chain`) |
 | atomic on a line owned dirty elsewhere | at most 14 cycles of home time | 14 cycles for FP32 and FP64 add, 12 for integer add, signed min, compare-and-swap and FP64 max, at most 14 over 104 atomics | `make test` (`atomic_home_time`, `dr13_home_time`) |
-| clock, full lhn36 | 360 MHz at the slow corner | worst setup slack +45.8 ps before layout and +14.5 ps by the layout estimate (565,458 cells, 97,725 registers, 52 RAM macros). A copy that differs in one line of the tracker's write flow gives -28.8 ps, on the snoop unit's expiry pick, so the figure moves by more than 30 ps between such trees (see the known issues) | `make synth` |
+| clock, full lhn36 | 360 MHz at the slow corner | worst setup slack +31.4 ps before layout and +8.7 ps by the layout estimate (651,120 cells, 114,362 registers, 52 RAM macros), with the sync unit connected; its worst path, from the line cache's staging register into a lookup slot, has +158.4 ps. Before the unit joined, +45.8 ps and +14.5 ps (565,458 cells, 97,725 registers). A copy that differs in one line of the tracker's write flow gives -28.8 ps, on the snoop unit's expiry pick, so the figure moves by more than 30 ps between such trees (see the known issues) | `make synth` |
 | layout build after detailed route (256 sets, 16 trackers) | setup met at WC, hold met at BC, no DRC | setup +608.4 ps at WC, hold +18.7 ps at BC, 0 DRCs, 359,369 instances and 38 macros, 42% utilization, 88.9 mW at WC | `make pnr` |
 | equivalence of the layout build's netlists with its RTL | proved (exit 0) | proved, exit 0 for both jobs of each: the block with the reset synchronizer's module as a box in 389 s (synthesized) and 419 s (routed), the module alone in 3 s and 2 s, the two checks run side by side | `make eqcheck`, `make eqcheck-routed` |
 | the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the synthesized and on the routed netlist: reset (149 cycles) and traffic (891 cycles), 2 to 3 s each after the netlist's synthesis | `make netlist-sim`, `make netlist-sim-routed` |
 | the barrier and queue-lock unit on its own | every unit test passes | 57 passed, 0 failed, on the simulator in lhn36 and the layout build and on Verilator in lhn36 | `make test-sync` (in `make test`) |
-| line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.6% of lines (1,562 of 1,569) and 99.4% of branches (1,386 of 1,394); lowest unit amo with 94.7% of lines and ras with 97.7% of branches; 36 line and 2 branch points excluded with reasons. The sync unit, which is not in the builds, is not counted | `make coverage` (checked in `make test`) |
+| line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.6% of lines (1,562 of 1,569) and 99.4% of branches (1,386 of 1,394); lowest unit amo with 94.7% of lines and ras with 97.7% of branches; 36 line and 2 branch points excluded with reasons. These figures were taken before the sync unit joined the builds, and it is not counted | `make coverage` (checked in `make test`) |
 | formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR) and the waiter table's answers and park order (k-induction, depth 3, at 4 entries) proved, in 8, 77, 86 and 3 s | `make formal` |
 | protocol models | every run ends with no error within 60 minutes | 13 runs of 0.2 to 5.6 million states each pass on a clean clone, the longest in 54 s, 432 s in all with 3 checker threads on a shared machine; the 11 variants that bring back replaced rules fail as recorded | `make model`, `make model-variants` |
 | mutants of every unit | every mutant killed or proved equivalent, at most two waived | 85 rows: 80 killed, 3 proved equivalent (rows 54, 59 and 65), rows 35 and 36 survive and are waived | `make mutants` |
@@ -173,4 +175,4 @@ the 120-minute stop.
 | Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. Rows 81 to 95 were drawn for the changed tracker, line cache, ALU and snoop lines and for the sync unit. Row 85 (the line cache's RAM error report) first survived its row's tests, and `alc_ram_correctable_logged`, which kills it, joined its row with `alc_ram_error_slot_logged`. |
 | Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model does not model an atomic that waits on a quarantined agent (its status, poison and whole-line write), and for a job lost to a quarantine it checks only that nothing comes before the home's quarantine, not that the job ends within a bound. The snoop unit's job queue drops a push that meets it full, and it holds one entry per owner plus one. Two entries for one owner need a quarantine that settles a job while its resend is still queued and a new job for that owner at once, and it is not shown that the spare entry always covers that. No checker asserts that a push never meets a full queue. `rtl/snoop/lhn_snoop.sv` has 872 lines, past the size at which a module is split. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 18 tests and the layout build 15. |
-| The barrier and queue-lock unit is not connected | `rtl/sync` is specified in the "Sync operations" section of the interface specification, built and tested on its own (two unit benches, one of them with a model written from the specification without the RTL, and a proof at 4 entries), with mutant rows 90 to 95. It is not yet in the three builds, so opcode 9 is answered as a reserved opcode and the sync registers are unmapped. The lock handover and barrier targets, the top-level workloads, the protocol model run, the lhn128 and layout suites with waiters and coverage of the unit are still to come. The head waiter, any-waiter flag and free entry are reduced in the execute stage from the registered compare, not in the cycle after the staging cycle, and an answer reaches the wake queue's output two cycles after it is ready, so the 8-cycle handover budget is at risk. The unit has not been synthesized by a make target, and a trial synthesis of it alone missed the clock on its execute-stage table writes. Its table holds about 11,500 flops in lhn36, most of them in the park-order matrix. |
+| The barrier and queue-lock unit is new in the builds | Sync requests run at the top level of the three builds. A lock handover takes 8 cycles from the LockRelease at the request port (target 8), but the next holder's answer can leave egress a cycle before the releaser's own AtomicResult, because both are offered in the same cycle and the round robin may pick either. The specification does not order the two, and the home model takes the earlier waiter answer as that waiter's execution, so `sync_lock_handover_time` and `sy2_cancel_around_handover` fail on it. A barrier of 32 takes 39 cycles from the last arrival with its line cached, and 43 in the first generation, whose first arrival heads the line (target 40): a head sync request looks up its word in the cycle after it is ready, two cycles later than a head atomic fires, and the queue moves only once the line is installed. A staged sync request that finds every lookup slot taken holds the hazard unit's line cache picks until one frees, and a waiting cancel holds lookups for a cycle. Coverage of the unit, mutants of the connected paths, the protocol model run and a synthesis of lhn128 with the unit are still to come. |
