@@ -1662,6 +1662,9 @@ answer of a parked waiter, whose tracker has retired by then. With status OK,
 request's own operation found it. For a parked waiter this is the word when it
 parked. With status error or poisoned, ``result`` is zero.
 
+The answer of a waiter that a request hands the lock to or wakes may leave before
+that request's own answer, because both are ready in the same cycle.
+
 A request that would park while every entry of the waiter table is taken is not
 queued. It is answered at once with status OK and the done flag clear. Software then
 spins on the word with plain loads (on the generation bit for a barrier) or sends the
