@@ -71,6 +71,7 @@ module lhn_sync
   logic        [WAITERS-1:0] ready_poison;
   logic        [WAITERS-1:0] holder_write;
   logic                      pop_valid;
+  logic        [WAITERS-1:0] pop_onehot;
   logic        [ENTRY_W-1:0] pop_entry;
   wake_cause_e               pop_cause;
   logic        [WAITERS-1:0] entry_waiting;
@@ -113,8 +114,7 @@ module lhn_sync
       .ready_poison    (ready_poison),
       .holder_write    (holder_write),
       .holder_agent    (head_agent),
-      .pop_valid       (pop_valid),
-      .pop_entry       (pop_entry),
+      .pop_onehot      (pop_onehot),
       .entry_waiting   (entry_waiting),
       .entry_ready     (entry_ready),
       .entry_fields    (entry_fields),
@@ -147,7 +147,6 @@ module lhn_sync
       .entry_staying      (staying),
       .park_valid         (park_valid),
       .park_entry         (park_entry),
-      .park_addr          (exec_addr),
       .exec_valid         (alc_sync_exec_valid),
       .exec_trk           (alc_sync_exec.trk),
       .exec_found         (exec_found),
@@ -224,19 +223,11 @@ module lhn_sync
   // The executing word's waiters and head
   logic        [WAITERS-1:0] waiters;
   logic        [WAITERS-1:0] head;
-  sync_entry_t               head_fields;
 
   // These are read only under the outcome of an executing request, which also
   // takes the execute valid, so they leave it out.
   assign waiters = live & exec_match;
   assign head    = entry_head & exec_match;
-
-  always_comb begin
-    head_fields = '0;
-    for (int entry = 0; entry < WAITERS; entry++) begin
-      head_fields |= head[entry] ? entry_fields[entry] : '0;
-    end
-  end
 
   // Free entry. The lowest and the highest free entry are registered, and the
   // previous cycle's park and pop correct them, so one of the three is free whenever
@@ -385,11 +376,9 @@ module lhn_sync
 
   // Wake queue. The head of the executing word is the only answer of the execute
   // stage that can be the oldest, so it is the only one offered in the next cycle.
-  logic        head_wake;
-  wake_cause_e head_cause;
+  logic head_wake;
 
-  assign head_wake  = handover || ((wake_all || poison_all) && any_waiter);
-  assign head_cause = poison_all ? WAKE_POISON : WAKE_DONE;
+  assign head_wake = handover || ((wake_all || poison_all) && any_waiter);
 
   lhn_sync_wake #(
       .WAITERS(WAITERS)
@@ -399,17 +388,14 @@ module lhn_sync
       .entry_ready       (entry_ready),
       .entry_fields      (entry_fields),
       .entry_older       (entry_older),
-      .removed_cancel    (cancel_hit),
-      .removed_quarantine(quarantine_error),
-      .removed_poison    (quarantine_poison),
+      .removed           (quarantine_error | quarantine_poison | cancel_hit),
       .head              (head),
-      .head_fields       (head_fields),
       .head_wake         (head_wake),
-      .head_cause        (head_cause),
       .sync_egr_rsp_valid(sync_egr_rsp_valid),
       .egr_sync_rsp_ready(egr_sync_rsp_ready),
       .sync_egr_rsp      (sync_egr_rsp),
       .pop_valid         (pop_valid),
+      .pop_onehot        (pop_onehot),
       .pop_entry         (pop_entry),
       .pop_cause         (pop_cause)
   );

@@ -36,7 +36,6 @@ module lhn_sync_lookup
     input logic       [WAITERS-1:0] entry_staying,
     input logic                     park_valid,
     input logic       [ENTRY_W-1:0] park_entry,
-    input word_addr_t               park_addr,
 
     // execute stage
     input  logic                     exec_valid,
@@ -60,6 +59,7 @@ module lhn_sync_lookup
   trk_t                                  slot_trk_q     [LOOKUPS];
   word_addr_t                            slot_addr_q    [LOOKUPS];
   logic       [LOOKUPS-1:0][WAITERS-1:0] slot_match_q;
+  logic       [LOOKUPS-1:0]              slot_select;
   logic                                  cancel_valid_q;
   logic                                  cancel_all_q;
   logic       [WAITERS-1:0]              cancel_match_q;
@@ -75,12 +75,22 @@ module lhn_sync_lookup
   assign cancel_take  = cancel_valid && cancel_ready;
   assign compare_addr = lookup_valid ? lookup_addr : cancel_addr;
 
+  // The park's address is the executing slot's, so the compare with every slot's
+  // address stands in for it, and for the park's bit in the other slots it is
+  // registered pairwise when a slot is taken. This keeps the late tracker select off
+  // the address compares.
+  logic [LOOKUPS-1:0] incoming_same;
+  logic [LOOKUPS-1:0] slot_same_q  [LOOKUPS];
+
   always_comb begin
+    for (int slot = 0; slot < LOOKUPS; slot++) begin
+      incoming_same[slot] = slot_valid_q[slot] && slot_addr_q[slot] == compare_addr;
+    end
     for (int entry = 0; entry < WAITERS; entry++) begin
       compare_match[entry] = entry_addr[entry] == compare_addr;
     end
     if (park_valid) begin
-      compare_match[park_entry] = park_addr == compare_addr;
+      compare_match[park_entry] = (slot_select & incoming_same) != '0;
     end
   end
 
@@ -146,7 +156,6 @@ module lhn_sync_lookup
   // Execute stage finds its slot by tracker. The select leaves out the execute valid,
   // which would otherwise fan out to every compare bit, because the unit only acts on
   // the results when the request executes.
-  logic [LOOKUPS-1:0] slot_select;
 
   always_comb begin
     exec_addr           = '0;
@@ -187,7 +196,18 @@ module lhn_sync_lookup
         slot_addr_q[slot]  <= lookup_addr;
         slot_match_q[slot] <= compare_match;
       end else if (park_valid) begin
-        slot_match_q[slot][park_entry] <= park_addr == slot_addr_q[slot];
+        slot_match_q[slot][park_entry] <= (slot_select & slot_same_q[slot]) != '0;
+      end
+    end
+
+    // Same word as every other slot, kept both ways
+    for (genvar other = 0; other < LOOKUPS; other++) begin : gen_same
+      always_ff @(posedge clk) begin
+        if (slot_take[slot]) begin
+          slot_same_q[slot][other] <= (slot == other) || incoming_same[other];
+        end else if (slot_take[other]) begin
+          slot_same_q[slot][other] <= incoming_same[slot];
+        end
       end
     end
   end

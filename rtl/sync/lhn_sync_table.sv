@@ -31,8 +31,7 @@ module lhn_sync_table
     input agent_t               holder_agent,
 
     // answer taken by egress
-    input logic               pop_valid,
-    input logic [ENTRY_W-1:0] pop_entry,
+    input logic [WAITERS-1:0] pop_onehot,
 
     output logic        [WAITERS-1:0] entry_waiting,
     output logic        [WAITERS-1:0] entry_ready,
@@ -45,12 +44,10 @@ module lhn_sync_table
   logic [WAITERS-1:0] ready_q;
   logic [WAITERS-1:0] taken;
   logic [WAITERS-1:0] park_onehot;
-  logic [WAITERS-1:0] pop_onehot;
   logic [WAITERS-1:0] ready_any;
 
   assign taken       = waiting_q | ready_q;
   assign park_onehot = park_valid ? WAITERS'(1) << park_entry : '0;
-  assign pop_onehot  = pop_valid ? WAITERS'(1) << pop_entry : '0;
   assign ready_any   = ready_done | ready_cancel | ready_quarantine | ready_poison;
 
   // Entry state
