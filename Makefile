@@ -15,7 +15,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_NOHASHDIR ?= 1
 
-.PHONY: all lint elab test model synth pnr eqcheck coverage mutants formal ccache-stats clean
+.PHONY: all lint elab test model synth synth-sync pnr eqcheck coverage mutants formal ccache-stats clean
 
 all: lint elab test
 
@@ -65,6 +65,7 @@ include dv/coverage/coverage.mk
 include dv/formal/formal.mk
 include model/model.mk
 include syn/synth.mk
+include tools/synth_sync.mk
 include tools/layout.mk
 include tools/netlist_sim.mk
 
