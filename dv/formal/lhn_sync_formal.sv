@@ -220,9 +220,9 @@ module lhn_sync_formal
             (u_sync.entry_older[entry][other] || u_sync.entry_ahead[entry][other])) begin
           ahead_broken = 1'b1;
         end
-        if (owed_q[entry] && waiting[other] && other != entry &&
-            u_sync.entry_ahead[entry][other] !=
-            (older_q[entry][other] && fields[other].addr == fields[entry].addr)) begin
+        if (owed_q[entry] && waiting[other] && u_sync.entry_ahead[entry][other] !=
+            (other != entry && older_q[entry][other] &&
+             fields[other].addr == fields[entry].addr)) begin
           ahead_broken = 1'b1;
         end
         if (u_sync.live[other] && other != entry && older_q[entry][other] &&
@@ -320,6 +320,27 @@ module lhn_sync_formal
 
   assign rsp_new = rsp_valid && !rsp_waiting_q;
 
+  // The offered entry, for the induction
+  logic [WAITERS-1:0] offered;
+
+  assign offered = u_sync.u_wake.offered;
+
+  // The lookup slots' pairwise compares agree with their addresses
+  logic slot_pair_stale;
+
+  always_comb begin
+    slot_pair_stale = 1'b0;
+    for (int slot = 0; slot < LOOKUPS; slot++) begin
+      for (int other = 0; other < LOOKUPS; other++) begin
+        if (u_sync.u_lookup.slot_valid_q[slot] && u_sync.u_lookup.slot_valid_q[other] &&
+            u_sync.u_lookup.slot_same_q[slot][other] !=
+            (u_sync.u_lookup.slot_addr_q[slot] == u_sync.u_lookup.slot_addr_q[other])) begin
+          slot_pair_stale = 1'b1;
+        end
+      end
+    end
+  end
+
   // The assertions check the current state, so induction assumes them in the steps
   // it starts from.
   always_comb begin
@@ -351,8 +372,11 @@ module lhn_sync_formal
       head_is_first_of_word : assert (!head_broken);
       oldest_offered_first : assert (!offer_overtakes);
       idle_only_when_empty : assert (rsp_valid || ready == '0);
+      offered_one_ready :
+      assert (!rsp_valid || (offered != '0 && (offered & (offered - 1'b1)) == '0 &&
+                             (offered & ~ready) == '0));
       not_queued_only_when_full : assert (!u_sync.park_wanted || u_sync.free_found || taken == '1);
-      lookup_matches_table : assert (!slot_stale && !cancel_stale);
+      lookup_matches_table : assert (!slot_stale && !cancel_stale && !slot_pair_stale);
       lookup_kept : assert (!slot_lost);
       rsp_held : assert (!rsp_waiting_q || (rsp_valid && rsp == rsp_q));
     end

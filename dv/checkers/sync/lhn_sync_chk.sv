@@ -57,6 +57,7 @@ module lhn_sync_chk
     input trk_t                                       slot_trk_q    [LOOKUPS],
     input word_addr_t                                 slot_addr_q   [LOOKUPS],
     input logic        [    LOOKUPS-1:0][WAITERS-1:0] slot_match_q,
+    input logic        [    LOOKUPS-1:0]              slot_same_q   [LOOKUPS],
     input logic                                       cancel_valid_q,
     input logic                                       cancel_all_q,
     input logic        [    WAITERS-1:0]              cancel_match_q
@@ -228,8 +229,9 @@ module lhn_sync_chk
         if (taken[entry] && !taken[other] && (entry_older[entry][other] || entry_ahead[entry][other])) begin
           ahead_broken = 1'b1;
         end
-        if (taken[entry] && waiting_q[other] && other != entry &&
-            entry_ahead[entry][other] != (entry_seq_q[other] < entry_seq_q[entry] &&
+        if (taken[entry] && waiting_q[other] &&
+            entry_ahead[entry][other] != (other != entry &&
+                                          entry_seq_q[other] < entry_seq_q[entry] &&
                                           entry_fields[other].addr == entry_fields[entry].addr)) begin
           ahead_broken = 1'b1;
         end
@@ -350,6 +352,18 @@ module lhn_sync_chk
       if (cancel_valid_q && !cancel_all_q && taken[entry] &&
           cancel_match_q[entry] != (entry_fields[entry].addr == cancel_addr_q)) begin
         slot_stale = 1'b1;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < LOOKUPS; slot++) begin : gen_slot_pairs
+    for (genvar other = 0; other < LOOKUPS; other++) begin : gen_other
+      if (slot != other) begin : gen_pair
+        slots_compared :
+        assert property (@(posedge clk) disable iff (!rst_n)
+          slot_valid_q[slot] && slot_valid_q[other] |->
+            slot_same_q[slot][other] == (slot_addr_q[slot] == slot_addr_q[other]))
+        else $error("sync: lookup slots %0d and %0d disagree on their word", slot, other);
       end
     end
   end

@@ -43,6 +43,7 @@ bind lhn_sync lhn_sync_chk #(
     .slot_trk_q           (u_lookup.slot_trk_q),
     .slot_addr_q          (u_lookup.slot_addr_q),
     .slot_match_q         (u_lookup.slot_match_q),
+    .slot_same_q          (u_lookup.slot_same_q),
     .cancel_valid_q       (u_lookup.cancel_valid_q),
     .cancel_all_q         (u_lookup.cancel_all_q),
     .cancel_match_q       (u_lookup.cancel_match_q)
