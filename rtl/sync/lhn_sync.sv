@@ -131,35 +131,35 @@ module lhn_sync
       .WAITERS(WAITERS),
       .LOOKUPS(LOOKUPS)
   ) u_lookup (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .lookup_valid       (alc_sync_lookup_valid),
-      .lookup_trk         (alc_sync_lookup_trk),
-      .lookup_addr        (alc_sync_lookup_addr),
-      .lookup_ready       (sync_alc_lookup_ready),
-      .cancel_valid       (ras_sync_cancel_valid),
-      .cancel_all         (ras_sync_cancel_all),
-      .cancel_addr        (ras_sync_cancel_addr),
-      .cancel_ready       (sync_ras_cancel_ready),
-      .entry_addr         (entry_addr),
-      .entry_agent        (entry_agent),
-      .entry_head         (entry_head),
-      .entry_staying      (staying),
-      .park_valid         (park_valid),
-      .park_entry         (park_entry),
-      .exec_valid         (alc_sync_exec_valid),
-      .exec_trk           (alc_sync_exec.trk),
-      .exec_found         (exec_found),
-      .exec_addr          (exec_addr),
-      .exec_match         (exec_match),
-      .exec_any_waiter    (any_waiter),
-      .exec_head_agent    (head_agent),
-      .exec_head_stays    (head_stays),
-      .exec_one_staying   (one_staying),
-      .exec_two_staying   (two_staying),
-      .cancel_apply       (cancel_apply),
-      .cancel_apply_all   (cancel_apply_all),
-      .cancel_match       (cancel_match)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lookup_valid    (alc_sync_lookup_valid),
+      .lookup_trk      (alc_sync_lookup_trk),
+      .lookup_addr     (alc_sync_lookup_addr),
+      .lookup_ready    (sync_alc_lookup_ready),
+      .cancel_valid    (ras_sync_cancel_valid),
+      .cancel_all      (ras_sync_cancel_all),
+      .cancel_addr     (ras_sync_cancel_addr),
+      .cancel_ready    (sync_ras_cancel_ready),
+      .entry_addr      (entry_addr),
+      .entry_agent     (entry_agent),
+      .entry_head      (entry_head),
+      .entry_staying   (staying),
+      .park_valid      (park_valid),
+      .park_entry      (park_entry),
+      .exec_valid      (alc_sync_exec_valid),
+      .exec_trk        (alc_sync_exec.trk),
+      .exec_found      (exec_found),
+      .exec_addr       (exec_addr),
+      .exec_match      (exec_match),
+      .exec_any_waiter (any_waiter),
+      .exec_head_agent (head_agent),
+      .exec_head_stays (head_stays),
+      .exec_one_staying(one_staying),
+      .exec_two_staying(two_staying),
+      .cancel_apply    (cancel_apply),
+      .cancel_apply_all(cancel_apply_all),
+      .cancel_match    (cancel_match)
   );
 
   // Quarantine mask, taken a cycle late because it comes from the register block
@@ -221,8 +221,8 @@ module lhn_sync
   assign staying = live & ~error_next & ~poison_next & ~cancel_next;
 
   // The executing word's waiters and head
-  logic        [WAITERS-1:0] waiters;
-  logic        [WAITERS-1:0] head;
+  logic [WAITERS-1:0] waiters;
+  logic [WAITERS-1:0] head;
 
   // These are read only under the outcome of an executing request, which also
   // takes the execute valid, so they leave it out.
@@ -291,10 +291,10 @@ module lhn_sync
     pop_entry_q  <= pop_entry;
   end
 
-  assign free_low_ok = free_low_found_q && !(park_valid_q && park_entry_q == free_low_q);
+  assign free_low_ok  = free_low_found_q && !(park_valid_q && park_entry_q == free_low_q);
   assign free_high_ok = free_high_found_q && !(park_valid_q && park_entry_q == free_high_q);
-  assign free_found = free_low_ok || free_high_ok || pop_valid_q;
-  assign park_entry = free_low_ok ? free_low_q : free_high_ok ? free_high_q : pop_entry_q;
+  assign free_found   = free_low_ok || free_high_ok || pop_valid_q;
+  assign park_entry   = free_low_ok ? free_low_q : free_high_ok ? free_high_q : pop_entry_q;
 
   // Outcome
   logic         exec;

@@ -86,8 +86,8 @@ module lhn_sync_decide
   answer_e answer_kind;
 
   agent_t holder;
-  word_t  word_next;
-  logic   write;
+  word_t word_next;
+  logic write;
 
   assign holder = agent_t'(holder_field - LOCK_HOLDER_W'(1));
 

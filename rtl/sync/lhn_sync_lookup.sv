@@ -30,8 +30,8 @@ module lhn_sync_lookup
     output logic       cancel_ready,
 
     // table addresses and flags, and the park of this cycle
-    input word_addr_t               entry_addr[WAITERS],
-    input agent_t                   entry_agent[WAITERS],
+    input word_addr_t               entry_addr   [WAITERS],
+    input agent_t                   entry_agent  [WAITERS],
     input logic       [WAITERS-1:0] entry_head,
     input logic       [WAITERS-1:0] entry_staying,
     input logic                     park_valid,
@@ -80,7 +80,7 @@ module lhn_sync_lookup
   // registered pairwise when a slot is taken. This keeps the late tracker select off
   // the address compares.
   logic [LOOKUPS-1:0] incoming_same;
-  logic [LOOKUPS-1:0] slot_same_q  [LOOKUPS];
+  logic [LOOKUPS-1:0] slot_same_q[LOOKUPS];
 
   always_comb begin
     for (int slot = 0; slot < LOOKUPS; slot++) begin
@@ -115,7 +115,7 @@ module lhn_sync_lookup
   // Head and waiter flags of every slot's word, and whether one or two of its waiters
   // stay after the removals
   logic   [LOOKUPS-1:0] slot_any_waiter;
-  agent_t               slot_head_agent [LOOKUPS];
+  agent_t               slot_head_agent  [LOOKUPS];
   logic   [LOOKUPS-1:0] slot_head_stays;
   logic   [LOOKUPS-1:0] slot_one_staying;
   logic   [LOOKUPS-1:0] slot_two_staying;
@@ -158,13 +158,13 @@ module lhn_sync_lookup
   // the results when the request executes.
 
   always_comb begin
-    exec_addr           = '0;
-    exec_match          = '0;
-    exec_any_waiter     = 1'b0;
-    exec_head_agent     = '0;
-    exec_head_stays     = 1'b0;
-    exec_one_staying    = 1'b0;
-    exec_two_staying    = 1'b0;
+    exec_addr        = '0;
+    exec_match       = '0;
+    exec_any_waiter  = 1'b0;
+    exec_head_agent  = '0;
+    exec_head_stays  = 1'b0;
+    exec_one_staying = 1'b0;
+    exec_two_staying = 1'b0;
     for (int slot = 0; slot < LOOKUPS; slot++) begin
       slot_select[slot] = slot_valid_q[slot] && slot_trk_q[slot] == exec_trk;
       exec_addr |= slot_select[slot] ? slot_addr_q[slot] : '0;

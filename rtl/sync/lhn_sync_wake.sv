@@ -86,8 +86,8 @@ module lhn_sync_wake
   assign offered = pick_head_q ? head_q : oldest_q;
 
   // Answer of the offered entry
-  sync_entry_t        out_fields;
-  logic [ENTRY_W-1:0] out_entry;
+  sync_entry_t               out_fields;
+  logic        [ENTRY_W-1:0] out_entry;
 
   always_comb begin
     out_fields = '0;
