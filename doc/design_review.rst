@@ -242,12 +242,17 @@ specification (see the protocol models document).
      - Every table write (park, wake, free, cancel, quarantine removal) is made in
        the execute stage. A lookup slot keeps its compare and every park rewrites
        its entry's bit in every slot, so the compare stays exact until the request
-       executes. The head, the waiter flag and the free entry are reduced from flops
-       in the execute stage, after the cancel and quarantine removals of that cycle.
-     - ``sync_full`` (back-to-back parks on two words with one free entry) and
+       executes. Each word's head flag, and the free entry, account for every table
+       write up to the cycle before, and the cancel and quarantine removals are
+       found a cycle before they are made, so the execute stage never meets a
+       removal that its head does not know of.
+     - ``sync_full`` (back-to-back parks on two words with one free entry),
        ``sync_cancel`` (a cancel taking effect in each cycle from three before to
-       three after a handover) in the unit testbench, the proof ``sync_table``
-       (``lookup_matches_table``) and ``lhn_sync_chk``
+       three after a handover), ``sync_rate`` (a park into the entry freed the cycle
+       before, with a park on another word behind it) and ``sync_window`` in the
+       unit testbench, the proof ``sync_table`` (``lookup_matches_table``,
+       ``head_is_first_of_word``, ``not_queued_only_when_full``) and
+       ``lhn_sync_chk``
    * - SY-3
      - A LockRelease with three waiters found its word poisoned, answered with an
        error and woke nothing, and no later request could wake the waiters.
@@ -279,9 +284,20 @@ specification (see the protocol models document).
        that already misses at full size.
      - medium
      - The compare is registered in the line cache's staging cycle and kept in a
-       lookup slot. The reduce runs from flops in the execute stage, beside the old
-       word's read, and not in the cycle after staging as the plan had it, because a
-       registered head would need a correction for every cancel and quarantine
-       removal in between.
-     - none yet. The unit is not in ``make synth``, and neither it nor the lhn128
-       build has been synthesized with it
+       lookup slot. A head request can execute in the cycle after its candidate
+       load, so there is no cycle for the reduce between the two, and the head is
+       kept as a flag per word instead. Every entry's first and second place among
+       its word's waiters that stay after the next removals is registered with the
+       few outcome bits of the execute stage, and the flags are resolved from them
+       early in the next cycle. The execute stage only selects its word's head, head
+       agent and waiter flags, which each lookup slot reduces from flops, by
+       tracker. The free entry comes from the lowest and highest free entry,
+       registered and corrected for the previous cycle's park and pop. The wake
+       queue registers its oldest ready answer and the executing word's head as
+       one-hot candidates, and the late outcome only picks between them, so a
+       handed-over lock's answer is offered in the cycle after the release.
+     - ``make synth-sync`` on the unit alone with every port at 30% of the cycle,
+       slow corner: lhn36 (64 entries) +273.1 ps before layout and +28.5 ps by the
+       layout estimate, lhn128 (128 entries) +81.7 ps and +31.1 ps. ``sync_rate``
+       and ``sync_window`` in the unit testbench. The lhn128 build with the unit
+       connected has not been synthesized

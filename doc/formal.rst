@@ -383,7 +383,17 @@ and cleared when egress takes the answer, and its own park order. The assertions
   a done answer ahead of an older one of its word. Cancel, poison and quarantine
   answers are exempt, as the specification allows.
 * ``no_done_to_quarantined``: a handover or barrier completion never picks a waiter
-  whose agent is quarantined.
+  whose agent was quarantined in the mask of the cycle before. The head flags are kept
+  with that mask, and a quarantine in the mask of the execution's own cycle is within
+  the specification's two-cycle window.
+* ``head_is_first_of_word`` and ``ahead_matches_park_order``: the head flags mark
+  exactly the oldest waiter of each word that is not being removed, and the word
+  order matrix holds the older waiters of the entry's word, with the columns of free
+  entries clear.
+* ``oldest_offered_first``, ``idle_only_when_empty`` and ``not_queued_only_when_full``:
+  a new offer of the wake queue is the oldest ready answer, the queue offers nothing
+  only while no answer is ready, and a request is not queued only when every entry
+  is taken.
 * ``lookup_matches_table``: every lookup slot and a pending cancel hold the compare
   of their address against the table as it is now. This is the rule that keeps a
   request correct however many parks execute between its staging cycle and its

@@ -1782,9 +1782,13 @@ that answer's entry. Every answer of a parked waiter leaves through the wake que
 a source of the response channel with its own place in the round robin, one answer
 per cycle. The wake queue holds one answer at its output until egress takes it. It
 then offers, from the next cycle, the answer of the oldest parked entry among those
-made ready before that cycle, whatever made them ready. The waiters of one word are
-therefore answered in park order, except that a cancel, a poisoned or malformed word
-and a quarantine answer the waiters they remove at once.
+made ready before that cycle, whatever made them ready. An answer is made ready in
+the cycle in which the request that hands over the lock, completes the barrier or
+finds the word poisoned or malformed executes, or in which the cancel or quarantine
+that removes the waiter takes effect. With nothing held at its output, the wake queue
+therefore offers a handed-over lock's answer in the cycle after the release executes.
+The waiters of one word are answered in park order, except that a cancel, a poisoned
+or malformed word and a quarantine answer the waiters they remove at once.
 
 A parked waiter's tracker retires where it would have retired had the request been
 answered when it executed. A request from the atomic line cache's operation queue

@@ -810,9 +810,19 @@ Unit testbenches
        holder, a new holder with its answer queued and a request on its way
        (``sync_quarantine``), poisoned and malformed words and plain stores
        (``sync_poison``), reset with waiters parked and a request in the first cycle
-       after it (``sync_reset``), and 3,000 random requests with egress backpressure,
-       cancels, quarantines and stores (``sync_random``). The ``sync_model_`` tests run
-       a second bench, described below.
+       after it (``sync_reset``), 3,000 random requests with egress backpressure,
+       cancels, quarantines and stores (``sync_random``), and the same with requests
+       that may execute in the cycle after their lookup (``sync_random_fast``). The
+       rate tests execute one request per cycle, each in the cycle after its lookup: a
+       barrier of 32 (17 in the layout build) whose waiters must leave one per cycle
+       from the cycle after the completing arrival, eight releases in a row each
+       handing the lock on, whose answers must be taken in the cycle after each
+       release, and a park into the entry that egress freed the cycle before, with a
+       park on another word right behind it finding the table full (``sync_rate``). A
+       cancel of the word, and a quarantine of the second waiter's agent, take effect
+       in each cycle from three before to four after the first of two handovers in a
+       row (``sync_window``). The ``sync_model_`` tests run a second bench, described
+       below.
 
 The second sync bench (``dv/unit/sync/tb_sync_model.sv``) was written from the Sync
 operations section of the specification and the unit's port list alone, without the
@@ -879,10 +889,12 @@ allows and checks nothing beyond it:
   two, one with the cancel ahead of the handover and one after it, keeps the one the
   unit agrees with, and fails when the cancel was three cycles away and the unit took
   the other order. The handshake cycle is taken as the cancel's cycle.
-* Whether "made ready before that cycle" counts the execution's own cycle. A waiter
-  woken by an execution may first be offered one or two cycles later, and a cancel or
-  quarantine answer one to three cycles after the handshake or the mask change. The
-  order check applies to the answers made ready before both readings allow.
+* When a waiter's answer is first offered. The specification counts the execution's
+  own cycle as the one that makes it ready, and the first bench checks that exactly.
+  This bench still lets a waiter woken by an execution first be offered one or two
+  cycles later, and a cancel or quarantine answer one to three cycles after the
+  handshake or the mask change. The order check applies to the answers made ready
+  before both readings allow.
 * How soon an idle wake queue offers a ready answer. The bench fails when an answer
   stays ready for 16 cycles with nothing offered.
 * A quarantined agent that waits on a lock it holds itself would get both a quarantine

@@ -87,6 +87,7 @@ that measured it.
 | `make formal` | SymbiYosys proofs on reduced builds ([doc/formal.rst](doc/formal.rst)) |
 | `make model` | Murphi models of the message protocol and the directory pipeline ([doc/protocol_models.rst](doc/protocol_models.rst)) |
 | `make synth` | synthesis of lhn36 at full size at 360 MHz, slow corner |
+| `make synth-sync` | synthesis of the sync unit alone at the lhn36 and lhn128 sizes, at 360 MHz, slow corner |
 | `make pnr` | the layout build through synthesis and the OpenROAD flow on ASAP7 ([doc/layout.rst](doc/layout.rst)) |
 | `make eqcheck` | equivalence of the layout build's synthesized netlist with its RTL, as two proofs: the block with the reset synchronizer's module as a box, and that module alone; `make eqcheck-routed` does the same for the routed netlist |
 | `make netlist-sim` | the layout build's synthesized netlist in the four-state simulator with the platform's cell models and our RAM macro models: reset from x with every control output checked, then one top-level test checked against the specification ([dv/netlist](dv/netlist)); `make netlist-sim-routed` runs the routed netlist, and `make netlist-sim-rtl` the RTL, the same way |
@@ -170,7 +171,7 @@ the 120-minute stop.
 | One head per line is proved at four trackers only | `make formal` proves the one-head property by k-induction on a build of 4 trackers, 2 victim entries and 2 line blocks. At 16 trackers the same harness was undecided after 20 minutes. The property leaves out trackers accepted before a victim entry was made, the atomic line cache as the head of its line, and resets after the first cycle. The harness assumes that a retire which hands its line to a line block is the only retire of its cycle, and that a victim entry and a line block never hold one line, which the directory's busy ways and replays give and the bound checker tests in simulation. The same rules run as assertions in every top-level test. |
 | Protocol models leave parts out | `make model` has no quarantine or watchdog, so neither releases a CompAck wait in the models, and each run has at most one line block. The read-grant limit of ingress is not modelled. The line protocol runs let a request that does not fit wait at ingress instead of taking Retry, and Retry is checked in separate runs with fewer opcodes. CleanUnique, ReadNoSnp and WriteNoSnp meet Retry only at two agents, and ReadNoSnp and resends beyond ReadShared, ReadUnique, WriteBack and Evict are not checked at two lines. |
 | Coverage | Verilator counts lines only inside procedural blocks, so continuous assignments are not in the line figures. The atomic ALU's missed lines are in a function whose if-else arms end in `return`, which the tool does not count as taken. Counter saturation at 2^32 events and the ingress owed-credit saturation are reachable only after very long runs or with a protocol-breaking agent, and are neither excluded nor tested. The exclusion rows match source text, so an edit of an excluded line needs its row updated. |
-| Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. Rows 81 to 95 were drawn for the changed tracker, line cache, ALU and snoop lines and for the sync unit. Row 85 (the line cache's RAM error report) first survived its row's tests, and `alc_ram_correctable_logged`, which kills it, joined its row with `alc_ram_error_slot_logged`. |
+| Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. Rows 81 to 95 were drawn for the changed tracker, line cache, ALU and snoop lines and for the sync unit. Row 93 left the table when the lookup slots' park compare was replaced, and row 96 puts the first operator that applies on the line that took its place. Row 85 (the line cache's RAM error report) first survived its row's tests, and `alc_ram_correctable_logged`, which kills it, joined its row with `alc_ram_error_slot_logged`. |
 | Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model does not model an atomic that waits on a quarantined agent (its status, poison and whole-line write), and for a job lost to a quarantine it checks only that nothing comes before the home's quarantine, not that the job ends within a bound. The snoop unit's job queue drops a push that meets it full, and it holds one entry per owner plus one. Two entries for one owner need a quarantine that settles a job while its resend is still queued and a new job for that owner at once, and it is not shown that the spare entry always covers that. No checker asserts that a push never meets a full queue. `rtl/snoop/lhn_snoop.sv` has 872 lines, past the size at which a module is split. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 18 tests and the layout build 15. |
-| The barrier and queue-lock unit is not connected | `rtl/sync` is specified in the "Sync operations" section of the interface specification, built and tested on its own (two unit benches, one of them with a model written from the specification without the RTL, and a proof at 4 entries), with mutant rows 90 to 95. It is not yet in the three builds, so opcode 9 is answered as a reserved opcode and the sync registers are unmapped. The lock handover and barrier targets, the top-level workloads, the protocol model run, the lhn128 and layout suites with waiters and coverage of the unit are still to come. The head waiter, any-waiter flag and free entry are reduced in the execute stage from the registered compare, not in the cycle after the staging cycle, and an answer reaches the wake queue's output two cycles after it is ready, so the 8-cycle handover budget is at risk. The unit has not been synthesized by a make target, and a trial synthesis of it alone missed the clock on its execute-stage table writes. Its table holds about 11,500 flops in lhn36, most of them in the park-order matrix. |
+| The barrier and queue-lock unit is not connected | `rtl/sync` is specified in the "Sync operations" section of the interface specification, built and tested on its own (two unit benches, one of them with a model written from the specification without the RTL, and a proof at 4 entries), with mutant rows 90 to 95. It is not yet in the three builds, so opcode 9 is answered as a reserved opcode and the sync registers are unmapped. The lock handover and barrier targets, the top-level workloads, the protocol model run, the lhn128 and layout suites with waiters and coverage of the unit are still to come. A head request can execute in the cycle after its lookup, so the plan's reduce in the cycle after the staging cycle has no cycle to run in. The unit keeps a head flag per word instead, resolved from registered flags early in each cycle, and the execute stage only selects its word's head by tracker (see SY-5 in the design review). A woken answer is offered in the cycle after the execution that woke it. A cancel or quarantine now removes its waiters two cycles after the unit takes the cancel or sees the mask change, one cycle later than before, which is within the specification's two-cycle window but must be kept in mind where the register block reports a cancel as done. The unit alone meets 360 MHz at the lhn36 and lhn128 sizes (`make synth-sync`) with every port given 30% of the cycle, which the line cache's real timing may not match. Its table holds about 16,100 flops in lhn36 and 48,500 in lhn128, most of them in the two park-order matrices. |
