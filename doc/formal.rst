@@ -106,7 +106,8 @@ less load, it took 57 s (4 s, 35 s and 41 s for the three proofs). That is under
 minutes, so ``.ci/run`` runs ``make formal`` on every landing, beside the mutants
 where it has four cores or more. With the waiter table
 proof added, one ``make formal`` run took 4 min 22 s under a load average of about 25,
-of which ``tracker_retire`` took 103 s and ``sync_table`` 3 s.
+of which ``tracker_retire`` took 103 s and ``sync_table`` 3 s. With the sync unit's
+head flags, ``sync_table`` run alone takes 5 s.
 
 Exclusive ownership
 -------------------
