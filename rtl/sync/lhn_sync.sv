@@ -71,6 +71,7 @@ module lhn_sync
   logic        [WAITERS-1:0] ready_poison;
   logic        [WAITERS-1:0] holder_write;
   logic                      pop_valid;
+  logic        [WAITERS-1:0] pop_onehot;
   logic        [ENTRY_W-1:0] pop_entry;
   wake_cause_e               pop_cause;
   logic        [WAITERS-1:0] entry_waiting;
@@ -113,8 +114,7 @@ module lhn_sync
       .ready_poison    (ready_poison),
       .holder_write    (holder_write),
       .holder_agent    (head_agent),
-      .pop_valid       (pop_valid),
-      .pop_entry       (pop_entry),
+      .pop_onehot      (pop_onehot),
       .entry_waiting   (entry_waiting),
       .entry_ready     (entry_ready),
       .entry_fields    (entry_fields),
@@ -131,36 +131,35 @@ module lhn_sync
       .WAITERS(WAITERS),
       .LOOKUPS(LOOKUPS)
   ) u_lookup (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .lookup_valid       (alc_sync_lookup_valid),
-      .lookup_trk         (alc_sync_lookup_trk),
-      .lookup_addr        (alc_sync_lookup_addr),
-      .lookup_ready       (sync_alc_lookup_ready),
-      .cancel_valid       (ras_sync_cancel_valid),
-      .cancel_all         (ras_sync_cancel_all),
-      .cancel_addr        (ras_sync_cancel_addr),
-      .cancel_ready       (sync_ras_cancel_ready),
-      .entry_addr         (entry_addr),
-      .entry_agent        (entry_agent),
-      .entry_head         (entry_head),
-      .entry_staying      (staying),
-      .park_valid         (park_valid),
-      .park_entry         (park_entry),
-      .park_addr          (exec_addr),
-      .exec_valid         (alc_sync_exec_valid),
-      .exec_trk           (alc_sync_exec.trk),
-      .exec_found         (exec_found),
-      .exec_addr          (exec_addr),
-      .exec_match         (exec_match),
-      .exec_any_waiter    (any_waiter),
-      .exec_head_agent    (head_agent),
-      .exec_head_stays    (head_stays),
-      .exec_one_staying   (one_staying),
-      .exec_two_staying   (two_staying),
-      .cancel_apply       (cancel_apply),
-      .cancel_apply_all   (cancel_apply_all),
-      .cancel_match       (cancel_match)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lookup_valid    (alc_sync_lookup_valid),
+      .lookup_trk      (alc_sync_lookup_trk),
+      .lookup_addr     (alc_sync_lookup_addr),
+      .lookup_ready    (sync_alc_lookup_ready),
+      .cancel_valid    (ras_sync_cancel_valid),
+      .cancel_all      (ras_sync_cancel_all),
+      .cancel_addr     (ras_sync_cancel_addr),
+      .cancel_ready    (sync_ras_cancel_ready),
+      .entry_addr      (entry_addr),
+      .entry_agent     (entry_agent),
+      .entry_head      (entry_head),
+      .entry_staying   (staying),
+      .park_valid      (park_valid),
+      .park_entry      (park_entry),
+      .exec_valid      (alc_sync_exec_valid),
+      .exec_trk        (alc_sync_exec.trk),
+      .exec_found      (exec_found),
+      .exec_addr       (exec_addr),
+      .exec_match      (exec_match),
+      .exec_any_waiter (any_waiter),
+      .exec_head_agent (head_agent),
+      .exec_head_stays (head_stays),
+      .exec_one_staying(one_staying),
+      .exec_two_staying(two_staying),
+      .cancel_apply    (cancel_apply),
+      .cancel_apply_all(cancel_apply_all),
+      .cancel_match    (cancel_match)
   );
 
   // Quarantine mask, taken a cycle late because it comes from the register block
@@ -222,21 +221,13 @@ module lhn_sync
   assign staying = live & ~error_next & ~poison_next & ~cancel_next;
 
   // The executing word's waiters and head
-  logic        [WAITERS-1:0] waiters;
-  logic        [WAITERS-1:0] head;
-  sync_entry_t               head_fields;
+  logic [WAITERS-1:0] waiters;
+  logic [WAITERS-1:0] head;
 
   // These are read only under the outcome of an executing request, which also
   // takes the execute valid, so they leave it out.
   assign waiters = live & exec_match;
   assign head    = entry_head & exec_match;
-
-  always_comb begin
-    head_fields = '0;
-    for (int entry = 0; entry < WAITERS; entry++) begin
-      head_fields |= head[entry] ? entry_fields[entry] : '0;
-    end
-  end
 
   // Free entry. The lowest and the highest free entry are registered, and the
   // previous cycle's park and pop correct them, so one of the three is free whenever
@@ -300,10 +291,10 @@ module lhn_sync
     pop_entry_q  <= pop_entry;
   end
 
-  assign free_low_ok = free_low_found_q && !(park_valid_q && park_entry_q == free_low_q);
+  assign free_low_ok  = free_low_found_q && !(park_valid_q && park_entry_q == free_low_q);
   assign free_high_ok = free_high_found_q && !(park_valid_q && park_entry_q == free_high_q);
-  assign free_found = free_low_ok || free_high_ok || pop_valid_q;
-  assign park_entry = free_low_ok ? free_low_q : free_high_ok ? free_high_q : pop_entry_q;
+  assign free_found   = free_low_ok || free_high_ok || pop_valid_q;
+  assign park_entry   = free_low_ok ? free_low_q : free_high_ok ? free_high_q : pop_entry_q;
 
   // Outcome
   logic         exec;
@@ -385,11 +376,9 @@ module lhn_sync
 
   // Wake queue. The head of the executing word is the only answer of the execute
   // stage that can be the oldest, so it is the only one offered in the next cycle.
-  logic        head_wake;
-  wake_cause_e head_cause;
+  logic head_wake;
 
-  assign head_wake  = handover || ((wake_all || poison_all) && any_waiter);
-  assign head_cause = poison_all ? WAKE_POISON : WAKE_DONE;
+  assign head_wake = handover || ((wake_all || poison_all) && any_waiter);
 
   lhn_sync_wake #(
       .WAITERS(WAITERS)
@@ -399,17 +388,14 @@ module lhn_sync
       .entry_ready       (entry_ready),
       .entry_fields      (entry_fields),
       .entry_older       (entry_older),
-      .removed_cancel    (cancel_hit),
-      .removed_quarantine(quarantine_error),
-      .removed_poison    (quarantine_poison),
+      .removed           (quarantine_error | quarantine_poison | cancel_hit),
       .head              (head),
-      .head_fields       (head_fields),
       .head_wake         (head_wake),
-      .head_cause        (head_cause),
       .sync_egr_rsp_valid(sync_egr_rsp_valid),
       .egr_sync_rsp_ready(egr_sync_rsp_ready),
       .sync_egr_rsp      (sync_egr_rsp),
       .pop_valid         (pop_valid),
+      .pop_onehot        (pop_onehot),
       .pop_entry         (pop_entry),
       .pop_cause         (pop_cause)
   );
