@@ -338,13 +338,13 @@ module lhn_ras
   logic [WORD_ADDR_LO_W-1:0] cancel_lo_q;
   logic [WORD_ADDR_HI_W-1:0] cancel_hi_q;
   logic                      cancel_every_q;
-  logic                      cancel_applying_q;
+  logic [               1:0] cancel_applying_q;
   logic                      cancel_busy;
   logic                      cancel_start;
   logic                      write_cancel;
 
   assign write_cancel = apb_write && write_word_q == word_of(REG_SYNC_CANCEL);
-  assign cancel_busy  = ras_sync_cancel_valid || cancel_applying_q;
+  assign cancel_busy  = ras_sync_cancel_valid || cancel_applying_q != '0;
   assign cancel_start = write_cancel && write_data[0] && !cancel_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -353,7 +353,7 @@ module lhn_ras
       cancel_hi_q           <= '0;
       cancel_every_q        <= 1'b0;
       ras_sync_cancel_valid <= 1'b0;
-      cancel_applying_q     <= 1'b0;
+      cancel_applying_q     <= '0;
     end else begin
       if (apb_write && write_word_q == word_of(REG_SYNC_CANCEL_LO)) begin
         cancel_lo_q <= write_data[31:3];
@@ -367,8 +367,8 @@ module lhn_ras
       if (cancel_start || (ras_sync_cancel_valid && sync_ras_cancel_ready)) begin
         ras_sync_cancel_valid <= cancel_start;
       end
-      // the unit applies a cancel in the cycle after it takes it
-      cancel_applying_q <= ras_sync_cancel_valid && sync_ras_cancel_ready;
+      // the unit removes a cancel's waiters two cycles after it takes the cancel
+      cancel_applying_q <= {cancel_applying_q[0], ras_sync_cancel_valid && sync_ras_cancel_ready};
     end
   end
 
