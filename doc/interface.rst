@@ -2102,7 +2102,7 @@ Map
        writes 1 to leave the mode after flushing the caches
    * - 0x0D0 to 0x0E8
      - sync registers
-     - each its own
+     - per register
      - 0x0
      - cancel command, occupancy and error log of the waiter table (see Sync
        operations, Registers and counters)
