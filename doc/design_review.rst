@@ -248,9 +248,9 @@ specification (see the protocol models document).
      - A parked request's tracker retires where an answered one would, so a head
        request waits for the install or the line's memory write (specification,
        Sync operations, Waiter table).
-     - none yet. The top-level test (a parked head LockAcquire on a line with dirty
-       bytes of another word and a full atomic line cache, then a read of those
-       bytes) cannot be written until the unit is connected to the request path
+     - ``sy1_parked_head_dirty_line`` at the top level: a parked head LockAcquire on
+       a line with dirty bytes of another word and a full atomic line cache, then a
+       read of those bytes
    * - SY-2
      - With one free entry, a LockAcquire on X parked in it and a LockAcquire on Y
        that had looked up a cycle earlier parked in the same entry and overwrote it.
@@ -260,12 +260,18 @@ specification (see the protocol models document).
      - Every table write (park, wake, free, cancel, quarantine removal) is made in
        the execute stage. A lookup slot keeps its compare and every park rewrites
        its entry's bit in every slot, so the compare stays exact until the request
-       executes. The head, the waiter flag and the free entry are reduced from flops
-       in the execute stage, after the cancel and quarantine removals of that cycle.
-     - ``sync_full`` (back-to-back parks on two words with one free entry) and
+       executes. Each word's head flag, and the free entry, account for every table
+       write up to the cycle before, and the cancel and quarantine removals are
+       found a cycle before they are made, so the execute stage never meets a
+       removal that its head does not know of.
+     - ``sync_full`` (back-to-back parks on two words with one free entry),
        ``sync_cancel`` (a cancel taking effect in each cycle from three before to
-       three after a handover) in the unit testbench, the proof ``sync_table``
-       (``lookup_matches_table``) and ``lhn_sync_chk``
+       three after a handover), ``sync_rate`` (a park into the entry freed the cycle
+       before, with a park on another word behind it) and ``sync_window`` in the
+       unit testbench, the proof ``sync_table`` (``lookup_matches_table``,
+       ``head_is_first_of_word``, ``not_queued_only_when_full``) and
+       ``lhn_sync_chk``, and at the top level ``sy2_back_to_back_parks`` and
+       ``sy2_cancel_around_handover``
    * - SY-3
      - A LockRelease with three waiters found its word poisoned, answered with an
        error and woke nothing, and no later request could wake the waiters.
@@ -274,7 +280,9 @@ specification (see the protocol models document).
        of the word with status poisoned.
      - ``sync_poison`` in the unit testbench: a release and a final barrier arrival
        on a poisoned word, and a release and a final barrier arrival on words with
-       reserved bits set by a plain store
+       reserved bits set by a plain store. At the top level ``sy3_poisoned_word``
+       (memory written back poisoned) and ``sy3_malformed_word``. A lost line or a
+       line cache RAM error under a sync word is not tested at the top level
    * - SY-4
      - A holder H of lock L with two waiters was quarantined over another line, and
        nobody could release L because every contender was parked. The same held when
@@ -289,20 +297,33 @@ specification (see the protocol models document).
      - ``sync_quarantine`` in the unit testbench: the holder and the new holder with
        its answer queued, each followed by a release from another agent, and a
        request whose agent is quarantined while it is on its way, followed by the
-       holder's release. ``no_done_to_quarantined`` in the proof and the checker. The
-       top-level test does not exist yet
+       holder's release. ``no_done_to_quarantined`` in the proof and the checker. At
+       the top level ``sy4_holder_quarantined``, ``sy4_new_holder_quarantined`` (after
+       the new holder's answer has left, not while it is queued) and
+       ``sy4_chained_requester``
    * - SY-5
      - The lhn128 lookup compared 128 entries of 45-bit addresses and reduced them to
        a head waiter, flags and a free entry in one 2.78 ns stage, beside an ALU path
        that already misses at full size.
      - medium
      - The compare is registered in the line cache's staging cycle and kept in a
-       lookup slot. The reduce runs from flops in the execute stage, beside the old
-       word's read, and not in the cycle after staging as the plan had it, because a
-       registered head would need a correction for every cancel and quarantine
-       removal in between.
-     - none yet. The unit is not in ``make synth``, and neither it nor the lhn128
-       build has been synthesized with it
+       lookup slot. A head request can execute in the cycle after its candidate
+       load, so there is no cycle for the reduce between the two, and the head is
+       kept as a flag per word instead. Every entry's first and second place among
+       its word's waiters that stay after the next removals is registered with the
+       few outcome bits of the execute stage, and the flags are resolved from them
+       early in the next cycle. The execute stage only selects its word's head, head
+       agent and waiter flags, which each lookup slot reduces from flops, by
+       tracker. The free entry comes from the lowest and highest free entry,
+       registered and corrected for the previous cycle's park and pop. The wake
+       queue registers its oldest ready answer and the executing word's head as
+       one-hot candidates, and the late outcome only picks between them, so a
+       handed-over lock's answer is offered in the cycle after the release.
+     - ``make synth-sync`` on the unit alone with every port at 30% of the cycle,
+       slow corner: lhn36 (64 entries) +273.1 ps before layout and +28.5 ps by the
+       layout estimate, lhn128 (128 entries) +81.7 ps and +31.1 ps. ``sync_rate``
+       and ``sync_window`` in the unit testbench. The lhn128 build with the unit
+       connected has not been synthesized
    * - V-1
      - The owner of a line held it dirty and never answered a head atomic's recall,
        so it was quarantined. The atomic then executed on stale memory data with

@@ -262,6 +262,120 @@ their own name:
 A test here that fails on a known design issue is listed in
 ``dv/tb/known_failures.txt`` with its reason.
 
+Sync requests
+-------------
+
+A Sync request takes an atomic's path through the home model, and the model executes it
+in line order where an atomic executes, with a waiter table of its own
+(``dv/tb/home_sync.cpp``) of 64 entries in lhn36, 128 in lhn128 and 16 in the layout
+build. The table keeps every parked request in park order with the word it found, the
+recorded holder of each lock waiter and, once the waiter is woken, the answer it is due.
+Each execution follows the outcome table of the specification, after the cases that take
+precedence: a quarantined requester, then a poisoned word (in memory, in recalled data or
+in the line cache), then a malformed word, whose waiters are all due status poisoned. The
+new word goes into the line's value as an atomic's result does, so reads, flushes and
+evictions are checked against it. An answer at execution is checked like an atomic's, with
+``result[63]`` the done flag over bits 62:0 of the word found. A woken waiter must get
+AtomicResult with home ID 0, its status, and the word it parked on. Done answers of one
+word must leave in park order. An entry is freed when its answer reaches the port, which
+is also when ``SYNC_OCCUPANCY`` moves and the waiter's counter counts. A quarantine takes
+effect in the table at the cycle the home acts on it (one timeout after the harness loses
+the last attempt), and ``SYNC_CANCEL`` at the cycle the test writes it.
+
+The ports show no execution that parks. The model takes a request that has had no Retry
+for 32 cycles, or that a later request of its line has passed, as accepted, and executes a
+head that will park once its snoop answers and memory read are in. An answer that reaches
+the port before the model has woken its waiter is held until it has, and an answer of a
+word with an execution the model has not reached waits for that execution. When a request
+that the model would park is answered not queued, and requests the model has not reached
+could have taken the last entries, the model takes the answer. The model sees an execution
+only when its answer leaves, so it accepts either order of a cancel and a LockRelease
+handover on the same word within 24 cycles of each other, and settles the order from the
+head waiter's answer. It keeps no such choice for a quarantine, and the tests keep
+quarantines away from executions on the words they touch.
+
+The tests are in ``dv/tb/tests_sync.cpp`` and run in the lhn36 suite. Each compares
+every register with the register model at its quiet points and reads back every line it
+touched at the end. ``sync_registers`` and ``sync_malformed_requests`` fail on the
+current RTL and are listed in ``dv/tb/known_failures.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``sync_lock_rows``
+     - Every LockAcquire and LockRelease row on a lock word: acquire of a free lock,
+       two waiters woken in park order by releases, a release by a non-holder and of a
+       free lock (release errors), a release without waiters, and the holder's own
+       LockAcquire, which parks until a cancel answers it.
+   * - ``sync_store_frees_lock``
+     - A plain store frees a lock with two waiters, which stay parked. The next
+       LockAcquire hands the lock to the head waiter and parks. After a second store a
+       LockRelease from a non-holder hands it on with a release error.
+   * - ``sync_barrier_rows``
+     - N zero, a completion with two waiters answered in park order with counts 0 and
+       1, an arrival that parks on count 0 of the next generation, a plain store that
+       sets the count above N (status error, the waiter stays), and a second completion.
+   * - ``sync_table_full``
+     - 64 waiters fill the table. A LockAcquire and two BarrierArrives are answered
+       not queued, and the barrier count still moves. A handover frees an entry that a
+       later park takes. ``SYNC_OCCUPANCY`` is checked full, after the handover and after
+       a write, and a cancel of every word answers every waiter.
+   * - ``sync_cancel_words``
+     - A cancel of one word answers its two waiters only. A request that parks after
+       it stays parked, and a cancel of every word answers the waiters of two other
+       words. The holder's releases then find no waiters.
+   * - ``sync_reset_waiters``
+     - Reset with two waiters parked, a BarrierArrive in the first cycle after reset,
+       then a LockAcquire and LockRelease that find no waiter. An answer to a request
+       from before the reset fails the test.
+   * - ``sync_registers``
+     - ``SYNC_ERR_LOG`` with a release error and then a barrier error (the second
+       replaces the first and sets overflow), its bit 31 and bit 0 writes, the
+       occupancy's high-water mark after a cancel and after a write, and the counters
+       cleared by writes.
+   * - ``sync_malformed_requests``
+     - ``amo_op`` 3 to 15, posted, 32-bit and misaligned Sync requests on a lock with a
+       waiter get status error and result zero, are not logged, and leave the word and
+       the waiter as they were.
+   * - ``sy1_parked_head_dirty_line``
+     - Review case SY-1. A LockAcquire heads a line whose other beat is dirty in
+       another agent, recalls it with the line cache full of 16 lines, and parks. A read
+       of the line right after must return the recalled bytes.
+   * - ``sy2_back_to_back_parks``
+     - Review case SY-2. With 63 entries taken, two LockAcquires on two words are
+       issued in the same cycle. Exactly one parks and the other is not queued.
+   * - ``sy2_cancel_around_handover``
+     - Review case SY-2. A cancel of a lock word is written 0 to 23 cycles after the
+       holder's LockRelease is issued, so it lands on each side of the handover. The
+       second waiter is always cancelled, the head waiter is handed the lock or
+       cancelled, and the lock ends free.
+   * - ``sy3_poisoned_word``
+     - Review case SY-3. A lock and a barrier word, each with two waiters, are written
+       back poisoned by a plain store. The release and the final arrival get status
+       error, and all four waiters get status poisoned.
+   * - ``sy3_malformed_word``
+     - Review case SY-3. The same with reserved bits set by plain stores.
+   * - ``sy4_holder_quarantined``
+     - Review case SY-4. The holder of a lock with two waiters is quarantined over
+       another line. Both waiters get status poisoned, a later LockAcquire gets status
+       poisoned, the agent's own request gets Comp with status error, and a release from
+       another agent frees the lock.
+   * - ``sy4_new_holder_quarantined``
+     - Review case SY-4. The new holder, handed the lock by a release, is quarantined,
+       and the waiter left behind it gets status poisoned.
+   * - ``sy4_chained_requester``
+     - Review case SY-4. A LockAcquire waits behind a read whose CompAck is withheld,
+       its agent is quarantined, and it gets status error when it executes. The holder
+       then releases.
+
+The SY-4 case of a new holder whose answer is still in the wake queue when it is
+quarantined needs the response channel held at that moment, which these tests do not
+do. The poisoned words of SY-3 come from poisoned memory, not from a lost line or a line
+cache RAM error.
+
 Victim engine and broadcast sets
 --------------------------------
 
@@ -691,6 +805,95 @@ the read-class trackers' lifetime, phase by phase, which is informative only.
 atomics on the hot lines, some of them reserved or misaligned. The earlier seeds
 stay as they are.
 
+Lock and barrier workloads
+--------------------------
+
+The workloads in ``tests_sync_load.cpp`` send Sync requests from the agents and check
+every answer against the outcome rows of the Sync operations section. The request port
+gives the line order, so the harness keeps the cycle in which the port took each
+request (for a retried request, its resend) and applies the rows in that order after
+the run. That order alone decides the word each request finds, which acquires park,
+the waiter each release hands the lock to and the generation of each arrival. Every
+sync word starts at zero through a swap of zero from a non-coherent agent, which also
+puts its line in the atomic line cache.
+
+In every workload each answer must be an AtomicResult with the status and result that
+the rows give, and a parked waiter's answer must carry home ID 0. A lock grant must
+reach the response port after the request port took the release that ended the tenure
+before it, so at most one agent holds the lock as seen at the ports, and the grants
+come in the order the rows make them, which is park order for every handover. No
+waiter leaves a barrier generation before its last arrival was taken, the waiters of a
+generation are answered in park order, and no answer of a generation comes before the
+last arrival of the one before. Every non-coherent read or ReadUnique of a sync line,
+and a non-coherent read at the end, must return the word the rows give at its place in
+the line order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it shows
+   * - ``sync_lock_handover_time``
+     - Agent 0 holds a lock whose line is in the atomic line cache, and 31 acquires
+       park, one per cycle. Each holder releases as soon as its grant arrives and
+       acquires again once its release is answered, eight tenures per agent, with
+       response credits returned a cycle after use. The handover time of each release
+       that finds waiters is measured.
+   * - ``sync_barrier_32_time``
+     - 32 agents send BarrierArrive with N of 32 in the same cycle, for eight
+       generations, each once every answer of the last one is in. The time from the
+       last arrival to the last answer of each generation is measured.
+   * - ``sync_lock_counter_32``
+     - 32 agents take one lock four times each. Each critical section reads a counter
+       line with ReadUnique (or keeps it from its own last section), adds one through
+       its L2 and gives the line up by a writeback before the release or to the next
+       holder's forward. Each section must read the number of sections before it, and
+       a non-coherent read at the end must find 128.
+   * - ``sync_barrier_phases_32``
+     - 32 agents pass 12 generations of a barrier, each arriving again 0 to 30 cycles
+       after its answer, so arrivals of a generation meet answers of the last one. The
+       word must end with count 0 and the generation it started with.
+   * - ``sync_lock_counter_mixed``, ``sync_barrier_phases_mixed`` (seeds 1 and 2)
+     - The same workloads beside random traffic of all 36 agents on other lines, with
+       a third of it atomics on 24 lines, more than the atomic line cache holds, so the
+       sync line is evicted. The barrier runs 24 generations, and two of its 32
+       participants are non-coherent agents. While sync requests wait, agents that have
+       no request on the sync line read it non-coherently (a flush from the line cache),
+       write its other words non-coherently, and take it with ReadUnique into an L2,
+       which stores to another word in most cases and then gives the line up by Evict,
+       writeback or the next request's recall. Each test prints how many of each it
+       made and fails when no read, write or ReadUnique was made.
+
+The targets of the barrier and queue-lock unit are checked by these tests, which print
+their figures under their own name:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Test
+     - Measurement
+     - Target
+   * - ``sync_lock_handover_time``
+     - from the cycle the request port takes a LockRelease to the cycle the next
+       holder's AtomicResult is on the response port, line in the atomic line cache,
+       response credits available, over every handover of 256 tenures
+     - at most 8 cycles
+   * - ``sync_barrier_32_time``
+     - from the cycle the request port takes the last of 32 arrivals to the cycle the
+       last of the 32 answers is on the response port, over eight generations
+     - at most 40 cycles
+
+A test here that fails on a known design issue is listed in
+``dv/tb/known_failures.txt`` with its reason.
+
+The harness cannot see when a request executes, only when the port took it. A full
+waiter table is therefore predicted only where no answer is on its way, and a
+workload that leaves the outcome open stops with a testbench error. The lock rows for
+a quarantined holder, a poisoned or malformed word and a plain store that frees a lock
+are not exercised by these workloads, and neither are cancels.
+
 Builds
 ------
 
@@ -762,6 +965,20 @@ by Evicts, so it stays S until such a request.
        snoop of the set's lines after the miss must be an invalidation from a victim
        entry, exactly one line is evicted, and its entry invalidates exactly the
        agents of its set groups.
+   * - ``lhn128_sync_table_full``
+     - Agent 0 holds a first lock and agent 1 a second. Agents 1 to 127, one per cycle,
+       park on the first and agent 0 on the second, 128 waiters from 120 L2 agents and 8
+       non-coherent ones, so agents 0 and 1 each hold a lock and wait on the other.
+       ``SYNC_OCCUPANCY`` must read 128. The next LockAcquire is answered at once with
+       status OK, done clear and the holder's word, and a BarrierArrive with N of 2
+       that would park gets done clear and count 0 but still writes count 1. Every
+       holder then releases as soon as it is granted, and the locks pass through every
+       waiter in park order. One more arrival completes the barrier alone, because the
+       arrival that was not queued is not a waiter, and ``SYNC_OCCUPANCY`` reads 0.
+   * - ``lhn128_sync_barrier_128``
+     - All 128 agents arrive at a barrier with N of 128, for two generations, with the
+       checks of the barrier workloads. The time from the last arrival to the last
+       answer is printed and has no target.
    * - ``lhn128_quarantine_in_group``
      - An agent inside a coarse group, which holds no copy, loses every attempt of
        the invalidation and is quarantined with a 200-cycle ``SNOOP_TIMEOUT``. The
@@ -781,6 +998,14 @@ prefix: ``reset_init``, the five ``rows_`` tests, ``order_same_line``,
 ``layout_reserve`` test then fills the read share of the trackers with eight reads on
 slow memory. None of them may be retried, the ninth read must be, and eight
 writebacks must still be taken without a Retry.
+
+The lhn36 sync workloads park up to 31 waiters, more than the 16 entries of the layout
+build's waiter table, so the layout suite runs the same workloads at its own sizes.
+``layout_sync_table_full`` is ``lhn128_sync_table_full`` with agents 1 to 16 parked on
+the first lock. ``layout_sync_lock_handover`` is ``sync_lock_handover_time`` with 16
+agents, against the same 8-cycle target, and ``layout_sync_lock_counter_16`` and
+``layout_sync_barrier_phases_16`` are ``sync_lock_counter_32`` and
+``sync_barrier_phases_32`` with 16 agents.
 ``random_errors`` ends by reading every register and comparing it with the register
 model, which has counted the memory errors and retries the run caused.
 
@@ -883,9 +1108,19 @@ Unit testbenches
        holder, a new holder with its answer queued and a request on its way
        (``sync_quarantine``), poisoned and malformed words and plain stores
        (``sync_poison``), reset with waiters parked and a request in the first cycle
-       after it (``sync_reset``), and 3,000 random requests with egress backpressure,
-       cancels, quarantines and stores (``sync_random``). The ``sync_model_`` tests run
-       a second bench, described below.
+       after it (``sync_reset``), 3,000 random requests with egress backpressure,
+       cancels, quarantines and stores (``sync_random``), and the same with requests
+       that may execute in the cycle after their lookup (``sync_random_fast``). The
+       rate tests execute one request per cycle, each in the cycle after its lookup: a
+       barrier of 32 (17 in the layout build) whose waiters must leave one per cycle
+       from the cycle after the completing arrival, eight releases in a row each
+       handing the lock on, whose answers must be taken in the cycle after each
+       release, and a park into the entry that egress freed the cycle before, with a
+       park on another word right behind it finding the table full (``sync_rate``). A
+       cancel of the word, and a quarantine of the second waiter's agent, take effect
+       in each cycle from three before to four after the first of two handovers in a
+       row (``sync_window``). The ``sync_model_`` tests run a second bench, described
+       below.
 
 The second sync bench (``dv/unit/sync/tb_sync_model.sv``) was written from the Sync
 operations section of the specification and the unit's port list alone, without the
@@ -952,10 +1187,12 @@ allows and checks nothing beyond it:
   two, one with the cancel ahead of the handover and one after it, keeps the one the
   unit agrees with, and fails when the cancel was three cycles away and the unit took
   the other order. The handshake cycle is taken as the cancel's cycle.
-* Whether "made ready before that cycle" counts the execution's own cycle. A waiter
-  woken by an execution may first be offered one or two cycles later, and a cancel or
-  quarantine answer one to three cycles after the handshake or the mask change. The
-  order check applies to the answers made ready before both readings allow.
+* When a waiter's answer is first offered. The specification counts the execution's
+  own cycle as the one that makes it ready, and the first bench checks that exactly.
+  This bench still lets a waiter woken by an execution first be offered one or two
+  cycles later, and a cancel or quarantine answer one to three cycles after the
+  handshake or the mask change. The order check applies to the answers made ready
+  before both readings allow.
 * How soon an idle wake queue offers a ready answer. The bench fails when an answer
   stays ready for 16 cycles with nothing offered.
 * A quarantined agent that waits on a lock it holds itself would get both a quarantine

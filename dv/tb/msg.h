@@ -267,7 +267,16 @@ inline int req_class(int op) {
                : CLASS_READ;
 }
 
-inline bool req_op_known(int op) { return op >= REQ_READ_SHARED && op <= REQ_ATOMIC; }
+// Opcode 9 and the sync registers are live since the barrier and queue-lock unit is on
+// the request path. Set it false for a tree without it, where opcode 9 is reserved.
+constexpr bool SYNC_CONNECTED = true;
+
+inline bool req_op_known(int op) {
+    return op >= REQ_READ_SHARED && op <= (SYNC_CONNECTED ? REQ_SYNC : REQ_ATOMIC);
+}
+
+// requests that execute where an atomic executes
+inline bool executes_at_home(int op) { return op == REQ_ATOMIC || op == REQ_SYNC; }
 
 const char* req_op_name(int op);
 const char* rsp_op_name(int op);

@@ -7,7 +7,7 @@ TB_JOBS ?= $(shell nproc)
 # a mutant recompiles a small part of it.
 TB_GROUPS ?= 32
 TB_FILELIST ?= rtl/lhn36.f
-TB_CHECKERS ?= $(sort $(wildcard dv/checkers/*.sv))
+TB_CHECKERS ?= $(sort $(wildcard dv/checkers/*.sv dv/checkers/sync/*.sv))
 VERILATOR_COVERAGE ?= verilator_coverage
 # testbench monitors bound into the design, beside the checkers
 TB_MONITORS := $(addprefix $(TB_DIR)/,lhn_tracker_profile.sv lhn_linebuf_profile.sv \
@@ -16,7 +16,9 @@ TB_MONITORS := $(addprefix $(TB_DIR)/,lhn_tracker_profile.sv lhn_linebuf_profile
 TB_SRCS := $(addprefix $(TB_DIR)/,tb_main.cpp env.cpp agent.cpp home_model.cpp \
   ddr_model.cpp msg.cpp common.cpp tests.cpp ram_flip.cpp ras_regs.cpp ras_account.cpp \
   tests_ras.cpp tests_faults.cpp tests_snoop_queue.cpp tracker_profile.cpp tests_coverage.cpp)
-TB_SRCS += $(addprefix $(TB_DIR)/,amo_ref.cpp home_atomic.cpp tests_atomic.cpp)
+TB_SRCS += $(addprefix $(TB_DIR)/,amo_ref.cpp home_atomic.cpp tests_atomic.cpp home_sync.cpp \
+  tests_sync.cpp)
+TB_SRCS += $(TB_DIR)/tests_sync_load.cpp
 TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.h) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv \
   rtl/*/*.f) $(TB_CHECKERS) $(TB_MONITORS)
 

@@ -19,6 +19,8 @@ struct TestCase {
 
 // far atomics and the atomic line cache, in tests_atomic.cpp
 void add_atomic_tests(std::vector<TestCase>& list);
+// barrier and queue-lock requests, in tests_sync.cpp
+void add_sync_tests(std::vector<TestCase>& list);
 // victim engine and broadcast sets, in tests_victim.cpp
 std::vector<TestCase> victim_tests();
 // suites of the other builds, each in a file of its own
@@ -39,5 +41,8 @@ std::vector<TestCase> snoop_queue_tests();
 
 // stimulus for code the other suites leave unreached, in tests_coverage.cpp
 std::vector<TestCase> coverage_tests();
+
+// lock and barrier workloads and the sync targets, in tests_sync_load.cpp
+std::vector<TestCase> sync_load_tests();
 
 }  // namespace lhn

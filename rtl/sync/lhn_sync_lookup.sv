@@ -2,7 +2,9 @@
 // table entry in the line cache's staging cycle and keeps the match vector in a slot
 // until it executes. Every park rewrites one entry's bit in every slot, so a slot
 // always holds the compare against the table as it is now, whatever executed ahead.
-// The cancel command uses the same compare in a cycle without a lookup.
+// The cancel command uses the same compare in a cycle without a lookup. Every slot
+// also reduces its word's head and waiter flags from flops, and the execute stage
+// picks one slot's results by tracker, which arrives late.
 
 module lhn_sync_lookup
   import lhn_pkg::*;
@@ -27,11 +29,13 @@ module lhn_sync_lookup
     input  word_addr_t cancel_addr,
     output logic       cancel_ready,
 
-    // table addresses and the park of this cycle
-    input word_addr_t               entry_addr[WAITERS],
+    // table addresses and flags, and the park of this cycle
+    input word_addr_t               entry_addr   [WAITERS],
+    input agent_t                   entry_agent  [WAITERS],
+    input logic       [WAITERS-1:0] entry_head,
+    input logic       [WAITERS-1:0] entry_staying,
     input logic                     park_valid,
     input logic       [ENTRY_W-1:0] park_entry,
-    input word_addr_t               park_addr,
 
     // execute stage
     input  logic                     exec_valid,
@@ -39,6 +43,11 @@ module lhn_sync_lookup
     output logic                     exec_found,
     output word_addr_t               exec_addr,
     output logic       [WAITERS-1:0] exec_match,
+    output logic                     exec_any_waiter,
+    output agent_t                   exec_head_agent,
+    output logic                     exec_head_stays,
+    output logic                     exec_one_staying,
+    output logic                     exec_two_staying,
 
     // cancel taking effect in this cycle
     output logic               cancel_apply,
@@ -50,6 +59,7 @@ module lhn_sync_lookup
   trk_t                                  slot_trk_q     [LOOKUPS];
   word_addr_t                            slot_addr_q    [LOOKUPS];
   logic       [LOOKUPS-1:0][WAITERS-1:0] slot_match_q;
+  logic       [LOOKUPS-1:0]              slot_select;
   logic                                  cancel_valid_q;
   logic                                  cancel_all_q;
   logic       [WAITERS-1:0]              cancel_match_q;
@@ -65,12 +75,22 @@ module lhn_sync_lookup
   assign cancel_take  = cancel_valid && cancel_ready;
   assign compare_addr = lookup_valid ? lookup_addr : cancel_addr;
 
+  // The park's address is the executing slot's, so the compare with every slot's
+  // address stands in for it, and for the park's bit in the other slots it is
+  // registered pairwise when a slot is taken. This keeps the late tracker select off
+  // the address compares.
+  logic [LOOKUPS-1:0] incoming_same;
+  logic [LOOKUPS-1:0] slot_same_q[LOOKUPS];
+
   always_comb begin
+    for (int slot = 0; slot < LOOKUPS; slot++) begin
+      incoming_same[slot] = slot_valid_q[slot] && slot_addr_q[slot] == compare_addr;
+    end
     for (int entry = 0; entry < WAITERS; entry++) begin
       compare_match[entry] = entry_addr[entry] == compare_addr;
     end
     if (park_valid) begin
-      compare_match[park_entry] = park_addr == compare_addr;
+      compare_match[park_entry] = (slot_select & incoming_same) != '0;
     end
   end
 
@@ -92,17 +112,72 @@ module lhn_sync_lookup
 
   assign lookup_ready = !(&slot_valid_q);
 
-  // Execute stage finds its slot by tracker
-  always_comb begin
-    exec_addr  = '0;
-    exec_match = '0;
-    for (int slot = 0; slot < LOOKUPS; slot++) begin
-      slot_hit[slot] = exec_valid && slot_valid_q[slot] && slot_trk_q[slot] == exec_trk;
-      exec_addr |= slot_hit[slot] ? slot_addr_q[slot] : '0;
-      exec_match |= slot_hit[slot] ? slot_match_q[slot] : '0;
+  // Head and waiter flags of every slot's word, and whether one or two of its waiters
+  // stay after the removals
+  logic   [LOOKUPS-1:0] slot_any_waiter;
+  agent_t               slot_head_agent  [LOOKUPS];
+  logic   [LOOKUPS-1:0] slot_head_stays;
+  logic   [LOOKUPS-1:0] slot_one_staying;
+  logic   [LOOKUPS-1:0] slot_two_staying;
+
+  for (genvar slot = 0; slot < LOOKUPS; slot++) begin : gen_reduce
+    logic [WAITERS-1:0] head;
+    logic [WAITERS-1:0] staying;
+
+    assign head = entry_head & slot_match_q[slot];
+    assign staying = entry_staying & slot_match_q[slot];
+    assign slot_any_waiter[slot] = head != '0;
+    assign slot_head_stays[slot] = (head & entry_staying) != '0;
+
+    always_comb begin
+      logic [WAITERS-1:0] any_node;
+      logic [WAITERS-1:0] many_node;
+      any_node  = staying;
+      many_node = '0;
+      for (int width = WAITERS; width > 1; width = width / 2) begin
+        for (int node = 0; node < width / 2; node++) begin
+          many_node[node] = many_node[2*node] || many_node[2*node+1] ||
+              (any_node[2*node] && any_node[2*node+1]);
+          any_node[node] = any_node[2*node] || any_node[2*node+1];
+        end
+      end
+      slot_one_staying[slot] = any_node[0];
+      slot_two_staying[slot] = many_node[0];
+    end
+
+    always_comb begin
+      slot_head_agent[slot] = '0;
+      for (int entry = 0; entry < WAITERS; entry++) begin
+        slot_head_agent[slot] |= head[entry] ? entry_agent[entry] : '0;
+      end
     end
   end
 
+  // Execute stage finds its slot by tracker. The select leaves out the execute valid,
+  // which would otherwise fan out to every compare bit, because the unit only acts on
+  // the results when the request executes.
+
+  always_comb begin
+    exec_addr        = '0;
+    exec_match       = '0;
+    exec_any_waiter  = 1'b0;
+    exec_head_agent  = '0;
+    exec_head_stays  = 1'b0;
+    exec_one_staying = 1'b0;
+    exec_two_staying = 1'b0;
+    for (int slot = 0; slot < LOOKUPS; slot++) begin
+      slot_select[slot] = slot_valid_q[slot] && slot_trk_q[slot] == exec_trk;
+      exec_addr |= slot_select[slot] ? slot_addr_q[slot] : '0;
+      exec_match |= slot_select[slot] ? slot_match_q[slot] : '0;
+      exec_any_waiter |= slot_select[slot] && slot_any_waiter[slot];
+      exec_head_agent |= slot_select[slot] ? slot_head_agent[slot] : '0;
+      exec_head_stays |= slot_select[slot] && slot_head_stays[slot];
+      exec_one_staying |= slot_select[slot] && slot_one_staying[slot];
+      exec_two_staying |= slot_select[slot] && slot_two_staying[slot];
+    end
+  end
+
+  assign slot_hit   = exec_valid ? slot_select : '0;
   assign exec_found = slot_hit != '0;
 
   // Slots
@@ -121,7 +196,18 @@ module lhn_sync_lookup
         slot_addr_q[slot]  <= lookup_addr;
         slot_match_q[slot] <= compare_match;
       end else if (park_valid) begin
-        slot_match_q[slot][park_entry] <= park_addr == slot_addr_q[slot];
+        slot_match_q[slot][park_entry] <= (slot_select & slot_same_q[slot]) != '0;
+      end
+    end
+
+    // Same word as every other slot, kept both ways
+    for (genvar other = 0; other < LOOKUPS; other++) begin : gen_same
+      always_ff @(posedge clk) begin
+        if (slot_take[slot]) begin
+          slot_same_q[slot][other] <= (slot == other) || incoming_same[other];
+        end else if (slot_take[other]) begin
+          slot_same_q[slot][other] <= incoming_same[slot];
+        end
       end
     end
   end

@@ -1,6 +1,11 @@
 // Wake queue of the sync unit. Ready answers stay in their table entries, and the
-// output register offers one at a time to egress, always the oldest parked among
-// those ready. The entry frees when egress takes its answer.
+// output offers one at a time to egress, always the oldest parked among those ready.
+// Answers made ready in this cycle are candidates too. The removals come from flops,
+// and the one answer of the execute stage that can be the oldest is its word's head.
+// Both candidates are registered as one-hot entries whenever the output may change,
+// and the execute stage's late outcome only sets the flop that picks between them.
+// The answer is read from the picked entry after the flops, once its cause is written.
+// The entry frees when egress takes its answer.
 
 module lhn_sync_wake
   import lhn_pkg::*;
@@ -16,94 +21,114 @@ module lhn_sync_wake
     input sync_entry_t               entry_fields[WAITERS],
     input logic        [WAITERS-1:0] entry_older [WAITERS],
 
+    // removals made in this cycle
+    input logic [WAITERS-1:0] removed,
+
+    // head of the executing word, and whether the execute stage answers it
+    input logic [WAITERS-1:0] head,
+    input logic               head_wake,
+
     output logic sync_egr_rsp_valid,
     input  logic egr_sync_rsp_ready,
     output rsp_t sync_egr_rsp,
 
     // answer taken, toward the table and the counters
     output logic                      pop_valid,
+    output logic        [WAITERS-1:0] pop_onehot,
     output logic        [ENTRY_W-1:0] pop_entry,
     output wake_cause_e               pop_cause
 );
 
-  logic                      out_valid_q;
-  logic        [ENTRY_W-1:0] out_entry_q;
-  wake_cause_e               out_cause_q;
-  rsp_t                      out_rsp_q;
+  logic               out_valid_q;
+  logic               pick_head_q;
+  logic [WAITERS-1:0] head_q;
+  logic [WAITERS-1:0] oldest_q;
+  logic [WAITERS-1:0] offered;
 
-  // Oldest ready answer that is not already offered
-  logic        [WAITERS-1:0] offered;
-  logic        [WAITERS-1:0] available;
-  logic        [WAITERS-1:0] oldest;
-  logic        [ENTRY_W-1:0] oldest_entry;
-  sync_entry_t               oldest_fields;
-  logic                      load;
+  // Oldest answer that is ready or removed now and not already offered
+  logic [WAITERS-1:0] available;
+  logic [WAITERS-1:0] none_older;
+  logic [WAITERS-1:0] oldest;
 
-  assign offered   = out_valid_q ? WAITERS'(1) << out_entry_q : '0;
-  assign available = entry_ready & ~offered;
+  assign available = (entry_ready & ~(out_valid_q ? offered : '0)) | removed;
 
   always_comb begin
-    oldest_entry  = '0;
-    oldest_fields = '0;
     for (int entry = 0; entry < WAITERS; entry++) begin
-      oldest[entry] = available[entry] && (entry_older[entry] & available) == '0;
-      oldest_entry |= oldest[entry] ? ENTRY_W'(entry) : '0;
-      oldest_fields |= oldest[entry] ? entry_fields[entry] : '0;
+      none_older[entry] = (entry_older[entry] & available) == '0;
+      oldest[entry] = available[entry] && none_older[entry];
     end
   end
 
-  assign pop_valid = out_valid_q && egr_sync_rsp_ready;
-  assign pop_entry = out_entry_q;
-  assign pop_cause = out_cause_q;
-  assign load      = (!out_valid_q || egr_sync_rsp_ready) && available != '0;
+  // The head waits, so it is never available, and it goes first when nothing
+  // available is older
+  logic head_first;
+  logic take;
 
-  // Answer
-  rsp_t oldest_rsp;
+  assign head_first = (head & none_older) != '0;
+  assign take = !out_valid_q || egr_sync_rsp_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (take) begin
+      out_valid_q <= available != '0 || head_wake;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      pick_head_q <= head_wake && head_first;
+      head_q      <= head;
+      oldest_q    <= oldest;
+    end
+  end
+
+  assign offered = pick_head_q ? head_q : oldest_q;
+
+  // Answer of the offered entry
+  sync_entry_t               out_fields;
+  logic        [ENTRY_W-1:0] out_entry;
 
   always_comb begin
-    oldest_rsp = '{
+    out_fields = '0;
+    out_entry  = '0;
+    for (int entry = 0; entry < WAITERS; entry++) begin
+      out_fields |= offered[entry] ? entry_fields[entry] : '0;
+      out_entry |= offered[entry] ? ENTRY_W'(entry) : '0;
+    end
+  end
+
+  always_comb begin
+    sync_egr_rsp = '{
         op: RSP_AMO_RESULT,
-        dest: oldest_fields.src,
-        txn: oldest_fields.txn,
+        dest: out_fields.src,
+        txn: out_fields.txn,
         home_id: '0,
         status: STATUS_OK,
         credit_class: CLASS_READ,
         grant: GRANT_I,
         result: '0
     };
-    case (oldest_fields.cause)
+    case (out_fields.cause)
       WAKE_DONE: begin
-        oldest_rsp.result[DONE_BIT] = 1'b1;
-        oldest_rsp.result[PARK_WORD_W-1:0] = oldest_fields.word;
+        sync_egr_rsp.result[DONE_BIT] = 1'b1;
+        sync_egr_rsp.result[PARK_WORD_W-1:0] = out_fields.word;
       end
-      WAKE_POISON: oldest_rsp.status = STATUS_POISON;
-      default: oldest_rsp.status = STATUS_ERROR;
+      WAKE_POISON: sync_egr_rsp.status = STATUS_POISON;
+      default: sync_egr_rsp.status = STATUS_ERROR;
     endcase
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q <= 1'b0;
-    end else if (load || pop_valid) begin
-      out_valid_q <= load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (load) begin
-      out_entry_q <= oldest_entry;
-      out_cause_q <= oldest_fields.cause;
-      out_rsp_q   <= oldest_rsp;
-    end
-  end
-
   assign sync_egr_rsp_valid = out_valid_q;
-  assign sync_egr_rsp       = out_rsp_q;
+  assign pop_valid = out_valid_q && egr_sync_rsp_ready;
+  assign pop_onehot = pop_valid ? offered : '0;
+  assign pop_entry = out_entry;
+  assign pop_cause = out_fields.cause;
 
   // Only the answer's own fields are read here
   // verilator lint_off UNUSEDSIGNAL
   logic unused_fields;
-  assign unused_fields = ^{oldest_fields.addr, oldest_fields.lock, oldest_fields.holder};
+  assign unused_fields = ^{out_fields.addr, out_fields.lock, out_fields.holder};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
