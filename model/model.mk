@@ -9,7 +9,8 @@ MODEL_THREADS := 3
 # MODEL_SRC_<run> names the file and MODEL_SET_<run> the changes.
 MODEL_RUNS := msg_agents msg_credit msg_lines msg_lines_unique msg_lines_atomic \
               msg_lines_clean msg_lines_write msg_resend msg_lines_resend \
-              msg_agents_table msg_lines_table dirpipe_trackers dirpipe_ways
+              msg_agents_table msg_lines_table dirpipe_trackers dirpipe_ways \
+              sync_unit
 
 # covers that only the retry runs reach
 MODEL_RETRY_COVERS := read-class request retried|writeback-class request retried|\
@@ -109,13 +110,19 @@ MODEL_SRC_dirpipe_ways := model/lhn_dirpipe.m
 MODEL_SET_dirpipe_ways := WAY_COUNT=2 TAG_COUNT=3 TRACKER_COUNT=2
 MODEL_UNHIT_dirpipe_ways := busy-ways replay|busy replay caught a free in flight
 
+# Without plain stores no lock word is ever free while waiters remain.
+MODEL_SRC_sync_unit := model/lhn_sync.m
+MODEL_SET_sync_unit :=
+MODEL_UNHIT_sync_unit := acquire of a free lock with waiters|release of a free lock with waiters
+
 # Each variant brings back one rule that a fix replaced and must fail with
 # the message given in MODEL_FAIL_<variant>.
 MODEL_VARIANTS := unfixed_writeback_snoop unfixed_forward_ack \
                   unfixed_nocopy_wait unfixed_forward_repeat unfixed_owner_hold \
                   unfixed_victim_carry partial_victim_carry \
                   unfixed_full_replay unfixed_replay_wake \
-                  unblocked_compack_table unfixed_compack_id
+                  unblocked_compack_table unfixed_compack_id \
+                  unfixed_sync_lookup unfixed_holder_quarantine
 
 MODEL_SRC_unfixed_writeback_snoop := model/lhn_msg.m
 MODEL_SET_unfixed_writeback_snoop := FIX_WRITEBACK_SNOOP=0
@@ -160,6 +167,14 @@ MODEL_FAIL_unfixed_full_replay := deadlock
 MODEL_SRC_unfixed_replay_wake := model/lhn_dirpipe.m
 MODEL_SET_unfixed_replay_wake := FIX_REPLAY_WAKE=0
 MODEL_FAIL_unfixed_replay_wake := deadlock
+
+MODEL_SRC_unfixed_sync_lookup := model/lhn_sync.m
+MODEL_SET_unfixed_sync_lookup := FIX_LOOKUP=0
+MODEL_FAIL_unfixed_sync_lookup := barrier completion leaves a waiter parked
+
+MODEL_SRC_unfixed_holder_quarantine := model/lhn_sync.m
+MODEL_SET_unfixed_holder_quarantine := FIX_HOLDER=0
+MODEL_FAIL_unfixed_holder_quarantine := lock waiter parked behind a holder that will release
 
 .PHONY: model model-variants $(addprefix model-run-,$(MODEL_RUNS)) \
         $(addprefix model-variant-,$(MODEL_VARIANTS))
