@@ -16,6 +16,12 @@ const
   FIX_LOOKUP: 1;
   FIX_HOLDER: 1;
 
+  -- QUARANTINE_LAG: 1 lets a request that executes in the cycle of a
+  -- quarantine act on the mask from before it, while the quarantine still
+  -- answers the waiters already parked. The two-cycle rule of the
+  -- specification allows this as worded.
+  QUARANTINE_LAG: 0;
+
 type
   Agent: scalarset(AGENT_COUNT);
   Entry: scalarset(ENTRY_COUNT);
@@ -73,6 +79,7 @@ var
   participants: Participants;
 
   quarantined: array [Agent] of boolean;
+  quarantine_new: array [Agent] of boolean;
   cancel_state: CancelState;
   cancel_all: boolean;
   cancel_word: Word;
@@ -110,6 +117,12 @@ end;
 function parked_on(a: Agent; w: Word): boolean;
 begin
   return request[a].stage = StageParked & table[request[a].entry].word = w;
+end;
+
+-- the mask as the execute stage reads it
+function seen_quarantined(a: Agent): boolean;
+begin
+  return quarantined[a] & !(QUARANTINE_LAG = 1 & quarantine_new[a]);
 end;
 
 function waiter(m: EntrySet; e: Entry): boolean;
@@ -364,7 +377,7 @@ begin
     end;
   end;
 
-  if quarantined[a] then
+  if seen_quarantined(a) then
     cover "request of a quarantined agent executes" true;
     answer(a, StatusError);
     return;
@@ -374,7 +387,6 @@ begin
   case AgentAcquiring:
     if !lock_held then
       if waiting then
-        cover "acquire of a free lock with waiters" true;
         hand_over(m, head);
         park_or_refuse(a, w);
       else
@@ -383,7 +395,7 @@ begin
         lock_holder := a;
         answer(a, StatusDone);
       end;
-    elsif quarantined[lock_holder] then
+    elsif seen_quarantined(lock_holder) then
       cover "acquire of a quarantined holder's lock" true;
       answer(a, StatusPoisoned);
     else
@@ -392,7 +404,7 @@ begin
     end;
 
   case AgentReleasing, AgentRecovering:
-    if lock_held & (lock_holder = a | quarantined[lock_holder]) then
+    if lock_held & (lock_holder = a | seen_quarantined(lock_holder)) then
       if lock_holder != a then
         cover "release of a quarantined holder's lock" true;
       end;
@@ -405,7 +417,6 @@ begin
       end;
       answer(a, StatusDone);
     elsif !lock_held & waiting then
-      cover "release of a free lock with waiters" true;
       hand_over(m, head);
       answer(a, StatusError);
     else
@@ -496,6 +507,9 @@ begin
   if cancel_state = CancelLooking then
     cancel_state := CancelPending;
   end;
+  for a: Agent do
+    quarantine_new[a] := false;
+  end;
 end;
 
 procedure send(a: Agent; s: AgentState);
@@ -513,6 +527,7 @@ ruleset n: Participants do
       undefine request[a];
       request[a].stage := StageNone;
       quarantined[a] := false;
+      quarantine_new[a] := false;
     end;
     for w: Word do
       undefine line[w];
@@ -584,6 +599,9 @@ ruleset a: Agent do
   ==>
   begin
     quarantined[a] := true;
+    if QUARANTINE_LAG = 1 then
+      quarantine_new[a] := true;
+    end;
     if agent[a] = AgentHolding then
       agent[a] := AgentIdle;
     end;

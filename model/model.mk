@@ -110,10 +110,12 @@ MODEL_SRC_dirpipe_ways := model/lhn_dirpipe.m
 MODEL_SET_dirpipe_ways := WAY_COUNT=2 TAG_COUNT=3 TRACKER_COUNT=2
 MODEL_UNHIT_dirpipe_ways := busy-ways replay|busy replay caught a free in flight
 
-# Without plain stores no lock word is ever free while waiters remain.
+# The checker tries liveness only when it has found no other error, and an
+# unhit cover counts as one, so this run keeps no cover it cannot reach. The
+# rows of a free lock with waiters need a plain store and have none.
 MODEL_SRC_sync_unit := model/lhn_sync.m
 MODEL_SET_sync_unit :=
-MODEL_UNHIT_sync_unit := acquire of a free lock with waiters|release of a free lock with waiters
+MODEL_UNHIT_sync_unit :=
 
 # Each variant brings back one rule that a fix replaced and must fail with
 # the message given in MODEL_FAIL_<variant>.
@@ -122,7 +124,8 @@ MODEL_VARIANTS := unfixed_writeback_snoop unfixed_forward_ack \
                   unfixed_victim_carry partial_victim_carry \
                   unfixed_full_replay unfixed_replay_wake \
                   unblocked_compack_table unfixed_compack_id \
-                  unfixed_sync_lookup unfixed_holder_quarantine
+                  unfixed_sync_lookup unfixed_holder_quarantine \
+                  lagged_quarantine_mask
 
 MODEL_SRC_unfixed_writeback_snoop := model/lhn_msg.m
 MODEL_SET_unfixed_writeback_snoop := FIX_WRITEBACK_SNOOP=0
@@ -175,6 +178,13 @@ MODEL_FAIL_unfixed_sync_lookup := barrier completion leaves a waiter parked
 MODEL_SRC_unfixed_holder_quarantine := model/lhn_sync.m
 MODEL_SET_unfixed_holder_quarantine := FIX_HOLDER=0
 MODEL_FAIL_unfixed_holder_quarantine := lock waiter parked behind a holder that will release
+
+# Not a replaced rule: the specification's two-cycle rule for quarantine, read
+# as letting a request act on the mask from before the quarantine. It fails,
+# so the specification has to rule that reading out.
+MODEL_SRC_lagged_quarantine_mask := model/lhn_sync.m
+MODEL_SET_lagged_quarantine_mask := QUARANTINE_LAG=1
+MODEL_FAIL_lagged_quarantine_mask := lock waiter parked behind a holder that will release
 
 .PHONY: model model-variants $(addprefix model-run-,$(MODEL_RUNS)) \
         $(addprefix model-variant-,$(MODEL_VARIANTS))
