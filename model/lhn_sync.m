@@ -71,6 +71,7 @@ var
   table: array [Entry] of TableEntry;
   offer_valid: boolean;
   offer: Entry;
+  freed: array [Entry] of boolean;
 
   lock_held: boolean;
   lock_holder: Agent;
@@ -269,6 +270,9 @@ end;
 procedure park(a: Agent; w: Word; e: Entry);
 begin
   assert table[e].state = EntryFree "park into a taken entry";
+  if freed[e] then
+    cover "park into the entry egress freed a cycle before" true;
+  end;
   table[e].state := EntryParked;
   table[e].word := w;
   table[e].agent := a;
@@ -329,8 +333,18 @@ begin
     end;
   end;
   if found then
+    if w = WordLock then
+      cover "acquire parks" true;
+    else
+      cover "barrier arrival parks" true;
+    end;
     park(a, w, free);
   else
+    if w = WordLock then
+      cover "acquire not queued" true;
+    else
+      cover "barrier arrival not queued" true;
+    end;
     answer(a, StatusNotQueued);
   end;
 end;
@@ -472,6 +486,7 @@ begin
   assert request[a].entry = e "answer from another agent's entry";
   answer(a, table[e].status);
   free_entry(e);
+  freed[e] := true;
   offer_valid := false;
   undefine offer;
 end;
@@ -480,6 +495,9 @@ procedure clock(execute_word: boolean; w: Word; take: boolean);
 begin
   if execute_word then
     execute(w);
+  end;
+  for e: Entry do
+    freed[e] := false;
   end;
 
   if take then
@@ -536,6 +554,7 @@ ruleset n: Participants do
     for e: Entry do
       undefine table[e];
       table[e].state := EntryFree;
+      freed[e] := false;
     end;
     offer_valid := false;
     undefine offer;
