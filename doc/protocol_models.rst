@@ -1,21 +1,25 @@
 Protocol models
 ===============
 
-We check the home protocol with two Murphi models before its RTL is written.
-The message model (``model/lhn_msg.m``) holds the home, the L2 agents and every
-message between them, and checks ownership, data, exactly-once completion and
-progress. The directory pipeline model (``model/lhn_dirpipe.m``) runs stages D0
-to D4 cycle by cycle with the tracker table, the hazard chains and the victim
-buffer, and checks that no lookup acts on an old row. Both are checked by
-rumur. ``make model`` builds and runs every configuration listed below, and
-``make model-variants`` brings back, one at a time, each rule that a fix
-replaced and expects the checker to fail with the recorded counterexample.
+We check the home protocol with two Murphi models before its RTL is written,
+and the barrier and queue-lock unit with a third. The message model
+(``model/lhn_msg.m``) holds the home, the L2 agents and every message between
+them, and checks ownership, data, exactly-once completion and progress. The
+directory pipeline model (``model/lhn_dirpipe.m``) runs stages D0 to D4 cycle
+by cycle with the tracker table, the hazard chains and the victim buffer, and
+checks that no lookup acts on an old row. The sync model (``model/lhn_sync.m``)
+runs the execute stage and the waiter table of the barrier and queue-lock unit
+cycle by cycle, and checks mutual exclusion, answers and progress. All three
+are checked by rumur. ``make model`` builds and runs every configuration
+listed below, and ``make model-variants`` brings back, one at a time, each
+rule that a fix replaced and expects the checker to fail with the recorded
+counterexample.
 
 The models are small on purpose. Every count is the smallest at which the
 requests of interest still meet. Where a model could not finish at the size we
 wanted, we cut it down and say below what the cut leaves out. Every rule the
-models had to settle on their own is listed in `Decisions`_ and belongs in the
-specification.
+models had to settle on their own is listed in `Decisions`_, or for the sync
+model in its own section, and belongs in the specification.
 
 Message model
 -------------
@@ -393,6 +397,264 @@ What the pipeline model leaves out
 - Idle D0 slots while a tracker is ready. The arbiter is work-conserving.
 - In ``dirpipe_trackers`` the pLRU choice (one way), and in ``dirpipe_ways``
   the busy-ways replay (it needs a third tracker).
+
+Barrier and queue-lock model
+----------------------------
+
+The sync model (``model/lhn_sync.m``) runs the execute stage of the barrier and
+queue-lock unit cycle by cycle, with the waiter table, the lookup slots, the
+wake queue and the agents that use them. It was written from the "Sync
+operations" section of the interface specification, without the RTL, and
+checks mutual exclusion, that no waiter is lost or answered twice, the park
+order and progress.
+
+Contents
+~~~~~~~~
+
+One rule fires per clock. It executes at most one request, lets egress take
+the answer at the wake queue's output or stall, picks the answer that the
+wake queue offers from the next cycle, and moves the lookups made in the cycle
+into their slots. Everything else happens between clocks, at any time: an
+agent sends a request, a request makes its lookup, an agent is quarantined,
+and software writes a cancel or the cancel takes effect. Such an event acts
+in the cycle of the next clock, ahead of its execute.
+
+================ ==============================================================
+Part             Contents
+================ ==============================================================
+Agents           three, each with at most one sync request outstanding. An
+                 idle agent sends LockAcquire or BarrierArrive, and a holder
+                 sends LockRelease. After a not-queued or poisoned answer an
+                 agent is idle again, so it may retry or give up, and while
+                 the lock word names a quarantined agent an idle agent may
+                 send LockRelease to free it.
+Words            one lock word (holder) and one barrier word (count and
+                 generation) on different lines, so the requests of one word
+                 execute in sending order and those of the two words in any
+                 order
+Participants     N is 2 or 3 for every arrival, one start state each
+Lookup slots     a compare bit per entry, made in any cycle after the request
+                 is sent and at least one cycle before it executes. Every park
+                 rewrites its entry's bit in every slot, a slot loaded in the
+                 same cycle included.
+Execute          at most one request per cycle, the head of its line, with
+                 the outcome table of the specification. The head waiter and
+                 the waiter flag come from the slot's bits and the entries'
+                 state, the free entry from the entries' state.
+Waiter table     two entries, each free, parked or holding its answer, with
+                 word, agent, the recorded holder of a lock waiter, the
+                 generation of a barrier waiter, and the park-order matrix.
+                 A request that would park in a full table is answered not
+                 queued.
+Wake queue       one answer at its output until egress takes it, then the
+                 oldest ready entry in park order from the next cycle. The
+                 entry is free from the cycle after egress takes its answer.
+Quarantine       of any agent at any cycle, for good. It answers the agent's
+                 waiters with error and the waiters of a lock that it holds
+                 with poison, and the execute stage checks the requester and
+                 the lock's holder against the mask.
+Cancel           of one word or of every word, one at a time. Its compare is
+                 made when it is written and kept exact as a slot's is, and it
+                 takes effect in a later cycle.
+================ ==============================================================
+
+A quarantined agent sends nothing more and drops its belief that it holds
+the lock, but it still receives the answers it is owed. Result values are not
+modelled, apart from the barrier generation that a waiter parked in. Fields
+that no later step reads are undefined, among them the compare bits of
+entries that are not parked.
+
+Checks
+~~~~~~
+
+====================================== ======================================
+Check                                  How
+====================================== ======================================
+Mutual exclusion                       invariant: at most one agent that is
+                                       not quarantined holds the lock, an
+                                       agent whose release has not executed
+                                       included
+Lock word names its holder             invariant: for each agent that is not
+                                       quarantined, the word names it exactly
+                                       when it holds the lock or its
+                                       handover answer waits in the table
+No lost wake                           invariants: every parked lock waiter
+                                       waits behind the holder it recorded,
+                                       and that holder is not quarantined.
+                                       Every parked barrier waiter belongs to
+                                       the current generation, whose count
+                                       covers them.
+Exactly-once answers                   invariants tie every taken entry to
+                                       the parked request of its agent, and
+                                       assertions reject an answer for an
+                                       agent with no request or from another
+                                       entry, and a holder's release that is
+                                       not answered done
+Park order                             assertions that a handover picks the
+                                       oldest parked waiter of the lock, and
+                                       that egress never sends a done answer
+                                       ahead of an older one of its word
+Barrier completion                     assertions that a completion wakes
+                                       only waiters of the barrier from its
+                                       own generation and leaves none parked
+No done answer to a quarantined agent  assertion at every handover and
+                                       completion
+Deadlock                               rumur's stuttering deadlock check
+Progress                               liveness: from every state, once new
+                                       requests stop, every agent is
+                                       answered and the table empties
+====================================== ======================================
+
+As in the message model, a ghost flag stops new traffic at any point. After
+it agents send no LockAcquire and no release for a quarantined holder, and no
+agent is quarantined or cancel written. Holders still release, and an idle
+agent still arrives at a barrier whose count is above zero, so that the
+generation can finish. A barrier with N at 3 whose third participant is
+quarantined never finishes, and the specification leaves it to software,
+which cancels it. The model writes that cancel only once every agent that is
+not quarantined is parked on the barrier.
+
+rumur tries a liveness property only when the search has found no other
+error, and a cover that is not hit counts as an error. This run therefore has
+no cover that it cannot reach, and the two table rows for a free lock with
+waiters, which need a plain store, have none. Every other run of
+``make model`` lists covers that it cannot reach, so their liveness properties
+are not tried, and of their progress checks only the deadlock check runs.
+
+What the sync model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Plain loads and stores, poisoned and malformed words, and malformed
+  requests. The rows for a free lock with waiters and the poisoned answers of
+  a bad word are not reached.
+- An arrival whose N is zero or not above the count. Every arrival of a
+  search has the same N, so that error row is not reached.
+- Everything before the execute stage: trackers, recalls, memory, the atomic
+  line cache and tracker retirement (design review SY-1). A request joins the
+  line of its word when it is sent.
+- A full set of lookup slots. Three agents with one request each never fill
+  the four slots.
+- The release of a quarantined agent, and reset.
+- The registers, the counters and the error log.
+- Result values, apart from the barrier generation of a waiter, and the home
+  ID of an answer.
+- The response channel's round robin. Egress takes or stalls in any cycle,
+  which includes every round-robin order, and answers sent at execution reach
+  their agent at once.
+- A slower wake queue. An answer is offered from the cycle after it is ready,
+  as the specification gives, and no later.
+- More agents, entries or words, and a lock and a barrier on one line, whose
+  requests would execute in a single order.
+
+Run and results
+~~~~~~~~~~~~~~~
+
+``sync_unit`` is the size that was asked for, and it finished well inside five
+minutes, so nothing was cut. Two entries are the fewest at which a park meets
+a full table while another word still waits, and three agents let a holder,
+a waiter and a requester meet on one lock, or two waiters and a completing
+arrival on the barrier.
+
+The figures come from one run on two checker threads, on the 8-core build
+machine at a load average of about 15. The time is the checker alone, and
+about half of it is the final liveness pass. Generating and compiling the
+checker took another 5 seconds.
+
+============= ====== ======= ============= ========= ======== =================
+Run           Agents Entries N             States    Time (s) Result
+============= ====== ======= ============= ========= ======== =================
+``sync_unit`` 3      2       2 and 3       2,360,032 174      no error, every
+                                                              cover hit
+============= ====== ======= ============= ========= ======== =================
+
+The variants run on one thread and fail at once.
+
+============================== ====== ======== ==================================
+Variant                        States Time (s) Fails with
+============================== ====== ======== ==================================
+``unfixed_sync_lookup``        7,722  0        barrier completion leaves a waiter
+                                               parked
+``unfixed_holder_quarantine``  12,731 0        lock waiter parked behind a holder
+                                               that will release
+``lagged_quarantine_mask``     25,530 1        lock waiter parked behind a holder
+                                               that will release
+============================== ====== ======== ==================================
+
+``unfixed_sync_lookup`` (design review SY-2, a slot keeps its compare as made)
+  With N at 2, A1 and A2 send BarrierArrive and both make their lookups in the
+  same cycle, on an empty table. A1 executes, counts 1 and parks. A2 executes
+  in the next cycle and completes the barrier, but its slot never saw A1's
+  park, so A1 stays parked into the next generation. A LockRelease whose
+  lookup was made before an acquire parked frees the lock the same way and
+  strands the waiter.
+
+``unfixed_holder_quarantine`` (design review SY-4, a quarantine answers only the agent's own waiters)
+  A1 takes the lock and A2 parks behind it. A1 is quarantined, A2 stays
+  parked, and once traffic stops no agent can release the lock. With this
+  invariant removed the same trace ends in the deadlock check.
+
+``lagged_quarantine_mask`` (a request acts on the mask from before a quarantine)
+  A1 takes the lock. A1 is quarantined, which finds no waiter to answer, and
+  A2's LockAcquire executes in that cycle on the old mask. It parks behind A1,
+  and nothing answers it until another agent happens to release the lock. The
+  specification allows a request to miss a quarantine that takes effect
+  within two cycles of it, and does not say that a park made that way is
+  removed as well. A request of the quarantined agent itself can park the
+  same way. With the lock invariant removed, the checker finds a barrier
+  arrival of the agent that parks in the cycle of its quarantine and is
+  answered done by the next completion.
+
+Decisions of the sync model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification gives the outcome of each request, but the model needed
+these rules on the timing of one cycle:
+
+1. Within a cycle the cancel and quarantine removals come first, then the
+   execute stage's reduce and table writes, then egress, and the wake queue
+   picks its next answer last, among every entry ready by then. A request
+   that executes in the cycle of a quarantine sees it.
+2. A compare bit is read only while its entry is parked. Every park rewrites
+   its entry's bit in every slot and in a pending cancel, including a slot
+   loaded in that cycle, whose compare read the table before the park.
+3. The free entry is taken from the entries' state in the execute stage, so
+   an entry that egress frees in one cycle is used by a park in the next.
+4. A cancel makes its compare when it is written and takes effect at the
+   earliest one cycle later. A request that parks after that stays parked.
+5. A quarantine that finds its agent's handover answer in the wake queue
+   leaves that answer alone and poisons the other waiters of the lock,
+   because their recorded holder is now the agent.
+6. A request that misses a quarantine, as the two-cycle rule allows, must
+   still have its park removed by it. Without that, the lagged reading above
+   strands a waiter, so the specification has to say it.
+
+Directed tests from the sync model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit is not yet connected, so these belong in its own testbench. They are
+not written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus
+     - Expected outcome
+   * - sync_model_lookup_barrier
+     - With N = 2, two BarrierArrive requests on one word whose lookups are
+       made in the same cycle execute in consecutive cycles.
+     - The first parks and the second completes the barrier, and both are
+       answered done, the first through the wake queue.
+   * - sync_model_holder_quarantine
+     - A1 holds the lock and A2 is parked on it. A1 is quarantined.
+     - A2 is answered with status poisoned.
+   * - sync_model_quarantine_same_cycle
+     - A1 holds the lock. A1 is quarantined in the cycle in which A2's
+       LockAcquire executes, and in each cycle from two before to two after.
+     - A2 is answered with status poisoned, at once or through the wake
+       queue, and never stays parked.
+
 
 Decisions
 ---------

@@ -120,7 +120,7 @@ says otherwise, on the final tree.
 | the barrier and queue-lock unit on its own | every unit test passes | 57 passed, 0 failed, on the simulator in lhn36 and the layout build and on Verilator in lhn36 | `make test-sync` (in `make test`) |
 | line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.6% of lines (1,562 of 1,569) and 99.4% of branches (1,386 of 1,394); lowest unit amo with 94.7% of lines and ras with 97.7% of branches; 36 line and 2 branch points excluded with reasons. The sync unit, which is not in the builds, is not counted | `make coverage` (checked in `make test`) |
 | formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR) and the waiter table's answers and park order (k-induction, depth 3, at 4 entries) proved, in 8, 77, 86 and 3 s | `make formal` |
-| protocol models | every run ends with no error within 60 minutes | 13 runs of 0.2 to 5.6 million states each pass on a clean clone, the longest in 54 s, 432 s in all with 3 checker threads on a shared machine; the 11 variants that bring back replaced rules fail as recorded | `make model`, `make model-variants` |
+| protocol models | every run ends with no error within 60 minutes | 14 runs of 0.2 to 5.6 million states each pass on a clean clone, the longest in 54 s, 432 s in all with 3 checker threads on a shared machine; the 11 variants that bring back replaced rules fail as recorded | `make model`, `make model-variants` |
 | mutants of every unit | every mutant killed or proved equivalent, at most two waived | 85 rows: 80 killed, 3 proved equivalent (rows 54, 59 and 65), rows 35 and 36 survive and are waived | `make mutants` |
 | the three top-level suites in the simulator | run on the final tree, with pass and fail counts | lhn36 157 of 157, lhn128 18 of 18 and the layout build 15 of 15 passed, in 432, 67 and 41 s with their builds on four jobs, on six cores beside a two-core CI run | `make test-top-sim`, `make test-top-sim-lhn128`, `make test-top-sim-layout`, each with `TB_JOBS=4 TB_RUN="python3 dv/tb/run_tests.py --jobs 4 --known dv/tb/known_failures.txt --timeout 5400"` for a wall-clock limit of 5,400 s per test |
 | CI time | under 35 minutes on this machine, and under 120 on two cores | 1,720 s (28.7 minutes) on all eight cores with nothing beside it, passing with 85 mutant rows and 471 tests passed, 0 failed. The two-core time of this tree was not measured to the end (see below) | `bash .ci/run` on a clean clone, see below |
