@@ -322,6 +322,7 @@ begin
   end;
 end;
 
+-- Free entries hold nothing, so taking the first one loses no case.
 procedure park_or_refuse(a: Agent; w: Word);
 var found: boolean; free: Entry;
 begin
