@@ -322,7 +322,8 @@ begin
   end;
 end;
 
--- Free entries hold nothing, so taking the first one loses no case.
+-- With the fix a free entry holds nothing that is read, so taking the first
+-- one loses no case.
 procedure park_or_refuse(a: Agent; w: Word);
 var found: boolean; free: Entry;
 begin
