@@ -110,9 +110,7 @@ MODEL_SRC_dirpipe_ways := model/lhn_dirpipe.m
 MODEL_SET_dirpipe_ways := WAY_COUNT=2 TAG_COUNT=3 TRACKER_COUNT=2
 MODEL_UNHIT_dirpipe_ways := busy-ways replay|busy replay caught a free in flight
 
-# The checker tries liveness only when it has found no other error, and an
-# unhit cover counts as one, so this run keeps no cover it cannot reach. The
-# rows of a free lock with waiters need a plain store and have none.
+# The rows of a free lock with waiters need a plain store and have no cover.
 MODEL_SRC_sync_unit := model/lhn_sync.m
 MODEL_SET_sync_unit :=
 MODEL_UNHIT_sync_unit :=
@@ -207,6 +205,7 @@ model-tool:
 model_set = $(foreach kv,$(1),-e 's/^  $(word 1,$(subst =, ,$(kv))): .*;/  $(word 1,$(subst =, ,$(kv))): $(word 2,$(subst =, ,$(kv)));/')
 
 MODEL_ALL := $(addprefix $(MODEL_BUILD)/,$(MODEL_RUNS) $(MODEL_VARIANTS))
+MODEL_LIVE := $(addprefix $(MODEL_BUILD)/,$(addsuffix .live,$(MODEL_RUNS)))
 
 .SECONDEXPANSION:
 $(addsuffix .m,$(MODEL_ALL)): $(MODEL_BUILD)/%.m: $$(MODEL_SRC_$$*) model/model.mk | $(MODEL_BUILD)
@@ -215,16 +214,24 @@ $(addsuffix .m,$(MODEL_ALL)): $(MODEL_BUILD)/%.m: $$(MODEL_SRC_$$*) model/model.
 	  grep -q "^  $${kv%%=*}: $${kv#*=};" $@ || { echo "model $*: no constant $${kv%%=*}"; exit 1; }; \
 	done
 
+# The checker tries liveness only when it has found no other error, and an
+# unhit cover counts as one. Each run is therefore checked a second time
+# with every cover statement deleted, and that pass must prove liveness.
+$(addsuffix .m,$(MODEL_LIVE)): %.live.m: %.m
+	sed '/^ *cover "[^"]*" true;$$/d' $< > $@
+	@! grep -n 'cover "' $@ || { echo "model $(notdir $*): cover left in $@"; exit 1; }
+
 # Variants run on one thread, so that the search and its trace repeat.
-$(addsuffix .c,$(MODEL_ALL)): %.c: %.m | model-tool
+$(addsuffix .c,$(MODEL_ALL) $(MODEL_LIVE)): %.c: %.m | model-tool
 	$(RUMUR) --threads $(if $(filter $(notdir $*),$(MODEL_VARIANTS)),1,$(MODEL_THREADS)) --output $@ $<
 
-$(addsuffix .bin,$(MODEL_ALL)): %.bin: %.c
+$(addsuffix .bin,$(MODEL_ALL) $(MODEL_LIVE)): %.bin: %.c
 	cc $(MODEL_CFLAGS) -o $@ $< -lpthread
 
 # A run passes only if the checker finishes in time and its only errors are
-# exactly the covers listed in MODEL_UNHIT_<run>, which that size cannot reach.
-$(addprefix model-run-,$(MODEL_RUNS)): model-run-%: $(MODEL_BUILD)/%.bin
+# exactly the covers listed in MODEL_UNHIT_<run>, which that size cannot reach,
+# and if the pass without covers then proves liveness with no error.
+$(addprefix model-run-,$(MODEL_RUNS)): model-run-%: $(MODEL_BUILD)/%.bin $(MODEL_BUILD)/%.live.bin
 	@log=$(MODEL_BUILD)/$*.log; start=$$(date +%s); \
 	timeout $(MODEL_TIMEOUT) $< > $$log 2>&1; rc=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
@@ -246,7 +253,20 @@ $(addprefix model-run-,$(MODEL_RUNS)): model-run-%: $(MODEL_BUILD)/%.bin
 	  grep -v "states explored" $$log | grep -i -m 5 "failed\|deadlock\|liveness\|not hit"; \
 	  exit 1; \
 	fi; \
-	echo "model $*: passed, $$states states in $$seconds s"
+	live=$(MODEL_BUILD)/$*.live.log; start=$$(date +%s); \
+	timeout $(MODEL_TIMEOUT) $(MODEL_BUILD)/$*.live.bin > $$live 2>&1; rc=$$?; \
+	live_seconds=$$(( $$(date +%s) - start )); \
+	if [ $$rc -eq 124 ]; then \
+	  echo "model $*: liveness pass did not finish in $(MODEL_TIMEOUT) s"; exit 1; \
+	fi; \
+	live_states=$$(sed -n 's/^[[:space:]]*\([0-9]*\) states, .*/\1/p' $$live); \
+	if [ $$rc -ne 0 ] || ! grep -q "trying to prove remaining liveness constraints" $$live || \
+	   ! grep -q "No error found" $$live; then \
+	  echo "model $*: liveness pass failed after $$live_seconds s, see $$live"; \
+	  grep -v "states explored" $$live | grep -i -m 5 "failed\|deadlock\|violated\|liveness"; \
+	  exit 1; \
+	fi; \
+	echo "model $*: passed, $$states states in $$seconds s, liveness proved on $$live_states states in $$live_seconds s"
 
 # A variant passes only if the checker reports the expected failure.
 $(addprefix model-variant-,$(MODEL_VARIANTS)): model-variant-%: $(MODEL_BUILD)/%.bin
