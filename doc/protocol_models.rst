@@ -128,7 +128,9 @@ requests resume only when everything is idle. This keeps later traffic from
 unsticking a request that would otherwise wait forever. Cover statements on
 every table row and every race the model is meant to reach make a run fail if
 it never gets there. Each run lists the covers that its size cannot reach,
-and it also fails if one of those is hit, so the lists below stay exact.
+and it also fails if one of those is hit, so the lists below stay exact. The
+progress property is proved in a second pass without covers (see
+`Results`_).
 
 Line blocks
 ~~~~~~~~~~~
@@ -514,12 +516,8 @@ quarantined never finishes, and the specification leaves it to software,
 which cancels it. The model writes that cancel only once every agent that is
 not quarantined is parked on the barrier.
 
-rumur tries a liveness property only when the search has found no other
-error, and a cover that is not hit counts as an error. This run therefore has
-no cover that it cannot reach, and the two table rows for a free lock with
-waiters, which need a plain store, have none. Every other run of
-``make model`` lists covers that it cannot reach, so their liveness properties
-are not tried, and of their progress checks only the deadlock check runs.
+This run has no cover that it cannot reach. The two table rows for a free
+lock with waiters need a plain store, so they have no cover.
 
 What the sync model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -555,17 +553,17 @@ a full table while another word still waits, and three agents let a holder,
 a waiter and a requester meet on one lock, or two waiters and a completing
 arrival on the barrier.
 
-The figures come from one run on two checker threads, on the 8-core build
-machine at a load average of about 15. The time is the checker alone, and
-about half of it is the final liveness pass. Generating and compiling the
-checker took another 5 seconds.
+The figures come from the same ``make model`` as those in `Results`_. Every
+cover of this run is hit, so its first pass proves liveness as well, and the
+second pass repeats that proof without covers.
 
-============= ====== ======= ============= ========= ======== =================
-Run           Agents Entries N             States    Time (s) Result
-============= ====== ======= ============= ========= ======== =================
-``sync_unit`` 3      2       2 and 3       2,360,032 174      no error, every
-                                                              cover hit
-============= ====== ======= ============= ========= ======== =================
+============= ====== ======= ========= ========== ============ ==============
+Run           Agents Entries N         States     Covers (s)   Liveness (s)
+============= ====== ======= ========= ========== ============ ==============
+``sync_unit`` 3      2       2 and 3   2,360,032  120          111
+============= ====== ======= ========= ========== ============ ==============
+
+Both passes found no error, and every cover was hit.
 
 The variants run on one thread and fail at once.
 
@@ -574,7 +572,7 @@ Variant                        States Time (s) Fails with
 ============================== ====== ======== ==================================
 ``unfixed_sync_lookup``        7,722  0        barrier completion leaves a waiter
                                                parked
-``unfixed_holder_quarantine``  12,731 0        lock waiter parked behind a holder
+``unfixed_holder_quarantine``  12,731 1        lock waiter parked behind a holder
                                                that will release
 ``lagged_quarantine_mask``     25,530 1        lock waiter parked behind a holder
                                                that will release
@@ -831,38 +829,67 @@ Each trace below is the shortest the checker found. The variant names are the
 Results
 -------
 
-``make model`` runs every checker on three threads under a limit of one hour,
-and ``make model-variants`` runs each variant on one thread, so that the search
-and its trace repeat. The figures below come from one run of each on the final
-model files, on the 8-core build machine while other jobs kept its load
-average between 8 and 17, so a checker thread got less than a core. The time
-of a run is the checker alone. Generating and compiling each checker took
-another 6 to 20 seconds, and the whole ``make model`` took 11 minutes.
+``make model`` checks every run in two passes, each on three checker threads
+under a limit of one hour. rumur tries a liveness property only at the end of
+a search that found no other error, and a cover that is not hit counts as an
+error. The first pass keeps the covers and must report exactly the listed ones
+as unhit, so it never reaches the progress property of a run that lists any.
+The second pass checks the same model file and size with every cover
+statement deleted. It passes only if the checker prints that it is trying to
+prove the remaining liveness constraints and then reports no error, and it
+fails as well on a time-out or a missing line. rumur proves liveness on one
+thread after the search, by sweeping the stored states until no more of them
+can be shown to reach the property, so the second pass is the longer one.
 
-===================== ========== ======== ====================================
-Run                   States     Time (s) Result
-===================== ========== ======== ====================================
-``msg_agents``        709,550    31       no error, listed covers unhit
-``msg_credit``        638,757    25       no error, listed covers unhit
-``msg_lines``         600,545    35       no error, listed covers unhit
-``msg_lines_unique``  781,326    61       no error, listed covers unhit
-``msg_lines_atomic``  625,033    43       no error, listed covers unhit
-``msg_lines_clean``   1,476,074  74       no error, listed covers unhit
-``msg_lines_write``   729,303    39       no error, listed covers unhit
-``msg_resend``        223,543    9        no error, listed covers unhit
-``msg_lines_resend``  300,535    12       no error, listed covers unhit
-``msg_agents_table``  771,630    39       no error, listed covers unhit
-``msg_lines_table``   1,231,247  61       no error, listed covers unhit
-``dirpipe_trackers``  1,444,309  7        no error, listed covers unhit
-``dirpipe_ways``      5,607,414  24       no error, listed covers unhit
-===================== ========== ======== ====================================
+``make model-variants`` runs each variant on one thread, so that the search
+and its trace repeat. The figures below come from one run of each on the final
+model files, with ``MODEL_THREADS`` at 3, on the 8-core build machine, which
+other jobs shared at a load average between 7 and 18, so a checker
+thread got less than a core. The times are the checker alone, and both passes
+searched the same number of states. The whole ``make model`` took 47
+minutes, of which generating and compiling the 28 checkers took about
+7 minutes.
+
+===================== ========== ========== ============ =====================
+Run                   States     Covers (s) Liveness (s) Result
+===================== ========== ========== ============ =====================
+``msg_agents``        709,550    59         159          no error, listed
+                                                         covers unhit
+``msg_credit``        638,757    34         120          no error, listed
+                                                         covers unhit
+``msg_lines``         600,545    22         94           no error, listed
+                                                         covers unhit
+``msg_lines_unique``  781,326    32         100          no error, listed
+                                                         covers unhit
+``msg_lines_atomic``  625,033    53         103          no error, listed
+                                                         covers unhit
+``msg_lines_clean``   1,476,074  134        240          no error, listed
+                                                         covers unhit
+``msg_lines_write``   729,303    61         116          no error, listed
+                                                         covers unhit
+``msg_resend``        223,543    10         30           no error, listed
+                                                         covers unhit
+``msg_lines_resend``  300,535    10         30           no error, listed
+                                                         covers unhit
+``msg_agents_table``  771,630    34         136          no error, listed
+                                                         covers unhit
+``msg_lines_table``   1,231,247  95         206          no error, listed
+                                                         covers unhit
+``dirpipe_trackers``  1,444,309  11         73           no error, listed
+                                                         covers unhit
+``dirpipe_ways``      5,607,414  34         194          no error, listed
+                                                         covers unhit
+===================== ========== ========== ============ =====================
 
 Each run reported exactly the covers listed for it in ``model/model.mk`` as
-unhit. Outside ``make model``, the full one-line model with every opcode and
-Retry was also checked once on the final model file, at a load average between
-7 and 15, and found no error. It had 3,515,488 states and took 84 seconds, and
-with one line block it had 3,922,534 states and took 108 seconds. These two
-stay out of ``make model``, because the earlier runs of that size (4.1 to 7.9
+unhit, and its second pass proved liveness. Outside ``make model``, the full
+one-line model with every opcode and Retry was also checked once on the final
+model file, at a load average between 7 and 15, and found no error other than
+covers. It had 3,515,488 states and took 84 seconds, and with one line block
+it had 3,922,534 states and took 108 seconds. Both kept covers that their size
+cannot reach (the line block covers without line blocks, and a full line block
+table with one), so their progress property was not tried. These two stay out
+of ``make model``, because the earlier runs of that size (4.1 to 7.9
 million states, with Retry at two lines or with line blocks at one line) took
 36 to 57 minutes each at a load average between 40 and 70. The pipeline runs
 lost about a third of their states when the lookup fields that D4 no longer
@@ -881,14 +908,14 @@ Variant                      Configuration           States  Time (s) Fails with
 ``unfixed_forward_repeat``   ``msg_resend``          3,044   0        second response in flight
 ``unfixed_owner_hold``       ``msg_resend``          20,535  1        snoop overtook the data
 ``unblocked_compack_table``  full model, line block  1,199   0        snoop overtook the data
-``unfixed_compack_id``       ``msg_lines_table``     546     1        CompAck matches more than
+``unfixed_compack_id``       ``msg_lines_table``     546     0        CompAck matches more than
                                                                       one waiter
 ``unfixed_victim_carry``     ``dirpipe_trackers``    56,789  1        lookup missed its line in
                                                                       the victim buffer
 ``partial_victim_carry``     see below               309,424 4        lookup missed its line in
                                                                       the victim buffer
 ``unfixed_full_replay``      ``dirpipe_trackers``    508,162 6        deadlock
-``unfixed_replay_wake``      ``dirpipe_trackers``    15,144  0        deadlock
+``unfixed_replay_wake``      ``dirpipe_trackers``    15,144  1        deadlock
 ============================ ======================= ======= ======== ==========================
 
 The full model is the one-line model with every opcode and Retry, as the model
