@@ -1826,9 +1826,19 @@ already been handed a lock or woken by a barrier is not affected, and a request 
 parks after the cancel took effect stays parked.
 
 A quarantine or a cancel that takes effect within two cycles of a sync request's
-execution on the same word may be seen by that request or not, and both outcomes
-are correct. Otherwise the order of these events and the sync requests is the order
-in which they happen.
+execution on the same word may be seen by that request or not. Otherwise the order
+of these events and the sync requests is the order in which they happen.
+
+A request in that window that does not see a quarantine is handled as if it had
+executed just before the quarantine, so the quarantine's answers also cover what the
+request did. A waiter that it parked for the quarantined agent is answered with
+status error, a lock waiter that it parked behind a lock the agent holds is answered
+with status poisoned, and a handover that it made to the agent is treated as above
+for a new holder whose answer is still queued. For example, A1 holds a lock and is
+quarantined in the cycle in which the LockAcquire of A2 executes on the mask from
+before. A2 parks behind A1 and is then answered with status poisoned, as if it had
+parked just before the quarantine. A cancel has no such rule. A request in its window
+that does not see it and parks stays parked, because software can cancel again.
 
 Registers and counters
 ^^^^^^^^^^^^^^^^^^^^^^
