@@ -22,7 +22,8 @@ sync_tests := sync_lock sync_barrier sync_full sync_cancel sync_quarantine sync_
   sync_reset sync_random sync_rate sync_window sync_random_fast
 sync_model_tests := sync_model_lock sync_model_barrier sync_model_full sync_model_cancel \
   sync_model_quarantine sync_model_poison sync_model_reset sync_model_mixed \
-  sync_model_random1 sync_model_random2 sync_model_random_full
+  sync_model_random1 sync_model_random2 sync_model_random_full sync_model_lookup_barrier \
+  sync_model_holder_quarantine sync_model_quarantine_same_cycle
 sync_sim_configs := lhn36 lhn_layout
 sync_verilator_config := lhn36
 sync_lint_configs := lhn36 lhn128 lhn_layout

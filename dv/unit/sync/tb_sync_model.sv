@@ -110,6 +110,7 @@ module tb_sync_model;
   bit          rsp_last_taken;
   rsp_t        rsp_last;
   agent_vec_t  quarantine_last;
+  longint      quarantine_rose      [     AGENTS];
   bit          cancel_taken;
   longint      cancel_cycle;
   longint      exec_cycle_last;
@@ -235,7 +236,9 @@ module tb_sync_model;
   initial trace = $test$plusargs("trace");
 
   always @(posedge clk) begin
-    string messages[$];
+    string      messages[$];
+    agent_vec_t recent;
+    sync_ref    unseen  [$];
     if (trace && rst_n)
       $display(
           "[cycle %0d] exec %0d trk %0d op %0d src %0d | result %0d ans %0d st %0d | wake %0d/%0d dest %0d txn %0d st %0d res %h | cancel %0d/%0d",
@@ -327,6 +330,18 @@ module tb_sync_model;
         request = requests[alc_sync_exec.trk];
         if (!request.looked_up || request.lookup_cycle >= cycle)
           $fatal(1, "testbench executes tracker %0d without a lookup", alc_sync_exec.trk);
+        // A quarantine that rose in this cycle or the two before may go unseen. Such a
+        // request is handled as if it executed just before, so the quarantine is applied
+        // again after it in a second set of models.
+        recent = '0;
+        for (int agent = 0; agent < AGENTS; agent++) begin
+          if (ras_sync_quarantine[agent] &&
+              (!quarantine_last[agent] || quarantine_rose[agent] >= cycle - 2))
+            recent[agent] = 1'b1;
+        end
+        unseen.delete();
+        if (recent != '0)
+          foreach (hyps[i]) unseen.push_back(hyps[i].copy({hyps[i].name, ", quarantine unseen"}));
         foreach (hyps[i]) begin
           hyps[i].last_outcome = hyps[i].exec(
             alc_sync_exec.trk,
@@ -341,13 +356,33 @@ module tb_sync_model;
             cycle
           );
         end
+        foreach (unseen[i]) begin
+          unseen[i].last_outcome = unseen[i].exec(
+            alc_sync_exec.trk,
+            alc_sync_exec.op,
+            alc_sync_exec.src,
+            alc_sync_exec.txn,
+            alc_sync_exec.participants,
+            request.addr,
+            alu_sync_old_word,
+            alu_sync_old_poison,
+            ras_sync_quarantine & ~recent,
+            cycle
+          );
+          for (int agent = 0; agent < AGENTS; agent++) begin
+            if (recent[agent] && quarantine_last[agent]) unseen[i].quarantine(agent_t'(agent), cycle);
+          end
+          hyps.push_back(unseen[i]);
+        end
         exec_cycle_last = cycle;
       end
 
       // quarantine, cancel and egress
       for (int agent = 0; agent < AGENTS; agent++) begin
-        if (ras_sync_quarantine[agent] && !quarantine_last[agent])
+        if (ras_sync_quarantine[agent] && !quarantine_last[agent]) begin
           foreach (hyps[i]) hyps[i].quarantine(agent_t'(agent), cycle);
+          quarantine_rose[agent] = cycle;
+        end
       end
       quarantine_last = ras_sync_quarantine;
       if (ras_sync_cancel_valid && sync_ras_cancel_ready === 1'b1) begin
@@ -1273,6 +1308,146 @@ module tb_sync_model;
     checkpoint("mixed");
   endtask
 
+  // Directed tests from the sync model
+
+  function automatic void expect_empty(string label);
+    if (sync_ras_occupancy !== '0)
+      fail($sformatf("%s: occupancy %0d, expected an empty table", label, sync_ras_occupancy));
+    foreach (hyps[i]) begin
+      if (hyps[i].taken() != 0)
+        fail($sformatf("%s: model %s still holds %0d entries", label, hyps[i].name,
+                       hyps[i].taken()));
+    end
+  endfunction
+
+  // Two arrivals with N = 2 whose lookups are both made before the first executes. The
+  // first parks, so the second must complete the barrier and wake it. The second's
+  // lookup is made two cycles before, one cycle before or in the cycle of that park.
+  task automatic test_lookup_barrier();
+    for (int lead = 2; lead >= 0; lead--) begin
+      int     first;
+      int     second;
+      word_t  start_word;
+      start_word = read_word(BARRIER_A);
+      first  = new_request(SYNC_BARRIER_ARRIVE, 1, BARRIER_A, 2);
+      second = new_request(SYNC_BARRIER_ARRIVE, 2, BARRIER_A, 2);
+      lookup(first);
+      if (lead == 2) begin
+        lookup(second);
+        step();
+      end else if (lead == 1) begin
+        lookup(second);
+      end else begin
+        drive_lookup(second);
+      end
+      drive_exec(first);
+      step();
+      if (!requests[second].looked_up) fail("second arrival's lookup not taken");
+      drive_exec(second);
+      step();
+      settle();
+      expect_answer(2, STATUS_OK, DONE | barrier_word(start_word[32], 1));
+      expect_answer(1, STATUS_OK, DONE | barrier_word(start_word[32], 0));
+      expect_no_answer(1);
+      expect_no_answer(2);
+      expect_word(BARRIER_A, barrier_word(!start_word[32], 0));
+      expect_empty($sformatf("second lookup %0d cycles before the park", lead));
+    end
+    checkpoint("lookup barrier");
+  endtask
+
+  // A waiter behind a holder that is quarantined is answered poisoned. A waiter of
+  // another lock stays parked.
+  task automatic test_holder_quarantine();
+    acquire_lock(1, LOCK_B);
+    acquire_lock(2, LOCK_B);
+    acquire_lock(4, LOCK_C);
+    acquire_lock(5, LOCK_C);
+    settle();
+    expect_answer(1, STATUS_OK, DONE);
+    expect_answer(4, STATUS_OK, DONE);
+    set_quarantine(1, 1'b1);
+    settle();
+    expect_answer(2, STATUS_POISON, 0);
+    expect_no_answer(2);
+    expect_no_answer(5);
+    release_lock(4, LOCK_C);
+    release_lock(3, LOCK_B);
+    settle();
+    expect_answer(4, STATUS_OK, DONE | holding(4));
+    expect_answer(5, STATUS_OK, DONE | holding(4));
+    expect_answer(3, STATUS_OK, DONE | holding(1));
+    expect_word(LOCK_B, 0);
+    release_lock(5, LOCK_C);
+    settle();
+    expect_answer(5, STATUS_OK, DONE | holding(5));
+    expect_empty("holder quarantined");
+    set_quarantine(1, 1'b0);
+    checkpoint("holder quarantine");
+  endtask
+
+  // Execute a looked-up request offset cycles after the agent's quarantine bit rises
+  task automatic exec_around_quarantine(int trk, int agent, int offset);
+    for (int at = -3; at <= 3; at++) begin
+      if (at == 0) set_quarantine(agent, 1'b1);
+      if (at == offset) drive_exec(trk);
+      step();
+    end
+  endtask
+
+  // A1 is quarantined around the execution of A2's LockAcquire on the lock A1 holds,
+  // and around A1's own BarrierArrive. Neither request may stay parked.
+  task automatic test_quarantine_same_cycle();
+    for (int offset = -3; offset <= 3; offset++) begin
+      int    trk;
+      word_t start_word;
+      string label;
+      label = $sformatf("execution %0d cycles after the quarantine", offset);
+
+      acquire_lock(1, LOCK_A);
+      trk = new_request(SYNC_LOCK_ACQUIRE, 2, LOCK_A);
+      lookup(trk);
+      exec_around_quarantine(trk, 1, offset);
+      settle();
+      expect_answer(1, STATUS_OK, DONE);
+      expect_answer(2, STATUS_POISON, 0);
+      expect_no_answer(2);
+      expect_empty({label, ", acquire"});
+      release_lock(3, LOCK_A);
+      settle();
+      expect_answer(3, STATUS_OK, DONE | holding(1));
+      expect_word(LOCK_A, 0);
+      set_quarantine(1, 1'b0);
+      run(4);
+
+      // the agent's own arrival, then arrivals of others until the barrier completes
+      start_word = read_word(BARRIER_A);
+      trk = new_request(SYNC_BARRIER_ARRIVE, 1, BARRIER_A, 2);
+      lookup(trk);
+      exec_around_quarantine(trk, 1, offset);
+      settle();
+      expect_answer(1, STATUS_ERROR, 0);
+      arrive(3, BARRIER_A, 2);
+      settle();
+      if (read_word(BARRIER_A) != barrier_word(!start_word[32], 0)) begin
+        arrive(4, BARRIER_A, 2);
+        settle();
+        expect_answer(4, STATUS_OK, DONE | barrier_word(start_word[32], 1));
+        expect_answer(3, STATUS_OK, DONE | barrier_word(start_word[32], 0));
+      end else begin
+        expect_answer(3, STATUS_OK, DONE | barrier_word(start_word[32], 1));
+      end
+      expect_no_answer(1);
+      expect_no_answer(3);
+      expect_no_answer(4);
+      expect_word(BARRIER_A, barrier_word(!start_word[32], 0));
+      expect_empty({label, ", arrival"});
+      set_quarantine(1, 1'b0);
+      run(4);
+    end
+    checkpoint("quarantine around an execution");
+  endtask
+
   // Random streams
 
   typedef struct {
@@ -1431,6 +1606,9 @@ module tb_sync_model;
       "sync_model_random1": test_random(1, 4000, 0);
       "sync_model_random2": test_random(2, 4000, 0);
       "sync_model_random_full": test_random(3, 3000, 1);
+      "sync_model_lookup_barrier": test_lookup_barrier();
+      "sync_model_holder_quarantine": test_holder_quarantine();
+      "sync_model_quarantine_same_cycle": test_quarantine_same_cycle();
       default: $fatal(1, "unknown test %s", name);
     endcase
   endtask
@@ -1446,6 +1624,7 @@ module tb_sync_model;
     ready_percent = 100;
     outstanding = 0;
     foreach (next_txn[agent]) next_txn[agent] = 0;
+    foreach (quarantine_rose[agent]) quarantine_rose[agent] = -3;
     foreach (txn_busy[agent, txn]) txn_busy[agent][txn] = 1'b0;
     foreach (requests[trk]) begin
       requests[trk].busy = 1'b0;
