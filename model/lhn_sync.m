@@ -13,14 +13,16 @@ const
   -- executed between the lookup and its request is not seen.
   -- FIX_HOLDER: 0 answers only the own waiters of a quarantined agent and
   -- leaves the waiters of a lock that it holds parked.
+  -- FIX_QUARANTINE_COVER: 0 leaves a park made on the mask from before a
+  -- quarantine in the table, instead of answering it as the quarantine
+  -- answers the waiters it finds.
   FIX_LOOKUP: 1;
   FIX_HOLDER: 1;
+  FIX_QUARANTINE_COVER: 1;
 
-  -- QUARANTINE_LAG: 1 lets a request that executes in the cycle of a
-  -- quarantine act on the mask from before it, while the quarantine still
-  -- answers the waiters already parked. The two-cycle rule of the
-  -- specification allows this as worded.
-  QUARANTINE_LAG: 0;
+  -- Clocks after a quarantine in which the execute stage may still read the
+  -- mask from before it. Each execute picks how many clocks old its mask is.
+  QUARANTINE_LAG: 2;
 
 type
   Agent: scalarset(AGENT_COUNT);
@@ -30,6 +32,7 @@ type
   Count: 0..N_HIGH-1;
   Participants: N_LOW..N_HIGH;
   EntryCount: 0..ENTRY_COUNT;
+  Lag: 0..QUARANTINE_LAG;
 
   Word: enum {WordLock, WordBarrier};
   AgentState: enum {AgentIdle, AgentAcquiring, AgentHolding, AgentReleasing,
@@ -80,7 +83,7 @@ var
   participants: Participants;
 
   quarantined: array [Agent] of boolean;
-  quarantine_new: array [Agent] of boolean;
+  quarantine_age: array [Agent] of Lag;
   cancel_state: CancelState;
   cancel_all: boolean;
   cancel_word: Word;
@@ -120,10 +123,21 @@ begin
   return request[a].stage = StageParked & table[request[a].entry].word = w;
 end;
 
--- the mask as the execute stage reads it
-function seen_quarantined(a: Agent): boolean;
+-- the mask as the execute stage reads it, lag clocks old
+function seen_quarantined(a: Agent; lag: Lag): boolean;
 begin
-  return quarantined[a] & !(QUARANTINE_LAG = 1 & quarantine_new[a]);
+  return quarantined[a] & quarantine_age[a] + lag <= QUARANTINE_LAG;
+end;
+
+-- Whether a quarantine of a can still be missed by some request: one of its
+-- own, or one on the lock while a holds it. With queued, a request that has
+-- not made its lookup counts too.
+function window_open(a: Agent; queued: boolean): boolean;
+begin
+  return exists b: Agent do
+    (looking(b) | (queued & request[b].stage = StageQueued)) &
+    (b = a | (word_of(b) = WordLock & lock_held & lock_holder = a))
+  end;
 end;
 
 function waiter(m: EntrySet; e: Entry): boolean;
@@ -374,10 +388,35 @@ begin
   end;
 end;
 
+-- Quarantine removal. A request that read the mask from before the quarantine
+-- can park in the window, so every clock of it removes again what was parked.
+procedure quarantine_removal(a: Agent; lagged: boolean);
+begin
+  for e: Entry do
+    if table[e].state = EntryParked then
+      if table[e].agent = a then
+        if lagged then
+          cover "park on the mask from before a quarantine removed" true;
+        else
+          cover "quarantine removes the agent's waiter" true;
+        end;
+        make_ready(e, StatusError);
+      elsif FIX_HOLDER = 1 & table[e].word = WordLock & table[e].holder = a then
+        if lagged then
+          cover "park behind a holder on the mask from before its quarantine poisoned" true;
+        else
+          cover "holder's quarantine poisons a waiter" true;
+        end;
+        make_ready(e, StatusPoisoned);
+      end;
+    end;
+  end;
+end;
+
 -- Execute stage: the reduce of head and waiter flag reads the lookup slot
 -- and the table as they stand after this cycle's cancel and quarantine.
 
-procedure execute(w: Word);
+procedure execute(w: Word; lag: Lag);
 var a: Agent; m: EntrySet; waiting: boolean; head: Entry; woken: EntryCount;
 begin
   a := line[w].agent[0];
@@ -393,7 +432,7 @@ begin
     end;
   end;
 
-  if seen_quarantined(a) then
+  if seen_quarantined(a, lag) then
     cover "request of a quarantined agent executes" true;
     answer(a, StatusError);
     return;
@@ -411,7 +450,7 @@ begin
         lock_holder := a;
         answer(a, StatusDone);
       end;
-    elsif seen_quarantined(lock_holder) then
+    elsif seen_quarantined(lock_holder, lag) then
       cover "acquire of a quarantined holder's lock" true;
       answer(a, StatusPoisoned);
     else
@@ -420,7 +459,7 @@ begin
     end;
 
   case AgentReleasing, AgentRecovering:
-    if lock_held & (lock_holder = a | seen_quarantined(lock_holder)) then
+    if lock_held & (lock_holder = a | seen_quarantined(lock_holder, lag)) then
       if lock_holder != a then
         cover "release of a quarantined holder's lock" true;
       end;
@@ -493,10 +532,18 @@ begin
   undefine offer;
 end;
 
-procedure clock(execute_word: boolean; w: Word; take: boolean);
+procedure clock(execute_word: boolean; w: Word; lag: Lag; take: boolean);
 begin
   if execute_word then
-    execute(w);
+    if quarantined[line[w].agent[0]] & !seen_quarantined(line[w].agent[0], lag) then
+      cover "request of a quarantined agent executes on the mask from before" true;
+    end;
+    execute(w, lag);
+  end;
+  for a: Agent do
+    if quarantine_age[a] > 0 & FIX_QUARANTINE_COVER = 1 then
+      quarantine_removal(a, true);
+    end;
   end;
   for e: Entry do
     freed[e] := false;
@@ -527,8 +574,16 @@ begin
   if cancel_state = CancelLooking then
     cancel_state := CancelPending;
   end;
+  -- A request that has not made its lookup by now executes after the
+  -- window, so the window is closed once no request that made one can miss
+  -- the quarantine. That keeps the states few.
   for a: Agent do
-    quarantine_new[a] := false;
+    if quarantine_age[a] > 0 then
+      quarantine_age[a] := quarantine_age[a] - 1;
+    end;
+    if !window_open(a, false) then
+      quarantine_age[a] := 0;
+    end;
   end;
 end;
 
@@ -547,7 +602,7 @@ ruleset n: Participants do
       undefine request[a];
       request[a].stage := StageNone;
       quarantined[a] := false;
-      quarantine_new[a] := false;
+      quarantine_age[a] := 0;
     end;
     for w: Word do
       undefine line[w];
@@ -615,13 +670,16 @@ ruleset a: Agent do
     compare(word_of(a), request[a].match);
   end;
 
+  -- The window opens only while a request that can miss the quarantine is on
+  -- its way. A request sent later does the same in another order of the
+  -- events.
   rule "agent quarantined"
     USE_QUARANTINE = 1 & !draining & !quarantined[a]
   ==>
   begin
     quarantined[a] := true;
-    if QUARANTINE_LAG = 1 then
-      quarantine_new[a] := true;
+    if window_open(a, true) then
+      quarantine_age[a] := QUARANTINE_LAG;
     end;
     if agent[a] = AgentHolding then
       agent[a] := AgentIdle;
@@ -629,17 +687,7 @@ ruleset a: Agent do
     if handed_over(a) then
       cover "new holder quarantined with its answer queued" true;
     end;
-    for e: Entry do
-      if table[e].state = EntryParked then
-        if table[e].agent = a then
-          cover "quarantine removes the agent's waiter" true;
-          make_ready(e, StatusError);
-        elsif FIX_HOLDER = 1 & table[e].word = WordLock & table[e].holder = a then
-          cover "holder's quarantine poisons a waiter" true;
-          make_ready(e, StatusPoisoned);
-        end;
-      end;
-    end;
+    quarantine_removal(a, false);
   end;
 end;
 
@@ -707,13 +755,16 @@ end;
 -- Clock: at most one request executes, and egress may take the answer
 -- offered by the wake queue.
 
-ruleset w: Word; take: boolean do
+-- An execute may read a mask lag clocks old, which only matters inside a
+-- quarantine's window.
+ruleset w: Word; lag: Lag; take: boolean do
   rule "clock with an execute"
     line[w].length > 0 & request[line[w].agent[0]].stage = StageLooked &
-    (take -> offer_valid)
+    (take -> offer_valid) &
+    (lag = 0 | exists a: Agent do quarantine_age[a] + lag > QUARANTINE_LAG end)
   ==>
   begin
-    clock(true, w, take);
+    clock(true, w, lag, take);
   end;
 end;
 
@@ -722,7 +773,7 @@ ruleset take: boolean do
     busy() & (take -> offer_valid)
   ==>
   begin
-    clock(false, WordLock, take);
+    clock(false, WordLock, 0, take);
   end;
 end;
 

@@ -10,7 +10,7 @@ MODEL_THREADS := 3
 MODEL_RUNS := msg_agents msg_credit msg_lines msg_lines_unique msg_lines_atomic \
               msg_lines_clean msg_lines_write msg_resend msg_lines_resend \
               msg_agents_table msg_lines_table dirpipe_trackers dirpipe_ways \
-              sync_unit
+              sync_unit sync_window
 
 # covers that only the retry runs reach
 MODEL_RETRY_COVERS := read-class request retried|writeback-class request retried|\
@@ -111,9 +111,19 @@ MODEL_SET_dirpipe_ways := WAY_COUNT=2 TAG_COUNT=3 TRACKER_COUNT=2
 MODEL_UNHIT_dirpipe_ways := busy-ways replay|busy replay caught a free in flight
 
 # The rows of a free lock with waiters need a plain store and have no cover.
+# sync_unit runs without the quarantine window, whose liveness proof does not
+# finish at this size, and sync_window checks the window with one entry.
+MODEL_WINDOW_COVERS := park on the mask from before a quarantine removed|\
+  park behind a holder on the mask from before its quarantine poisoned|\
+  request of a quarantined agent executes on the mask from before
+
 MODEL_SRC_sync_unit := model/lhn_sync.m
-MODEL_SET_sync_unit :=
-MODEL_UNHIT_sync_unit :=
+MODEL_SET_sync_unit := QUARANTINE_LAG=0
+MODEL_UNHIT_sync_unit := $(MODEL_WINDOW_COVERS)
+
+MODEL_SRC_sync_window := model/lhn_sync.m
+MODEL_SET_sync_window := ENTRY_COUNT=1 N_HIGH=2
+MODEL_UNHIT_sync_window := barrier completion wakes two waiters
 
 # Each variant brings back one rule that a fix replaced and must fail with
 # the message given in MODEL_FAIL_<variant>.
@@ -123,7 +133,7 @@ MODEL_VARIANTS := unfixed_writeback_snoop unfixed_forward_ack \
                   unfixed_full_replay unfixed_replay_wake \
                   unblocked_compack_table unfixed_compack_id \
                   unfixed_sync_lookup unfixed_holder_quarantine \
-                  lagged_quarantine_mask
+                  unfixed_quarantine_cover
 
 MODEL_SRC_unfixed_writeback_snoop := model/lhn_msg.m
 MODEL_SET_unfixed_writeback_snoop := FIX_WRITEBACK_SNOOP=0
@@ -177,12 +187,9 @@ MODEL_SRC_unfixed_holder_quarantine := model/lhn_sync.m
 MODEL_SET_unfixed_holder_quarantine := FIX_HOLDER=0
 MODEL_FAIL_unfixed_holder_quarantine := lock waiter parked behind a holder that will release
 
-# Not a replaced rule: the specification's two-cycle rule for quarantine, read
-# as letting a request act on the mask from before the quarantine. It fails,
-# so the specification has to rule that reading out.
-MODEL_SRC_lagged_quarantine_mask := model/lhn_sync.m
-MODEL_SET_lagged_quarantine_mask := QUARANTINE_LAG=1
-MODEL_FAIL_lagged_quarantine_mask := lock waiter parked behind a holder that will release
+MODEL_SRC_unfixed_quarantine_cover := model/lhn_sync.m
+MODEL_SET_unfixed_quarantine_cover := FIX_QUARANTINE_COVER=0
+MODEL_FAIL_unfixed_quarantine_cover := lock waiter parked behind a holder that will release
 
 .PHONY: model model-variants $(addprefix model-run-,$(MODEL_RUNS)) \
         $(addprefix model-variant-,$(MODEL_VARIANTS))
