@@ -249,8 +249,9 @@ specification (see the protocol models document).
      - ``sync_full`` (back-to-back parks on two words with one free entry),
        ``sync_cancel`` (a cancel taking effect in each cycle from three before to
        three after a handover), ``sync_rate`` (a park into the entry freed the cycle
-       before, with a park on another word behind it) and ``sync_window`` in the
-       unit testbench, the proof ``sync_table`` (``lookup_matches_table``,
+       before, with a park on another word behind it), ``sync_window`` and
+       ``sync_model_lookup_barrier`` (two barrier arrivals with N = 2, both looked
+       up before the first parks) in the unit testbench, the proof ``sync_table`` (``lookup_matches_table``,
        ``head_is_first_of_word``, ``not_queued_only_when_full``) and
        ``lhn_sync_chk``
    * - SY-3
@@ -276,8 +277,13 @@ specification (see the protocol models document).
      - ``sync_quarantine`` in the unit testbench: the holder and the new holder with
        its answer queued, each followed by a release from another agent, and a
        request whose agent is quarantined while it is on its way, followed by the
-       holder's release. ``no_done_to_quarantined`` in the proof and the checker. The
-       top-level test does not exist yet
+       holder's release. ``sync_model_holder_quarantine`` (a waiter behind a
+       quarantined holder is answered poisoned) and
+       ``sync_model_quarantine_same_cycle`` (a LockAcquire on the holder's lock and
+       the agent's own BarrierArrive, each executing in every cycle from three
+       before to three after the quarantine) in the unit testbench.
+       ``no_done_to_quarantined`` in the proof and the checker. The top-level test
+       does not exist yet
    * - SY-5
      - The lhn128 lookup compared 128 entries of 45-bit addresses and reduced them to
        a head waiter, flags and a free entry in one 2.78 ns stage, beside an ALU path

@@ -454,7 +454,10 @@ Wake queue       one answer at its output until egress takes it, then the
 Quarantine       of any agent at any cycle, for good. It answers the agent's
                  waiters with error and the waiters of a lock that it holds
                  with poison, and the execute stage checks the requester and
-                 the lock's holder against the mask.
+                 the lock's holder against the mask. In ``sync_window`` an
+                 execute in the two clocks after a quarantine may read the
+                 mask from before it, and at each of these clocks the
+                 removal is made again for what was parked.
 Cancel           of one word or of every word, one at a time. Its compare is
                  made when it is written and kept exact as a slot's is, and it
                  takes effect in a later cycle.
@@ -516,8 +519,8 @@ quarantined never finishes, and the specification leaves it to software,
 which cancels it. The model writes that cancel only once every agent that is
 not quarantined is parked on the barrier.
 
-This run has no cover that it cannot reach. The two table rows for a free
-lock with waiters need a plain store, so they have no cover.
+The two table rows for a free lock with waiters need a plain store, so they
+have no cover.
 
 What the sync model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -543,29 +546,54 @@ What the sync model leaves out
   as the specification gives, and no later.
 - More agents, entries or words, and a lock and a barrier on one line, whose
   requests would execute in a single order.
+- The quarantine window together with two entries or N at 3, which no single
+  run holds (see `Run and results`_).
 
 Run and results
 ~~~~~~~~~~~~~~~
 
-``sync_unit`` is the size that was asked for, and it finished well inside five
-minutes, so nothing was cut. Two entries are the fewest at which a park meets
-a full table while another word still waits, and three agents let a holder,
-a waiter and a requester meet on one lock, or two waiters and a completing
-arrival on the barrier.
+``sync_unit`` is the size that was asked for. Two entries are the fewest at
+which a park meets a full table while another word still waits, and three
+agents let a holder, a waiter and a requester meet on one lock, or two
+waiters and a completing arrival on the barrier. At this size the model
+could not also hold the quarantine window. ``sync_unit`` therefore runs with
+every request seeing a quarantine at once, and ``sync_window`` checks the
+window with one entry and N at 2. One entry still lets a request park behind a
+quarantined holder, a quarantined agent park on the barrier, and a park
+find the table full. It leaves out two waiters of one word, which the
+window does not need, because the removal answers every waiter it finds.
 
-The figures come from the same ``make model`` as those in `Results`_. Every
-cover of this run is hit, so its first pass proves liveness as well, and the
-second pass repeats that proof without covers.
+Only a request that is on its way can act on the old mask. A request sent
+after the quarantine does the same in some other order of the events, so the
+model opens the window only while a request that could miss the quarantine
+(one of the agent's own, or one on a lock that the agent holds) is on its
+way, and closes it once no such request has made its lookup. Each execute
+in the window picks how many clocks old its mask is. At the size of
+``sync_unit`` this model reached 6.7 million states, and its liveness proof
+went on at a few hundred states a second, so we stopped it after a few
+minutes. Earlier forms of the window, which kept it open longer, reached
+10.4 and 19 million states.
 
-============= ====== ======= ========= ========== ============ ==============
-Run           Agents Entries N         States     Covers (s)   Liveness (s)
-============= ====== ======= ========= ========== ============ ==============
-``sync_unit`` 3      2       2 and 3   2,360,032  120          111
-============= ====== ======= ========= ========== ============ ==============
+The figures come from ``make MODEL_THREADS=2 model-run-sync_unit`` and
+``model-run-sync_window``, not from the same ``make model`` as those in
+`Results`_, and ``make test-sync`` ran beside them. The first pass of each
+run hits every cover but those listed, so it does not try liveness, and the
+second pass proves liveness without covers.
 
-Both passes found no error, and every cover was hit.
+=============== ====== ======= ========= ========== ============ ==============
+Run             Agents Entries N         States     Covers (s)   Liveness (s)
+=============== ====== ======= ========= ========== ============ ==============
+``sync_unit``   3      2       2 and 3   2,360,032  118          253
+``sync_window`` 3      1       2         2,075,056  61           131
+=============== ====== ======= ========= ========== ============ ==============
 
-The variants run on one thread and fail at once.
+Both passes of both runs found no error. ``sync_unit`` does not reach the
+three covers of the window, and ``sync_window`` does not reach a barrier
+completion that wakes two waiters.
+
+The variants run on one thread and fail at once. ``unfixed_sync_lookup`` and
+``unfixed_holder_quarantine`` run without the quarantine window, as
+``sync_unit`` does, so that they fail with the traces below.
 
 ============================== ====== ======== ==================================
 Variant                        States Time (s) Fails with
@@ -574,7 +602,7 @@ Variant                        States Time (s) Fails with
                                                parked
 ``unfixed_holder_quarantine``  12,731 1        lock waiter parked behind a holder
                                                that will release
-``lagged_quarantine_mask``     25,530 1        lock waiter parked behind a holder
+``unfixed_quarantine_cover``   21,852 0        lock waiter parked behind a holder
                                                that will release
 ============================== ====== ======== ==================================
 
@@ -591,16 +619,13 @@ Variant                        States Time (s) Fails with
   parked, and once traffic stops no agent can release the lock. With this
   invariant removed the same trace ends in the deadlock check.
 
-``lagged_quarantine_mask`` (a request acts on the mask from before a quarantine)
-  A1 takes the lock. A1 is quarantined, which finds no waiter to answer, and
-  A2's LockAcquire executes in that cycle on the old mask. It parks behind A1,
-  and nothing answers it until another agent happens to release the lock. The
-  specification allows a request to miss a quarantine that takes effect
-  within two cycles of it, and does not say that a park made that way is
-  removed as well. A request of the quarantined agent itself can park the
-  same way. With the lock invariant removed, the checker finds a barrier
-  arrival of the agent that parks in the cycle of its quarantine and is
-  answered done by the next completion.
+``unfixed_quarantine_cover`` (a park made on the mask from before a quarantine is left in the table)
+  A1 and A2 send LockAcquire, and A1 is quarantined. In the two clocks after
+  the quarantine, A1's request takes the lock on the old mask and A2's request
+  parks behind A1, also on the old mask. The quarantine found no waiter
+  when it took effect, so A2 stays parked until some other agent happens to
+  release the lock. A barrier arrival of the quarantined agent itself can park
+  in the same way, and the next completion would then answer it done.
 
 Decisions of the sync model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -611,7 +636,9 @@ these rules on the timing of one cycle:
 1. Within a cycle the cancel and quarantine removals come first, then the
    execute stage's reduce and table writes, then egress, and the wake queue
    picks its next answer last, among every entry ready by then. A request
-   that executes in the cycle of a quarantine sees it.
+   that executes in the cycle of a quarantine sees it, unless it reads the
+   mask from before, which ``sync_window`` allows in the two clocks after a
+   quarantine.
 2. A compare bit is read only while its entry is parked. Every park rewrites
    its entry's bit in every slot and in a pending cancel, including a slot
    loaded in that cycle, whose compare read the table before the park.
@@ -622,15 +649,19 @@ these rules on the timing of one cycle:
 5. A quarantine that finds its agent's handover answer in the wake queue
    leaves that answer alone and poisons the other waiters of the lock,
    because their recorded holder is now the agent.
-6. A request that misses a quarantine, as the two-cycle rule allows, must
-   still have its park removed by it. Without that, the lagged reading above
-   strands a waiter, so the specification has to say it.
+6. A request that misses a quarantine, as the two-cycle rule allows, is
+   handled as if it had executed just before it, so the quarantine's removal
+   also answers what the request parked. Without that a waiter is stranded
+   (``unfixed_quarantine_cover``). The specification now states this rule in
+   "Quarantine and cancel".
 
 Directed tests from the sync model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit is not yet connected, so these belong in its own testbench. They are
-not written yet.
+The unit is not yet connected, so these are in its own testbench, in
+``tb_sync_model``. Its reference models may miss a quarantine that rose in
+the cycle of an execution or in the two before, and then apply it again after
+the request.
 
 .. list-table::
    :header-rows: 1
@@ -640,18 +671,26 @@ not written yet.
      - Stimulus
      - Expected outcome
    * - sync_model_lookup_barrier
-     - With N = 2, two BarrierArrive requests on one word whose lookups are
-       made in the same cycle execute in consecutive cycles.
+     - With N = 2, two BarrierArrive requests on one word are both looked up
+       before the first executes, and execute in consecutive cycles. The
+       second lookup is made two cycles before, one cycle before and in the
+       cycle of the first one's park.
      - The first parks and the second completes the barrier, and both are
-       answered done, the first through the wake queue.
+       answered done, the first through the wake queue. The table ends
+       empty.
    * - sync_model_holder_quarantine
-     - A1 holds the lock and A2 is parked on it. A1 is quarantined.
-     - A2 is answered with status poisoned.
+     - A1 holds the lock and A2 is parked on it, and a waiter of another
+       lock is parked behind its holder. A1 is quarantined.
+     - A2 is answered with status poisoned, the other waiter stays parked
+       until its holder releases, and the table ends empty.
    * - sync_model_quarantine_same_cycle
-     - A1 holds the lock. A1 is quarantined in the cycle in which A2's
-       LockAcquire executes, and in each cycle from two before to two after.
-     - A2 is answered with status poisoned, at once or through the wake
-       queue, and never stays parked.
+     - A1 holds the lock, and A1 is quarantined in each cycle from three
+       before to three after the execution of A2's LockAcquire. Then the same
+       around A1's own BarrierArrive with N = 2, followed by arrivals of other
+       agents until the barrier completes.
+     - A2 is answered with status poisoned and A1's arrival with status
+       error, at once or through the wake queue. Neither stays parked, the
+       completion wakes only the other agents and the table ends empty.
 
 
 Decisions

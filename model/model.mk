@@ -180,11 +180,11 @@ MODEL_SET_unfixed_replay_wake := FIX_REPLAY_WAKE=0
 MODEL_FAIL_unfixed_replay_wake := deadlock
 
 MODEL_SRC_unfixed_sync_lookup := model/lhn_sync.m
-MODEL_SET_unfixed_sync_lookup := FIX_LOOKUP=0
+MODEL_SET_unfixed_sync_lookup := FIX_LOOKUP=0 QUARANTINE_LAG=0
 MODEL_FAIL_unfixed_sync_lookup := barrier completion leaves a waiter parked
 
 MODEL_SRC_unfixed_holder_quarantine := model/lhn_sync.m
-MODEL_SET_unfixed_holder_quarantine := FIX_HOLDER=0
+MODEL_SET_unfixed_holder_quarantine := FIX_HOLDER=0 QUARANTINE_LAG=0
 MODEL_FAIL_unfixed_holder_quarantine := lock waiter parked behind a holder that will release
 
 MODEL_SRC_unfixed_quarantine_cover := model/lhn_sync.m
