@@ -283,7 +283,11 @@ specification (see the protocol models document).
        the agent's own BarrierArrive, each executing in every cycle from three
        before to three after the quarantine) in the unit testbench.
        ``no_done_to_quarantined`` in the proof and the checker. The top-level test
-       does not exist yet
+       does not exist yet. Open: a LockRelease by another agent that executes in
+       the cycle after the holder's quarantine reaches the unit sees the holder as
+       quarantined, yet still hands the lock to the head waiter and poisons the
+       others, because the head flags were kept with the mask of the cycle before.
+       That fits neither order of the quarantine window, and no test checks it
    * - SY-5
      - The lhn128 lookup compared 128 entries of 45-bit addresses and reduced them to
        a head waiter, flags and a free entry in one 2.78 ns stage, beside an ALU path
