@@ -1,21 +1,25 @@
 Protocol models
 ===============
 
-We check the home protocol with two Murphi models before its RTL is written.
-The message model (``model/lhn_msg.m``) holds the home, the L2 agents and every
-message between them, and checks ownership, data, exactly-once completion and
-progress. The directory pipeline model (``model/lhn_dirpipe.m``) runs stages D0
-to D4 cycle by cycle with the tracker table, the hazard chains and the victim
-buffer, and checks that no lookup acts on an old row. Both are checked by
-rumur. ``make model`` builds and runs every configuration listed below, and
-``make model-variants`` brings back, one at a time, each rule that a fix
-replaced and expects the checker to fail with the recorded counterexample.
+We check the home protocol with two Murphi models before its RTL is written,
+and the barrier and queue-lock unit with a third. The message model
+(``model/lhn_msg.m``) holds the home, the L2 agents and every message between
+them, and checks ownership, data, exactly-once completion and progress. The
+directory pipeline model (``model/lhn_dirpipe.m``) runs stages D0 to D4 cycle
+by cycle with the tracker table, the hazard chains and the victim buffer, and
+checks that no lookup acts on an old row. The sync model (``model/lhn_sync.m``)
+runs the execute stage and the waiter table of the barrier and queue-lock unit
+cycle by cycle, and checks mutual exclusion, answers and progress. All three
+are checked by rumur. ``make model`` builds and runs every configuration
+listed below, and ``make model-variants`` brings back, one at a time, each
+rule that a fix replaced and expects the checker to fail with the recorded
+counterexample.
 
 The models are small on purpose. Every count is the smallest at which the
 requests of interest still meet. Where a model could not finish at the size we
 wanted, we cut it down and say below what the cut leaves out. Every rule the
-models had to settle on their own is listed in `Decisions`_ and belongs in the
-specification.
+models had to settle on their own is listed in `Decisions`_, or for the sync
+model in its own section, and belongs in the specification.
 
 Message model
 -------------
@@ -124,7 +128,9 @@ requests resume only when everything is idle. This keeps later traffic from
 unsticking a request that would otherwise wait forever. Cover statements on
 every table row and every race the model is meant to reach make a run fail if
 it never gets there. Each run lists the covers that its size cannot reach,
-and it also fails if one of those is hit, so the lists below stay exact.
+and it also fails if one of those is hit, so the lists below stay exact. The
+progress property is proved in a second pass without covers (see
+`Results`_).
 
 Line blocks
 ~~~~~~~~~~~
@@ -394,6 +400,299 @@ What the pipeline model leaves out
 - In ``dirpipe_trackers`` the pLRU choice (one way), and in ``dirpipe_ways``
   the busy-ways replay (it needs a third tracker).
 
+Barrier and queue-lock model
+----------------------------
+
+The sync model (``model/lhn_sync.m``) runs the execute stage of the barrier and
+queue-lock unit cycle by cycle, with the waiter table, the lookup slots, the
+wake queue and the agents that use them. It was written from the "Sync
+operations" section of the interface specification, without the RTL, and
+checks mutual exclusion, that no waiter is lost or answered twice, the park
+order and progress.
+
+Contents
+~~~~~~~~
+
+One rule fires per clock. It executes at most one request, lets egress take
+the answer at the wake queue's output or stall, picks the answer that the
+wake queue offers from the next cycle, and moves the lookups made in the cycle
+into their slots. Everything else happens between clocks, at any time: an
+agent sends a request, a request makes its lookup, an agent is quarantined,
+and software writes a cancel or the cancel takes effect. Such an event acts
+in the cycle of the next clock, ahead of its execute.
+
+================ ==============================================================
+Part             Contents
+================ ==============================================================
+Agents           three, each with at most one sync request outstanding. An
+                 idle agent sends LockAcquire or BarrierArrive, and a holder
+                 sends LockRelease. After a not-queued or poisoned answer an
+                 agent is idle again, so it may retry or give up, and while
+                 the lock word names a quarantined agent an idle agent may
+                 send LockRelease to free it.
+Words            one lock word (holder) and one barrier word (count and
+                 generation) on different lines, so the requests of one word
+                 execute in sending order and those of the two words in any
+                 order
+Participants     N is 2 or 3 for every arrival, one start state each
+Lookup slots     a compare bit per entry, made in any cycle after the request
+                 is sent and at least one cycle before it executes. Every park
+                 rewrites its entry's bit in every slot, a slot loaded in the
+                 same cycle included.
+Execute          at most one request per cycle, the head of its line, with
+                 the outcome table of the specification. The head waiter and
+                 the waiter flag come from the slot's bits and the entries'
+                 state, the free entry from the entries' state.
+Waiter table     two entries, each free, parked or holding its answer, with
+                 word, agent, the recorded holder of a lock waiter, the
+                 generation of a barrier waiter, and the park-order matrix.
+                 A request that would park in a full table is answered not
+                 queued.
+Wake queue       one answer at its output until egress takes it, then the
+                 oldest ready entry in park order from the next cycle. The
+                 entry is free from the cycle after egress takes its answer.
+Quarantine       of any agent at any cycle, for good. It answers the agent's
+                 waiters with error and the waiters of a lock that it holds
+                 with poison, and the execute stage checks the requester and
+                 the lock's holder against the mask. In ``sync_window`` an
+                 execute in the two clocks after a quarantine may read the
+                 mask from before it, and at each of these clocks the
+                 removal is made again for what was parked.
+Cancel           of one word or of every word, one at a time. Its compare is
+                 made when it is written and kept exact as a slot's is, and it
+                 takes effect in a later cycle.
+================ ==============================================================
+
+A quarantined agent sends nothing more and drops its belief that it holds
+the lock, but it still receives the answers it is owed. Result values are not
+modelled, apart from the barrier generation that a waiter parked in. Fields
+that no later step reads are undefined, among them the compare bits of
+entries that are not parked.
+
+Checks
+~~~~~~
+
+====================================== ======================================
+Check                                  How
+====================================== ======================================
+Mutual exclusion                       invariant: at most one agent that is
+                                       not quarantined holds the lock, an
+                                       agent whose release has not executed
+                                       included
+Lock word names its holder             invariant: for each agent that is not
+                                       quarantined, the word names it exactly
+                                       when it holds the lock or its
+                                       handover answer waits in the table
+No lost wake                           invariants: every parked lock waiter
+                                       waits behind the holder it recorded,
+                                       and that holder is not quarantined.
+                                       Every parked barrier waiter belongs to
+                                       the current generation, whose count
+                                       covers them.
+Exactly-once answers                   invariants tie every taken entry to
+                                       the parked request of its agent, and
+                                       assertions reject an answer for an
+                                       agent with no request or from another
+                                       entry, and a holder's release that is
+                                       not answered done
+Park order                             assertions that a handover picks the
+                                       oldest parked waiter of the lock, and
+                                       that egress never sends a done answer
+                                       ahead of an older one of its word
+Barrier completion                     assertions that a completion wakes
+                                       only waiters of the barrier from its
+                                       own generation and leaves none parked
+No done answer to a quarantined agent  assertion at every handover and
+                                       completion
+Deadlock                               rumur's stuttering deadlock check
+Progress                               liveness: from every state, once new
+                                       requests stop, every agent is
+                                       answered and the table empties
+====================================== ======================================
+
+As in the message model, a ghost flag stops new traffic at any point. After
+it agents send no LockAcquire and no release for a quarantined holder, and no
+agent is quarantined or cancel written. Holders still release, and an idle
+agent still arrives at a barrier whose count is above zero, so that the
+generation can finish. A barrier with N at 3 whose third participant is
+quarantined never finishes, and the specification leaves it to software,
+which cancels it. The model writes that cancel only once every agent that is
+not quarantined is parked on the barrier.
+
+The two table rows for a free lock with waiters need a plain store, so they
+have no cover.
+
+What the sync model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Plain loads and stores, poisoned and malformed words, and malformed
+  requests. The rows for a free lock with waiters and the poisoned answers of
+  a bad word are not reached.
+- An arrival whose N is zero or not above the count. Every arrival of a
+  search has the same N, so that error row is not reached.
+- Everything before the execute stage: trackers, recalls, memory, the atomic
+  line cache and tracker retirement (design review SY-1). A request joins the
+  line of its word when it is sent.
+- A full set of lookup slots. Three agents with one request each never fill
+  the four slots.
+- The release of a quarantined agent, and reset.
+- The registers, the counters and the error log.
+- Result values, apart from the barrier generation of a waiter, and the home
+  ID of an answer.
+- The response channel's round robin. Egress takes or stalls in any cycle,
+  which includes every round-robin order, and answers sent at execution reach
+  their agent at once.
+- A slower wake queue. An answer is offered from the cycle after it is ready,
+  as the specification gives, and no later.
+- More agents, entries or words, and a lock and a barrier on one line, whose
+  requests would execute in a single order.
+- The quarantine window together with two entries or N at 3, which no single
+  run holds (see `Run and results`_).
+
+Run and results
+~~~~~~~~~~~~~~~
+
+``sync_unit`` is the size that was asked for. Two entries are the fewest at
+which a park meets a full table while another word still waits, and three
+agents let a holder, a waiter and a requester meet on one lock, or two
+waiters and a completing arrival on the barrier. At this size the model
+could not also hold the quarantine window. ``sync_unit`` therefore runs with
+every request seeing a quarantine at once, and ``sync_window`` checks the
+window with one entry and N at 2. One entry still lets a request park behind a
+quarantined holder, a quarantined agent park on the barrier, and a park
+find the table full. It leaves out two waiters of one word, which the
+window does not need, because the removal answers every waiter it finds.
+
+Only a request that is on its way can act on the old mask. A request sent
+after the quarantine does the same in some other order of the events, so the
+model opens the window only while a request that could miss the quarantine
+(one of the agent's own, or one on a lock that the agent holds) is on its
+way, and closes it once no such request has made its lookup. Each execute
+in the window picks how many clocks old its mask is. At the size of
+``sync_unit`` this model reached 6.7 million states, and its liveness proof
+went on at a few hundred states a second, so we stopped it after a few
+minutes. Earlier forms of the window, which kept it open longer, reached
+10.4 and 19 million states.
+
+The figures come from ``make MODEL_THREADS=2 model-run-sync_unit`` and
+``model-run-sync_window``, not from the same ``make model`` as those in
+`Results`_, and ``make test-sync`` ran beside them. The first pass of each
+run hits every cover but those listed, so it does not try liveness, and the
+second pass proves liveness without covers.
+
+=============== ====== ======= ========= ========== ============ ==============
+Run             Agents Entries N         States     Covers (s)   Liveness (s)
+=============== ====== ======= ========= ========== ============ ==============
+``sync_unit``   3      2       2 and 3   2,360,032  118          253
+``sync_window`` 3      1       2         2,075,056  61           131
+=============== ====== ======= ========= ========== ============ ==============
+
+Both passes of both runs found no error. ``sync_unit`` does not reach the
+three covers of the window, and ``sync_window`` does not reach a barrier
+completion that wakes two waiters.
+
+The variants run on one thread and fail at once. ``unfixed_sync_lookup`` and
+``unfixed_holder_quarantine`` run without the quarantine window, as
+``sync_unit`` does, so that they fail with the traces below.
+
+============================== ====== ======== ==================================
+Variant                        States Time (s) Fails with
+============================== ====== ======== ==================================
+``unfixed_sync_lookup``        7,722  0        barrier completion leaves a waiter
+                                               parked
+``unfixed_holder_quarantine``  12,731 1        lock waiter parked behind a holder
+                                               that will release
+``unfixed_quarantine_cover``   21,852 0        lock waiter parked behind a holder
+                                               that will release
+============================== ====== ======== ==================================
+
+``unfixed_sync_lookup`` (design review SY-2, a slot keeps its compare as made)
+  With N at 2, A1 and A2 send BarrierArrive and both make their lookups in the
+  same cycle, on an empty table. A1 executes, counts 1 and parks. A2 executes
+  in the next cycle and completes the barrier, but its slot never saw A1's
+  park, so A1 stays parked into the next generation. A LockRelease whose
+  lookup was made before an acquire parked frees the lock the same way and
+  strands the waiter.
+
+``unfixed_holder_quarantine`` (design review SY-4, a quarantine answers only the agent's own waiters)
+  A1 takes the lock and A2 parks behind it. A1 is quarantined, A2 stays
+  parked, and once traffic stops no agent can release the lock. With this
+  invariant removed the same trace ends in the deadlock check.
+
+``unfixed_quarantine_cover`` (a park made on the mask from before a quarantine is left in the table)
+  A1 and A2 send LockAcquire, and A1 is quarantined. In the two clocks after
+  the quarantine, A1's request takes the lock on the old mask and A2's request
+  parks behind A1, also on the old mask. The quarantine found no waiter
+  when it took effect, so A2 stays parked until some other agent happens to
+  release the lock. A barrier arrival of the quarantined agent itself can park
+  in the same way, and the next completion would then answer it done.
+
+Decisions of the sync model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification gives the outcome of each request, but the model needed
+these rules on the timing of one cycle:
+
+1. Within a cycle the cancel and quarantine removals come first, then the
+   execute stage's reduce and table writes, then egress, and the wake queue
+   picks its next answer last, among every entry ready by then. A request
+   that executes in the cycle of a quarantine sees it, unless it reads the
+   mask from before, which ``sync_window`` allows in the two clocks after a
+   quarantine.
+2. A compare bit is read only while its entry is parked. Every park rewrites
+   its entry's bit in every slot and in a pending cancel, including a slot
+   loaded in that cycle, whose compare read the table before the park.
+3. The free entry is taken from the entries' state in the execute stage, so
+   an entry that egress frees in one cycle is used by a park in the next.
+4. A cancel makes its compare when it is written and takes effect at the
+   earliest one cycle later. A request that parks after that stays parked.
+5. A quarantine that finds its agent's handover answer in the wake queue
+   leaves that answer alone and poisons the other waiters of the lock,
+   because their recorded holder is now the agent.
+6. A request that misses a quarantine, as the two-cycle rule allows, is
+   handled as if it had executed just before it, so the quarantine's removal
+   also answers what the request parked. Without that a waiter is stranded
+   (``unfixed_quarantine_cover``). The specification now states this rule in
+   "Quarantine and cancel".
+
+Directed tests from the sync model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit is not yet connected, so these are in its own testbench, in
+``tb_sync_model``. Its reference models may miss a quarantine that rose in
+the cycle of an execution or in the two before, and then apply it again after
+the request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Test
+     - Stimulus
+     - Expected outcome
+   * - sync_model_lookup_barrier
+     - With N = 2, two BarrierArrive requests on one word are both looked up
+       before the first executes, and execute in consecutive cycles. The
+       second lookup is made two cycles before, one cycle before and in the
+       cycle of the first one's park.
+     - The first parks and the second completes the barrier, and both are
+       answered done, the first through the wake queue. The table ends
+       empty.
+   * - sync_model_holder_quarantine
+     - A1 holds the lock and A2 is parked on it, and a waiter of another
+       lock is parked behind its holder. A1 is quarantined.
+     - A2 is answered with status poisoned, the other waiter stays parked
+       until its holder releases, and the table ends empty.
+   * - sync_model_quarantine_same_cycle
+     - A1 holds the lock, and A1 is quarantined in each cycle from three
+       before to three after the execution of A2's LockAcquire. Then the same
+       around A1's own BarrierArrive with N = 2, followed by arrivals of other
+       agents until the barrier completes.
+     - A2 is answered with status poisoned and A1's arrival with status
+       error, at once or through the wake queue. Neither stays parked, the
+       completion wakes only the other agents and the table ends empty.
+
+
 Decisions
 ---------
 
@@ -569,38 +868,67 @@ Each trace below is the shortest the checker found. The variant names are the
 Results
 -------
 
-``make model`` runs every checker on three threads under a limit of one hour,
-and ``make model-variants`` runs each variant on one thread, so that the search
-and its trace repeat. The figures below come from one run of each on the final
-model files, on the 8-core build machine while other jobs kept its load
-average between 8 and 17, so a checker thread got less than a core. The time
-of a run is the checker alone. Generating and compiling each checker took
-another 6 to 20 seconds, and the whole ``make model`` took 11 minutes.
+``make model`` checks every run in two passes, each on three checker threads
+under a limit of one hour. rumur tries a liveness property only at the end of
+a search that found no other error, and a cover that is not hit counts as an
+error. The first pass keeps the covers and must report exactly the listed ones
+as unhit, so it never reaches the progress property of a run that lists any.
+The second pass checks the same model file and size with every cover
+statement deleted. It passes only if the checker prints that it is trying to
+prove the remaining liveness constraints and then reports no error, and it
+fails as well on a time-out or a missing line. rumur proves liveness on one
+thread after the search, by sweeping the stored states until no more of them
+can be shown to reach the property, so the second pass is the longer one.
 
-===================== ========== ======== ====================================
-Run                   States     Time (s) Result
-===================== ========== ======== ====================================
-``msg_agents``        709,550    31       no error, listed covers unhit
-``msg_credit``        638,757    25       no error, listed covers unhit
-``msg_lines``         600,545    35       no error, listed covers unhit
-``msg_lines_unique``  781,326    61       no error, listed covers unhit
-``msg_lines_atomic``  625,033    43       no error, listed covers unhit
-``msg_lines_clean``   1,476,074  74       no error, listed covers unhit
-``msg_lines_write``   729,303    39       no error, listed covers unhit
-``msg_resend``        223,543    9        no error, listed covers unhit
-``msg_lines_resend``  300,535    12       no error, listed covers unhit
-``msg_agents_table``  771,630    39       no error, listed covers unhit
-``msg_lines_table``   1,231,247  61       no error, listed covers unhit
-``dirpipe_trackers``  1,444,309  7        no error, listed covers unhit
-``dirpipe_ways``      5,607,414  24       no error, listed covers unhit
-===================== ========== ======== ====================================
+``make model-variants`` runs each variant on one thread, so that the search
+and its trace repeat. The figures below come from one run of each on the final
+model files, with ``MODEL_THREADS`` at 3, on the 8-core build machine, which
+other jobs shared at a load average between 7 and 18, so a checker
+thread got less than a core. The times are the checker alone, and both passes
+searched the same number of states. The whole ``make model`` took 47
+minutes, of which generating and compiling the 28 checkers took about
+7 minutes.
+
+===================== ========== ========== ============ =====================
+Run                   States     Covers (s) Liveness (s) Result
+===================== ========== ========== ============ =====================
+``msg_agents``        709,550    59         159          no error, listed
+                                                         covers unhit
+``msg_credit``        638,757    34         120          no error, listed
+                                                         covers unhit
+``msg_lines``         600,545    22         94           no error, listed
+                                                         covers unhit
+``msg_lines_unique``  781,326    32         100          no error, listed
+                                                         covers unhit
+``msg_lines_atomic``  625,033    53         103          no error, listed
+                                                         covers unhit
+``msg_lines_clean``   1,476,074  134        240          no error, listed
+                                                         covers unhit
+``msg_lines_write``   729,303    61         116          no error, listed
+                                                         covers unhit
+``msg_resend``        223,543    10         30           no error, listed
+                                                         covers unhit
+``msg_lines_resend``  300,535    10         30           no error, listed
+                                                         covers unhit
+``msg_agents_table``  771,630    34         136          no error, listed
+                                                         covers unhit
+``msg_lines_table``   1,231,247  95         206          no error, listed
+                                                         covers unhit
+``dirpipe_trackers``  1,444,309  11         73           no error, listed
+                                                         covers unhit
+``dirpipe_ways``      5,607,414  34         194          no error, listed
+                                                         covers unhit
+===================== ========== ========== ============ =====================
 
 Each run reported exactly the covers listed for it in ``model/model.mk`` as
-unhit. Outside ``make model``, the full one-line model with every opcode and
-Retry was also checked once on the final model file, at a load average between
-7 and 15, and found no error. It had 3,515,488 states and took 84 seconds, and
-with one line block it had 3,922,534 states and took 108 seconds. These two
-stay out of ``make model``, because the earlier runs of that size (4.1 to 7.9
+unhit, and its second pass proved liveness. Outside ``make model``, the full
+one-line model with every opcode and Retry was also checked once on the final
+model file, at a load average between 7 and 15, and found no error other than
+covers. It had 3,515,488 states and took 84 seconds, and with one line block
+it had 3,922,534 states and took 108 seconds. Both kept covers that their size
+cannot reach (the line block covers without line blocks, and a full line block
+table with one), so their progress property was not tried. These two stay out
+of ``make model``, because the earlier runs of that size (4.1 to 7.9
 million states, with Retry at two lines or with line blocks at one line) took
 36 to 57 minutes each at a load average between 40 and 70. The pipeline runs
 lost about a third of their states when the lookup fields that D4 no longer
@@ -619,14 +947,14 @@ Variant                      Configuration           States  Time (s) Fails with
 ``unfixed_forward_repeat``   ``msg_resend``          3,044   0        second response in flight
 ``unfixed_owner_hold``       ``msg_resend``          20,535  1        snoop overtook the data
 ``unblocked_compack_table``  full model, line block  1,199   0        snoop overtook the data
-``unfixed_compack_id``       ``msg_lines_table``     546     1        CompAck matches more than
+``unfixed_compack_id``       ``msg_lines_table``     546     0        CompAck matches more than
                                                                       one waiter
 ``unfixed_victim_carry``     ``dirpipe_trackers``    56,789  1        lookup missed its line in
                                                                       the victim buffer
 ``partial_victim_carry``     see below               309,424 4        lookup missed its line in
                                                                       the victim buffer
 ``unfixed_full_replay``      ``dirpipe_trackers``    508,162 6        deadlock
-``unfixed_replay_wake``      ``dirpipe_trackers``    15,144  0        deadlock
+``unfixed_replay_wake``      ``dirpipe_trackers``    15,144  1        deadlock
 ============================ ======================= ======= ======== ==========================
 
 The full model is the one-line model with every opcode and Retry, as the model
