@@ -183,6 +183,15 @@ void HomeModel::begin_flush(LineRec& line, const Txn& txn) {
 // execution
 
 void HomeModel::execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
+    // A waiter's answer held for a Sync execution is matched only after every return
+    // below, so that a choice it settles on the word is not overwritten by this write.
+    struct SyncSettle {
+        HomeModel& model;
+        bool sync;
+        ~SyncSettle() {
+            if (sync) model.sync_settle_early();
+        }
+    } settle{*this, txn.req.op == REQ_SYNC};
     txn.amo_executed = true;
     txn.amo_result = 0;
     if (txn.amo_bad) {

@@ -184,7 +184,7 @@ public:
     // barrier and queue-lock unit, in home_sync.cpp
     // SYNC_CANCEL as written by a test, of one word (byte address) or of every word
     void sync_cancel(bool every_word, uint64_t word_address);
-    int sync_entries() const { return static_cast<int>(sync_table_.size()); }
+    int sync_entries() const { return sync_taken(); }
     int sync_parks = 0, sync_wakes = 0, sync_not_queued = 0;
     // a cancel that met a handover and whose order the answers settled
     int sync_open_orders = 0;
@@ -440,6 +440,8 @@ private:
         int holder = -1;        // recorded holder of a lock waiter
         bool ready = false;     // its answer is due
         uint64_t ready_cycle = 0;
+        bool left = false;      // egress has taken its answer, which may still be held
+        uint64_t left_cycle = 0;
         SyncAnswer answer;
         int counter = -1;       // counted when the answer is taken, or -1
         bool handed = false;    // handed the lock by a LockRelease
@@ -486,11 +488,14 @@ private:
     SyncPlan plan_sync(const Txn& txn, uint64_t old, uint64_t cycle) const;
     AmoOutcome execute_sync(LineRec& line, Txn& txn, uint64_t old, uint64_t cycle);
     void sync_poisoned(LineRec& line, Txn& txn, uint64_t cycle);
-    void sync_wake(SyncWaiter& waiter, int status, bool done, int counter, uint64_t cycle);
-    void sync_poison_word(uint64_t word, uint64_t cycle);
+    // `waker` is the Sync request whose execution makes the answer, or null
+    void sync_wake(SyncWaiter& waiter, int status, bool done, int counter, uint64_t cycle,
+                   const Txn* waker = nullptr);
+    void sync_poison_word(uint64_t word, uint64_t cycle, const Txn* waker = nullptr);
     void sync_occupancy();
     void sync_settle_early();
-    bool sync_line_open(uint64_t address);
+    bool sync_line_open(uint64_t address, uint64_t cycle);
+    int sync_taken(uint64_t cycle = ~0ull) const;
     void sync_tick();
     void sync_reset();
     bool sync_idle() const;

@@ -172,7 +172,7 @@ HomeModel::SyncPlan HomeModel::plan_sync(const Txn& txn, uint64_t old, uint64_t 
             head = &waiter;
             break;
         }
-    const bool room = !sync_full_forced_ && sync_table_.size() < static_cast<size_t>(SYNC_WAITERS);
+    const bool room = !sync_full_forced_ && sync_taken(cycle) < SYNC_WAITERS;
     auto malformed = [&]() {
         plan.status = STATUS_ERROR;
         plan.poison_waiters = true;
@@ -278,7 +278,7 @@ AmoOutcome HomeModel::execute_sync(LineRec& line, Txn& txn, uint64_t old, uint64
     if (plan.status == STATUS_OK) txn.amo_result = (plan.done ? DONE : 0) | (old & LOW63);
     if (plan.cause >= 0) ras().sync_error(plan.cause, req.src, req.txn, word);
     if (plan.cause == SYNC_ERR_RELEASE) ras().count(CNT_SYNC_RELEASE_ERROR);
-    if (plan.poison_waiters) sync_poison_word(word, cycle);
+    if (plan.poison_waiters) sync_poison_word(word, cycle, &txn);
 
     if (plan.handover) {
         SyncWaiter* head = nullptr;
@@ -287,7 +287,7 @@ AmoOutcome HomeModel::execute_sync(LineRec& line, Txn& txn, uint64_t old, uint64
                 head = &waiter;
                 break;
             }
-        sync_wake(*head, STATUS_OK, true, CNT_SYNC_WAKE, cycle);
+        sync_wake(*head, STATUS_OK, true, CNT_SYNC_WAKE, cycle, &txn);
         head->handed = req.amo_op == SYNC_LOCK_RELEASE;
         for (SyncWaiter& waiter : sync_table_)
             if (!waiter.ready && waiter.word == word && waiter.lock) waiter.holder = head->agent;
@@ -295,7 +295,7 @@ AmoOutcome HomeModel::execute_sync(LineRec& line, Txn& txn, uint64_t old, uint64
     if (plan.wake_all)
         for (SyncWaiter& waiter : sync_table_)
             if (!waiter.ready && waiter.word == word)
-                sync_wake(waiter, STATUS_OK, true, CNT_SYNC_WAKE, cycle);
+                sync_wake(waiter, STATUS_OK, true, CNT_SYNC_WAKE, cycle, &txn);
 
     // A cancel just before this release may have answered the head waiter that the
     // release would have handed the lock to.
@@ -338,12 +338,11 @@ AmoOutcome HomeModel::execute_sync(LineRec& line, Txn& txn, uint64_t old, uint64
             ras().count(CNT_SYNC_NOT_QUEUED);
         }
     }
-    report_.debug("model: %s %s found 0x%llx, status %d result 0x%llx%s, word now 0x%llx",
-                  name(txn).c_str(), sync_op_name(req.amo_op), hex(old), txn.amo_status,
-                  hex(txn.amo_result), txn.sync_parked ? ", parked" : "",
-                  hex(plan.writes ? plan.value : old));
+    report_.debug("model: %s %s found 0x%llx, status %d result 0x%llx%s, word now 0x%llx, "
+                  "%zu entries taken", name(txn).c_str(), sync_op_name(req.amo_op), hex(old),
+                  txn.amo_status, hex(txn.amo_result), txn.sync_parked ? ", parked" : "",
+                  hex(plan.writes ? plan.value : old), sync_taken());
     sync_occupancy();
-    sync_settle_early();
     outcome.writes = plan.writes;
     outcome.value = plan.value;
     return outcome;
@@ -360,18 +359,24 @@ void HomeModel::sync_poisoned(LineRec& line, Txn& txn, uint64_t cycle) {
         return;
     }
     ras().sync_error(SYNC_ERR_POISONED_WORD, txn.req.src, txn.req.txn, word);
-    sync_poison_word(word, cycle);
-    sync_settle_early();
+    sync_poison_word(word, cycle, &txn);
 }
 
-void HomeModel::sync_poison_word(uint64_t word, uint64_t cycle) {
+void HomeModel::sync_poison_word(uint64_t word, uint64_t cycle, const Txn* waker) {
     for (SyncWaiter& waiter : sync_table_)
         if (!waiter.ready && waiter.word == word)
-            sync_wake(waiter, STATUS_POISON, false, CNT_SYNC_POISON, cycle);
+            sync_wake(waiter, STATUS_POISON, false, CNT_SYNC_POISON, cycle, waker);
 }
 
 void HomeModel::sync_wake(SyncWaiter& waiter, int status, bool done, int counter,
-                          uint64_t cycle) {
+                          uint64_t cycle, const Txn* waker) {
+    // The waiter's answer may leave before the waker's own, but never before the request
+    // port took the waker.
+    if (waker && waiter.left && waiter.left_cycle <= waker->accept_cycle)
+        report_.error("the answer of the sync waiter of agent %d txn %d on word 0x%llx left "
+                      "at cycle %llu, before the request port took %s at cycle %llu",
+                      waiter.agent, waiter.txn, hex(waiter.word), hex(waiter.left_cycle),
+                      name(*waker).c_str(), hex(waker->accept_cycle));
     waiter.ready = true;
     waiter.ready_cycle = cycle;
     waiter.answer.status = status;
@@ -422,7 +427,13 @@ bool HomeModel::sync_answer(const Rsp& rsp, uint64_t cycle) {
         return waiter.agent == rsp.dest && waiter.txn == rsp.txn;
     });
     if (it == sync_table_.end()) return false;
-    if (!it->ready || sync_line_open(it->line)) {
+    // the entry is free from the cycle after egress takes the answer, matched or not
+    if (!it->left) {
+        it->left = true;
+        it->left_cycle = cycle;
+        sync_occupancy();
+    }
+    if (!it->ready || sync_line_open(it->line, cycle)) {
         sync_early_.push_back({rsp, cycle});
         return true;
     }
@@ -459,24 +470,33 @@ bool HomeModel::sync_answer(const Rsp& rsp, uint64_t cycle) {
         for (const SyncWaiter& earlier : sync_table_)
             if (&earlier != &waiter && earlier.word == waiter.word && earlier.ready &&
                 earlier.order < waiter.order && earlier.answer.status == STATUS_OK &&
-                (earlier.answer.result & DONE))
+                (earlier.answer.result & DONE) && (!earlier.left || earlier.left_cycle > cycle))
                 report_.error("%s: the waiter of agent %d parked earlier on the word and was "
                               "woken, but is still unanswered", what, earlier.agent);
     }
     if (counter >= 0) ras().count(counter);
-    (void)cycle;
     sync_table_.erase(it);
     sync_occupancy();
     return true;
 }
 
 // A Sync request of the line that the model has not executed yet may have executed
-// before the answer left, so the answer waits for it.
-bool HomeModel::sync_line_open(uint64_t address) {
+// before the answer left, so the answer waits for it. One taken by the request port
+// in the answer's cycle or later executed after it left.
+bool HomeModel::sync_line_open(uint64_t address, uint64_t cycle) {
     const LineRec& line = rec(address);
-    return std::any_of(line.order.begin(), line.order.end(), [](const Txn* txn) {
-        return txn->req.op == REQ_SYNC && !txn->amo_executed;
+    return std::any_of(line.order.begin(), line.order.end(), [&](const Txn* txn) {
+        return txn->req.op == REQ_SYNC && !txn->amo_executed && txn->accept_cycle < cycle;
     });
+}
+
+// Entries taken for an execution in this cycle. A request that executes in the cycle
+// after egress takes an answer can use that answer's entry.
+int HomeModel::sync_taken(uint64_t cycle) const {
+    return static_cast<int>(
+        std::count_if(sync_table_.begin(), sync_table_.end(), [&](const SyncWaiter& waiter) {
+            return !waiter.left || waiter.left_cycle >= cycle;
+        }));
 }
 
 // answers seen before the model woke their waiter are taken once it has
@@ -491,7 +511,7 @@ void HomeModel::sync_settle_early() {
                                    [&](const SyncWaiter& waiter) {
                                        return waiter.agent == rsp.dest && waiter.txn == rsp.txn;
                                    });
-            if (it == sync_table_.end() || !it->ready || sync_line_open(it->line)) continue;
+            if (it == sync_table_.end() || !it->ready || sync_line_open(it->line, cycle)) continue;
             sync_early_.erase(sync_early_.begin() + static_cast<long>(i));
             sync_answer(rsp, cycle);
             progress = true;
@@ -518,7 +538,8 @@ bool HomeModel::sync_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
                 for (const Txn* waiting : rec(other).order)
                     pending += waiting != &txn && waiting->req.op == REQ_SYNC &&
                                !waiting->amo_executed;
-            if (sync_table_.size() + pending >= static_cast<size_t>(SYNC_WAITERS)) {
+            if (static_cast<size_t>(sync_taken(cycle)) + pending >=
+                static_cast<size_t>(SYNC_WAITERS)) {
                 report_.debug("model: %s found the table full before requests the model has "
                               "not reached", name(txn).c_str());
                 sync_full_forced_ = true;
@@ -534,7 +555,7 @@ bool HomeModel::sync_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
     return true;
 }
 
-void HomeModel::sync_occupancy() { ras().sync_occupancy(static_cast<int>(sync_table_.size())); }
+void HomeModel::sync_occupancy() { ras().sync_occupancy(sync_taken()); }
 
 void HomeModel::sync_tick() {
     sync_apply_quarantines(now_);
