@@ -277,16 +277,21 @@ new word goes into the line's value as an atomic's result does, so reads, flushe
 evictions are checked against it. An answer at execution is checked like an atomic's, with
 ``result[63]`` the done flag over bits 62:0 of the word found. A woken waiter must get
 AtomicResult with home ID 0, its status, and the word it parked on. Done answers of one
-word must leave in park order. An entry is freed when its answer reaches the port, which
-is also when ``SYNC_OCCUPANCY`` moves and the waiter's counter counts. A quarantine takes
+word must leave in park order. An entry is free for executions from the cycle after its
+answer reaches the port, also while the model still holds that answer (below), and
+``SYNC_OCCUPANCY`` moves in that cycle. The waiter's counter counts once the answer is
+matched. A quarantine takes
 effect in the table at the cycle the home acts on it (one timeout after the harness loses
 the last attempt), and ``SYNC_CANCEL`` at the cycle the test writes it.
 
 The ports show no execution that parks. The model takes a request that has had no Retry
 for 32 cycles, or that a later request of its line has passed, as accepted, and executes a
-head that will park once its snoop answers and memory read are in. An answer that reaches
-the port before the model has woken its waiter is held until it has, and an answer of a
-word with an execution the model has not reached waits for that execution. When a request
+head that will park once its snoop answers and memory read are in. A woken waiter's answer
+may leave before the answer of the request that woke it, so an answer that reaches the port
+before the model has woken its waiter is held until it has, and is matched after the waking
+execution has written its word. The waking request must have been taken by the request port
+before the answer left. A held answer also waits for every Sync request of its line that
+the port took before the answer left and the model has not executed. When a request
 that the model would park is answered not queued, and requests the model has not reached
 could have taken the last entries, the model takes the answer. The model sees an execution
 only when its answer leaves, so it accepts either order of a cancel and a LockRelease
@@ -296,8 +301,7 @@ quarantines away from executions on the words they touch.
 
 The tests are in ``dv/tb/tests_sync.cpp`` and run in the lhn36 suite. Each compares
 every register with the register model at its quiet points and reads back every line it
-touched at the end. ``sync_registers`` and ``sync_malformed_requests`` fail on the
-current RTL and are listed in ``dv/tb/known_failures.txt``.
+touched at the end.
 
 .. list-table::
    :header-rows: 1
