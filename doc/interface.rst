@@ -1969,7 +1969,8 @@ Registers and counters
 ``SYNC_ERR_LOG`` holds the last sync request answered with status error or
 poisoned when it executed, not the first as the other logs do. Bit 0 (valid) is set
 by it, and bit 31 (overflow) is set when it replaces an error still logged. Writing 1
-to bit 0 clears the whole log. Its other fields are 3:1 cause (0 release error,
+to bit 0 clears the whole log, ``SYNC_ERR_ADDR_LO`` and ``SYNC_ERR_ADDR_HI`` included,
+and writing 1 to bit 31 clears the overflow bit alone. Its other fields are 3:1 cause (0 release error,
 1 poisoned word, 2 malformed word, 3 quarantined requester, 4 barrier count or N,
 5 lock held by a quarantined agent), 14:8 agent and 23:16 transaction ID. A
 malformed request never reaches the table and is not logged here. Sync errors raise
