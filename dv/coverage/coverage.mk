@@ -64,6 +64,17 @@ $(eval $(call COV_BENCH,amo_alu,$(AMO_ALU_TESTS_DIR),$(amo_alu_verilator_flags) 
 $(foreach test,$(amo_alu_tests),$(eval $(call COV_RUN,amo_alu,$(test),$(amo_alu_run_flags) \
   +test=$(test) +vectors=$(AMO_ALU_VECTORS)/$(test).txt)))
 
+# the sync unit's two benches in lhn36
+$(eval $(call COV_BENCH,sync,$(SYNC_TESTS_DIR),$(sync_verilator_flags) \
+  $(SYNC_TESTS_ROOT)/rtl/pkg/lhn36_cfg_pkg.sv -F sync_tb.f --top-module tb_sync,Vtb_sync))
+$(foreach test,$(sync_tests),$(eval $(call COV_RUN,sync,$(test),$(sync_run_flags) +test=$(test))))
+
+$(eval $(call COV_BENCH,sync_model,$(SYNC_TESTS_DIR),$(sync_verilator_flags) \
+  $(SYNC_TESTS_ROOT)/rtl/pkg/lhn36_cfg_pkg.sv -F sync_model_tb.f --top-module tb_sync_model,\
+  Vtb_sync_model))
+$(foreach test,$(sync_model_tests),$(eval $(call COV_RUN,sync_model,$(test),$(sync_run_flags) \
+  +test=$(test))))
+
 coverage-units: $(COV_UNIT_DATS)
 
 # A top-level suite is named by its binary and folder, and every test the binary lists

@@ -9,7 +9,9 @@ import subprocess
 import sys
 
 UNITS = ["common", "dir", "ingress", "hazard", "tracker", "victim", "snoop", "linebuf",
-         "amo", "alc", "axi", "ras", "egress", "lhn_top"]
+         "amo", "alc", "axi", "ras", "egress", "sync", "lhn_top"]
+# folders of rtl/ that hold no unit of their own
+SHARED_FOLDERS = {"pkg"}
 TARGET = 90.0
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 
@@ -33,6 +35,17 @@ def rtl_path(name, root):
 def unit_of(path):
     parts = path.split("/")
     return parts[1] if len(parts) > 2 else pathlib.PurePosixPath(path).stem
+
+
+def check_units(root):
+    """A folder of rtl/ that is not in the table would drop out of the figures unseen
+    while no build holds it, so every folder with sources must be a unit."""
+    folders = {path.parent.name for path in (root / "rtl").glob("*/*.sv")}
+    tops = {path.stem for path in (root / "rtl").glob("*.sv")}
+    missing = sorted((folders - SHARED_FOLDERS) | tops)
+    missing = [unit for unit in missing if unit not in UNITS]
+    if missing:
+        fail(f"rtl/ holds units the table does not list: {', '.join(missing)}")
 
 
 def suite_files(suite):
@@ -171,6 +184,7 @@ def main():
     args = parser.parse_args()
     root = pathlib.Path(args.root).resolve()
     merged = pathlib.Path(args.merged)
+    check_units(root)
 
     inputs = list(args.inputs)
     for suite in args.suite:
