@@ -122,7 +122,7 @@ says otherwise, on the final tree.
 | the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the synthesized and on the routed netlist: reset (149 cycles) and traffic (891 cycles), 2 to 3 s each after the netlist's synthesis | `make netlist-sim`, `make netlist-sim-routed` |
 | the barrier and queue-lock unit on its own | every unit test passes | 66 passed, 0 failed, on the simulator in lhn36 and the layout build and on Verilator in lhn36 | `make test-sync` (in `make test`) |
 | the barrier and queue-lock unit alone, lhn36 and lhn128 sizes | 360 MHz at the slow corner | worst setup slack +273.1 ps before layout and +28.5 ps by the layout estimate at lhn36 (79,259 cells, 16,126 registers), +81.7 ps and +31.1 ps at lhn128 (282,843 cells, 48,451 registers), with every port given 30% of the cycle | `make synth-sync` |
-| line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.6% of lines (1,562 of 1,569) and 99.4% of branches (1,386 of 1,394); lowest unit amo with 94.7% of lines and ras with 97.7% of branches; 36 line and 2 branch points excluded with reasons. These figures were taken before the sync unit joined the builds, and it is not counted | `make coverage` (checked in `make test`) |
+| line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.5% of lines (1,875 of 1,884) and 99.5% of branches (1,510 of 1,518), with the sync unit at 100% of its 259 lines and 82 branches; lowest unit amo with 94.8% of lines and ras with 97.3% of branches; 39 line and 2 branch points excluded with reasons | `make coverage` (its table is `make coverage-check`, in `make test`) |
 | formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR) and the waiter table's answers, park order and head flags (k-induction, depth 3, at 4 entries) proved, in 8, 77, 86 and 5 s | `make formal` |
 | protocol models | every run ends with no error within 60 minutes | 13 runs of 0.2 to 5.6 million states each pass on a clean clone, the longest in 54 s, 432 s in all with 3 checker threads on a shared machine; the 11 variants that bring back replaced rules fail as recorded | `make model`, `make model-variants` |
 | mutants of every unit | every mutant killed or proved equivalent, at most two waived | 85 rows: 80 killed, 3 proved equivalent (rows 54, 59 and 65), rows 35 and 36 survive and are waived. Row 96, which replaced row 93, was run with the other sync rows alone after the unit's head flags came in, and all six are killed | `make mutants` |
@@ -190,8 +190,8 @@ the 120-minute stop.
 | Equivalence is proved in two parts | No setting of the equivalence checker pairs the reset synchronizer's output flop with the RTL, so `make eqcheck` proves the block with the synchronizer's module as a box, whose output is then a free reset input, and the module alone. The module is kept through synthesis and layout (the flow's hierarchical mode, and a layout hook that bars new ports on kept modules). The block job reads the netlist through the synthesis tool's reference writer, which boxes the module, so that writer is part of what the proof trusts. A check of its findings stops the job on anything but name listings, and the job fails when the netlist holds no such module. Glitches on the synchronized reset net are covered only by the module's own proof and by timing. The layout was not run without the port hook, so it is not known whether the hierarchical mode alone keeps the module's ports. |
 | One head per line is proved at four trackers only | `make formal` proves the one-head property by k-induction on a build of 4 trackers, 2 victim entries and 2 line blocks. At 16 trackers the same harness was undecided after 20 minutes. The property leaves out trackers accepted before a victim entry was made, the atomic line cache as the head of its line, and resets after the first cycle. The harness assumes that a retire which hands its line to a line block is the only retire of its cycle, and that a victim entry and a line block never hold one line, which the directory's busy ways and replays give and the bound checker tests in simulation. The same rules run as assertions in every top-level test. |
 | Protocol models leave parts out | `make model` has no quarantine or watchdog, so neither releases a CompAck wait in the models, and each run has at most one line block. The read-grant limit of ingress is not modelled. The line protocol runs let a request that does not fit wait at ingress instead of taking Retry, and Retry is checked in separate runs with fewer opcodes. CleanUnique, ReadNoSnp and WriteNoSnp meet Retry only at two agents, and ReadNoSnp and resends beyond ReadShared, ReadUnique, WriteBack and Evict are not checked at two lines. |
-| Coverage | Verilator counts lines only inside procedural blocks, so continuous assignments are not in the line figures. The atomic ALU's missed lines are in a function whose if-else arms end in `return`, which the tool does not count as taken. Counter saturation at 2^32 events and the ingress owed-credit saturation are reachable only after very long runs or with a protocol-breaking agent, and are neither excluded nor tested. The exclusion rows match source text, so an edit of an excluded line needs its row updated. |
+| Coverage | Verilator counts lines only inside procedural blocks, so continuous assignments are not in the line figures. The atomic ALU's missed lines are in a function whose if-else arms end in `return`, which the tool does not count as taken. Counter saturation at 2^32 events, the saturation of the event merge's backlog and the ingress owed-credit saturation are reachable only after very long runs or with a protocol-breaking agent, and are neither excluded nor tested. Three more points are missed, and whether a stimulus can reach them has not been worked out, so they are neither excluded nor tested: the snoop fan-out clearing its send flag when its job settles part-way through the fan-out, the snoop owner's NoCopy flag set at a settle with answers still held, and the line cache's install waiting for the result port. The exclusion rows match source text, so an edit of an excluded line needs its row updated. |
 | Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. Rows 81 to 95 were drawn for the changed tracker, line cache, ALU and snoop lines and for the sync unit. Row 87 left the table when the snoop unit's send flags replaced the victim queue turn it changed, and the count of 85 rows above was measured before that. Row 85 (the line cache's RAM error report) first survived its row's tests, and `alc_ram_correctable_logged`, which kills it, joined its row with `alc_ram_error_slot_logged`. |
 | Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model does not model an atomic that waits on a quarantined agent (its status, poison and whole-line write), and for a job lost to a quarantine it checks only that nothing comes before the home's quarantine, not that the job ends within a bound. The snoop unit keeps one send flag per home ID instead of a job queue, and a settled job drops its flag and the rest of its fan-out, so no send is lost or made twice. The snoop checkers assert both in every top-level test. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 18 tests and the layout build 15. |
-| The barrier and queue-lock unit is new in the builds | Sync requests run at the top level of the three builds. A lock handover takes 8 cycles from the LockRelease at the request port (target 8), but the next holder's answer can leave egress a cycle before the releaser's own AtomicResult, because both are offered in the same cycle and the round robin may pick either. The 8 cycles need the holder's answer first whenever the two meet, and the specification allows either order ("Sync operations", Answers). The home model takes the earlier waiter answer as that waiter's execution, so `sync_lock_handover_time` and `sy2_cancel_around_handover` fail on it. In the layout build every handover takes 9 cycles (`layout_sync_lock_handover`), which has not been traced. A barrier of 32 takes 39 cycles from the last arrival with its line cached, and 43 in the first generation, whose first arrival heads the line (target 40): a head sync request looks up its word in the cycle after it is ready, two cycles later than a head atomic fires, and the queue moves only once the line is installed. A staged sync request that finds every lookup slot taken holds the hazard unit's line cache picks until one frees, and a waiting cancel holds lookups for a cycle. A cancel or quarantine removes its waiters two cycles after the unit takes the cancel or sees the mask change, and `SYNC_CANCEL` reads start until then. The unit keeps a head flag per word, resolved from registered flags early in each cycle, and the execute stage only selects its word's head by tracker (see SY-5 in the design review). Its table holds about 16,100 flops in lhn36 and 48,500 in lhn128, most of them in the two park-order matrices. Coverage of the unit, mutants of the connected paths, the protocol model run and a synthesis of lhn128 with the unit are still to come. |
+| The barrier and queue-lock unit is new in the builds | Sync requests run at the top level of the three builds. A lock handover takes 8 cycles from the LockRelease at the request port (target 8), but the next holder's answer can leave egress a cycle before the releaser's own AtomicResult, because both are offered in the same cycle and the round robin may pick either. The 8 cycles need the holder's answer first whenever the two meet, and the specification allows either order ("Sync operations", Answers). The home model takes the earlier waiter answer as that waiter's execution, so `sync_lock_handover_time` and `sy2_cancel_around_handover` fail on it. In the layout build every handover takes 9 cycles (`layout_sync_lock_handover`), which has not been traced. A barrier of 32 takes 39 cycles from the last arrival with its line cached, and 43 in the first generation, whose first arrival heads the line (target 40): a head sync request looks up its word in the cycle after it is ready, two cycles later than a head atomic fires, and the queue moves only once the line is installed. A staged sync request that finds every lookup slot taken holds the hazard unit's line cache picks until one frees, and a waiting cancel holds lookups for a cycle. A cancel or quarantine removes its waiters two cycles after the unit takes the cancel or sees the mask change, and `SYNC_CANCEL` reads start until then. The unit keeps a head flag per word, resolved from registered flags early in each cycle, and the execute stage only selects its word's head by tracker (see SY-5 in the design review). Its table holds about 16,100 flops in lhn36 and 48,500 in lhn128, most of them in the two park-order matrices. Mutants of the connected paths, the protocol model run and a synthesis of lhn128 with the unit are still to come. |
