@@ -1559,7 +1559,8 @@ The hazard unit steers the front request of each line. In every cycle it compare
 line of each tracker that reaches the front of its line with the 16 cache lines and
 the line being evicted, and picks one such tracker (the lowest number) for the
 operation queue or for a flush. The pick settles late in its cycle, so an operation
-waits one cycle in a staging register before it enters the queue. It counts as
+waits one cycle in a staging register. When the queue is empty it leaves the cache
+RAM from there, and otherwise it enters the queue behind the others. It counts as
 queued from the pick on, both for the eviction choice and for a flush. A request that
 follows the last queued atomic of its line therefore asks for its flush while that
 atomic is still staged, and the flush waits for it. The staging cycle adds one cycle

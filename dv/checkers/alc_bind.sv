@@ -10,7 +10,7 @@ bind lhn_alc lhn_alc_chk alc_chk (
     .install_push         (install_push),
     .install_row_q        (install_row),
     .install_poison_q     (install_poison),
-    .push_valid           (u_issue.queue_push_valid),
+    .push_valid           (u_issue.stage_leave),
     .queue_push_ready     (u_issue.queue_push_ready),
     .rsp_push_valid       (alu_alc_result_valid),
     .rsp_push_ready       (u_issue.rsp_push_ready),

@@ -10,7 +10,7 @@
 // result is forwarded between it and the queue, and its new word is kept for the
 // install instead of going to the data store.
 // The hazard unit's pick settles late in its cycle, so a push waits one cycle in a
-// staging register and enters the queue from there.
+// staging register, and issues from there when the queue is empty or enters the queue.
 // A sync request makes its lookup in the sync unit from the staging register, or as the
 // candidate in the cycle after it is ready, and enters the ALU like an atomic. A staged
 // sync request that finds no free lookup slot waits in the staging register and holds
@@ -159,6 +159,7 @@ module lhn_alc_issue
   logic                                  queue_valid;
   logic                                  queue_push_ready;
   logic         [$clog2(TRACKERS+1)-1:0] queue_count;
+  queue_entry_t                          issue_entry;
 
   // Operand table
   logic         [     AMO_OPERAND_W-1:0] operand_i2;
@@ -210,18 +211,24 @@ module lhn_alc_issue
 
   // Staged push
   // A staged tracker was allocated at least two cycles before, so its fields are kept.
-  // The hazard unit picks nothing while the stage holds.
+  // The hazard unit picks nothing while the stage holds. With the queue empty the
+  // staged operation issues straight from the staging register, and it enters the
+  // queue only when I0 does not take it.
+  logic stage_leave;
+  logic stage_bypass;
   logic queue_push_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
-    end else if (push_valid || (stage_valid_q && !stage_hold)) begin
+    end else if (push_valid || stage_leave) begin
       stage_valid_q <= push_valid;
     end
   end
 
-  assign queue_push_valid = stage_valid_q && !stage_hold;
+  assign stage_leave = stage_valid_q && !stage_hold;
+  assign stage_bypass = stage_leave && !queue_valid && issue_i0;
+  assign queue_push_valid = stage_leave && !stage_bypass;
 
   always_ff @(posedge clk) begin
     if (push_valid) begin
@@ -251,7 +258,7 @@ module lhn_alc_issue
       .push_ready(queue_push_ready),
       .push_data (queue_push),
       .pop_valid (queue_valid),
-      .pop_ready (issue_i0),
+      .pop_ready (issue_i0 && queue_valid),
       .pop_data  (queue_head),
       .count     (queue_count)
   );
@@ -284,9 +291,12 @@ module lhn_alc_issue
   word_addr_t             stage_addr;
   word_addr_t             cand_addr;
 
-  assign same_row_i1 = entry_i1_q.row == queue_head.row;
-  assign same_word_i1 = same_row_i1 && entry_i1_q.word == queue_head.word;
-  assign same_word_i2 = fadd_row_i2_q == queue_head.row && fadd_word_i2_q == queue_head.word;
+  // Oldest operation, from the queue or straight from the staging register
+  assign issue_entry = queue_valid ? queue_head : queue_push;
+
+  assign same_row_i1 = entry_i1_q.row == issue_entry.row;
+  assign same_word_i1 = same_row_i1 && entry_i1_q.word == issue_entry.word;
+  assign same_word_i2 = fadd_row_i2_q == issue_entry.row && fadd_word_i2_q == issue_entry.word;
 
   // The head enters the ALU two cycles from now. An FP add that enters one or two
   // cycles ahead of it (in I1 or I2) holds its word, and one two cycles ahead also
@@ -294,8 +304,8 @@ module lhn_alc_issue
   // line of an FP add one cycle ahead would finish first, so it waits to keep the
   // line's answers in queue order.
   assign fadd_block = (valid_i1_q && entry_i1_q.op == AMO_FADD &&
-                       (same_word_i1 || (same_row_i1 && queue_head.op != AMO_FADD))) ||
-      (fadd_i2_q && (same_word_i2 || queue_head.op != AMO_FADD));
+                       (same_word_i1 || (same_row_i1 && issue_entry.op != AMO_FADD))) ||
+      (fadd_i2_q && (same_word_i2 || issue_entry.op != AMO_FADD));
 
   // The queue stops for a head operation that fires now, waits for a clean ALU or
   // waits to load its operand.
@@ -303,7 +313,8 @@ module lhn_alc_issue
 
   assign rsp_block = int'(rsp_count) + int'(pending_q) >= RSP_DEPTH;
 
-  assign issue_i0 = queue_valid && !stall && !fadd_block && !head_block && !rsp_block;
+  assign issue_i0 = (queue_valid || stage_leave) && !stall && !fadd_block && !head_block &&
+      !rsp_block;
 
   // Head operations
   // A clean ALU has nothing in flight and no result in its forwarding window, so the
@@ -381,8 +392,8 @@ module lhn_alc_issue
   assign alc_sync_lookup_addr = cand_lookup_want ? cand_addr : stage_addr;
 
   assign op_rd_valid = issue_i0;
-  assign op_rd_row   = queue_head.row;
-  assign op_rd_word  = queue_head.word;
+  assign op_rd_row   = issue_entry.row;
+  assign op_rd_word  = issue_entry.word;
 
   // I1: correction
   always_ff @(posedge clk or negedge rst_n) begin
@@ -397,7 +408,7 @@ module lhn_alc_issue
 
   always_ff @(posedge clk) begin
     if (issue_i0) begin
-      entry_i1_q <= queue_head;
+      entry_i1_q <= issue_entry;
     end
     if (valid_i1_q) begin
       fadd_row_i2_q  <= entry_i1_q.row;
