@@ -184,7 +184,7 @@ the 120-minute stop.
 | issue | reason |
 | --- | --- |
 | The pre-layout slack moves with small changes of the text | `make synth` meets 360 MHz on the final tree (+65.1 ps before layout, +50.2 ps by the layout estimate). The tracker's lookup now uses the shared round-robin arbiter, whose mask comes from the search's own prefix ORs, the line block takes are registered before they bind, the snoop unit keeps the head of its waiting sends as a registered one-hot owner and sends a job's first snoop through a port of its own, and the line cache registers the corrected RAM word before the ALU. The snoop unit's expiry pick, which missed by 28.8 ps on a copy of an earlier tree that differed in one line, is now registered before an owner's timer acts on it. An intermediate form of that change put the tracker's line block take registers, which it did not touch, at -55.1 ps, and with the final form they are not among the 200 worst endpoints (+131.0 ps or more). The synthesis tool draws the gates of a changed module anew, and on paths of 35 to 50 cells the draw alone moves the worst slack by 70 to 250 ps. Its fan-out limits, pin buffer trees, content-based names and repeated tries were measured against the same one-line change and none keeps the two runs within 30 ps (the table is in [tools/README.rst](tools/README.rst)), so the script sets none of them. The layout build meets 360 MHz after layout (`make pnr`). |
-| The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, against the architecture's 3 and 5. The operation starts one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read makes up the difference. An atomic that joins the line cache queue is answered two cycles later than it would be without the staged push and the registered RAM word that the clock needs. The hot-line rates are unchanged. |
+| The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, against the architecture's 3 and 5. The operation starts one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read makes up the difference. An atomic that joins the line cache queue waits a cycle in the staging register, which it issues from when the queue is empty, and another for the registered RAM word that the clock needs. The hot-line rates are unchanged. |
 | Dataless trackers are not short-lived | An Evict tracker lives 15.2 cycles in `random_throughput` and 19.6 in `random_throughput_uniform` (about 10 for its lookup and 8 from its Comp to its free), and a CleanUnique 32.4, against the few cycles aimed at. An attempt that sent the Evict's Comp beside its lookup failed `random_throughput` in the home model, which applies an Evict's update when its Comp appears, so an older same-set lookup could still recall the requester. A second attempt, which took the Evict out of the write flow and saved one or two cycles, was not merged, because an Evict that meets a lost line must write it poisoned through that flow. Both throughput targets are met without it. |
 | Stale CompAck after a release | After a watchdog recovery and a release of the requester, a stale CompAck can free a line block that was taken again for the same agent (design review LB-4). The agent protocol forbids the stale CompAck, and tracker home IDs have the same exposure. |
 | Equivalence is proved in two parts | No setting of the equivalence checker pairs the reset synchronizer's output flop with the RTL, so `make eqcheck` proves the block with the synchronizer's module as a box, whose output is then a free reset input, and the module alone. The module is kept through synthesis and layout (the flow's hierarchical mode, and a layout hook that bars new ports on kept modules). The block job reads the netlist through the synthesis tool's reference writer, which boxes the module, so that writer is part of what the proof trusts. A check of its findings stops the job on anything but name listings, and the job fails when the netlist holds no such module. Glitches on the synchronized reset net are covered only by the module's own proof and by timing. The layout was not run without the port hook, so it is not known whether the hierarchical mode alone keeps the module's ports. |
@@ -194,4 +194,4 @@ the 120-minute stop.
 | Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. Rows 81 to 95 were drawn for the changed tracker, line cache, ALU and snoop lines and for the sync unit. Row 87 left the table when the snoop unit's send flags replaced the victim queue turn it changed, and the count of 85 rows above was measured before that. Row 85 (the line cache's RAM error report) first survived its row's tests, and `alc_ram_correctable_logged`, which kills it, joined its row with `alc_ram_error_slot_logged`. |
 | Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model does not model an atomic that waits on a quarantined agent (its status, poison and whole-line write), and for a job lost to a quarantine it checks only that nothing comes before the home's quarantine, not that the job ends within a bound. The snoop unit keeps one send flag per home ID instead of a job queue, and a settled job drops its flag and the rest of its fan-out, so no send is lost or made twice. The snoop checkers assert both in every top-level test. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 18 tests and the layout build 15. |
-| The barrier and queue-lock unit is new in the builds | Sync requests run at the top level of the three builds. A lock handover takes 8 cycles from the LockRelease at the request port (target 8), but the next holder's answer can leave egress a cycle before the releaser's own AtomicResult, because both are offered in the same cycle and the round robin may pick either. The 8 cycles need the holder's answer first whenever the two meet, and the specification allows either order ("Sync operations", Answers). The home model takes the earlier waiter answer as that waiter's execution, so `sync_lock_handover_time` and `sy2_cancel_around_handover` fail on it. In the layout build every handover takes 9 cycles (`layout_sync_lock_handover`), which has not been traced. A barrier of 32 takes 39 cycles from the last arrival with its line cached, and 43 in the first generation, whose first arrival heads the line (target 40): a head sync request looks up its word in the cycle after it is ready, two cycles later than a head atomic fires, and the queue moves only once the line is installed. A staged sync request that finds every lookup slot taken holds the hazard unit's line cache picks until one frees, and a waiting cancel holds lookups for a cycle. A cancel or quarantine removes its waiters two cycles after the unit takes the cancel or sees the mask change, and `SYNC_CANCEL` reads start until then. The unit keeps a head flag per word, resolved from registered flags early in each cycle, and the execute stage only selects its word's head by tracker (see SY-5 in the design review). Its table holds about 16,100 flops in lhn36 and 48,500 in lhn128, most of them in the two park-order matrices. Coverage of the unit, mutants of the connected paths, the protocol model run and a synthesis of lhn128 with the unit are still to come. |
+| The barrier and queue-lock unit is new in the builds | Sync requests run at the top level of the three builds. A lock handover takes 7 cycles in lhn36 and 8 in the layout build from the LockRelease at the request port to the next holder's AtomicResult (target 8). The release executes five cycles after the port, because a line cache operation issues straight from the staging register when the queue is empty. The releaser's AtomicResult and the holder's answer are offered to egress in the same cycle, and the round robin may send either first, as the specification allows ("Sync operations", Answers). The home model takes the earlier waiter answer as that waiter's execution, so `sync_lock_handover_time` and `sy2_cancel_around_handover` fail on it. A barrier of 32 takes 38 cycles from the last arrival with its line cached, 31 of them for the wake queue's one answer per cycle, and 40 in the first generation (target 40). There the arrivals queue behind the install of the line by the swap that cleared the word, which now reads the line buffer with its request and places a clean line in a free slot as the read arrives. A head sync request fires two cycles after it is ready, because it looks up its word first, but no measured figure has one on its path. A staged sync request that finds every lookup slot taken holds the hazard unit's line cache picks until one frees, and a waiting cancel holds lookups for a cycle. A cancel or quarantine removes its waiters two cycles after the unit takes the cancel or sees the mask change, and `SYNC_CANCEL` reads start until then. The unit keeps a head flag per word, resolved from registered flags early in each cycle, and the execute stage only selects its word's head by tracker (see SY-5 in the design review). Its table holds about 16,100 flops in lhn36 and 48,500 in lhn128, most of them in the two park-order matrices. Coverage of the unit, mutants of the connected paths, the protocol model run and a synthesis of lhn128 with the unit are still to come. |
