@@ -116,7 +116,7 @@ says otherwise, on the final tree.
 | 32 requesters on one fetch-add line, FP64 add | an FP64 add every four cycles | 0.463 atomics per cycle | `make test` (`atomic_hot_fp64`) |
 | 32 atomics on one cached line | first to last completion within 62 cycles | 31 cycles | `make test` (`dr12_hot_line_chain`) |
 | atomic on a line owned dirty elsewhere | at most 14 cycles of home time | 14 cycles for FP32 and FP64 add, 12 for integer add, signed min, compare-and-swap and FP64 max, at most 14 over 104 atomics | `make test` (`atomic_home_time`, `dr13_home_time`) |
-| clock, full lhn36 | 360 MHz at the slow corner | worst setup slack +65.1 ps before layout and +50.2 ps by the layout estimate (564,414 cells, 97,388 registers, 52 RAM macros), on the atomic ALU's FP64 add. The figure moves by tens of ps between trees that differ in a few lines (see the worst endpoints below and the known issues) | `make synth` |
+| clock, full lhn36 | 360 MHz at the slow corner | worst setup slack +4.4 ps before layout and +13.7 ps by the layout estimate (646,852 cells, 114,242 registers, 52 RAM macros), with the sync unit in the build, on the line cache's head candidate load from the tracker's atomic state. No path of the sync unit is among the 200 worst endpoints (+141.5 ps or more). The figure moves by tens of ps between trees that differ in a few lines (see the worst endpoints below and the known issues) | `make synth` |
 | layout build after detailed route (256 sets, 16 trackers) | setup met at WC, hold met at BC, no DRC | setup +608.4 ps at WC, hold +18.7 ps at BC, 0 DRCs, 359,369 instances and 38 macros, 42% utilization, 88.9 mW at WC | `make pnr` |
 | equivalence of the layout build's netlists with its RTL | proved (exit 0) | proved, exit 0 for both jobs of each: the block with the reset synchronizer's module as a box in 389 s (synthesized) and 419 s (routed), the module alone in 3 s and 2 s, the two checks run side by side | `make eqcheck`, `make eqcheck-routed` |
 | the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the synthesized and on the routed netlist: reset (149 cycles) and traffic (891 cycles), 2 to 3 s each after the netlist's synthesis | `make netlist-sim`, `make netlist-sim-routed` |
@@ -135,16 +135,16 @@ among the 200 worst endpoints.
 
 | slack (ps) | depth | start | end |
 | --- | --- | --- | --- |
-| +65.1 | 33 | `u_amo_alu.u_fadd64.magnitude_s2[49]` | `u_amo_alu.alu_alc_result[120]` |
-| +100.0 | 36 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.trk_haz_pass_line[36]` |
-| +100.0 | 36 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.trk_haz_pass_line[18]` |
-| +103.2 | 33 | `u_amo_alu.u_fadd64.magnitude_s2[49]` | `u_amo_alu.alu_alc_result[121]` |
-| +105.8 | 36 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.trk_haz_pass_line[39]` |
-| +107.6 | 36 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.trk_haz_pass_line[24]` |
-| +108.5 | 36 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.trk_haz_pass_line[19]` |
-| +117.4 | 36 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.trk_haz_pass_line[25]` |
-| +127.4 | 35 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.u_block.src_q[4][0]` |
-| +127.4 | 35 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.u_block.src_q[4][1]` |
+| +4.4 | 47 | `u_tracker.gen_entry[3].u_entry.u_atomic.state_q[1]` | `u_alc.u_issue.op_txn_i2_q[6]` |
+| +31.4 | 45 | `u_tracker.gen_entry[3].u_entry.u_atomic.state_q[1]` | `u_alc.u_issue.op_txn_i2_q[1]` |
+| +42.8 | 46 | `u_tracker.gen_entry[3].u_entry.u_atomic.state_q[1]` | `u_alc.u_issue.op_code_i2_q[1]` |
+| +53.2 | 45 | `u_tracker.gen_entry[3].u_entry.u_atomic.state_q[1]` | `u_alc.u_issue.op_code_i2_q[3]` |
+| +57.2 | 45 | `u_tracker.gen_entry[3].u_entry.u_atomic.state_q[1]` | `u_alc.u_issue.op_code_i2_q[2]` |
+| +82.0 | 44 | `u_tracker.gen_entry[3].u_entry.u_atomic.state_q[1]` | `u_alc.u_issue.op_sync_i2_q` |
+| +82.1 | 34 | `u_amo_alu.u_fadd64.magnitude_s2[53]` | `u_amo_alu.result_q[121]` |
+| +84.7 | 34 | `u_linebuf.din_a[289]` | `u_linebuf.gen_bank[1].u_bank.rank_q[69][0]` |
+| +84.7 | 34 | `u_linebuf.din_a[289]` | `u_linebuf.gen_bank[1].u_bank.rank_q[69][1]` |
+| +84.7 | 34 | `u_linebuf.din_a[289]` | `u_linebuf.gen_bank[1].u_bank.rank_q[69][2]` |
 
 The CI times are measured on a clean clone of the final tree, with an empty `HOME` and
 the system's search path only:
