@@ -194,4 +194,4 @@ the 120-minute stop.
 | Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. Rows 81 to 95 were drawn for the changed tracker, line cache, ALU and snoop lines and for the sync unit. Row 87 left the table when the snoop unit's send flags replaced the victim queue turn it changed, and the count of 85 rows above was measured before that. Row 85 (the line cache's RAM error report) first survived its row's tests, and `alc_ram_correctable_logged`, which kills it, joined its row with `alc_ram_error_slot_logged`. |
 | Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model does not model an atomic that waits on a quarantined agent (its status, poison and whole-line write), and for a job lost to a quarantine it checks only that nothing comes before the home's quarantine, not that the job ends within a bound. The snoop unit keeps one send flag per home ID instead of a job queue, and a settled job drops its flag and the rest of its fan-out, so no send is lost or made twice. The snoop checkers assert both in every top-level test. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 18 tests and the layout build 15. |
-| The barrier and queue-lock unit is new in the builds | Sync requests run at the top level of the three builds. A lock handover takes 7 cycles in lhn36 and 8 in the layout build from the LockRelease at the request port to the next holder's AtomicResult (target 8). The release executes five cycles after the port, because a line cache operation issues straight from the staging register when the queue is empty. The releaser's AtomicResult and the holder's answer are offered to egress in the same cycle, and the round robin may send either first, as the specification allows ("Sync operations", Answers). The home model takes the earlier waiter answer as that waiter's execution, so `sync_lock_handover_time` and `sy2_cancel_around_handover` fail on it. A barrier of 32 takes 38 cycles from the last arrival with its line cached, 31 of them for the wake queue's one answer per cycle, and 42 in the first generation (target 40). There the arrivals queue behind the install of the line by the swap that cleared the word, whose slot becomes valid seven cycles after the swap's result, and they never catch up because they arrive one per cycle. Reading the line buffer with the install request and placing a clean line in a free slot as its read arrives bring the first generation to 40, but they moved `sync_lock_counter_mixed.2` past its wait limit, which the random lock workloads nearly reach on this tree (`sync_lock_counter_mixed.1` ends its sections at cycle 70,938 of 71,200), so they are not in. A head sync request fires two cycles after it is ready, because it looks up its word first, but no measured figure has one on its path. A staged sync request that finds every lookup slot taken holds the hazard unit's line cache picks until one frees, and a waiting cancel holds lookups for a cycle. A cancel or quarantine removes its waiters two cycles after the unit takes the cancel or sees the mask change, and `SYNC_CANCEL` reads start until then. The unit keeps a head flag per word, resolved from registered flags early in each cycle, and the execute stage only selects its word's head by tracker (see SY-5 in the design review). Its table holds about 16,100 flops in lhn36 and 48,500 in lhn128, most of them in the two park-order matrices. Coverage of the unit, mutants of the connected paths, the protocol model run and a synthesis of lhn128 with the unit are still to come. |
+| The barrier and queue-lock unit is new in the builds | Sync requests run at the top level of the three builds. A lock handover takes 7 cycles in lhn36 and 8 in the layout build from the LockRelease at the request port to the next holder's AtomicResult (target 8). The release executes five cycles after the port, because a line cache operation issues straight from the staging register when the queue is empty. The releaser's AtomicResult and the holder's answer are offered to egress in the same cycle, and the round robin may send either first, as the specification allows ("Sync operations", Answers). The home model takes the earlier waiter answer as that waiter's execution, so `sync_lock_handover_time` and `sy2_cancel_around_handover` fail on it. A barrier of 32 takes 38 cycles from the last arrival with its line cached, 31 of them for the wake queue's one answer per cycle, and 42 in the first generation (target 40). There the arrivals queue behind the install of the line by the swap that cleared the word, whose slot becomes valid seven cycles after the swap's result, and they never catch up because they arrive one per cycle. Reading the line buffer with the install request and placing a clean line in a free slot as its read arrives bring the first generation to 40, but they moved `sync_lock_counter_mixed.2` past its wait limit, which the random lock workloads nearly reach on this tree (their sections are given 71,200 cycles, and `sync_lock_counter_mixed.1` reports them done at cycle 70,938 of the test), so they are not in. A head sync request fires two cycles after it is ready, because it looks up its word first, but no measured figure has one on its path. A staged sync request that finds every lookup slot taken holds the hazard unit's line cache picks until one frees, and a waiting cancel holds lookups for a cycle. A cancel or quarantine removes its waiters two cycles after the unit takes the cancel or sees the mask change, and `SYNC_CANCEL` reads start until then. The unit keeps a head flag per word, resolved from registered flags early in each cycle, and the execute stage only selects its word's head by tracker (see SY-5 in the design review). Its table holds about 16,100 flops in lhn36 and 48,500 in lhn128, most of them in the two park-order matrices. Coverage of the unit, mutants of the connected paths, the protocol model run and a synthesis of lhn128 with the unit are still to come. |
