@@ -72,7 +72,7 @@ data_count=$((count - control_count))
 for kind in control data; do
   want=$control_count
   [ "$kind" = data ] && want=$data_count
-  grep -P "^$kind\t" "$candidates" |
+  { grep -P "^$kind\t" "$candidates" || true; } |
     shuf --random-source=<(random_source "$seed-$unit-$kind") |
     while IFS=$'\t' read -r _ file number name; do
       [ "$want" -gt 0 ] || break
