@@ -986,7 +986,8 @@ home ID only when it matches that job's agent and attempt.
 
 A job sends nothing more once it has settled. A resend that is still waiting to be
 sent when its job settles, for example because a quarantine settled the job, is
-dropped and sends no snoop. A job or resend that is part way through its snoops sends
+dropped and sends no snoop. It was counted as a resend when its timeout expired and
+stays counted. A job or resend that is part way through its snoops sends
 none of the rest from the cycle after it settles. Only a snoop that is already waiting
 for snoop channel credit still leaves. The next job of the home ID can arrive in any
 cycle after the done report, and it sends each of its snoops exactly once.
