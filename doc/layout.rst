@@ -100,31 +100,32 @@ power at WC and BC                         ``6_finish.rpt``
 Results
 -------
 
-The figures below are from ``make pnr`` on the final tree, with the synchronizer
-kept as a module through layout, which met every target after detailed route. The
-run had six cores (``NUM_CORES=6``) on a machine that shared them with a test run.
+The figures below are from ``make pnr`` on the final tree, with the barrier and
+queue-lock unit in the build (16 waiters) and the synchronizer kept as a module
+through layout, which met every target after detailed route. The run had four cores
+(``NUM_CORES=4``) on a machine that shared them with mutant and test runs.
 
 =================================== ===================== =================
 Figure                              Target                ``make pnr``
 =================================== ===================== =================
-setup worst slack, WC               0 ps or more          +608.4 ps
+setup worst slack, WC               0 ps or more          +541.0 ps
 setup total negative slack, WC      0 ps                  0 ps
-hold worst slack, BC                0 ps or more          +18.7 ps
+hold worst slack, BC                0 ps or more          +12.6 ps
 hold total negative slack, BC       0 ps                  0 ps
 routing DRC violations              0                     0
 route warnings of open nets         0                     0
-instances without fill cells                              359,369 (14,217 taps)
+instances without fill cells                              388,479 (22,345 taps)
 RAM macros                                                38
-core area                                                 188,847 um2
-instance area and utilization                             80,228 um2, 42%
-power (default activity)                                  89 mW at WC,
-                                                          109 mW at BC
-run time (NUM_CORES=6)                                    168 s synthesis,
-                                                          719 s flow
+core area                                                 194,783 um2
+instance area and utilization                             83,043 um2, 43%
+power (default activity)                                  91 mW at WC,
+                                                          113 mW at BC
+run time (NUM_CORES=4)                                    74 s synthesis,
+                                                          678 s flow
 =================================== ===================== =================
 
-The netlist had 298,283 cells and 59,942 registers before layout, with a worst setup
-slack of +42.7 ps by the synthesis timer and +1.3 ps by its layout estimate. The
+The netlist had 317,829 cells and 63,233 registers before layout, with a worst setup
+slack of +63.6 ps by the synthesis timer and +1.1 ps by its layout estimate. The
 flow's repair and sizing close that gap. The count of open nets comes from the
 router's warnings, and no separate connectivity check was run. The reset
 synchronizer is kept in a module of its own through synthesis and layout (see
@@ -166,15 +167,14 @@ stays inside the module, as do the tie cells of the two flops.
 =================================== =========== ====== ==========
 Netlist                             Job         Exit   Time
 =================================== =========== ====== ==========
-synthesized (``eqcheck``)           ``block``   0      389 s
-synthesized (``eqcheck``)           ``sync``    0      3 s
-routed (``eqcheck-routed``)         ``block``   0      419 s
+routed (``eqcheck-routed``)         ``block``   0      170 s
 routed (``eqcheck-routed``)         ``sync``    0      2 s
 =================================== =========== ====== ==========
 
-These runs are on the netlist and layout of the run above, with three threads
-(``EQCHECK_THREADS=3``, the default). The two targets ran side by side, beside a
-run of planted faults. On an earlier tree, on a machine loaded about threefold,
+These runs are on the layout of the run above, with three threads
+(``EQCHECK_THREADS=3``, the default). ``make eqcheck`` on the synthesized netlist
+was not run on this tree. On the tree before the sync unit joined, it proved the
+block in 389 s and the module in 3 s, and the routed check took 419 s. On an earlier tree, on a machine loaded about threefold,
 the block jobs took 905 s and 930 s. With the earlier flow,
 which cut the synchronizer out of the netlist by a script, they took from
 110 s to 733 s. The ``sync`` job reads the whole netlist to find its module,
