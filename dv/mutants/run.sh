@@ -144,7 +144,7 @@ prove_equivalent() {
   module=$(basename "$file" .sv)
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp rtl/pkg/*.sv rtl/common/*.sv "$(dirname "$file")"/*.sv dv/mutants/equiv/*.sv "$dir"/
+  cp rtl/pkg/*.sv rtl/*/*_pkg.sv rtl/common/*.sv "$(dirname "$file")"/*.sv dv/mutants/equiv/*.sv "$dir"/
   cp "$file" "$dir/gold.sv"
   sed "s/^module $module\b/module ${module}_mutant/" "$copy/$file" >"$dir/gate.sv"
   cp "$proof" "$dir"/
