@@ -130,7 +130,7 @@ says otherwise, on the final tree.
 | line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.5% of lines (1,875 of 1,884) and 99.5% of branches (1,510 of 1,518), with the sync unit at 100% of its 259 lines and 82 branches; lowest unit amo with 94.8% of lines and ras with 97.3% of branches; 39 line and 2 branch points excluded with reasons | `make coverage` (its table is `make coverage-check`, in `make test`) |
 | formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR) and the waiter table's answers, park order and head flags (k-induction, depth 3, at 4 entries) proved, in 8, 77, 86 and 5 s | `make formal` |
 | protocol models | every run ends with no error within 60 minutes | 15 runs of 0.2 to 5.6 million states each pass both the cover pass and the liveness pass. 14 of them ran as the whole `make model` in 47 minutes (2,421 s of checking) with 3 checker threads on a machine shared at a load average of 7 to 18, the longest (`msg_lines_clean`) in 134 s and 240 s. The quarantine window run `sync_window` was added after that and run on its own (2.1 million states, 61 s and 131 s on 2 threads). The variants fail as recorded, the sync ones rerun with that run | `make model`, `make model-variants` |
-| mutants of every unit | every mutant killed or proved equivalent, at most two waived | 85 rows: 80 killed, 3 proved equivalent (rows 54, 59 and 65), rows 35 and 36 survive and are waived. Row 96, which replaced row 93, was run with the other sync rows alone after the unit's head flags came in, and all six are killed | `make mutants` |
+| mutants of every unit | every mutant killed or proved equivalent, at most two waived | 98 rows: 91 killed, 5 proved equivalent (rows 54, 59, 65, 101 and 107), rows 35 and 36 survive and are waived. In the six-core CI run 95 of the 96 rows run passed, and row 59 passed alone once its proof read the sync unit's package, with rows 54, 65, 101 and 107 | `make mutants` |
 | the three top-level suites in the simulator | run on the final tree, with pass and fail counts | not run on this tree. On Verilator, outside `make test`, lhn36 passed 187 of 188 (the listed `sync_barrier_32_time`), lhn128 20 of 20 and the layout build 19 of 19 | `make test-top`, `make test-top-lhn128`, `make test-top-layout`; in the simulator `make test-top-sim` and its lhn128 and layout forms |
 | CI time | under 35 minutes on this machine, and under 120 on two cores | not measured alone on this tree. On six of the eight cores (`taskset -c 2-7`), beside a two-core run on the other two, it took 3,680 s: `make test` 526 passed and 1 listed failure (`sync_barrier_32_time`) and 95 of 96 mutant rows passed. Row 59's proof could not read the ALU, which now imports the sync unit's package, and passed once the proofs were given every unit's package. The two-core run had passed 47 of the 98 mutant rows after 70 minutes and was stopped unfinished, so two cores would overrun the 120-minute stop (see the known issues) | `bash .ci/run` on a clean clone, see below |
 
