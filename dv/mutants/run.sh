@@ -22,6 +22,7 @@ wall=${MUTANT_WALL_SECONDS:-1200}
 # monitors are named by the relative path the baseline gives them, because Verilator
 # writes their paths into the DPI header, and a different path there would recompile
 # it in every row.
+schemata_rule='schemata-verilate: ; $(VERILATOR) $(filter-out --build,$(TB_VFLAGS)) --Mdir $(MUTANT_GEN) $(abspath $(TB_SRCS))'
 verilate_rule='mutant-verilate: ; $(VERILATOR) $(subst $(TB_DIR)/,dv/tb/,$(filter-out --build,$(TB_VFLAGS))) --verilate-jobs 1 --Mdir $(MUTANT_GEN) $(abspath $(TB_SRCS))'
 flags_rule='mutant-flags: ; @echo $(filter-out -MAKEFLAGS,$(TB_OPT))'
 lint_rule='mutant-lint: ; $(SLANG) -q --top lhn_top -f $(TB_FILELIST)'
@@ -88,11 +89,12 @@ judge() {
 }
 
 # Runs the tests test_jobs at a time and stops them at the first kill. The seeds are
-# those of run_tests.py, so each test runs as in the unmutated suite.
+# those of run_tests.py, so each test runs as in the unmutated suite. The third
+# argument is a plusarg for every test, or empty.
 run_top_tests() {
-  local binary=$1 logs=$2 name pid status seed
+  local binary=$1 logs=$2 extra=$3 name pid status seed
   local -A running=()
-  shift 2
+  shift 3
   mkdir -p "$logs"
   : >"$logs/verdicts"
   for name in "$@" ""; do
@@ -109,7 +111,7 @@ run_top_tests() {
     [ -z "$name" ] && break
     seed=$(python3 -c 'import sys, zlib; print(zlib.crc32(sys.argv[1].encode()) % 1000000 + 1)' "$name")
     timeout "$wall" "$binary" +test="$name" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-      >"$logs/$name.log" 2>&1 &
+      ${extra:+"$extra"} >"$logs/$name.log" 2>&1 &
     running[$!]=$name
   done
 }
@@ -155,28 +157,91 @@ prove_equivalent() {
   esac
 }
 
+# The top-level rows share one model: a copy of the tree holds the fault of each row
+# behind a run-time choice (schemata.py), and a row's tests run it with +mutant=ID. A
+# row whose fault cannot be put behind a choice, because its line is gone, its change
+# is not inside an expression, or the copy does not elaborate with it (a constant
+# context), is left to the build of its own below. The copy is elaborated with slang
+# until no error falls in a choice, then verilated and compiled, and the first test of
+# every row's list must pass on it with no row chosen. If any of that fails, every row
+# gets a build of its own.
+build_schemata() {
+  local ids=$1 copy=$work/schemata gen=$work/schemata.obj round start=$SECONDS
+  rm -rf "$copy" "$gen"
+  mkdir -p "$copy" "$gen"
+  tar cf - --exclude=./build --exclude=./.git . | tar xf - -C "$copy"
+  : >"$work/schemata.errors"
+  for round in 1 2 3 4; do
+    python3 dv/mutants/schemata.py --rows "$work/selected.tsv" --ids "$ids" --tree "$copy" \
+      --original . --done "$work/schemata.tsv" --refuse-lines "$work/schemata.errors" \
+      >"$work/schemata.refused" || return 1
+    if (cd "$copy" && make --no-print-directory TB_FILELIST=dv/mutants/lhn_mutant.f \
+        --eval "$lint_rule" mutant-lint) >"$work/schemata.lint" 2>&1; then
+      break
+    fi
+    # the errors' file:line, which refuse the rows whose choice covers them
+    local before
+    before=$(wc -l <"$work/schemata.errors")
+    sed -n 's/^\([^:]*\.sv\):\([0-9]*\):[0-9]*: error:.*/\1:\2/p' "$work/schemata.lint" |
+      sort -u >>"$work/schemata.errors"
+    [ "$(sort -u "$work/schemata.errors" | wc -l)" -gt "$before" ] || return 1
+    sort -u -o "$work/schemata.errors" "$work/schemata.errors"
+    [ "$round" -eq 4 ] && return 1
+  done
+  [ -s "$work/schemata.tsv" ] || return 0
+  (cd "$copy" && timeout "$wall" make --no-print-directory TB_FILELIST=dv/mutants/lhn_mutant.f \
+    TB_JOBS="$cores" MUTANT_GEN="$root/$gen" --eval "$schemata_rule" schemata-verilate) || return 1
+  echo "verilate $((SECONDS - start))" >"$work/schemata.time"
+  # every file is new, so the slow-path files are compiled without optimization, as in
+  # a row whose header changes
+  start=$SECONDS
+  timeout "$wall" make -C "$gen" -j "$cores" -f Vlhn_top.mk $make_flags OPT_SLOW=-O0 || return 1
+  echo "compile $((SECONDS - start))" >>"$work/schemata.time"
+  "$gen/Vlhn_top" +list >"$work/tests.txt" || return 1
+
+  # no row chosen, the copy is the unmutated design
+  local first
+  first=$(awk -F'\t' 'NR == FNR { row[$1] = 1; next } $1 in row { sub(/^top:/, "", $8); split($8, t, ","); print t[1] }' \
+    "$work/schemata.tsv" "$work/selected.tsv" | sort -u | grep -vxF -f "$work/known.txt")
+  start=$SECONDS
+  run_top_tests "$gen/Vlhn_top" "$work/schemata.logs" "+mutant=0" $first
+  echo "unmutated $((SECONDS - start))" >>"$work/schemata.time"
+  if grep -qv ' pass$' "$work/schemata.logs/verdicts"; then
+    echo "the copy fails with no row chosen:"
+    grep -v ' pass$' "$work/schemata.logs/verdicts"
+    return 1
+  fi
+}
+
 run_one() {
   local id=$1 unit file number old new test
   IFS=$'\t' read -r id unit file number _ old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$work/selected.tsv")
   local copy=$work/$id log=$work/$id.log row_start=$SECONDS
   rm -rf "$copy" "$copy".gen "$copy".obj "$copy".logs "$copy".times "$log"
-  mkdir -p "$copy"
-  tar cf - --exclude=./build --exclude=./.git . | tar xf - -C "$copy"
 
-  # the line at the row's number, or else the line of the file that holds exactly the
-  # old text, the nearest one if several do
-  local found where=""
-  found=$(OLD_TEXT=$old awk -v n="$number" '$0 == ENVIRON["OLD_TEXT"] {
-      d = NR > n ? NR - n : n - NR
-      if (!best || d < distance) { best = NR; distance = d } }
-    END { print best + 0 }' "$copy/$file" 2>/dev/null)
-  if [ "${found:-0}" -eq 0 ]; then
-    echo "FAIL mutant_$id (line gone from $file)"
-    return
+  # a row of the shared model runs it with its choice, in no copy of its own
+  local found where="" shared
+  shared=$(awk -F'\t' -v id="$id" '$1 == id { print $3 }' "$work/schemata.tsv" 2>/dev/null)
+  if [ -n "$shared" ]; then
+    found=$shared
+  else
+    mkdir -p "$copy"
+    tar cf - --exclude=./build --exclude=./.git . | tar xf - -C "$copy"
+
+    # the line at the row's number, or else the line of the file that holds exactly
+    # the old text, the nearest one if several do
+    found=$(OLD_TEXT=$old awk -v n="$number" '$0 == ENVIRON["OLD_TEXT"] {
+        d = NR > n ? NR - n : n - NR
+        if (!best || d < distance) { best = NR; distance = d } }
+      END { print best + 0 }' "$copy/$file" 2>/dev/null)
+    if [ "${found:-0}" -eq 0 ]; then
+      echo "FAIL mutant_$id (line gone from $file)"
+      return
+    fi
+    NEW_TEXT=$new awk -v n="$found" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
+      "$copy/$file" >"$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
   fi
   [ "$found" -ne "$number" ] && where=", line $found"
-  NEW_TEXT=$new awk -v n="$found" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
-    "$copy/$file" >"$copy/$file.mutant" && mv "$copy/$file.mutant" "$copy/$file"
 
   # A row listed as proved equivalent runs its proof instead of its tests
   local proof status
@@ -238,13 +303,21 @@ run_one() {
         echo "FAIL mutant_$id (every test of the row is a known failure)"
         return
       fi
-      if [ -z "$base_jobs" ]; then
-        verdict="not built"
-      elif ! build_top "$copy" >"$log" 2>&1; then
+      local binary=$copy.obj/Vlhn_top extra=""
+      if [ -n "$shared" ]; then
+        binary=$work/schemata.obj/Vlhn_top
+        extra=+mutant=$id
+        echo "the shared model with +mutant=$id" >>"$log"
+      elif [ -z "$base_jobs" ]; then
+        binary=""
+      elif ! build_top "$copy" >>"$log" 2>&1; then
+        binary=""
+      fi
+      if [ -z "$binary" ]; then
         verdict="not built"
       else
         local tests_start=$SECONDS
-        run_top_tests "$copy.obj/Vlhn_top" "$copy.logs" ${names//,/ }
+        run_top_tests "$binary" "$copy.logs" "$extra" ${names//,/ }
         echo "tests $((SECONDS - tests_start))" >>"$copy.times"
         cat "$copy.logs/verdicts" >>"$log"
         for name in $(awk '$2 != "pass" { print $1 }' "$copy.logs/verdicts"); do
@@ -320,29 +393,43 @@ if [ ! -s "$work/selected.tsv" ]; then
   exit 1
 fi
 
-# the unmutated build, through its own make rule
+grep -v '^#' dv/tb/known_failures.txt | awk 'NF { print $1 }' >"$work/known.txt"
+make_flags=$(make -s --no-print-directory --eval "$flags_rule" mutant-flags)
+
+# the top-level rows that are not proved equivalent, first in the shared model
+: >"$work/schemata.tsv"
+top_ids=$(awk -F'\t' 'NR == FNR { if (FNR > 1) proved[$1] = 1; next }
+    $8 ~ /^top:/ && !($1 in proved) { print $1 }' "$equivalents" "$work/selected.tsv" | paste -sd,)
+if [ -n "$top_ids" ]; then
+  start=$SECONDS
+  if build_schemata "$top_ids" >"$work/schemata.log" 2>&1; then
+    echo "shared model: $(wc -l <"$work/schemata.tsv") top-level rows in $((SECONDS - start)) s ($(tr '\n' ' ' <"$work/schemata.time")s)"
+    [ -s "$work/schemata.refused" ] && sed 's/^/  built alone: /' "$work/schemata.refused"
+  else
+    echo "note: the shared model of the top-level rows failed, every row is built alone, see $work/schemata.log"
+    : >"$work/schemata.tsv"
+  fi
+fi
+
+# the unmutated build, through its own make rule, for the top-level rows built alone
 base_jobs=
-make_flags=
-if grep -qP '\ttop:' "$work/selected.tsv"; then
+if [ -n "$(comm -23 <(tr ',' '\n' <<<"$top_ids" | sort) <(cut -f1 "$work/schemata.tsv" | sort))" ]; then
   if make --no-print-directory -j "$cores" "$base/Vlhn_top" >"$work/baseline.log" 2>&1 &&
     "$base/Vlhn_top" +list >"$work/tests.txt"; then
     base_jobs=$(sed -n 's/^C ".* -j \([0-9]*\) .*/\1/p' "$base/Vlhn_top__verFiles.dat")
-    make_flags=$(make -s --no-print-directory --eval "$flags_rule" mutant-flags)
   else
     echo "note: the unmutated top-level testbench does not build, see $work/baseline.log"
   fi
 fi
 export base_jobs make_flags
 
-grep -v '^#' dv/tb/known_failures.txt | awk 'NF { print $1 }' >"$work/known.txt"
-
-# Longest first: the waived rows, which run every test of their row, then the other
-# top-level rows, which verilate the whole model, then the proofs, of which one takes
-# minutes, and the unit rows, which stop within seconds at their first failing test.
+# Longest first: the proofs, of which one takes minutes, the waived rows, which run
+# every test of their row, then the other top-level rows, and the unit rows, which stop
+# within seconds at their first failing test.
 awk -F'\t' 'NR == FNR { if (FNR > 1) waived[$1] = 1; next }
     FNR == 1 { file++ }
     file == 1 { if (FNR > 1) proved[$1] = 1; next }
-    { rank = $1 in waived ? 0 : $1 in proved ? 2 : $8 ~ /^top:/ ? 1 : 3
+    { rank = $1 in proved ? 0 : $1 in waived ? 1 : $8 ~ /^top:/ ? 2 : 3
       print rank "\t" FNR "\t" $1 }' \
   "$waivers" "$equivalents" "$work/selected.tsv" |
   sort -k1,1n -k2,2n | cut -f3 >"$work/order.txt"
