@@ -16,13 +16,15 @@ jobs=${MUTANT_JOBS:-$cores}
 test_jobs=${MUTANT_TEST_JOBS:-2}
 wall=${MUTANT_WALL_SECONDS:-1200}
 
+# The shared model of the top-level rows is verilated with the build's own options.
+schemata_rule='schemata-verilate: ; $(VERILATOR) $(filter-out --build,$(TB_VFLAGS)) --Mdir $(MUTANT_GEN) $(abspath $(TB_SRCS))'
+
 # The mutant is verilated on its own, with the harness sources and include path of the
 # unmutated tree, into a folder three levels below the tree like the baseline's. It
 # takes the baseline's file count, so that its files line up with the baseline's. The
 # monitors are named by the relative path the baseline gives them, because Verilator
 # writes their paths into the DPI header, and a different path there would recompile
 # it in every row.
-schemata_rule='schemata-verilate: ; $(VERILATOR) $(filter-out --build,$(TB_VFLAGS)) --Mdir $(MUTANT_GEN) $(abspath $(TB_SRCS))'
 verilate_rule='mutant-verilate: ; $(VERILATOR) $(subst $(TB_DIR)/,dv/tb/,$(filter-out --build,$(TB_VFLAGS))) --verilate-jobs 1 --Mdir $(MUTANT_GEN) $(abspath $(TB_SRCS))'
 flags_rule='mutant-flags: ; @echo $(filter-out -MAKEFLAGS,$(TB_OPT))'
 lint_rule='mutant-lint: ; $(SLANG) -q --top lhn_top -f $(TB_FILELIST)'
