@@ -289,6 +289,13 @@ def main():
                                            f"(lines {first}-{last})"))
                 continue
             spans.setdefault(span, []).append((row["id"], mutated, found))
+        # A choice inside another row's choice (a ternary's condition and one of its
+        # branches, say) would be written over, so the inner row is built alone.
+        for span in sorted(spans, key=lambda item: item[1] - item[0]):
+            if any(other != span and other[0] < span[1] and span[0] < other[1]
+                   for other in spans):
+                refused.extend((row_id, "inside the expression of another row's choice")
+                               for row_id, _, _ in spans.pop(span))
         edited = text
         for span in sorted(spans, reverse=True):
             expression = text[span[0]:span[1]]

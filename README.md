@@ -130,9 +130,9 @@ says otherwise, on the final tree.
 | line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.5% of lines (1,875 of 1,884) and 99.5% of branches (1,510 of 1,518), with the sync unit at 100% of its 259 lines and 82 branches; lowest unit amo with 94.8% of lines and ras with 97.3% of branches; 39 line and 2 branch points excluded with reasons | `make coverage` (its table is `make coverage-check`, in `make test`) |
 | formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR) and the waiter table's answers, park order and head flags (k-induction, depth 3, at 4 entries) proved, in 8, 77, 86 and 5 s | `make formal` |
 | protocol models | every run ends with no error within 60 minutes | 15 runs of 0.2 to 5.6 million states each pass both the cover pass and the liveness pass. 14 of them ran as the whole `make model` in 47 minutes (2,421 s of checking) with 3 checker threads on a machine shared at a load average of 7 to 18, the longest (`msg_lines_clean`) in 134 s and 240 s. The quarantine window run `sync_window` was added after that and run on its own (2.1 million states, 61 s and 131 s on 2 threads). The variants fail as recorded, the sync ones rerun with that run | `make model`, `make model-variants` |
-| mutants of every unit | every mutant killed or proved equivalent, at most two waived | 98 rows: 91 killed, 5 proved equivalent (rows 54, 59, 65, 101 and 107), rows 35 and 36 survive and are waived. In the six-core CI run 95 of the 96 rows run passed, and row 59 passed alone once its proof read the sync unit's package, with rows 54, 65, 101 and 107 | `make mutants` |
+| mutants of every unit | every mutant killed or proved equivalent, at most two waived | 98 rows: 91 killed, 5 proved equivalent (rows 54, 59, 65, 101 and 107), rows 35 and 36 survive and are waived; 96 passed, 0 failed. The 67 top-level rows that are not proved equivalent run on one shared model, each fault behind a run-time choice ([dv/mutants/README.rst](dv/mutants/README.rst)). On four cores (`taskset -c 4-7`) the run took 10 min 49 s and gave every row the verdict that the earlier six-core run, which built each top-level row alone, gave it (row 59 aside, whose proof failed there to read a package) | `make mutants` |
 | the three top-level suites in the simulator | run on the final tree, with pass and fail counts | not run on this tree. On Verilator, outside `make test`, lhn36 passed 187 of 188 (the listed `sync_barrier_32_time`), lhn128 20 of 20 and the layout build 19 of 19 | `make test-top`, `make test-top-lhn128`, `make test-top-layout`; in the simulator `make test-top-sim` and its lhn128 and layout forms |
-| CI time | under 35 minutes on this machine, and under 120 on two cores | not measured alone on this tree. On six of the eight cores (`taskset -c 2-7`), beside a two-core run on the other two, it took 3,680 s: `make test` 526 passed and 1 listed failure (`sync_barrier_32_time`) and 95 of 96 mutant rows passed. Row 59's proof could not read the ALU, which now imports the sync unit's package, and passed once the proofs were given every unit's package. The two-core run had passed 47 of the 98 mutant rows after 70 minutes and was stopped unfinished, so two cores would overrun the 120-minute stop (see the known issues) | `bash .ci/run` on a clean clone, see below |
+| CI time | under 35 minutes on this machine, and under 120 on two cores | two cores (`taskset -c 2,3`): 4,938 s (82.3 min), exit 0, with `make test` 526 passed and 1 listed failure (`sync_barrier_32_time`) and the mutants 96 passed, 0 failed. Eight cores: 1,341 s (22.4 min), exit 0, same counts; the mutants (shared model 170 s, rows 382 s) ended long before `make test` (1,080 s of suites) | `bash .ci/run` on a clean clone, see below |
 
 The ten worst endpoints of `make synth` on the final tree are below. Depth counts the
 cells of the path, its launching register included, and no path of the snoop unit is
@@ -161,18 +161,24 @@ taskset -c 0,1 env -i PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sb
 
 With four cores or more `.ci/run` starts the mutants at once and runs lint and
 elaboration, the proofs and `make test` beside them; with fewer it runs the steps one
-after another. In the six-core run above, lint, elaboration and the proofs took 206 s,
-`make test` ended 2,650 s after the start (`test-top-cov` 1,232 s, `test-sync` 795 s)
-and the mutants 3,680 s after it. The load average stayed between 11 and 15 on the six
-cores, so the figure is an upper bound for a run with the machine to itself.
+after another. The two-core run above was of this tree before a comment of
+`dv/mutants/run.sh` moved and this README changed. It ran on cores 2 and 3, beside the
+end of two other runs in its first five minutes and, later, a 17-minute run of rows 30
+and 54 of the mutants on two other cores (row 54 taken out of the equivalent list on a
+copy, to run the path of a row built alone).
+Its steps: installation 7 s, lint and elaboration 116 s, mutants 1,154 s (the shared
+model of the 67 top-level rows in 303 s: verilation 76 s, compile 208 s and the rows'
+first tests with no row chosen 19 s; then the 98 rows in 851 s on two jobs), formal
+proofs 80 s and `make test` 3,581 s (`test-top-cov` 1,885 s, `test-top-cov-lhn128`
+715 s, `test-sync` 451 s). `make test` is now 73% of the run, and its lhn36 and
+lhn128 coverage builds about a quarter of that.
 
-The release tree took 1,062 s on eight cores and 3,972 s on two. This tree has 98
-mutant rows against 68, and about 530 tests against 408. On two cores a top-level
-mutant row takes about 140 s (most of it verilation of the whole lhn36 model), and a
-row whose fault changes the model's header about 500 s, because every file of the
-model is compiled again. The two-core run of this tree passed 47 of the 98 rows in
-its first 70 minutes, with the proofs, the unit rows and all of `make test` still to
-come.
+Before the shared model, a top-level row verilated the whole lhn36 model (about 75 s
+of one core) and compiled the files that differed from the unmutated build, and a row
+whose fault changed the model's header (12 rows of this table) compiled the whole model
+again (about 400 s of one core). The two-core run of this tree in that form had passed
+47 of the 98 rows after 70 minutes and was stopped. The release tree took 1,062 s on
+eight cores and 3,972 s on two.
 
 ## Known issues
 
@@ -187,8 +193,7 @@ come.
 | Protocol models leave parts out | The message model has no quarantine or watchdog, so neither releases a CompAck wait in the models, and each run has at most one line block. Its two-line runs prove only that the system can always become idle. The liveness pass of every run asks that completion stays reachable, so starvation is not checked. The read-grant limit of ingress is not modelled. The line protocol runs let a request that does not fit wait at ingress instead of taking Retry, and Retry is checked in separate runs with fewer opcodes. CleanUnique, ReadNoSnp and WriteNoSnp meet Retry only at two agents, and ReadNoSnp and resends beyond ReadShared, ReadUnique, WriteBack and Evict are not checked at two lines. The sync model leaves out plain loads and stores, poisoned and malformed words, trackers, recalls and the line cache, reset, registers and result values other than the barrier generation. Its quarantine window is checked only in the `sync_window` run, at one waiter entry, because the full size did not finish. |
 | Coverage | Verilator counts lines only inside procedural blocks, so continuous assignments are not in the line figures. The atomic ALU's missed lines are in a function whose if-else arms end in `return`, which the tool does not count as taken. Counter saturation at 2^32 events, the saturation of the event merge's backlog and the ingress owed-credit saturation are reachable only after very long runs or with a protocol-breaking agent, and are neither excluded nor tested. Three more points are missed, and whether a stimulus can reach them has not been worked out, so they are neither excluded nor tested: the snoop fan-out clearing its send flag when its job settles part-way through the fan-out, the snoop owner's NoCopy flag set at a settle with answers still held, and the line cache's install waiting for the result port. The exclusion rows match source text, so an edit of an excluded line needs its row updated. |
 | Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. Rows 81 to 95 were drawn for the changed tracker, line cache, ALU and snoop lines and for the sync unit. Row 87 left the table when the snoop unit's send flags replaced the victim queue turn it changed, and the count of 85 rows above was measured before that. Rows 33 and 57 left the table when the sync unit's connection changed their lines. Rows 97 to 112 were drawn for the changed snoop, sync, line cache, ALU, tracker and register lines. Rows 101 and 107 change reset values and survived their tests. They are proved equivalent by SymbiYosys miters (`dv/mutants/equiv/sync_unit.sby` at two entries and two lookup slots, with no execution in the cycle after a reset, and `tracker_atomic_fsm.sby`). Row 108 survived its first tests and is killed by `sync_malformed_requests`, which joined its row. Row 85 (the line cache's RAM error report) first survived its row's tests, and `alc_ram_correctable_logged`, which kills it, joined its row with `alc_ram_error_slot_logged`. |
-| Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model predicts a head atomic whose recall is lost to a quarantine (status poisoned, nothing executed, one whole-line poisoned write), and checks that every job lost to a quarantine ends within the specification's 46-cycle settle bound. The bound check assumes that the output channels have credits and the memory port accepts, which holds in every test that quarantines an agent, and it does not cover requests that find a lost line at lookup after the quarantine. An atomic whose lost snoop was only an invalidation is reported by the model as not modelled, and no test runs one. In the snoop unit the earliest a new job can reach a settled home ID is held only by the owner's done handshake, which the checkers assert in every test but no proof covers. The home model measures a snoop's timeout from the port, where the specification starts it when the snoop leaves the snoop unit, so the settled-resend tests keep their snoop credit holds shorter than a timeout. The sync model executes a parking request later than the design, so its `SYNC_OCCUPANCY` high-water mark can read low under overlapping traffic, and registers are compared only at quiet points. `layout_sync_barrier_phases_16` could take all 16 entries if a completer arrives again while the 15 old answers are still queued, and the workload then stops with a testbench error instead of guessing; its seed peaks at 15. At the sync unit's own ports a request that executes in the first cycle after a reset finds no free entry and is answered not queued, because the free-entry registers start empty. At the block's ports no request can execute then, since none is accepted before the directory's initialization ends, and that is the assumption of mutant row 101's proof. The snoop unit's split left the owner and agent decode functions in each of its modules and in the tracker, where one copy in the package would serve. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. |
-| CI on two cores overruns | A later machine may have two cores, and CI stops at 120 minutes. The two-core run of this tree had passed 47 of 98 mutant rows after 70 minutes and was stopped, so the whole run would take well over 120 minutes. Nothing was cut yet. The places to cut without dropping a test, row or seed are the eight rows whose fault changes the model's header (about 500 s each on two cores), the verilation of each top-level row (about 90 s), the proof of row 59 (about 500 s on two cores) and `test-sync`, which builds its benches in the simulator for two builds. |
+| Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model predicts a head atomic whose recall is lost to a quarantine (status poisoned, nothing executed, one whole-line poisoned write), and checks that every job lost to a quarantine ends within the specification's 46-cycle settle bound. The bound check assumes that the output channels have credits and the memory port accepts, which holds in every test that quarantines an agent, and it does not cover requests that find a lost line at lookup after the quarantine. An atomic whose lost snoop was only an invalidation is reported by the model as not modelled, and no test runs one. In the snoop unit the earliest a new job can reach a settled home ID is held only by the owner's done handshake, which the checkers assert in every test but no proof covers. The home model measures a snoop's timeout from the port, where the specification starts it when the snoop leaves the snoop unit, so the settled-resend tests keep their snoop credit holds shorter than a timeout. The sync model executes a parking request later than the design, so its `SYNC_OCCUPANCY` high-water mark can read low under overlapping traffic, and registers are compared only at quiet points. `layout_sync_barrier_phases_16` could take all 16 entries if a completer arrives again while the 15 old answers are still queued, and the workload then stops with a testbench error instead of guessing; its seed peaks at 15. At the sync unit's own ports a request that executes in the first cycle after a reset finds no free entry and is answered not queued, because the free-entry registers start empty. At the block's ports no request can execute then, since none is accepted before the directory's initialization ends, and that is the assumption of mutant row 101's proof. The snoop unit's split left the owner and agent decode functions in each of its modules and in the tracker, where one copy in the package would serve. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. The top-level mutant rows run on one shared model with each fault behind a run-time choice. That model keeps logic that a one-line mutant would fold away and draws its random start state over other variables, so a row's verdict could differ from its one-line mutant's where a test passes only from some start states; on this tree every row gave the same verdict in both forms. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 20 tests and the layout build 19. |
 | The barrier of 32 misses its target in the first generation | `sync_barrier_32_time` measures 42 cycles from the last of 32 arrivals to the last answer in the first generation, against 40, after two attempts, and 38 in the later generations. The arrivals queue behind the install of the line by the swap that cleared the word, whose slot becomes valid seven cycles after the swap's result, and they arrive one per cycle, so they never catch up. 31 of the cycles are the wake queue's one answer per cycle. Reading the line buffer with the install request and placing a clean line in a free slot as its read arrives brought the first generation to 40, but moved `sync_lock_counter_mixed.2` past its wait limit, so that change is not in. The random lock workloads come close to that limit on this tree (their sections are given 71,200 cycles, and `sync_lock_counter_mixed.1` is done at cycle 70,938). The test is listed in `dv/tb/known_failures.txt`. |
 | Sync unit limits | A lock handover takes 7 cycles in lhn36 and 8 in the layout build. The releaser's AtomicResult and the new holder's answer reach egress in the same cycle and either may leave first, as the specification allows. A head sync request fires two cycles after it is ready, because it looks up its word first. A staged sync request that finds every lookup slot taken holds the hazard unit's line cache picks until one frees, and a waiting cancel holds lookups for a cycle. A cancel or quarantine removes its waiters two cycles after the unit takes the cancel or sees the mask change, and `SYNC_CANCEL` reads start until then. A LockRelease by another agent in the cycle after a holder's quarantine can hand the lock to the head waiter before the quarantine poisons the others, which the specification's quarantine window allows and no test drives. The unit's table holds about 16,100 flops in lhn36 and 48,500 in lhn128, most of them in the two park-order matrices. The lhn128 build with the unit connected has not been synthesized; the unit alone meets the clock at that size (`make synth-sync`). |
