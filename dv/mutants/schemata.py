@@ -187,18 +187,11 @@ def plan_row(row, text, tokens):
     changed = (text[touched[0].start:begin] + replacement + text[end:touched[-1].end])
     pieces = []
     for index, token in enumerate(inside):
-        if index > last:
-            if token.start > inside[index - 1].end:
-                pieces.append(" ")
-            pieces.append(text[token.start:token.end])
-        elif index == first:
-            if index and token.start > inside[index - 1].end:
-                pieces.append(" ")
-            pieces.append(changed)
-        elif index < first:
-            if index and token.start > inside[index - 1].end:
-                pieces.append(" ")
-            pieces.append(text[token.start:token.end])
+        if first < index <= last:
+            continue
+        if index and token.start > inside[index - 1].end:
+            pieces.append(" ")
+        pieces.append(changed if index == first else text[token.start:token.end])
     mutated = "".join(pieces)
 
     # The row's one-line mutant must hold the same expression as one whole expression

@@ -162,7 +162,10 @@ taskset -c 0,1 env -i PATH=/usr/local/sbin:/usr/local/bin:/usr/sbin:/usr/bin:/sb
 With four cores or more `.ci/run` starts the mutants at once and runs lint and
 elaboration, the proofs and `make test` beside them; with fewer it runs the steps one
 after another. The two-core run above was of this tree before a comment of
-`dv/mutants/run.sh` moved and this README changed. It ran on cores 2 and 3, beside the
+`dv/mutants/run.sh` moved, `schemata.py` learned to build alone a row whose choice would
+sit inside another row's, and this README changed; the eight-core run had the moved
+comment. For this table `schemata.py` writes the same copy with and without that
+check. The two-core run ran on cores 2 and 3, beside the
 end of two other runs in its first five minutes and, later, a 17-minute run of rows 30
 and 54 of the mutants on two other cores (row 54 taken out of the equivalent list on a
 copy, to run the path of a row built alone).
