@@ -173,6 +173,7 @@ build_schemata() {
   mkdir -p "$copy" "$gen"
   tar cf - --exclude=./build --exclude=./.git . | tar xf - -C "$copy"
   : >"$work/schemata.errors"
+  : >"$work/schemata.time"
   for round in 1 2 3 4; do
     python3 dv/mutants/schemata.py --rows "$work/selected.tsv" --ids "$ids" --tree "$copy" \
       --original . --done "$work/schemata.tsv" --refuse-lines "$work/schemata.errors" \
@@ -193,7 +194,7 @@ build_schemata() {
   [ -s "$work/schemata.tsv" ] || return 0
   (cd "$copy" && timeout "$wall" make --no-print-directory TB_FILELIST=dv/mutants/lhn_mutant.f \
     TB_JOBS="$cores" MUTANT_GEN="$root/$gen" --eval "$schemata_rule" schemata-verilate) || return 1
-  echo "verilate $((SECONDS - start))" >"$work/schemata.time"
+  echo "verilate $((SECONDS - start))" >>"$work/schemata.time"
   # every file is new, so the slow-path files are compiled without optimization, as in
   # a row whose header changes
   start=$SECONDS
@@ -405,7 +406,8 @@ top_ids=$(awk -F'\t' 'NR == FNR { if (FNR > 1) proved[$1] = 1; next }
 if [ -n "$top_ids" ]; then
   start=$SECONDS
   if build_schemata "$top_ids" >"$work/schemata.log" 2>&1; then
-    echo "shared model: $(wc -l <"$work/schemata.tsv") top-level rows in $((SECONDS - start)) s ($(tr '\n' ' ' <"$work/schemata.time")s)"
+    times=$(tr '\n' ' ' <"$work/schemata.time")
+    echo "shared model: $(wc -l <"$work/schemata.tsv") top-level rows in $((SECONDS - start)) s${times:+ (${times}s)}"
     [ -s "$work/schemata.refused" ] && sed 's/^/  built alone: /' "$work/schemata.refused"
   else
     echo "note: the shared model of the top-level rows failed, every row is built alone, see $work/schemata.log"
