@@ -8,7 +8,9 @@ blocks, which took the CompAck wait out of the trackers after the first release 
 built, were reviewed the same way against the requirements and the specification, and
 their cases are marked LB. The barrier and queue-lock unit, later work after the
 first release, was reviewed in the same way, and its cases are marked SY. A review of
-the snoop unit after the release reported the case marked SN. Faults that the
+the snoop unit after the release reported the case marked SN. Line reductions, the
+second piece of later work, were reviewed against the requirements and the plan with
+their new section, and their cases are marked RD. Faults that the
 top-level tests found later in the built design are listed the same way and marked V.
 Each fault below was fixed in the plan, the specification or the design, or its row
 says why it was not. The last column names the test or run that covers it, or says plainly that
@@ -347,3 +349,60 @@ specification (see the protocol models document).
        goes to the scratch row, which writes it whole and poisoned. The tracker
        checker asserts that such an atomic asks for a poisoned install.
      - ``ras_atomic_recall_quarantined_int``, ``_fp64`` and ``_cas``
+   * - RD-1
+     - Head reduction R merges line X in its buffer, the install evicts V through the
+       same buffer, X is then in the line cache so R sends its DBID, AXI W is held, and
+       R's operand beats overwrite V before its memory write has left. The buffer's
+       masks and poison still hold X's merge.
+     - high
+     - The DBID leaves only once the install is done and the memory port has taken
+       the victim's write, and the buffer's masks and poison are cleared with the DBID.
+     - ``reduce_rd1_victim_w_held`` and the message model's reduction runs. The
+       reduction flow is not yet in the RTL, so the test is a listed known failure
+   * - RD-2
+     - Scalar atomic A1 is queued on X, reduction R2 behind it has its DBID and pins
+       X, A1 finds an uncorrectable word, X is written out poisoned and dropped, and
+       R2's data then queues for a line that is gone (hang) or runs on the slot's next
+       line.
+     - high
+     - A pinned line stays in its slot marked poisoned until its last pin ends, every
+       operation on it completes as on a poisoned word and writes nothing, and only
+       then is it written out and dropped.
+     - ``reduce_rd2_pinned_double_flip`` and the model's poisoned-line run. Listed
+       known failure until the flow is built
+   * - RD-3
+     - Word 0 holds 5, a scalar add of 1 is followed by a reduction adding 1 to every
+       element, and the reduction reads the line before the scalar result is written,
+       so it writes 6 instead of 7. The reverse order loses the reduction under a
+       scalar op or a LockRelease.
+     - high
+     - An operation that reads a word that the other kind is still computing takes it
+       forwarded or waits until it is written.
+     - ``reduce_rd3_scalar_then_reduce_int``, ``_fp64``,
+       ``reduce_rd3_reduce_then_scalar_int``, ``_fp64`` and
+       ``reduce_rd3_sync_after_reduce``. Listed known failures until the flow is built
+   * - RD-4
+     - An install picks X as its victim in cycle t, and in t+1 a reduction on X hits
+       the still-valid tag with nothing ahead, gets its DBID, and pins a line that is
+       leaving.
+     - high
+     - The pin is set in the cycle the DBID is decided, the victim choice sees pins
+       of the same cycle, and a line chosen as a victim, flushing or dropped counts as
+       not in the cache.
+     - ``reduce_rd4_after_victim_choice`` and the model's variant that counts a victim
+       as present. The checker assertion that no pinned line leaves comes with the
+       line cache's reduction logic. Listed known failure until the flow is built
+   * - RD-5
+     - After a plain load flushes the result line, 32 reductions chain on it, and each
+       gets its DBID only when the one ahead joins the operation queue, so the line runs
+       at one reduction per DBID round trip for 31 round trips.
+     - medium
+     - The DBID rule is applied at acceptance, at every wake-up and at install, so the
+       reductions chained behind an install get their DBIDs one per cycle in chain
+       order.
+     - ``reduce_rd5_after_flush``, which gives the figure for the first 32 reductions
+       after a flush. Listed known failure until the flow is built
+
+The 28-cycle home time of a reduction was recomputed at about 27 cycles with a free
+line-cache slot: 9 to the recall, about 7 from the last recall beat to the DBID, and
+about 11 from the first operand beat to the Comp. The target states the free slot.

@@ -224,7 +224,10 @@ Even parity means that the parity bit equals the XOR of the covered fields.
    * - 9
      - Sync (see Sync operations)
      - read
-   * - 10 to 15
+   * - 10
+     - ReduceLine (see Line reductions)
+     - read
+   * - 11 to 15
      - reserved, treated as a header error
      -
 
@@ -530,7 +533,7 @@ snoop-response and data-in channels and generates parity on its outputs.
 
    * - Error
      - Home action
-   * - Request header parity, or a reserved opcode (10 to 15)
+   * - Request header parity, or a reserved opcode (11 to 15)
      - The request is dropped. No answer is sent, because its source, transaction ID
        or opcode cannot be trusted. The event is logged and counted.
    * - Request payload parity
@@ -549,7 +552,7 @@ Request classes, retry and credits
 ----------------------------------
 
 Requests belong to two classes. WriteBackFull, WriteBackPartial and Evict are the
-writeback class. Every other request, Atomic and Sync included, is the read class. Each accepted request takes
+writeback class. Every other request, Atomic, Sync and ReduceLine included, is the read class. Each accepted request takes
 one tracker, and its line buffer has the same index.
 
 Eight trackers are reserved for the writeback class. A writeback-class request may
@@ -760,6 +763,18 @@ same pass. The table gives every pair of request and directory state.
      - executed by the atomic line cache
      - result or Comp with status, when the operation leaves the ALU
      - unchanged
+   * - ReduceLine
+     - line not in the atomic line cache
+     - invalidate or recall every copy (R included), memory read in parallel,
+       merge, install the line in the atomic line cache, DBID, execute once the
+       operand is in (see Line reductions)
+     - DBID, then Comp with status after the execution
+     - I, line in the atomic line cache
+   * - ReduceLine
+     - line in the atomic line cache
+     - DBID, executed by the atomic line cache once the operand is in
+     - DBID, then Comp with status after the execution
+     - unchanged
 
 A forward that the owner answers with NoCopy makes the home read memory and send the
 line itself, in the state the forward would have granted. The directory is written as
@@ -903,7 +918,8 @@ payload-then-flag handoff between cores is safe.
        finished.
    * - a line in the atomic line cache
      - An atomic goes to the cache's operation queue once everything ahead of it on
-       the line is queued. A non-atomic request makes the cache drain the line's
+       the line is queued, and a reduction once that holds and its operand is in
+       (see Line reductions). A non-atomic request makes the cache drain the line's
        queued operations, write the line to memory and drop it, and then proceeds.
    * - memory IDs
      - A read of a line is not issued while any write to that line is in flight,
@@ -1982,6 +1998,253 @@ Reset drops every waiter without an answer, and the wake queue with it. An agent
 that is reset with the home must drop its outstanding sync requests as well. A sync
 request that executes in the first cycle after reset finds an empty table.
 
+Line reductions
+---------------
+
+A core can add (or min, max, and, or, xor) a whole 64-byte vector into a line at home,
+element by element, without taking the line into its cache. Many cores can accumulate
+into one line this way, for example a gradient, a histogram or a set of counters, and
+the result is read later with plain loads. A reduction is an atomic on every element
+of the line at once. It takes the line order, recall and atomic line cache path of an
+atomic, runs in the line cache, completes after every invalidation ack and its own
+execution, and either applies to the whole line or writes nothing.
+
+A reduction is request opcode 10 (ReduceLine), credit class read, always posted. Its
+operand is not in the request but follows as write data: the home answers DBID, and
+the requester sends the two beats of the operand line on the data-in channel (kind
+write data, ``owner`` the home ID of the DBID), with a byte mask that selects the
+elements. The home answers Comp once the reduction has executed. There is no
+CompAck.
+
+Request fields
+^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning for ReduceLine
+   * - ``amo_op``
+     - 0 add, 1 and, 2 or, 3 xor, 5 signed min, 6 signed max, 7 unsigned min,
+       8 unsigned max, 10 FP add, 11 FP min, 12 FP max
+   * - ``amo_size64``
+     - element size, 1 for 64 bits (8 elements a line), 0 for 32 bits (16 elements)
+   * - ``amo_posted``
+     - must be set
+   * - ``addr``
+     - line address, ``addr[5:0]`` must be zero
+   * - ``amo_operand``
+     - ignored (still covered by the payload parity)
+
+Element i of a line holds bytes ``size`` x i to ``size`` x (i + 1) - 1, least
+significant byte first, so a 64-bit element is one word of the line and beat 0 holds
+elements 0 to 3 (or 0 to 7 for 32 bits). For every element the new value is the
+scalar operation of the same ``amo_op`` and size (see Operations) with ``old`` the
+element of the home line and ``opnd`` the element of the operand line. The FP rules
+are those of the scalar atomics, subnormals, signed zeros and the canonical NaN
+included.
+
+The byte mask of the operand beats selects elements. An element whose bytes are all
+masked off is left unchanged. An element with some but not all of its bytes masked
+makes the reduction malformed. A reduction whose mask is zero on both beats executes
+and changes nothing.
+
+Outcomes
+^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Answer and effect
+   * - ``amo_op`` 4 (swap), 9 (compare-and-swap) or 13 to 15, ``amo_posted`` clear,
+       or ``addr[5:0]`` not zero
+     - Comp with status error, no DBID, nothing written. Handled as an atomic with a
+       reserved ``amo_op``: it keeps its place in the line order and touches neither
+       the directory nor the line. Logged (cause 0) and counted as a failed
+       reduction
+   * - An element partly masked, or an operand beat poisoned
+     - Comp with status error once both beats are in, nothing written. Logged
+       (cause 1 or 2) and counted
+   * - Home line poisoned: a lost line, memory or recalled data with a poisoned beat,
+       or a line-cache line with a poisoned beat
+     - Comp with status poisoned, nothing written, line not installed. When the
+       poison is found before the DBID is sent (a head reduction's merged line), no
+       DBID is sent and no data is asked for. Logged (cause 3) and counted
+   * - Requester quarantined, or its write data overdue at the watchdog, while the
+       operand is awaited
+     - The reduction ends with nothing written. It answers Comp with status error,
+       like any request of a quarantined agent, its pin ends, and its tracker
+       retires. For a quarantine this happens within the settle bound of 46 cycles
+       (see Quarantine), for the watchdog within its bound (see Tracker watchdog),
+       where it is also counted and logged as a write-data recovery. Operand beats
+       that arrive later are unexpected. Logged (cause 4) and counted
+   * - Requester quarantined when the reduction is accepted
+     - Comp with status error, as for any request of a quarantined agent
+   * - Normal: line in the line cache, or brought in
+     - DBID, operand into the tracker's line buffer, execution in line order, then
+       Comp with status OK. Counted as executed
+
+Every reduction receives exactly one Comp, with ``result`` zero, and at most one DBID.
+A Comp without a DBID before it means that no data may be sent.
+
+DBID and pins
+^^^^^^^^^^^^^
+
+The operand is held in the line buffer of the tracker that accepted the reduction, so
+the home never needs a second line of storage for it. The DBID is sent only once the
+line is in the line cache and nothing ahead of the reduction on the line can take it
+out, that is, when the line is in the cache and every request ahead of the reduction
+on the line is an atomic, a sync request or a reduction. The home applies this rule
+when it accepts the reduction, at every wake-up of the reduction's tracker, and when
+the line is installed, so the reductions chained behind an install get their DBIDs one
+per cycle in chain order. A line that has been chosen as a victim, or that is being
+flushed or dropped, counts as not in the cache.
+
+A reduction whose line is not in the cache when it becomes the head of its line (head
+reduction) first runs the flow of a head atomic without executing: it invalidates or
+recalls every copy, the requester's included, reads memory in parallel, merges the
+line in its own line buffer and installs the whole line in the cache. An install that
+evicts a line moves the victim through the same line buffer to memory. The head
+reduction sends its DBID only once the install is done and the memory port has taken
+the victim's write, both beats, and the buffer's byte masks and poison are cleared when
+the DBID is sent, so the operand starts from an empty buffer.
+
+A reduction pins its line from the cycle its DBID is decided (for a head reduction,
+from its install) until it executes or ends without executing. The victim choice of an
+install sees the pins set in the same cycle and never picks a pinned line, nor a line
+with queued operations. An install that finds no such line waits until one is
+available, and meanwhile no new atomic, sync request or reduction is installed ahead
+of it. A pin ends only on the reduction's own data, a quarantine or the watchdog, so
+the wait is bounded.
+
+An uncorrectable line-cache error on a pinned line marks the line poisoned and leaves
+it in its slot until its last pin has ended. Every operation that reaches it in that
+time completes as on a poisoned word and writes nothing: an atomic with status error,
+a sync request as in Sync operations, a reduction with status poisoned. The line is
+then written to memory with the beat poisoned and dropped. A request that is not yet
+queued or pinned on the line waits, counts the line as not in the cache, and is served
+from memory afterwards, where it finds the poison.
+
+Execution
+^^^^^^^^^
+
+A reduction joins the line cache's operation queue, in line order, once its last
+operand beat is in its line buffer. Operations behind it on the line wait in the
+line's chain until then. When it leaves the queue, the whole line is read from the
+cache and the operand beats from the line buffer, and four lanes of 64 bits (each also
+two 32-bit integer lanes) apply it one beat per cycle. Integer operations and FP min
+and max take one stage, and FP add three. A line of FP64 adds issues in two cycles and
+a line of FP32 adds in four, because the lanes take half a beat of FP32 elements per
+cycle. The whole line is written back in one cycle after its last beat, and the Comp
+leaves with the line's other answers in queue order. The tracker retires when its Comp
+is handed to the output arbitration.
+
+Operations on one line apply in line order whatever their kind. A reduction that
+follows a reduction on the same line takes the line forwarded. A scalar atomic or a
+sync request that reads a word that a reduction ahead of it is still computing, and a
+reduction that reads a line with a word that a scalar operation ahead of it is still
+computing, either takes the value forwarded or waits until it is written. The scalar
+atomics keep their own timing when no reduction is in flight.
+
+Meeting other requests
+^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - A reduction meets
+     - Outcome
+   * - a plain request on the line (read, write, writeback, Evict, CleanUnique,
+       non-coherent access)
+     - Line order. A plain request behind a reduction waits until the reduction has
+       executed or ended, then flushes the line as for any cached line. A reduction
+       behind a plain request waits for it to retire and becomes a head reduction
+   * - a directory eviction of the line
+     - A reduction in the cache holds no directory entry, so it is not affected. A
+       head reduction whose lookup finds its line in the victim buffer waits for the
+       entry and looks up again, as an atomic does
+   * - a scalar atomic or a sync request on the line
+     - Line order, with forwarding or a wait as above
+   * - another reduction on the line
+     - Line order, one line per reduction, with forwarding
+   * - a sync word
+     - The reduction acts on the word like a plain store. Parked waiters of a lock
+       word stay parked until the next LockAcquire or LockRelease on it, and a barrier
+       word's count and generation are changed as the arithmetic says
+   * - an eviction of the line from the cache
+     - A pinned line is never chosen. A line chosen as a victim counts as not in the
+       cache, so a reduction that arrives in the cycle after the choice waits and
+       later becomes a head reduction
+   * - different lines
+     - Order free
+
+The flip test covers reductions: single-bit flips in the line cache are corrected
+for reductions as for every other read of the cache.
+
+Reset drops every reduction in flight and every pin with the rest of the line cache.
+A reduction accepted in the first cycle after the initialization finds the cache empty
+and becomes a head reduction.
+
+Registers and counters
+^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 8 10 48
+
+   * - Offset
+     - Register
+     - Access
+     - Reset
+     - Fields
+   * - 0x0EC
+     - ``REDUCE_ERR_LOG``
+     - RW1C
+     - 0x0
+     - 0 valid, 3:1 cause (0 malformed request, 1 partly masked element,
+       2 poisoned operand beat, 3 poisoned home line, 4 quarantine or watchdog while
+       the operand was awaited), 14:8 agent, 23:16 transaction ID, 31 overflow
+   * - 0x0F0
+     - ``REDUCE_ERR_ADDR_LO``
+     - RO
+     - 0x0
+     - 31:6 line address bits 31:6 of the logged error
+   * - 0x0F4
+     - ``REDUCE_ERR_ADDR_HI``
+     - RO
+     - 0x0
+     - 15:0 line address bits 47:32 of the logged error
+   * - 0x170 + 4k, k = 35 and 36
+     - reduction counters
+     - RC
+     - 0x0
+     - 31:0 saturating count, as the other event counters
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 28 56
+
+   * - k
+     - Offset
+     - Counter
+     - Counts one per
+   * - 35
+     - 0x18C
+     - ``REDUCE_COUNT``
+     - reduction executed with status OK
+   * - 36
+     - 0x190
+     - ``REDUCE_ERROR_COUNT``
+     - reduction answered with status error or poisoned, for any cause of the
+       outcome table
+
+``REDUCE_ERR_LOG`` follows the rules of the other logs (first event after a clear,
+overflow for later ones), and ``REDUCE_ERR_ADDR_LO`` and ``REDUCE_ERR_ADDR_HI`` are
+captured with it. Reduction errors raise no interrupt. A quarantine or watchdog end
+is also counted and logged where those events always are.
+
 Reset
 -----
 
@@ -2253,7 +2516,7 @@ transfer, memory response or RAM read that caused them.
    * - 6
      - 0x118
      - ``REQ_HEADER_PARITY_COUNT``
-     - request dropped for header parity or a reserved opcode (10 to 15)
+     - request dropped for header parity or a reserved opcode (11 to 15)
    * - 7
      - 0x11C
      - ``REQ_PAYLOAD_PARITY_COUNT``
@@ -2370,7 +2633,7 @@ other event.
        31 overflow
    * - ``REQ_ERR_LOG``
      - counters 6, 7, 14, 20, 22
-     - 0 valid, 3:1 cause (0 header parity or reserved opcode 10 to 15, 1 payload parity,
+     - 0 valid, 3:1 cause (0 header parity or reserved opcode 11 to 15, 1 payload parity,
        2 credit misuse, 3 request from a quarantined agent, 4 agent quarantined),
        14:8 agent, 23:16 transaction ID, or for cause 4 the home ID of the job that
        timed out, 31 overflow. For cause 4 the agent is the lowest silent agent
@@ -2437,6 +2700,17 @@ The README gives the measured values with the make target that ran them.
    * - Single-bit SRAM flips at one per 1,000 accesses
      - no scoreboard mismatch, under 5% throughput loss
      - ``random_flips`` in ``make test``
+   * - 32 requesters reducing into one line in the atomic line cache, 64-bit integer
+       add
+     - at least one reduction every 3 cycles
+     - ``reduce_hot_int`` in ``make test``
+   * - The same with FP64 add, and with FP32 add
+     - one reduction every 4 cycles
+     - ``reduce_hot_fp64`` and ``reduce_hot_fp32`` in ``make test``
+   * - FP64 add reduction on a line owned dirty elsewhere, with a free line-cache slot
+     - at most 28 cycles of home time, excluding the owner round trip, memory and the
+       operand's DBID round trip (DBID out to last operand beat in)
+     - ``reduce_home_time`` in ``make test``
    * - Clock
      - 360 MHz at the slow corner
      - ``make synth``
