@@ -1939,7 +1939,7 @@ Registers and counters
      - RO
      - 0x0
      - 15:0 word address bits 47:32 of the logged error
-   * - 0x170 + 4k, k = 28 to 34
+   * - 0x100 + 4k, k = 28 to 34
      - sync counters
      - RC
      - 0x0
@@ -2216,7 +2216,7 @@ Registers and counters
      - RO
      - 0x0
      - 15:0 line address bits 47:32 of the logged error
-   * - 0x170 + 4k, k = 35 and 36
+   * - 0x100 + 4k, k = 35 and 36
      - reduction counters
      - RC
      - 0x0
@@ -2242,8 +2242,13 @@ Registers and counters
 
 ``REDUCE_ERR_LOG`` follows the rules of the other logs (first event after a clear,
 overflow for later ones), and ``REDUCE_ERR_ADDR_LO`` and ``REDUCE_ERR_ADDR_HI`` are
-captured with it. Reduction errors raise no interrupt. A quarantine or watchdog end
-is also counted and logged where those events always are.
+captured with it, the address bits in place. Reduction errors raise no interrupt. A
+watchdog end of a reduction is one event that moves ``WATCHDOG_COUNT`` and the
+recovery log (cause 0) as well as ``REDUCE_ERROR_COUNT`` and ``REDUCE_ERR_LOG``
+(cause 4). A reduction that holds its DBID on a line that turns poisoned while pinned
+still takes its two operand beats, and its Comp with status poisoned follows them.
+The Comp with status error of a reduction whose requester is quarantined is sent
+within the settle bound, like the other answers of a quarantined agent.
 
 Reset
 -----
@@ -2412,11 +2417,21 @@ Map
      - RC
      - 0x0
      - 31:0 saturating count of event k (table below)
-   * - 0x170 + 4k, k = 28 to 34
+   * - 0x100 + 4k, k = 28 to 34
      - sync counters
      - RC
      - 0x0
      - 31:0 saturating count (see Sync operations, Registers and counters)
+   * - 0x0EC to 0x0F4
+     - reduction registers
+     - per register
+     - 0x0
+     - error log of line reductions (see Line reductions, Registers and counters)
+   * - 0x100 + 4k, k = 35 and 36
+     - reduction counters
+     - RC
+     - 0x0
+     - 31:0 saturating count (see Line reductions, Registers and counters)
 
 Every other offset from 0x000 to 0xFFC is unmapped.
 
