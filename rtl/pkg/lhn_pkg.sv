@@ -69,6 +69,7 @@ package lhn_pkg;
   typedef logic [OWNER_W-1:0] owner_t;
   typedef logic [TRK_W-1:0] trk_t;
   typedef logic [TRACKERS-1:0] trk_vec_t;
+  typedef logic [OWNERS-1:0] owner_vec_t;
   typedef logic [BLOCK_W-1:0] block_t;
   typedef logic [LINE_BLOCKS-1:0] block_vec_t;
   typedef logic [SET_W-1:0] set_t;
@@ -586,5 +587,38 @@ package lhn_pkg;
     end
     return found;
   endfunction
+
+  // Agent IDs past AGENTS decode to nothing.
+  function automatic agent_vec_t agent_decode(agent_t agent);
+    agent_vec_t onehot;
+    for (int index = 0; index < AGENTS; index++) begin
+      onehot[index] = agent == AGENT_W'(index);
+    end
+    return onehot;
+  endfunction
+
+  // owner ID decodes
+  function automatic owner_vec_t owner_decode(owner_t owner);
+    owner_vec_t onehot;
+    for (int index = 0; index < OWNERS; index++) begin
+      onehot[index] = owner == OWNER_W'(index);
+    end
+    return onehot;
+  endfunction
+
+  // tracker and victim parts of the owner decode
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic trk_vec_t owner_tracker(owner_t owner);
+    owner_vec_t onehot;
+    onehot = owner_decode(owner);
+    return onehot[TRACKERS-1:0];
+  endfunction
+
+  function automatic victim_vec_t owner_victim(owner_t owner);
+    owner_vec_t onehot;
+    onehot = owner_decode(owner);
+    return onehot[OWNERS-1:TRACKERS];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -51,16 +51,6 @@ module lhn_snoop
 
   localparam int OWNER_INDEX_W = (OWNERS > 1) ? $clog2(OWNERS) : 1;
 
-  typedef logic [OWNERS-1:0] owner_vec_t;
-
-  function automatic owner_vec_t owner_decode(owner_t owner);
-    owner_vec_t onehot;
-    for (int index = 0; index < OWNERS; index++) begin
-      onehot[index] = owner == OWNER_W'(index);
-    end
-    return onehot;
-  endfunction
-
   // per-owner job state, the pending vectors are read by the bound checker
   // verilator lint_off UNUSEDSIGNAL
   agent_vec_t                          pending_q         [OWNERS];

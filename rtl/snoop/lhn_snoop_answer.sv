@@ -42,8 +42,6 @@ module lhn_snoop_answer
     output evt_count_t din_raised
 );
 
-  typedef logic [OWNERS-1:0] owner_vec_t;
-
   typedef struct packed {
     din_kind_e kind;
     agent_t    src;
@@ -57,23 +55,6 @@ module lhn_snoop_answer
     owner_vec_t owner;
     agent_vec_t agent;
   } answer_decode_t;
-
-  function automatic owner_vec_t owner_decode(owner_t owner);
-    owner_vec_t onehot;
-    for (int index = 0; index < OWNERS; index++) begin
-      onehot[index] = owner == OWNER_W'(index);
-    end
-    return onehot;
-  endfunction
-
-  // Agent IDs past AGENTS decode to nothing, so they never match a pending bit.
-  function automatic agent_vec_t agent_decode(agent_t agent);
-    agent_vec_t onehot;
-    for (int index = 0; index < AGENTS; index++) begin
-      onehot[index] = agent == AGENT_W'(index);
-    end
-    return onehot;
-  endfunction
 
   logic           srsp_valid_q;
   srsp_t          srsp_q;

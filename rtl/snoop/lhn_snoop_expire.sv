@@ -32,8 +32,6 @@ module lhn_snoop_expire
     output agent_vec_t snp_ras_quarantine
 );
 
-  typedef logic [OWNERS-1:0] owner_vec_t;
-
   owner_vec_t                        pick_request;
   owner_vec_t                        pick_grant;
   logic       [ OWNER_INDEX_W-1:0]   pick_index;

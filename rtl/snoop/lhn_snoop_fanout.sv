@@ -40,8 +40,6 @@ module lhn_snoop_fanout
   localparam attempt_t FIRST_ATTEMPT = '0;
   localparam int OWNER_INDEX_W = (OWNERS > 1) ? $clog2(OWNERS) : 1;
 
-  typedef logic [OWNERS-1:0] owner_vec_t;
-
   typedef struct packed {
     owner_t     owner;
     snp_op_e    op;
@@ -51,14 +49,6 @@ module lhn_snoop_fanout
     txn_t       fwd_txn;
     line_t      line;
   } fanout_t;
-
-  function automatic owner_vec_t owner_decode(owner_t owner);
-    owner_vec_t onehot;
-    for (int index = 0; index < OWNERS; index++) begin
-      onehot[index] = owner == OWNER_W'(index);
-    end
-    return onehot;
-  endfunction
 
   // Target counts as a balanced tree of thermometer codes (at least one, two and
   // three set), so the depth grows with the log of the agent count and no adder

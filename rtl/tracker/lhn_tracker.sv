@@ -139,14 +139,6 @@ module lhn_tracker
     logic      quarantined;
   } din_header_t;
 
-  function automatic trk_vec_t owner_decode(owner_t owner);
-    trk_vec_t onehot;
-    for (int index = 0; index < TRACKERS; index++) begin
-      onehot[index] = owner == OWNER_W'(index);
-    end
-    return onehot;
-  endfunction
-
   trk_request_t                                    alloc_request;
   trk_outcome_t                                    outcome;
 
@@ -345,27 +337,27 @@ module lhn_tracker
       };
 
   // Event decode
-  assign alloc_hit = ing_alloc_valid ? owner_decode(OWNER_W'(ing_alloc_id)) : '0;
-  assign result_hit = dir_trk_result_valid ? owner_decode(dir_trk_result.owner) : '0;
-  assign snoop_done_hit = snp_trk_done_valid ? owner_decode(snp_trk_done.owner) : '0;
-  assign compack_hit = snp_trk_compack_valid ? owner_decode(snp_trk_compack_owner) : '0;
-  assign rd_done_hit = axi_trk_rd_done_valid ? owner_decode(axi_trk_rd_done_owner) : '0;
-  assign wr_taken_hit = axi_trk_wr_taken_valid ? owner_decode(axi_trk_wr_taken_owner) : '0;
-  assign send_done_hit = lb_trk_send_done_valid ? owner_decode(lb_trk_send_done_owner) : '0;
+  assign alloc_hit = ing_alloc_valid ? owner_tracker(OWNER_W'(ing_alloc_id)) : '0;
+  assign result_hit = dir_trk_result_valid ? owner_tracker(dir_trk_result.owner) : '0;
+  assign snoop_done_hit = snp_trk_done_valid ? owner_tracker(snp_trk_done.owner) : '0;
+  assign compack_hit = snp_trk_compack_valid ? owner_tracker(snp_trk_compack_owner) : '0;
+  assign rd_done_hit = axi_trk_rd_done_valid ? owner_tracker(axi_trk_rd_done_owner) : '0;
+  assign wr_taken_hit = axi_trk_wr_taken_valid ? owner_tracker(axi_trk_wr_taken_owner) : '0;
+  assign send_done_hit = lb_trk_send_done_valid ? owner_tracker(lb_trk_send_done_owner) : '0;
   // The response may carry a line block's home ID, so the entry is the issue port's.
-  assign rsp_taken = (trk_egr_rsp_valid && egr_trk_rsp_ready) ? owner_decode(
+  assign rsp_taken = (trk_egr_rsp_valid && egr_trk_rsp_ready) ? owner_tracker(
       OWNER_W'(rsp_out_index)
   ) : '0;
-  assign installed_hit = alc_trk_installed_valid ? owner_decode(
+  assign installed_hit = alc_trk_installed_valid ? owner_tracker(
       OWNER_W'(alc_trk_installed_trk)
   ) : '0;
-  assign alc_flush_hit = alc_trk_flush_valid ? owner_decode(OWNER_W'(alc_trk_flush_trk)) : '0;
+  assign alc_flush_hit = alc_trk_flush_valid ? owner_tracker(OWNER_W'(alc_trk_flush_trk)) : '0;
   // A parked sync request has no answer of its own, so its execution ends its part in
   // the line cache as a sent answer would.
-  assign alc_done_hit = (alc_trk_done_valid ? owner_decode(OWNER_W'(alc_trk_done_trk)) : '0) |
-      (alc_trk_parked_valid ? owner_decode(OWNER_W'(alc_trk_parked_trk)) : '0);
-  assign exec_hit = alc_trk_exec_valid ? owner_decode(OWNER_W'(alc_trk_exec_trk)) : '0;
-  assign hold_hit = alc_trk_hold_valid ? owner_decode(OWNER_W'(alc_trk_hold_trk)) : '0;
+  assign alc_done_hit = (alc_trk_done_valid ? owner_tracker(OWNER_W'(alc_trk_done_trk)) : '0) |
+      (alc_trk_parked_valid ? owner_tracker(OWNER_W'(alc_trk_parked_trk)) : '0);
+  assign exec_hit = alc_trk_exec_valid ? owner_tracker(OWNER_W'(alc_trk_exec_trk)) : '0;
+  assign hold_hit = alc_trk_hold_valid ? owner_tracker(OWNER_W'(alc_trk_hold_trk)) : '0;
 
   // Write data header, checked one cycle after the beat
   always_ff @(posedge clk or negedge rst_n) begin
@@ -395,7 +387,7 @@ module lhn_tracker
   end
 
   assign din_write     = din_valid_q && din_q.kind == DIN_WRITE;
-  assign din_owner_hit = owner_decode(din_q.owner);
+  assign din_owner_hit = owner_tracker(din_q.owner);
 
   for (genvar index = 0; index < TRACKERS; index++) begin : gen_check
     assign din_accept[index] = din_write && din_q.parity_ok && !din_q.quarantined &&

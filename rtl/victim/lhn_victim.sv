@@ -70,14 +70,6 @@ module lhn_victim
     return owner_t'(TRACKERS) + owner_t'(index);
   endfunction
 
-  function automatic victim_vec_t owner_victim(owner_t owner);
-    victim_vec_t onehot;
-    for (int index = 0; index < VICTIMS; index++) begin
-      onehot[index] = owner == victim_owner(victim_t'(index));
-    end
-    return onehot;
-  endfunction
-
   // Entry state
   victim_vec_t valid_q;
   line_t       line_q        [VICTIMS];
