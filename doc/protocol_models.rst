@@ -2,14 +2,14 @@ Protocol models
 ===============
 
 We check the home protocol with two Murphi models before its RTL is written,
-and the barrier and queue-lock unit with a third. The message model
-(``model/lhn_msg.m``) holds the home, the L2 agents and every message between
+the barrier and queue-lock unit with a third and line reductions with a
+fourth. The message model (``model/lhn_msg.m``) holds the home, the L2 agents and every message between
 them, and checks ownership, data, exactly-once completion and progress. The
 directory pipeline model (``model/lhn_dirpipe.m``) runs stages D0 to D4 cycle
 by cycle with the tracker table, the hazard chains and the victim buffer, and
 checks that no lookup acts on an old row. The sync model (``model/lhn_sync.m``)
 runs the execute stage and the waiter table of the barrier and queue-lock unit
-cycle by cycle, and checks mutual exclusion, answers and progress. All three
+cycle by cycle, and checks mutual exclusion, answers and progress. All four
 are checked by rumur. ``make model`` builds and runs every configuration
 listed below, and ``make model-variants`` brings back, one at a time, each
 rule that a fix replaced and expects the checker to fail with the recorded
@@ -693,6 +693,211 @@ the request.
        completion wakes only the other agents and the table ends empty.
 
 
+Line reduction model
+--------------------
+
+The reduction model (``model/lhn_reduce.m``) checks ReduceLine against the
+line's chain, the atomic line cache and its slots, the tracker's line buffer
+and the plain requests and evictions that meet it. It was written from the
+"Line reductions at home" section of the architecture and the findings RD-1
+to RD-5 of the design review, before the tracker and line cache RTL. It is a
+model of its own because the message model has no slots, op queue or line
+buffers, and adding them there would change every existing run.
+
+Contents
+~~~~~~~~
+
+================== ============================================================
+Part               Contents
+================== ============================================================
+Agents             two, each with one request outstanding, and a shared copy
+                   per line taken by ReadShared. An agent sends the two
+                   operand beats of a reduction after its DBID and the CompAck
+                   of a read after its data.
+Requests           ReadShared, WriteNoSnp, one atomic and ReduceLine, on two
+                   lines
+Trackers           two, each with a line buffer that holds the merged line,
+                   then a victim on its way to memory, then the operand
+Chains             one per line in acceptance order
+Directory          a presence bit per agent and line, and a directory victim
+                   entry per line that invalidates the sharers and is the
+                   head of its line until its acks are in
+Atomic line cache  one slot with its tag, victim, flushing and poisoned flags,
+                   the pins derived from the reductions that hold it, and one
+                   op queue in line order
+Memory             one copy per line with a poison flag. A victim write
+                   leaves the line buffer at any later time, as when AXI W is
+                   held back.
+Errors             an uncorrectable error in a slot at any time, and a
+                   quarantine of a reduction's requester between its DBID and
+                   its last beat
+================== ============================================================
+
+A head atomic or reduction whose line is not in the cache invalidates every
+copy, takes the line from memory once the last ack is in and installs it,
+choosing a victim first if no slot is free. The atomic executes at its
+install. The reduction pins the line at its install and sends its DBID once
+the victim has left its buffer. A reduction that is not the head gets its
+DBID when its line is open in the cache (valid, not a victim, not flushing
+and not poisoned) and everything ahead of it on the line is an atomic or a
+reduction with its DBID. It joins the op queue once its two beats are in and
+nothing ahead of it is left in the chain. A plain request at the head of a
+line that is in the cache marks the slot flushing, and the slot is written to
+memory and dropped once no op of the line is queued. A poisoned slot takes
+the ops that reach it until its last pin ends, and each of them completes
+with status poisoned. A reduction whose requester is quarantined goes through
+the chain and the op queue like the others and leaves the queue without
+writing.
+
+Responses reach the agent at once, since the message model checks their
+races on the response channel. As there, data is one ghost bit per copy
+(fresh when it holds the last write of its line in home order), and fields
+that no later step reads are undefined. Every request also takes a ticket
+per line at acceptance. The tickets of a line count down at each effect (a
+read's data, a write to memory, an execution, or an end without writing),
+so a request must take effect with ticket 0.
+
+Checks
+~~~~~~
+
+====================================== ======================================
+Check                                  How
+====================================== ======================================
+Line order                             assertion that every request takes
+                                       effect with ticket 0
+Every read returns the last write      invariant that every shared copy is
+                                       fresh, assertions that a read, an
+                                       atomic's merged line and a queued
+                                       op's slot are fresh when used
+Exactly-once completion and DBID       assertions that an agent gets one
+                                       Comp and at most one DBID per request,
+                                       that a reduction's good Comp follows
+                                       its data, and that no Comp precedes
+                                       the last invalidation ack
+No pinned line leaves the cache        invariant that every pin's slot holds
+                                       its line, and assertions at the victim
+                                       move and at the flush
+Own line                               assertion that a queued op's slot is
+                                       valid and holds the op's line
+Operand and victim                     assertion that no operand beat is
+                                       written while the buffer holds a
+                                       victim
+Cache and directory                    invariants that a cached line has no
+                                       copies, that a line is in at most one
+                                       slot and never in a slot and a victim
+                                       buffer at once, and that no tracker
+                                       acts while a directory victim holds
+                                       its line
+Deadlock                               rumur's stuttering deadlock check
+Progress                               liveness: from every state, once new
+                                       requests stop, every request completes
+                                       and every tracker frees
+====================================== ======================================
+
+Covers show a reduction that meets a plain request (and the drain of its
+queued op), an install that evicts a line, another reduction, a directory
+victim, a line chosen as a victim and a line being flushed, an install that
+waits with every slot pinned, an error on a pinned line, a head reduction
+whose install is poisoned, and a quarantine before and after the first beat.
+
+Runs and variants
+~~~~~~~~~~~~~~~~~
+
+``reduce_lines`` runs the model file as it stands: two agents, two lines, one
+slot and two trackers, with every request kind and both errors. One slot is
+the fewest at which an install must evict, and two agents and two trackers
+let a reduction meet a plain request, another reduction or an install of the
+other line. The figures come from ``make MODEL_THREADS=2
+model-run-reduce_lines`` on an otherwise idle machine.
+
+================ ======= ============ ============== ===========================
+Run              States  Covers (s)   Liveness (s)   Result
+================ ======= ============ ============== ===========================
+``reduce_lines`` 649,958 38           38             no error, every cover hit,
+                                                     liveness proved
+================ ======= ============ ============== ===========================
+
+The same model with three agents and three trackers (WriteNoSnp left out)
+had passed 21 million states with 390,000 still queued when it was stopped at
+ten minutes, so it is not a run.
+
+Each variant brings back one rule that a review fix replaced.
+
+================================= ====== ======== ================================
+Variant                           States Time (s) Fails with
+================================= ====== ======== ================================
+``unfixed_reduce_victim_left``    17,768 0        operand overwrote a victim in
+                                                  the buffer
+``unfixed_reduce_victim_absent``  38,644 1        pinned line left the line cache
+``unfixed_reduce_poison_pin``     1,154  0        no pinned line leaves the line
+                                                  cache
+================================= ====== ======== ================================
+
+``unfixed_reduce_victim_left`` (RD-1, DBID at the install)
+  A1's atomic on Y installs Y in the only slot. A0's ReduceLine X then heads
+  X, takes X from memory, chooses Y as its victim and installs X, moving Y
+  into its line buffer. It sends its DBID at once, and A0's first operand
+  beat lands in the buffer while Y has not yet left for memory.
+
+``unfixed_reduce_victim_absent`` (RD-4, a victim's tag counts as present)
+  A1's atomic on X installs X, and A0's ReduceLine X, accepted behind it, has
+  no DBID yet. A1's atomic on Y then chooses X as its victim. A0's reduction
+  sees X's tag still valid with only an atomic ahead, gets its DBID and pins
+  X, and the install moves X out of the slot.
+
+``unfixed_reduce_poison_pin`` (RD-2, a poisoned line is dropped at once)
+  A1's ReduceLine X installs X and pins it. An uncorrectable error hits the
+  slot, and the line is written out poisoned and dropped while the pin
+  stands. The operand would then queue for a slot that no longer holds X.
+
+What the reduction model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Owners, recalls and forwards, WriteBack and Evict, Retry and the writeback
+  reserve. Copies are shared only, and the message model checks the rest.
+- The DBID and data of WriteNoSnp, which writes memory once its acks are in.
+- Byte masks, malformed reductions, poisoned operand beats and the ingress
+  errors. Beats are counted, not valued, and a reduction adds to the whole
+  line.
+- Values, and the lanes' forwarding between the scalar ALU and the lanes
+  (RD-3). Ops execute one at a time at the queue head.
+- Cycles. The DBID rule may fire at any time once its condition holds, which
+  includes the acceptance, wake-up and install events, but a stall from a
+  missed event (RD-5) is not checked. For the same reason the victim choice
+  in a cycle that sets a pin is not modelled apart from RD-4's victim tag.
+- A quarantined agent's later traffic. The agent starts again at once, as if
+  released, and its copies are kept.
+- More slots, lines, agents or trackers. With one slot no two lines are
+  cached at once.
+
+Decisions of the reduction model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+1. A head atomic or reduction installs its line only after the last
+   invalidation ack, so a line in the cache never has a copy and a later op
+   on it can answer at once.
+2. The DBID rule also asks that every reduction ahead on the line already has
+   its DBID, so the DBIDs of a line go out in chain order. Without this a
+   later reduction can pin the line while an earlier one waits for a poisoned
+   line to be dropped, and neither moves.
+3. An atomic that heads its chain on a poisoned line still held for pins goes
+   to the op queue and completes with status poisoned. Waiting for the drop
+   deadlocks against a pinned reduction behind it. A reduction without its
+   DBID waits for the drop and then completes poisoned from memory, with no
+   DBID.
+4. A head reduction whose installed line is poisoned before its DBID ends
+   with status poisoned and no DBID.
+5. A reduction whose requester is quarantined after its DBID keeps its place.
+   It joins the op queue in line order, leaves it without writing and then
+   ends its pin.
+6. A request for a line that is chosen as a victim, or whose victim is still
+   in a line buffer, or that a directory victim entry holds, waits until the
+   victim has left for memory, and then reads memory.
+7. The victim choice never picks a line that is pinned, flushing, poisoned or
+   has ops queued, and a line chosen as a victim takes no new op.
+8. A flush drops its line once no op of the line is queued. No pin can be left
+   by then, because no reduction gets a DBID behind a plain request.
+
 Decisions
 ---------
 
@@ -887,7 +1092,9 @@ other jobs shared at a load average between 7 and 18, so a checker
 thread got less than a core. The times are the checker alone, and both passes
 searched the same number of states. The whole ``make model`` took 47
 minutes, of which generating and compiling the 28 checkers took about
-7 minutes.
+7 minutes. The reduction model was added later and is not in these figures.
+Its run adds about a minute and a half (see `Runs and variants`_), and the
+files of the other runs did not change, so they were not run again.
 
 ===================== ========== ========== ============ =====================
 Run                   States     Covers (s) Liveness (s) Result
@@ -1051,6 +1258,26 @@ resent set a short snoop timeout.
        needs a victim in S, and retire the busy trackers in the cycles while
        its lookup is in D3 and D4.
      - The request looks up again and completes with no other traffic.
+   * - test_model_reduce_victim_held
+     - With the atomic line cache full of lines that are not pinned, A0 sends
+       ReduceLine X for a line not in the cache, so that its install evicts a
+       dirty line V, and the testbench holds AXI W back.
+     - The DBID reaches A0 only after V's write data has left, memory holds
+       V's data, and X holds the reduction's result.
+   * - test_model_reduce_after_victim_choice
+     - A1's atomic on X installs X. A0 sends ReduceLine X, and an install for
+       another line chooses X as its victim in the cycle before A0's request
+       is accepted, and in the cycles just before and after.
+     - A0's reduction gets no DBID on the leaving line. It reads X from
+       memory after X's victim write, installs it again, and its result
+       holds the atomic's and the reduction's updates.
+   * - test_model_reduce_pinned_poison
+     - A0's ReduceLine X installs X and gets its DBID, and the testbench
+       injects a double-bit error into X in the cache before the operand
+       beats, with and without a scalar atomic on X queued ahead.
+     - X stays in its slot until the reduction ends. Every op on X completes
+       with status poisoned, nothing is written, and X is then written to
+       memory poisoned.
    * - test_model_reservation_released
      - With two full-buffer replays waiting, free a victim entry so it is held
        for the older one, and make the older one hit on its next lookup in the

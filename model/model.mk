@@ -10,7 +10,7 @@ MODEL_THREADS := 3
 MODEL_RUNS := msg_agents msg_credit msg_lines msg_lines_unique msg_lines_atomic \
               msg_lines_clean msg_lines_write msg_resend msg_lines_resend \
               msg_agents_table msg_lines_table dirpipe_trackers dirpipe_ways \
-              sync_unit sync_window
+              sync_unit sync_window reduce_lines
 
 # covers that only the retry runs reach
 MODEL_RETRY_COVERS := read-class request retried|writeback-class request retried|\
@@ -125,6 +125,12 @@ MODEL_SRC_sync_window := model/lhn_sync.m
 MODEL_SET_sync_window := ENTRY_COUNT=1 N_HIGH=2
 MODEL_UNHIT_sync_window := barrier completion wakes two waiters
 
+# Reductions at two agents, two lines, one line cache slot and two trackers.
+# Every cover is reached.
+MODEL_SRC_reduce_lines := model/lhn_reduce.m
+MODEL_SET_reduce_lines :=
+MODEL_UNHIT_reduce_lines :=
+
 # Each variant brings back one rule that a fix replaced and must fail with
 # the message given in MODEL_FAIL_<variant>.
 MODEL_VARIANTS := unfixed_writeback_snoop unfixed_forward_ack \
@@ -133,7 +139,9 @@ MODEL_VARIANTS := unfixed_writeback_snoop unfixed_forward_ack \
                   unfixed_full_replay unfixed_replay_wake \
                   unblocked_compack_table unfixed_compack_id \
                   unfixed_sync_lookup unfixed_holder_quarantine \
-                  unfixed_quarantine_cover
+                  unfixed_quarantine_cover \
+                  unfixed_reduce_victim_left unfixed_reduce_victim_absent \
+                  unfixed_reduce_poison_pin
 
 MODEL_SRC_unfixed_writeback_snoop := model/lhn_msg.m
 MODEL_SET_unfixed_writeback_snoop := FIX_WRITEBACK_SNOOP=0
@@ -190,6 +198,18 @@ MODEL_FAIL_unfixed_holder_quarantine := lock waiter parked behind a holder that 
 MODEL_SRC_unfixed_quarantine_cover := model/lhn_sync.m
 MODEL_SET_unfixed_quarantine_cover := FIX_QUARANTINE_COVER=0
 MODEL_FAIL_unfixed_quarantine_cover := lock waiter parked behind a holder that will release
+
+MODEL_SRC_unfixed_reduce_victim_left := model/lhn_reduce.m
+MODEL_SET_unfixed_reduce_victim_left := FIX_VICTIM_LEFT=0
+MODEL_FAIL_unfixed_reduce_victim_left := operand overwrote a victim in the buffer
+
+MODEL_SRC_unfixed_reduce_victim_absent := model/lhn_reduce.m
+MODEL_SET_unfixed_reduce_victim_absent := FIX_VICTIM_ABSENT=0
+MODEL_FAIL_unfixed_reduce_victim_absent := pinned line left the line cache
+
+MODEL_SRC_unfixed_reduce_poison_pin := model/lhn_reduce.m
+MODEL_SET_unfixed_reduce_poison_pin := FIX_POISON_PIN=0
+MODEL_FAIL_unfixed_reduce_poison_pin := no pinned line leaves the line cache
 
 .PHONY: model model-variants $(addprefix model-run-,$(MODEL_RUNS)) \
         $(addprefix model-variant-,$(MODEL_VARIANTS))
