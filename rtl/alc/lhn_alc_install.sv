@@ -165,6 +165,14 @@ module lhn_alc_install
   assign place_free = !install_poisoned && free_found;
   assign place_evict = !install_poisoned && !free_found && victim_found && engine_idle;
 
+  // A clean line with its result in takes a free slot as its read arrives. Nothing but
+  // this engine makes a slot valid, so a free slot needs no hold of the hazard unit.
+  logic read_clean;
+  logic place_early;
+
+  assign read_clean  = lb_alc_read_poison == '0 && !install_q.poison;
+  assign place_early = lb_alc_read_valid && install_result_ready && read_clean && free_found;
+
   // Eviction claim
   // The victim chosen in PLACE is registered and handed to the writeback engine in
   // CLAIM, so the hazard unit's busy slots and the pLRU pick stay off the engine's
@@ -184,10 +192,16 @@ module lhn_alc_install
       install_state_q <= INSTALL_IDLE;
     end else begin
       case (install_state_q)
-        INSTALL_IDLE: if (trk_alc_install_valid) install_state_q <= INSTALL_READ;
+        INSTALL_IDLE: begin
+          if (trk_alc_install_valid) begin
+            install_state_q <= lb_alc_read_ready ? INSTALL_WAIT : INSTALL_READ;
+          end
+        end
         INSTALL_READ: if (lb_alc_read_ready) install_state_q <= INSTALL_WAIT;
         INSTALL_WAIT: begin
-          if (lb_alc_read_valid) begin
+          if (place_early) begin
+            install_state_q <= INSTALL_WRITE;
+          end else if (lb_alc_read_valid) begin
             install_state_q <= install_result_ready ? INSTALL_PLACE : INSTALL_RESULT;
           end
         end
@@ -229,19 +243,26 @@ module lhn_alc_install
     if (install_state_q == INSTALL_PLACE) begin
       install_row_q <= place_free ? ROW_W'(free_index) : place_evict ? ROW_W'(victim_index) :
           SCRATCH_ROW;
+    end else if (install_state_q == INSTALL_WAIT && place_early) begin
+      install_row_q <= ROW_W'(free_index);
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       install_left_q <= '0;
-    end else if (install_state_q == INSTALL_PLACE || install_state_q == INSTALL_WRITE) begin
-      install_left_q <= install_state_q == INSTALL_PLACE ? '1 : install_left_q & ~line_wr_done;
+    end else if (install_state_q == INSTALL_WRITE) begin
+      install_left_q <= install_left_q & ~line_wr_done;
+    end else if (install_state_q == INSTALL_PLACE || install_state_q == INSTALL_WAIT) begin
+      install_left_q <= '1;
     end
   end
 
-  assign alc_lb_read_valid = install_state_q == INSTALL_READ;
-  assign alc_lb_read_line  = OWNER_W'(install_q.trk);
+  // The line buffer is read from the request itself, and again from READ if it was busy
+  assign alc_lb_read_valid = install_state_q == INSTALL_READ ||
+      (install_state_q == INSTALL_IDLE && trk_alc_install_valid);
+  assign alc_lb_read_line = install_state_q == INSTALL_IDLE ? OWNER_W'(trk_alc_install.trk) :
+      OWNER_W'(install_q.trk);
 
   // The installing head leaves its chain a cycle after its slot becomes valid, so the
   // atomic it wakes already finds the line cached. A scratch line is not cached, and
@@ -266,8 +287,8 @@ module lhn_alc_install
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       victim_taken_q <= 1'b0;
-    end else if (install_state_q == INSTALL_PLACE) begin
-      victim_taken_q <= place_evict;
+    end else if (install_state_q == INSTALL_PLACE || install_state_q == INSTALL_WAIT) begin
+      victim_taken_q <= install_state_q == INSTALL_PLACE && place_evict;
     end
   end
 
