@@ -556,6 +556,7 @@ void Env::process() {
             // the snoops that waited for a credit leave within a few cycles of its return
             const bool waited = snoop_credit_back_ && now <= snoop_credit_back_ + SNP_CREDITS;
             model.on_snp(snp, waited ? snoop_stall_from_ : 0);
+            if (on_snoop) on_snoop(snp);
             agents[snp.dest]->receive_snoop(snp);
         }
     }

@@ -101,7 +101,9 @@ public:
     void set_axi_stalls(double chance);
     bool check_irq = true;
     bool random_arbitration = true;
+    bool profile = false;  // workloads print where their time goes
     std::function<void()> on_cycle;
+    std::function<void(const Snp&)> on_snoop;
 
     // reset and init observations
     bool in_reset = true;

@@ -45,7 +45,7 @@ int main(int argc, char** argv) {
     }
     const char* name = plusarg(argc, argv, "+test=");
     if (!name) {
-        std::fprintf(stderr, "usage: %s +test=NAME [+seed=N] [+verbose] | +list\n", argv[0]);
+        std::fprintf(stderr, "usage: %s +test=NAME [+seed=N] [+verbose] [+profile] | +list\n", argv[0]);
         return 2;
     }
     const TestCase* test = nullptr;
@@ -67,6 +67,7 @@ int main(int argc, char** argv) {
     Env env(top.get(), context.get(), seed ^ name_hash(test->name));
     env.budget = test->budget;
     env.report.verbose = plusarg(argc, argv, "+verbose") != nullptr;
+    env.profile = plusarg(argc, argv, "+profile") != nullptr;
     std::printf("test %s seed %llu\n", test->name.c_str(), static_cast<unsigned long long>(seed));
 
     try {

@@ -544,6 +544,142 @@ struct Disturber {
     }
 };
 
+// Where the time of a critical section goes, from port events and the home model's view
+// of the line cache. A section runs from the LockRelease that handed the lock over to the
+// holder's own LockRelease, both as taken by the request port.
+struct SectionProfile {
+    struct Section {
+        int agent = -1;
+        int grant = -1;      // call of the granted LockAcquire
+        int read = -1;       // agent handle of the counter's ReadUnique
+        int writeback = -1;  // agent handle of the counter's writeback
+        int release = -1;    // call of the LockRelease
+    };
+
+    struct Figure {
+        const char* name;
+        std::vector<uint64_t> values;
+    };
+
+    Env& env;
+    SyncLoad& load;
+    uint64_t lock;
+    std::vector<Section> sections;
+    std::vector<int> open;
+    std::vector<uint64_t> leaves, installs, snoops;
+    bool cached = false;
+
+    SectionProfile(Env& env, SyncLoad& load, uint64_t lock, int requesters)
+        : env(env), load(load), lock(lock), open(requesters, -1) {
+        cached = env.model.line_cached(lock);
+        env.on_snoop = [this](const Snp& snp) {
+            if (snp.line == this->lock) snoops.push_back(this->env.now);
+        };
+    }
+    ~SectionProfile() { env.on_snoop = nullptr; }
+
+    void tick() {
+        const bool now_cached = env.model.line_cached(lock);
+        if (now_cached != cached) (now_cached ? installs : leaves).push_back(env.now);
+        cached = now_cached;
+    }
+
+    void granted(int agent, int call) {
+        open[agent] = static_cast<int>(sections.size());
+        sections.push_back({agent, call, -1, -1, -1});
+    }
+    Section& current(int agent) { return sections.at(open[agent]); }
+
+    static size_t count_in(const std::vector<uint64_t>& cycles, uint64_t from, uint64_t to) {
+        return static_cast<size_t>(std::count_if(cycles.begin(), cycles.end(),
+                                                 [&](uint64_t at) { return at > from && at <= to; }));
+    }
+
+    static void print(const char* test, const Figure& figure) {
+        const auto& values = figure.values;
+        if (values.empty()) {
+            std::printf("%s profile: %-34s no samples\n", test, figure.name);
+            return;
+        }
+        double sum = 0;
+        for (uint64_t value : values) sum += static_cast<double>(value);
+        std::printf("%s profile: %-34s min %6llu  mean %8.1f  max %6llu  (%zu)\n", test,
+                    figure.name, hex(*std::min_element(values.begin(), values.end())),
+                    sum / static_cast<double>(values.size()),
+                    hex(*std::max_element(values.begin(), values.end())), values.size());
+    }
+
+    // Run after settle, so that the tenures are known.
+    void report(const char* test) {
+        Figure handover{"handover", {}}, to_data{"grant to counter data", {}},
+            read_wait{"  ReadUnique issue to accept", {}}, read_time{"  ReadUnique accept to data", {}},
+            kept{"  counter kept from last section", {}}, to_release{"counter data to release", {}},
+            writeback{"  writeback issue to done", {}}, release_wait{"  release issue to accept", {}},
+            think{"  harness steps", {}}, section{"section", {}},
+            leave{"line cache leaves in handover", {}}, install{"line cache installs in handover", {}},
+            recall{"lock line snoops in handover", {}}, plain{"plain lock line requests ahead", {}},
+            retried{"retries of the release", {}}, quiet{"handover, line stayed cached", {}},
+            disturbed{"handover, line left the cache", {}};
+
+        Agent::Request none;
+        const Word& word = load.word_state(lock);
+        for (const Tenure& tenure : word.tenures) {
+            if (tenure.handed_by < 0 || tenure.release < 0 || !load.done(tenure.grant)) continue;
+            auto it = std::find_if(sections.begin(), sections.end(),
+                                   [&](const Section& one) { return one.grant == tenure.grant; });
+            if (it == sections.end() || it->release != tenure.release) continue;
+            const Agent& holder = env.agent(it->agent);
+            const uint64_t start = load.calls[tenure.handed_by].accepted();
+            const uint64_t grant = load.request(tenure.grant).done_cycle;
+            const uint64_t end = load.calls[tenure.release].accepted();
+            const Agent::Request& read = it->read >= 0 ? holder.request(it->read) : none;
+            const uint64_t data = it->read >= 0 ? read.data_cycle : grant;
+            const Agent::Request& back = it->writeback >= 0 ? holder.request(it->writeback) : none;
+            const Agent::Request& release = load.request(tenure.release);
+
+            handover.values.push_back(grant - start);
+            to_data.values.push_back(data - grant);
+            if (it->read >= 0) {
+                read_wait.values.push_back(read.accept_cycle - read.issue_cycle);
+                read_time.values.push_back(read.data_cycle - read.accept_cycle);
+            } else {
+                kept.values.push_back(0);
+            }
+            to_release.values.push_back(end - data);
+            const uint64_t back_time = it->writeback >= 0 ? back.done_cycle - back.issue_cycle : 0;
+            if (it->writeback >= 0) writeback.values.push_back(back_time);
+            const uint64_t release_time = end - release.issue_cycle;
+            release_wait.values.push_back(release_time);
+            think.values.push_back(end - data - back_time - release_time);
+            section.values.push_back(end - start);
+
+            const size_t left = count_in(leaves, start, grant);
+            leave.values.push_back(left);
+            install.values.push_back(count_in(installs, start, grant));
+            recall.values.push_back(count_in(snoops, start, grant));
+            retried.values.push_back(static_cast<uint64_t>(release.retries));
+            uint64_t ahead = 0;
+            for (size_t k = 0; k < load.calls.size(); ++k) {
+                const Call& call = load.calls[k];
+                if (call.sync >= 0 || call.line != lock || call.handshakes.empty()) continue;
+                if (call.accepted() < start && load.done(static_cast<int>(k)) &&
+                    load.request(static_cast<int>(k)).done_cycle > start)
+                    ++ahead;
+            }
+            plain.values.push_back(ahead);
+            (left ? disturbed : quiet).values.push_back(grant - start);
+        }
+
+        for (const Figure* figure : {&handover, &quiet, &disturbed, &to_data, &read_wait,
+                                     &read_time, &kept, &to_release, &writeback, &release_wait,
+                                     &think, &section, &leave, &install, &recall, &plain, &retried})
+            print(test, *figure);
+        std::printf("%s profile: lock line left the line cache %zu times and was installed %zu "
+                    "times, %zu snoops of it\n", test, leaves.size(), installs.size(),
+                    snoops.size());
+    }
+};
+
 }  // namespace
 
 void lock_handover(Env& env, int requesters, int rounds, const char* name) {
@@ -700,6 +836,8 @@ void lock_counter(Env& env, int requesters, int sections, bool mixed) {
         background = std::make_unique<Background>(env, 400 % SETS);
         disturber = std::make_unique<Disturber>(env, load, lock, LOCK_OFFSET);
     }
+    std::unique_ptr<SectionProfile> profile;
+    if (env.profile) profile = std::make_unique<SectionProfile>(env, load, lock, requesters);
 
     auto increment = [&](int agent, Worker& worker) {
         const Agent::CacheLine* copy = env.agent(agent).copy(counter);
@@ -713,6 +851,7 @@ void lock_counter(Env& env, int requesters, int sections, bool mixed) {
         if (env.rng.chance(0.5)) {
             worker.handle = start(env, agent, REQ_WRITEBACK_FULL, counter);
             worker.step = WRITEBACK;
+            if (profile) profile->current(agent).writeback = worker.handle;
         } else {
             worker.step = RELEASE_READY;
         }
@@ -720,6 +859,7 @@ void lock_counter(Env& env, int requesters, int sections, bool mixed) {
 
     load.drive = [&] {
         if (disturber) disturber->tick();
+        if (profile) profile->tick();
         for (int agent = 0; agent < requesters; ++agent) {
             Worker& worker = workers[agent];
             Agent& requester = env.agent(agent);
@@ -737,12 +877,14 @@ void lock_counter(Env& env, int requesters, int sections, bool mixed) {
                         worker.step = FINISHED;
                         break;
                     }
+                    if (profile) profile->granted(agent, worker.call);
                     const Agent::State state = requester.state(counter);
                     if (state == Agent::E || state == Agent::M) {
                         increment(agent, worker);
                     } else {
                         worker.handle = start(env, agent, REQ_READ_UNIQUE, counter);
                         worker.step = READ;
+                        if (profile) profile->current(agent).read = worker.handle;
                     }
                     break;
                 }
@@ -756,6 +898,7 @@ void lock_counter(Env& env, int requesters, int sections, bool mixed) {
                     if (requester.busy(lock)) break;
                     worker.call = load.sync(agent, lock, SYNC_LOCK_RELEASE);
                     worker.step = RELEASE;
+                    if (profile) profile->current(agent).release = worker.call;
                     break;
                 case RELEASE:
                     if (!load.done(worker.call)) break;
@@ -795,6 +938,8 @@ void lock_counter(Env& env, int requesters, int sections, bool mixed) {
                     mean_of(load.handovers), hex(worst_of(load.handovers)));
     check(env, load.parks > 0, "no LockAcquire parked");
     if (disturber) disturber->report();
+    if (profile) profile->report(mixed ? "lock_counter_mixed" : "lock_counter");
+    profile.reset();
     flush_atomic_lines(env);
 }
 
