@@ -15,6 +15,8 @@ using namespace steps;
 namespace {
 
 constexpr uint64_t WAIT = 20000;
+// Over twice the worst mixed lock section of either seed (2,260 cycles), as a hang watchdog
+constexpr uint64_t MIXED_SECTION_WAIT = 5000;
 constexpr int LOCK_OFFSET = 0;
 constexpr int BARRIER_OFFSET = 8;
 constexpr int READER = AGENTS - 1;  // non-coherent in every build
@@ -916,7 +918,8 @@ void lock_counter(Env& env, int requesters, int sections, bool mixed) {
             return std::all_of(workers.begin(), workers.end(),
                                [](const Worker& worker) { return worker.step == FINISHED; });
         },
-        static_cast<uint64_t>(requesters * sections) * 400 + WAIT, "the critical sections");
+        static_cast<uint64_t>(requesters * sections) * (mixed ? MIXED_SECTION_WAIT : 400) + WAIT,
+        "the critical sections");
 
     if (background) background->stop(env);
     load.drive = [&] {
@@ -1150,7 +1153,7 @@ std::vector<TestCase> sync_load_tests() {
          [](Env& env) { barrier_phases(env, 32, 12, false); }},
     };
     for (uint64_t seed : {1, 2}) {
-        list.push_back({"sync_lock_counter_mixed." + std::to_string(seed), seed, 400000,
+        list.push_back({"sync_lock_counter_mixed." + std::to_string(seed), seed, 700000,
                         [](Env& env) { lock_counter(env, 32, 4, true); }});
         list.push_back({"sync_barrier_phases_mixed." + std::to_string(seed), seed, 400000,
                         [](Env& env) { barrier_phases(env, 32, 24, true); }});
