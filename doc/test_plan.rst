@@ -869,6 +869,54 @@ the line order.
        writeback or the next request's recall. Each test prints how many of each it
        made and fails when no read, write or ReadUnique was made.
 
+The mixed lock workload spends most of its time waiting in the lock line's order, not
+in the line cache. We measured it with ``+profile``, which makes the lock counter
+workloads print the parts of every critical section that followed a handover. A section
+runs from the LockRelease that handed the lock over (request port) to the holder's own
+LockRelease. The figures below are in cycles over the 127 handover sections of each run::
+
+    build/tb/obj/Vlhn_top +test=sync_lock_counter_mixed.1 +profile
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part of a section
+     - ``sync_lock_counter_32``
+     - ``sync_lock_counter_mixed.1``
+     - ``sync_lock_counter_mixed.2``
+   * - release to the next holder's answer (handover)
+     - 7 / 8.0 / 8
+     - 89 / 394.3 / 1,089
+     - 129 / 385.9 / 990
+   * - answer to the counter data at the holder
+     - 12 / 51.5 / 99
+     - 12 / 38.4 / 72
+     - 12 / 41.2 / 73
+   * - counter data to the holder's release
+     - 3 / 11.7 / 31
+     - 3 / 105.8 / 1,103
+     - 3 / 129.5 / 907
+   * - whole section
+     - 23 / 71.1 / 123
+     - 137 / 538.4 / 2,260
+     - 180 / 556.6 / 1,734
+
+Each cell gives min / mean / max. In the mixed runs a release found on average 5.5 plain
+requests of the disturber (at most 21) ahead of it on the lock line, and the lock line
+left the line cache and was installed again 0.6 times per handover (173 times in each
+run, with 245 and 231 snoops of the line). Handovers in which the line never left the
+cache took 380.6 and 411.8 cycles on average, against 404.8 and 362.7 for the others,
+so the re-installs are a small part and the queue of plain requests ahead of the
+release is most of it.
+The release was never retried and waited at most 4 cycles at the request port. The
+long tail of the time from the counter data to the release is harness think time: the
+holder may be picked by the disturber for a ReadUnique of the lock line, and it sends
+its release only once that request is done. No design fault stands out, because the
+flush of a cached line by every plain request is the specified behaviour.
+
+The wait limit of the mixed workload is 5,000 cycles per section plus 20,000, over
+twice the worst section of either seed. It is a hang watchdog, not a target.
+
 The targets of the barrier and queue-lock unit are checked by these tests, which print
 their figures under their own name:
 
