@@ -1118,6 +1118,11 @@ cycle, so each further overdue wait of the same boundary can add one cycle. A
      - The tracker retires, or the line block frees, as if the CompAck had arrived. A
        CompAck that arrives later is unexpected. The recovery log gives the home ID
        that the data or Comp carried (the tracker's or the line block's).
+   * - Reduction operand
+     - the DBID of a ReduceLine is handed to the output arbitration
+     - Nothing is written. The reduction keeps its place in the line order and
+       leaves the line cache's operation queue without executing, with Comp status
+       error (see Line reductions). Operand beats that arrive later are unexpected.
    * - A tracker held for a granted credit
      - the CreditGrant is queued
      - The tracker is freed, and the credit counts as reclaimed. A request that
@@ -2070,16 +2075,20 @@ Outcomes
    * - Home line poisoned: a lost line, memory or recalled data with a poisoned beat,
        or a line-cache line with a poisoned beat
      - Comp with status poisoned, nothing written, line not installed. When the
-       poison is found before the DBID is sent (a head reduction's merged line), no
-       DBID is sent and no data is asked for. Logged (cause 3) and counted
+       poison is in a head reduction's merged line, it is found before the install,
+       so no DBID is sent and no data is asked for. A line-cache error after the
+       install is handled as on any pinned line (see DBID and pins). Logged (cause 3)
+       and counted
    * - Requester quarantined, or its write data overdue at the watchdog, while the
        operand is awaited
-     - The reduction ends with nothing written. It answers Comp with status error,
-       like any request of a quarantined agent, its pin ends, and its tracker
-       retires. For a quarantine this happens within the settle bound of 46 cycles
-       (see Quarantine), for the watchdog within its bound (see Tracker watchdog),
-       where it is also counted and logged as a write-data recovery. Operand beats
-       that arrive later are unexpected. Logged (cause 4) and counted
+     - The reduction ends with nothing written. It stops waiting for its operand at
+       once (within the settle bound of 46 cycles for a quarantine, see
+       Quarantine, and within the watchdog bound, see Tracker watchdog, where it is
+       also counted and logged as a recovery). It keeps its place in the line order:
+       once every request ahead of it on the line has moved into the operation
+       queue, it joins the queue and leaves it without executing, its pin ends, it
+       answers Comp with status error, and its tracker retires. Operand beats that
+       arrive later are unexpected. Logged (cause 4) and counted
    * - Requester quarantined when the reduction is accepted
      - Comp with status error, as for any request of a quarantined agent
    * - Normal: line in the line cache, or brought in
@@ -2096,16 +2105,19 @@ The operand is held in the line buffer of the tracker that accepted the reductio
 the home never needs a second line of storage for it. The DBID is sent only once the
 line is in the line cache and nothing ahead of the reduction on the line can take it
 out, that is, when the line is in the cache and every request ahead of the reduction
-on the line is an atomic, a sync request or a reduction. The home applies this rule
+on the line is an atomic, a sync request or a reduction that already has its DBID.
+The DBIDs of one line therefore go out in chain order, which keeps a later reduction
+from pinning a line that an earlier one is still waiting to see dropped. The home applies this rule
 when it accepts the reduction, at every wake-up of the reduction's tracker, and when
 the line is installed, so the reductions chained behind an install get their DBIDs one
 per cycle in chain order. A line that has been chosen as a victim, or that is being
-flushed or dropped, counts as not in the cache.
+flushed, dropped or held poisoned, counts as not in the cache for this rule.
 
 A reduction whose line is not in the cache when it becomes the head of its line (head
 reduction) first runs the flow of a head atomic without executing: it invalidates or
 recalls every copy, the requester's included, reads memory in parallel, merges the
-line in its own line buffer and installs the whole line in the cache. An install that
+line in its own line buffer and, once the last invalidation ack is in, installs the
+whole line in the cache, so a cached line never has a copy elsewhere. An install that
 evicts a line moves the victim through the same line buffer to memory. The head
 reduction sends its DBID only once the install is done and the memory port has taken
 the victim's write, both beats, and the buffer's byte masks and poison are cleared when
@@ -2114,7 +2126,8 @@ the DBID is sent, so the operand starts from an empty buffer.
 A reduction pins its line from the cycle its DBID is decided (for a head reduction,
 from its install) until it executes or ends without executing. The victim choice of an
 install sees the pins set in the same cycle and never picks a pinned line, nor a line
-with queued operations. An install that finds no such line waits until one is
+that is flushing, held poisoned or has queued operations, and a line chosen as a
+victim takes no new operation. An install that finds no such line waits until one is
 available, and meanwhile no new atomic, sync request or reduction is installed ahead
 of it. A pin ends only on the reduction's own data, a quarantine or the watchdog, so
 the wait is bounded.
@@ -2123,9 +2136,13 @@ An uncorrectable line-cache error on a pinned line marks the line poisoned and l
 it in its slot until its last pin has ended. Every operation that reaches it in that
 time completes as on a poisoned word and writes nothing: an atomic with status error,
 a sync request as in Sync operations, a reduction with status poisoned. The line is
-then written to memory with the beat poisoned and dropped. A request that is not yet
-queued or pinned on the line waits, counts the line as not in the cache, and is served
-from memory afterwards, where it finds the poison.
+then written to memory with the beat poisoned and dropped. An atomic or sync request
+that reaches the head of its chain on such a line still joins the operation queue
+and completes as on a poisoned word, because waiting for the drop would deadlock
+against a pinned reduction behind it. A reduction without its DBID waits for the drop,
+counts the line as not in the cache, and is then served from memory, where it finds
+the poison: it completes with status poisoned and gets no DBID. A plain request
+waits for the drop as for any flush.
 
 Execution
 ^^^^^^^^^
@@ -2247,8 +2264,10 @@ watchdog end of a reduction is one event that moves ``WATCHDOG_COUNT`` and the
 recovery log (cause 0) as well as ``REDUCE_ERROR_COUNT`` and ``REDUCE_ERR_LOG``
 (cause 4). A reduction that holds its DBID on a line that turns poisoned while pinned
 still takes its two operand beats, and its Comp with status poisoned follows them.
-The Comp with status error of a reduction whose requester is quarantined is sent
-within the settle bound, like the other answers of a quarantined agent.
+A reduction whose requester is quarantined, or whose operand is overdue at the
+watchdog, keeps its place in the line order, so its Comp with status error follows
+the execution of the requests ahead of it on the line. Each of those is bounded by
+its own operand, the quarantine and the watchdog.
 
 Reset
 -----

@@ -62,7 +62,7 @@ module lhn_hazard_formal
 
   for (genvar tag = 0; tag < ALC_TAGS; tag++) begin : gen_tags
     assign tags[tag] = '{valid: tag_valid[tag], flushing: tag_flushing[tag],
-                         line: line_t'(tag_line[tag])};
+                         poisoned: 1'b0, line: line_t'(tag_line[tag])};
   end
 
   trk_vec_t             haz_trk_head;

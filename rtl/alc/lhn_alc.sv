@@ -203,10 +203,16 @@ module lhn_alc
       alc_haz_tags[slot] = '{
           valid: slot_valid_q[slot],
           flushing: slot_flushing_q[slot],
+          poisoned: 1'b0,
           line: slot_line_q[slot]
       };
     end
-    alc_haz_tags[ALC_EVICT_TAG] = '{valid: evict_valid_q, flushing: 1'b1, line: evict_line_q};
+    alc_haz_tags[ALC_EVICT_TAG] = '{
+        valid: evict_valid_q,
+        flushing: 1'b1,
+        poisoned: 1'b0,
+        line: evict_line_q
+    };
   end
 
   // The install takes the cycle in which its slot becomes valid. While an install picks

@@ -319,7 +319,7 @@ module lhn_alc_install
   // The one-hot form of the pick is not needed
   // verilator lint_off UNUSEDSIGNAL
   logic unused_pick;
-  assign unused_pick = ^free_onehot;
+  assign unused_pick = ^{free_onehot, install_q.reduce};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

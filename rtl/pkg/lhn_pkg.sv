@@ -95,7 +95,8 @@ package lhn_pkg;
     REQ_READ_NOSNP        = 4'd6,
     REQ_WRITE_NOSNP       = 4'd7,
     REQ_ATOMIC            = 4'd8,
-    REQ_SYNC              = 4'd9
+    REQ_SYNC              = 4'd9,
+    REQ_REDUCE            = 4'd10
   } req_op_e;
 
   typedef enum logic [3:0] {
@@ -478,18 +479,68 @@ package lhn_pkg;
   typedef logic [ALC_TAGS-1:0] alc_tag_vec_t;
   typedef logic [ALC_TAG_W-1:0] alc_tag_index_t;
 
+  // A poisoned line stays in its slot while reductions pin it, and takes no new pin
   typedef struct packed {
     logic  valid;
     logic  flushing;
+    logic  poisoned;
     line_t line;
   } alc_tag_t;
 
   // head atomic asking for its merged line to be installed, tracker to line cache
+  // A head reduction installs its merged line without executing
   typedef struct packed {
     trk_t  trk;
     line_t line;
     logic  poison;
+    logic  reduce;
   } alc_install_t;
+
+  // Line reduction lanes: four 64-bit lanes take one beat of the line per cycle, or
+  // half a beat (two words) for an FP32 add. Each 32-bit element of the beat has its
+  // own select, and an element not selected keeps its old value.
+  localparam int LANES = 4;
+  localparam int LANE_ELEMS = 2 * LANES;
+
+  typedef struct packed {
+    trk_t                    trk;
+    alc_slot_t               slot;
+    amo_op_e                 op;
+    logic                    size64;
+    logic                    beat;
+    logic                    half;
+    logic                    last;
+    logic [LANE_ELEMS-1:0]   select;
+    word_t [LANES-1:0]       old;
+    word_t [LANES-1:0]       operand;
+  } lanes_op_t;
+
+  // Words outside an FP32 add's half come back unchanged, with their valid bit clear
+  typedef struct packed {
+    trk_t                    trk;
+    alc_slot_t               slot;
+    logic                    beat;
+    logic                    half;
+    logic                    last;
+    logic [LANES-1:0]        word_valid;
+    word_t [LANES-1:0]       word;
+  } lanes_result_t;
+
+  // reduction errors toward the RAS log, with the cause as REDUCE_ERR_LOG gives it
+  typedef enum logic [2:0] {
+    REDUCE_CAUSE_MALFORMED      = 3'd0,
+    REDUCE_CAUSE_PARTIAL_MASK   = 3'd1,
+    REDUCE_CAUSE_OPERAND_POISON = 3'd2,
+    REDUCE_CAUSE_LINE_POISON    = 3'd3,
+    REDUCE_CAUSE_ABANDONED      = 3'd4
+  } reduce_cause_e;
+
+  typedef struct packed {
+    reduce_cause_e cause;
+    agent_t        agent;
+    txn_t          txn;
+    line_t         line;
+  } reduce_err_t;
 
   // line beat copied from the atomic line cache into a line buffer
   typedef struct packed {
@@ -499,9 +550,10 @@ package lhn_pkg;
     beat_data_t data;
   } lb_copy_t;
 
-  // Atomics and sync requests share the line order, the recall and the line cache
+  // Atomics, sync requests and reductions share the line order, the recall and the
+  // line cache
   function automatic logic req_is_amo(req_op_e op);
-    return op inside {REQ_ATOMIC, REQ_SYNC};
+    return op inside {REQ_ATOMIC, REQ_SYNC, REQ_REDUCE};
   endfunction
 
   // A sync request takes amo_op 0 to 2 on an aligned 64-bit word, and is never posted
@@ -513,12 +565,20 @@ package lhn_pkg;
         !req.amo_posted && req.addr[2:0] == 3'd0;
   endfunction
 
-  // An atomic or sync request is served by the line cache only when its operation is
-  // known and its address is aligned to its size.
+  // A reduction takes every atomic operation but swap and compare-and-swap on a whole
+  // aligned line, and is always posted
+  function automatic logic reduce_request_valid(req_t req);
+    return req.op == REQ_REDUCE && req.amo_posted && req.addr[LINE_OFFSET_W-1:0] == '0 &&
+        req.amo_op inside {AMO_ADD, AMO_AND, AMO_OR, AMO_XOR, AMO_SMIN, AMO_SMAX, AMO_UMIN,
+                           AMO_UMAX, AMO_FADD, AMO_FMIN, AMO_FMAX};
+  endfunction
+
+  // An atomic, sync request or reduction is served by the line cache only when its
+  // operation is known and its address is aligned to its size.
   function automatic logic amo_request_valid(req_t req);
     return (req.op == REQ_ATOMIC && req.amo_op inside {[AMO_ADD : AMO_FMAX]} &&
             (req.amo_size64 ? req.addr[2:0] == 3'd0 : req.addr[1:0] == 2'd0)) ||
-        sync_request_valid(req);
+        sync_request_valid(req) || reduce_request_valid(req);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -560,7 +620,7 @@ package lhn_pkg;
   function automatic logic req_op_known(req_op_e op);
     return op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_WRITEBACK_FULL,
                       REQ_WRITEBACK_PARTIAL, REQ_EVICT, REQ_READ_NOSNP, REQ_WRITE_NOSNP,
-                      REQ_ATOMIC, REQ_SYNC};
+                      REQ_ATOMIC, REQ_SYNC, REQ_REDUCE};
   endfunction
 
   // address fields, each taking part of its argument

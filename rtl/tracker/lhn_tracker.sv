@@ -521,7 +521,8 @@ module lhn_tracker
     assign install_payload[index] = alc_install_t'{
             trk: TRK_W'(index),
             line: entry_request[index].line,
-            poison: entry_install_poison[index]
+            poison: entry_install_poison[index],
+            reduce: 1'b0
         };
     assign send_payload[index] = lb_send_t'{
             line_index: OWNER_W'(index),

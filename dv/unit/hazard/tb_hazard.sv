@@ -635,6 +635,7 @@ module tb_hazard;
         alc_haz_tags[index] <= '{
             valid: cached[index],
             flushing: flushing[index],
+            poisoned: 1'b0,
             line: model.lines[index]
         };
       end
