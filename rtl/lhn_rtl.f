@@ -43,6 +43,7 @@ rtl/alc/lhn_alc_head.sv
 rtl/alc/lhn_alc_issue.sv
 rtl/alc/lhn_alc_install.sv
 rtl/alc/lhn_alc_writeback.sv
+rtl/alc/lhn_alc_reduce.sv
 rtl/alc/lhn_alc.sv
 rtl/axi/lhn_axi_read.sv
 rtl/axi/lhn_axi_write.sv

@@ -194,6 +194,30 @@ module lhn_top
   logic alc_ras_evt_valid;
   evt_t alc_ras_evt;
   evt_count_t alc_ras_evt_count;
+  beat_mask_t [BEATS-1:0] lb_alc_read_mask;
+
+  // line reductions
+  logic [ALC_LINES-1:0] haz_alc_slot_pinned;
+  trk_vec_t trk_alc_reduce_void;
+  logic trk_lb_clear_valid;
+  owner_t trk_lb_clear_line;
+  logic alc_ras_reduce_err_valid;
+  reduce_err_t alc_ras_reduce_err;
+  logic alc_ras_reduce_done;
+
+  // Temporary ties until the hazard unit and the trackers drive the reduction signals.
+  // Remove them with the tracker side's merge.
+  assign haz_alc_slot_pinned = '0;
+  assign trk_alc_reduce_void = '0;
+  assign trk_lb_clear_valid = 1'b0;
+  assign trk_lb_clear_line = '0;
+
+  // Temporary sink until the RAS unit takes the reduction events. Remove it with the RAS
+  // side's merge.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_reduce_ras;
+  assign unused_reduce_ras = ^{alc_ras_reduce_err_valid, alc_ras_reduce_err, alc_ras_reduce_done};
+  // verilator lint_on UNUSEDSIGNAL
   evt_count_t trk_ras_evt_count;
 
   // barrier and queue-lock unit
@@ -587,6 +611,8 @@ module lhn_top
       .ing_alloc_id          (ing_alloc_id),
       .vic_lb_clear_valid    (vic_lb_clear_valid),
       .vic_lb_clear_line     (vic_lb_clear_line),
+      .trk_lb_clear_valid    (trk_lb_clear_valid),
+      .trk_lb_clear_line     (trk_lb_clear_line),
       .trk_lb_poison         (lb_spoil),
       .trk_lb_gaps           (trk_lb_gaps),
       .din_fire              (din_fire),
@@ -619,6 +645,7 @@ module lhn_top
       .alc_lb_read_line      (alc_lb_read_line),
       .lb_alc_read_valid     (lb_alc_read_valid),
       .lb_alc_read_data      (lb_alc_read_data),
+      .lb_alc_read_mask      (lb_alc_read_mask),
       .lb_alc_read_poison    (lb_alc_read_poison),
       .alc_lb_clear_valid    (alc_lb_clear_valid),
       .alc_lb_clear_line     (alc_lb_clear_line),
@@ -710,6 +737,8 @@ module lhn_top
       .haz_alc_trk                (haz_alc_trk),
       .haz_alc_slot               (haz_alc_slot),
       .haz_alc_slot_busy          (haz_alc_slot_busy),
+      .haz_alc_slot_pinned        (haz_alc_slot_pinned),
+      .trk_alc_reduce_void        (trk_alc_reduce_void),
       .alc_haz_queued_valid       (alc_haz_queued_valid),
       .alc_haz_queued_trk         (alc_haz_queued_trk),
       .trk_alc_gather             (trk_alc_gather),
@@ -751,6 +780,7 @@ module lhn_top
       .alc_lb_read_line           (alc_lb_read_line),
       .lb_alc_read_valid          (lb_alc_read_valid),
       .lb_alc_read_data           (lb_alc_read_data),
+      .lb_alc_read_mask           (lb_alc_read_mask),
       .lb_alc_read_poison         (lb_alc_read_poison),
       .alc_lb_clear_valid         (alc_lb_clear_valid),
       .alc_lb_clear_line          (alc_lb_clear_line),
@@ -779,7 +809,10 @@ module lhn_top
       .alc_egr_rsp                (alc_egr_rsp),
       .alc_ras_evt_valid          (alc_ras_evt_valid),
       .alc_ras_evt                (alc_ras_evt),
-      .alc_ras_evt_count          (alc_ras_evt_count)
+      .alc_ras_evt_count          (alc_ras_evt_count),
+      .alc_ras_reduce_err_valid   (alc_ras_reduce_err_valid),
+      .alc_ras_reduce_err         (alc_ras_reduce_err),
+      .alc_ras_reduce_done        (alc_ras_reduce_done)
   );
 
   lhn_amo_alu u_amo_alu (

@@ -1,6 +1,6 @@
 // Checker for the atomic line cache: one copy of a line, no poisoned install, the
 // operation queue, the ALU issue rules, the word a queued operation starts from, and
-// the lookups and answers of sync requests.
+// the lookups and answers of sync requests, and the pins of reductions.
 
 module lhn_alc_chk
   import lhn_pkg::*;
@@ -27,6 +27,17 @@ module lhn_alc_chk
     input logic                               line_rd_valid,
     input logic      [      $clog2(ROWS)-1:0] job_row_q,
     input logic      [$clog2(TRACKERS+1)-1:0] row_count_q          [ROWS],
+
+    // reductions and pins
+    input logic                               reduce_finish_valid,
+    input logic      [      $clog2(ROWS)-1:0] reduce_finish_row,
+    input logic                               reduce_wr_valid,
+    input logic      [      $clog2(ROWS)-1:0] reduce_wr_row,
+    input word_t     [        LINE_WORDS-1:0] reduce_wr_data,
+    input logic      [         ALC_LINES-1:0] slot_pinned,
+    input alc_tag_vec_t                       alc_haz_drop,
+    input logic                               error_flush,
+    input logic                               last_pin_flush,
 
     input logic         trk_alc_install_valid,
     input logic         alc_trk_install_ready,
@@ -217,6 +228,32 @@ module lhn_alc_chk
     finish_valid |-> row_count_q[finish_row] != '0)
   else $error("alc: operation finished on row %0d with nothing queued", finish_row);
 
+  reduce_finish_of_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reduce_finish_valid |-> row_count_q[reduce_finish_row] != '0 &&
+      !(finish_valid && finish_row == reduce_finish_row))
+  else $error("alc: reduction finished on row %0d with nothing queued or beside an atomic",
+              reduce_finish_row);
+
+  // Pinned lines stay
+  // A reduction with its DBID, staged or queued holds its line in the cache, so no
+  // eviction may claim the slot and no drop may empty it.
+  pinned_slot_not_evicted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    evict_request |-> !slot_pinned[evict_slot])
+  else $error("alc: eviction of slot %0d, which is pinned", evict_slot);
+
+  for (genvar slot = 0; slot < ALC_LINES; slot++) begin : gen_pin_drop
+    pinned_slot_not_dropped :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alc_haz_drop[slot] |-> !slot_pinned[slot])
+    else $error("alc: slot %0d dropped while pinned", slot);
+  end
+
+  one_hold_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(error_flush && last_pin_flush))
+  else $error("alc: error flush and last pin flush in one cycle");
+
   line_read_drained :
   assert property (@(posedge clk) disable iff (!rst_n)
     line_rd_valid |-> row_count_q[job_row_q] == '0)
@@ -294,6 +331,11 @@ module lhn_alc_chk
     end
     if (queued_ok && alu_alc_result.write) begin
       shadow_q[result_slot][result_word] <= alu_alc_result.word;
+    end
+    if (reduce_wr_valid) begin
+      for (int word = 0; word < LINE_WORDS; word++) begin
+        shadow_q[alc_slot_t'(reduce_wr_row)][word] <= reduce_wr_data[word];
+      end
     end
   end
 

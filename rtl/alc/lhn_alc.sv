@@ -7,7 +7,9 @@
 // installing tracker for an eviction, the waiting request for a flush, the operation
 // that found an uncorrectable RAM error for a drop. A line with a poisoned beat, or one
 // that finds every slot busy, goes to a scratch row instead and is written back at
-// once.
+// once. Line reductions run in their own engine beside the ALU, and pin their line from
+// their DBID until they leave the queue. A pinned line that finds an uncorrectable
+// error is held poisoned in its slot until its last pin ends, and then dropped.
 
 module lhn_alc
   import lhn_pkg::*;
@@ -31,6 +33,8 @@ module lhn_alc
     input  trk_t                         haz_alc_trk,
     input  alc_slot_t                    haz_alc_slot,
     input  logic         [ALC_LINES-1:0] haz_alc_slot_busy,
+    input  logic         [ALC_LINES-1:0] haz_alc_slot_pinned,
+    input  trk_vec_t                     trk_alc_reduce_void,
     output logic                         alc_haz_queued_valid,
     output trk_t                         alc_haz_queued_trk,
 
@@ -78,6 +82,7 @@ module lhn_alc
     output owner_t                               alc_lb_read_line,
     input  logic                                 lb_alc_read_valid,
     input  beat_data_t [BEATS-1:0]               lb_alc_read_data,
+    input  beat_mask_t [BEATS-1:0]               lb_alc_read_mask,
     input  logic       [BEATS-1:0]               lb_alc_read_poison,
     output logic                                 alc_lb_clear_valid,
     output owner_t                               alc_lb_clear_line,
@@ -114,7 +119,12 @@ module lhn_alc
     // error events
     output logic       alc_ras_evt_valid,
     output evt_t       alc_ras_evt,
-    output evt_count_t alc_ras_evt_count
+    output evt_count_t alc_ras_evt_count,
+
+    // reductions
+    output logic        alc_ras_reduce_err_valid,
+    output reduce_err_t alc_ras_reduce_err,
+    output logic        alc_ras_reduce_done
 );
 
   localparam int ROWS = ALC_LINES + 1;
@@ -131,6 +141,9 @@ module lhn_alc
   logic      [    COUNT_W-1:0]            row_count_q          [      ROWS];
   logic                                   evict_valid_q;
   line_t                                  evict_line_q;
+  logic      [  ALC_LINES-1:0]            slot_poisoned_q;
+  logic      [    COUNT_W-1:0]            pin_count_q          [ALC_LINES];
+  logic      [  ALC_LINES-1:0]            slot_pinned;
 
   // Install
   logic                                   install_placing;
@@ -183,6 +196,33 @@ module lhn_alc
   logic      [LINE_WORD_W-1:0]            op_wr_word;
   word_t                                  op_wr_data;
 
+  // Reductions
+  logic                                   stage_reduce;
+  logic      [      ROW_W-1:0]            stage_row;
+  logic                                   reduce_take_valid;
+  logic                                   reduce_take_ready;
+  trk_t                                   reduce_take_trk;
+  logic      [      ROW_W-1:0]            reduce_take_row;
+  amo_op_e                                reduce_take_op;
+  logic                                   reduce_take_size64;
+  agent_t                                 reduce_take_src;
+  txn_t                                   reduce_take_txn;
+  logic                                   reduce_busy;
+  logic                                   scalar_idle;
+  logic                                   reduce_answer_valid;
+  logic                                   reduce_answer_ready;
+  rsp_t                                   reduce_answer;
+  logic                                   reduce_finish_valid;
+  logic      [      ROW_W-1:0]            reduce_finish_row;
+  trk_t                                   reduce_finish_trk;
+  logic                                   reduce_rd_valid;
+  logic      [      ROW_W-1:0]            reduce_rd_row;
+  logic                                   reduce_wr_valid;
+  logic      [      ROW_W-1:0]            reduce_wr_row;
+  word_t     [ LINE_WORDS-1:0]            reduce_wr_data;
+  logic                                   wb_line_rd_valid;
+  logic      [      ROW_W-1:0]            line_rd_row;
+
   // Issue
   logic                                   stage_hold;
   logic                                   push_valid;
@@ -203,7 +243,7 @@ module lhn_alc
       alc_haz_tags[slot] = '{
           valid: slot_valid_q[slot],
           flushing: slot_flushing_q[slot],
-          poisoned: 1'b0,
+          poisoned: slot_poisoned_q[slot],
           line: slot_line_q[slot]
       };
     end
@@ -226,6 +266,39 @@ module lhn_alc
   assign push_trk      = haz_alc_trk;
   assign push_row      = ROW_W'(haz_alc_slot);
 
+  // Line buffer reads: the install goes first, and the operand read of a reduction takes
+  // the port when the install does not want it. Both are answered two cycles later.
+  logic   install_lb_read_valid;
+  owner_t install_lb_read_line;
+  logic   install_lb_return;
+  logic   reduce_lb_read_valid;
+  owner_t reduce_lb_read_line;
+  logic   reduce_lb_read_ready;
+  logic   reduce_lb_return;
+  logic   reduce_lb_r1_q;
+  logic   reduce_lb_r2_q;
+
+  assign alc_lb_read_valid = install_lb_read_valid || reduce_lb_read_valid;
+  assign alc_lb_read_line = install_lb_read_valid ? install_lb_read_line : reduce_lb_read_line;
+  assign reduce_lb_read_ready = lb_alc_read_ready && !install_lb_read_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reduce_lb_r1_q <= 1'b0;
+      reduce_lb_r2_q <= 1'b0;
+    end else begin
+      reduce_lb_r1_q <= reduce_lb_read_valid && reduce_lb_read_ready;
+      reduce_lb_r2_q <= reduce_lb_r1_q;
+    end
+  end
+
+  assign install_lb_return = lb_alc_read_valid && !reduce_lb_r2_q;
+  assign reduce_lb_return  = lb_alc_read_valid && reduce_lb_r2_q;
+
+  // A whole-line read of a reduction waits for the writeback engine's
+  assign line_rd_valid = wb_line_rd_valid || reduce_rd_valid;
+  assign line_rd_row   = wb_line_rd_valid ? job_row : reduce_rd_row;
+
   // Install and writeback engines
   lhn_alc_install #(
       .ROWS(ROWS)
@@ -238,10 +311,10 @@ module lhn_alc
       .alc_trk_installed_valid    (alc_trk_installed_valid),
       .alc_trk_installed_trk      (alc_trk_installed_trk),
       .alc_trk_installed_writeback(alc_trk_installed_writeback),
-      .alc_lb_read_valid          (alc_lb_read_valid),
+      .alc_lb_read_valid          (install_lb_read_valid),
       .lb_alc_read_ready          (lb_alc_read_ready),
-      .alc_lb_read_line           (alc_lb_read_line),
-      .lb_alc_read_valid          (lb_alc_read_valid),
+      .alc_lb_read_line           (install_lb_read_line),
+      .lb_alc_read_valid          (install_lb_return),
       .lb_alc_read_data           (lb_alc_read_data),
       .lb_alc_read_poison         (lb_alc_read_poison),
       .install_result_ready       (install_result_ready),
@@ -254,6 +327,8 @@ module lhn_alc
       .evict_valid                (evict_valid_q),
       .row_count                  (row_count_q),
       .haz_alc_slot_busy          (haz_alc_slot_busy),
+      .slot_pinned                (slot_pinned),
+      .slot_poisoned              (slot_poisoned_q),
       .haz_alc_enqueue_valid      (haz_alc_enqueue_valid),
       .haz_alc_slot               (haz_alc_slot),
       .engine_idle                (engine_idle),
@@ -302,7 +377,7 @@ module lhn_alc
       .scratch_drop         (scratch_drop),
       .job_row              (job_row),
       .job_line             (job_line),
-      .line_rd_valid        (line_rd_valid),
+      .line_rd_valid        (wb_line_rd_valid),
       .rd_data              (rd_data),
       .rd_uncorrectable     (rd_uncorrectable),
       .alc_lb_clear_valid   (alc_lb_clear_valid),
@@ -318,19 +393,63 @@ module lhn_alc
       .alc_haz_drop         (alc_haz_drop)
   );
 
+  // Pins: reductions granted by the hazard unit, the staged one, and those queued
+  logic [ALC_LINES-1:0] stage_pin;
+
+  for (genvar slot = 0; slot < ALC_LINES; slot++) begin : gen_pin
+    logic               stage_here;
+    logic               finish_here;
+    logic [COUNT_W-1:0] count_up;
+    logic [COUNT_W-1:0] count_down;
+
+    assign stage_here = stage_reduce && stage_row == ROW_W'(slot);
+    assign finish_here = reduce_finish_valid && reduce_finish_row == ROW_W'(slot);
+    assign count_up = pin_count_q[slot] + COUNT_W'(1);
+    assign count_down = pin_count_q[slot] - COUNT_W'(1);
+    assign stage_pin[slot] = stage_here;
+    assign slot_pinned[slot] = haz_alc_slot_pinned[slot] || stage_here || pin_count_q[slot] != '0;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        pin_count_q[slot] <= '0;
+      end else if (stage_here != finish_here) begin
+        pin_count_q[slot] <= stage_here ? count_up : count_down;
+      end
+    end
+  end
+
   // Slot state
   // An uncorrectable error found by an operation drops its line like a flush, with
-  // that operation's tracker writing it, unless the line is already leaving.
-  logic      error_flush;
+  // that operation's tracker writing it, unless the line is already leaving. On a pinned
+  // line it holds the line poisoned instead, and the last reduction to leave the line
+  // writes it when its pin ends.
+  logic      error_found;
   alc_slot_t error_slot;
+  logic      error_flush;
+  logic      error_hold;
+  logic      reduce_read_m1_q;
+  logic [ROW_W-1:0] reduce_row_m1_q;
+  logic      reduce_uncorrectable;
+  logic      last_pin_flush;
+  alc_slot_t finish_slot;
 
-  assign error_slot = alc_slot_t'(ecc_row);
-  assign error_flush = ecc_valid && ecc_uncorrectable && ecc_row < ROW_W'(ALC_LINES) &&
-      slot_valid_q[error_slot] && !slot_flushing_q[error_slot] &&
+  assign reduce_uncorrectable = reduce_read_m1_q && (|rd_uncorrectable);
+  assign error_found = (ecc_valid && ecc_uncorrectable && ecc_row < ROW_W'(ALC_LINES)) ||
+      reduce_uncorrectable;
+  assign error_slot = reduce_uncorrectable ? alc_slot_t'(reduce_row_m1_q) : alc_slot_t'(ecc_row);
+  assign error_hold = error_found && slot_valid_q[error_slot] && !slot_flushing_q[error_slot] &&
+      slot_pinned[error_slot];
+  assign error_flush = error_found && !reduce_uncorrectable && slot_valid_q[error_slot] &&
+      !slot_flushing_q[error_slot] && !slot_pinned[error_slot] &&
       !(haz_alc_flush_valid && haz_alc_slot == error_slot);
 
-  assign alc_trk_hold_valid = error_flush;
-  assign alc_trk_hold_trk = ecc_trk;
+  assign finish_slot = alc_slot_t'(reduce_finish_row);
+  assign last_pin_flush = reduce_finish_valid && slot_poisoned_q[finish_slot] &&
+      !slot_flushing_q[finish_slot] && pin_count_q[finish_slot] == COUNT_W'(1) &&
+      !haz_alc_slot_pinned[finish_slot] && !stage_pin[finish_slot];
+
+  assign alc_trk_hold_valid = error_flush || last_pin_flush;
+  assign alc_trk_hold_trk = error_flush ? ecc_trk : reduce_finish_trk;
 
   for (genvar slot = 0; slot < ALC_LINES; slot++) begin : gen_slot
     logic install_here;
@@ -341,7 +460,8 @@ module lhn_alc
 
     assign install_here = install_push && install_row == ROW_W'(slot);
     assign flush_request = (haz_alc_flush_valid && haz_alc_slot == ALC_SLOT_W'(slot)) ||
-        (error_flush && error_slot == ALC_SLOT_W'(slot));
+        (error_flush && error_slot == ALC_SLOT_W'(slot)) ||
+        (last_pin_flush && finish_slot == ALC_SLOT_W'(slot));
     assign evict_here = evict_start && job_start_row == ROW_W'(slot);
     assign drop_here = flush_drop && job_row == ROW_W'(slot);
     assign flush_taken = flush_start && job_start_row == ROW_W'(slot);
@@ -351,7 +471,11 @@ module lhn_alc
         slot_valid_q[slot]    <= 1'b0;
         slot_flushing_q[slot] <= 1'b0;
         flush_pending_q[slot] <= 1'b0;
+        slot_poisoned_q[slot] <= 1'b0;
       end else begin
+        if ((error_hold && error_slot == ALC_SLOT_W'(slot)) || install_here || drop_here) begin
+          slot_poisoned_q[slot] <= !(install_here || drop_here);
+        end
         if (install_here || evict_here || drop_here) begin
           slot_valid_q[slot] <= install_here;
         end
@@ -369,7 +493,8 @@ module lhn_alc
         slot_line_q[slot] <= install_line;
       end
       if (flush_request) begin
-        flush_trk_q[slot] <= error_flush ? ecc_trk : haz_alc_trk;
+        flush_trk_q[slot] <= error_flush ? ecc_trk : last_pin_flush ? reduce_finish_trk :
+            haz_alc_trk;
       end
     end
   end
@@ -396,13 +521,16 @@ module lhn_alc
     logic               push_here;
     logic               finish_here;
     logic               ecc_here;
+    logic               reduce_ecc_here;
     logic [COUNT_W-1:0] count_up;
     logic [COUNT_W-1:0] count_down;
 
     assign install_here = install_push && install_row == ROW_W'(row);
     assign push_here = haz_alc_enqueue_valid && ROW_W'(haz_alc_slot) == ROW_W'(row);
-    assign finish_here = finish_valid && finish_row == ROW_W'(row);
+    assign finish_here = (finish_valid && finish_row == ROW_W'(row)) ||
+        (reduce_finish_valid && reduce_finish_row == ROW_W'(row));
     assign ecc_here = ecc_valid && ecc_uncorrectable && ecc_row == ROW_W'(row);
+    assign reduce_ecc_here = reduce_uncorrectable && reduce_row_m1_q == ROW_W'(row);
     assign count_up = row_count_q[row] + COUNT_W'(1);
     assign count_down = row_count_q[row] - COUNT_W'(1);
 
@@ -415,6 +543,12 @@ module lhn_alc
           row_poison_q[row] <= install_poison;
         end else if (ecc_here) begin
           row_poison_q[row][ecc_word[LINE_WORD_W-1]] <= 1'b1;
+        end else if (reduce_ecc_here) begin
+          for (int beat = 0; beat < BEATS; beat++) begin
+            if (|rd_uncorrectable[beat*(LINE_WORDS/BEATS)+:(LINE_WORDS/BEATS)]) begin
+              row_poison_q[row][beat] <= 1'b1;
+            end
+          end
         end
         if (push_here != finish_here) begin
           row_count_q[row] <= push_here ? count_up : count_down;
@@ -435,8 +569,11 @@ module lhn_alc
       .op_wr_row       (op_wr_row),
       .op_wr_word      (op_wr_word),
       .op_wr_data      (op_wr_data),
+      .reduce_wr_valid (reduce_wr_valid),
+      .reduce_wr_row   (reduce_wr_row),
+      .reduce_wr_data  (reduce_wr_data),
       .line_rd_valid   (line_rd_valid),
-      .line_rd_row     (job_row),
+      .line_rd_row     (line_rd_row),
       .line_wr_mask    (line_wr_mask),
       .line_wr_row     (install_row),
       .line_wr_data    (line_wr_data),
@@ -523,6 +660,21 @@ module lhn_alc
       .stall               (line_rd_valid),
       .slot_line           (slot_line_q),
       .stage_hold          (stage_hold),
+      .stage_reduce        (stage_reduce),
+      .stage_row           (stage_row),
+      .reduce_take_valid   (reduce_take_valid),
+      .reduce_take_ready   (reduce_take_ready),
+      .reduce_take_trk     (reduce_take_trk),
+      .reduce_take_row     (reduce_take_row),
+      .reduce_take_op      (reduce_take_op),
+      .reduce_take_size64  (reduce_take_size64),
+      .reduce_take_src     (reduce_take_src),
+      .reduce_take_txn     (reduce_take_txn),
+      .reduce_busy         (reduce_busy),
+      .scalar_idle         (scalar_idle),
+      .reduce_answer_valid (reduce_answer_valid),
+      .reduce_answer_ready (reduce_answer_ready),
+      .reduce_answer       (reduce_answer),
       .cand_valid          (cand_valid),
       .cand_trk            (cand_trk),
       .cand_word           (cand_word),
@@ -545,6 +697,7 @@ module lhn_alc
       .rd_uncorrectable    (rd_uncorrectable),
       .rd_syndrome         (rd_syndrome),
       .row_poison          (row_poison_q),
+      .slot_poisoned       (slot_poisoned_q),
       .op_wr_valid         (op_wr_valid),
       .op_wr_row           (op_wr_row),
       .op_wr_word          (op_wr_word),
@@ -578,7 +731,89 @@ module lhn_alc
       .ecc_trk             (ecc_trk)
   );
 
-  // Error events, from an operation's read or a writeback's line read
+  // Reductions
+  logic          alc_lanes_valid;
+  lanes_op_t     alc_lanes_op;
+  logic          lanes_alc_result_valid;
+  lanes_result_t lanes_alc_result;
+  logic          lanes_alc_short_block;
+
+  lhn_alc_reduce #(
+      .ROWS(ROWS)
+  ) u_reduce (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .take_valid              (reduce_take_valid),
+      .take_ready              (reduce_take_ready),
+      .take_trk                (reduce_take_trk),
+      .take_row                (reduce_take_row),
+      .take_op                 (reduce_take_op),
+      .take_size64             (reduce_take_size64),
+      .take_src                (reduce_take_src),
+      .take_txn                (reduce_take_txn),
+      .trk_alc_reduce_void     (trk_alc_reduce_void),
+      .busy                    (reduce_busy),
+      .scalar_idle             (scalar_idle),
+      .chain_break             (op_rd_valid || install_push),
+      .slot_line               (slot_line_q),
+      .row_poison              (row_poison_q),
+      .slot_poisoned           (slot_poisoned_q),
+      .lb_read_valid           (reduce_lb_read_valid),
+      .lb_read_ready           (reduce_lb_read_ready),
+      .lb_read_line            (reduce_lb_read_line),
+      .lb_read_return          (reduce_lb_return),
+      .lb_read_data            (lb_alc_read_data),
+      .lb_read_mask            (lb_alc_read_mask),
+      .lb_read_poison          (lb_alc_read_poison),
+      .line_rd_valid           (reduce_rd_valid),
+      .line_rd_row             (reduce_rd_row),
+      .line_rd_blocked         (wb_line_rd_valid),
+      .rd_data                 (rd_data),
+      .rd_uncorrectable        (rd_uncorrectable),
+      .line_wr_valid           (reduce_wr_valid),
+      .line_wr_row             (reduce_wr_row),
+      .line_wr_data            (reduce_wr_data),
+      .alc_lanes_valid         (alc_lanes_valid),
+      .alc_lanes_op            (alc_lanes_op),
+      .lanes_alc_result_valid  (lanes_alc_result_valid),
+      .lanes_alc_result        (lanes_alc_result),
+      .lanes_alc_short_block   (lanes_alc_short_block),
+      .answer_valid            (reduce_answer_valid),
+      .answer_ready            (reduce_answer_ready),
+      .answer                  (reduce_answer),
+      .finish_valid            (reduce_finish_valid),
+      .finish_row              (reduce_finish_row),
+      .finish_trk              (reduce_finish_trk),
+      .alc_ras_reduce_err_valid(alc_ras_reduce_err_valid),
+      .alc_ras_reduce_err      (alc_ras_reduce_err),
+      .alc_ras_reduce_done     (alc_ras_reduce_done)
+  );
+
+  lhn_amo_lanes u_lanes (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .alc_lanes_valid       (alc_lanes_valid),
+      .alc_lanes_op          (alc_lanes_op),
+      .lanes_alc_result_valid(lanes_alc_result_valid),
+      .lanes_alc_result      (lanes_alc_result),
+      .lanes_alc_short_block (lanes_alc_short_block)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reduce_read_m1_q <= 1'b0;
+    end else begin
+      reduce_read_m1_q <= reduce_rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reduce_rd_valid) begin
+      reduce_row_m1_q <= reduce_rd_row;
+    end
+  end
+
+  // Error events, from an operation's read or a line read of a writeback or reduction
   logic                  line_read_m1_q;
   logic [LINE_WORDS-1:0] line_correctable;
   logic [LINE_WORDS-1:0] line_uncorrectable;
@@ -611,9 +846,9 @@ module lhn_alc
       evt_next.syndrome = ecc_syndrome;
       evt_next.detail   = 2'(ecc_row >> ALC_SLOT_W);
     end else begin
-      evt_next.owner = OWNER_W'(job_row);
-      evt_next.way   = WAY_W'(job_row);
-      evt_next.line  = job_line;
+      evt_next.owner = OWNER_W'(reduce_read_m1_q ? reduce_row_m1_q : job_row);
+      evt_next.way   = WAY_W'(reduce_read_m1_q ? reduce_row_m1_q : job_row);
+      evt_next.line  = reduce_read_m1_q ? slot_line_q[alc_slot_t'(reduce_row_m1_q)] : job_line;
       for (int word = LINE_WORDS - 1; word >= 0; word--) begin
         if (line_correctable[word] || line_uncorrectable[word]) begin
           evt_next.syndrome = rd_syndrome[word];

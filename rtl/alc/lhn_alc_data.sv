@@ -1,8 +1,8 @@
 // Data store of the atomic line cache: one 1R1W RAM per 64-bit word of the line, each
 // with SECDED, addressed by slot. An operation reads and writes one word, while an
-// install writes a whole line and a flush reads one, so every RAM has its own read and
-// write enable. Operation writes win a RAM's write port, and the install retries the
-// words it lost in a later cycle.
+// install or a reduction writes a whole line and a flush or a reduction reads one, so
+// every RAM has its own read and write enable. Operation writes win a RAM's write port,
+// then reduction writes, and the install retries the words it lost in a later cycle.
 
 module lhn_alc_data
   import lhn_pkg::*;
@@ -19,6 +19,11 @@ module lhn_alc_data
     input logic  [$clog2(ROWS)-1:0] op_wr_row,
     input logic  [ LINE_WORD_W-1:0] op_wr_word,
     input word_t                    op_wr_data,
+
+    // whole line of a reduction
+    input logic                     reduce_wr_valid,
+    input logic  [$clog2(ROWS)-1:0] reduce_wr_row,
+    input word_t [  LINE_WORDS-1:0] reduce_wr_data,
 
     // whole line for a flush or an install
     input  logic                     line_rd_valid,
@@ -57,10 +62,11 @@ module lhn_alc_data
     // Port selection
     assign rd_en = line_rd_valid || op_rd_hit;
     assign rd_addr = line_rd_valid ? line_rd_row : op_rd_row;
-    assign wr_en = op_wr_hit || line_wr_mask[word];
-    assign wr_addr = op_wr_hit ? op_wr_row : line_wr_row;
-    assign wr_word = op_wr_hit ? op_wr_data : line_wr_data[word];
-    assign line_wr_done[word] = line_wr_mask[word] && !op_wr_hit;
+    assign wr_en = op_wr_hit || reduce_wr_valid || line_wr_mask[word];
+    assign wr_addr = op_wr_hit ? op_wr_row : reduce_wr_valid ? reduce_wr_row : line_wr_row;
+    assign wr_word = op_wr_hit ? op_wr_data : reduce_wr_valid ? reduce_wr_data[word] :
+        line_wr_data[word];
+    assign line_wr_done[word] = line_wr_mask[word] && !op_wr_hit && !reduce_wr_valid;
 
     lhn_secded_enc #(
         .DATA_W(64)

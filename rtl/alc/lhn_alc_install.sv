@@ -3,7 +3,8 @@
 // a row: a free slot, the pseudo-LRU idle slot once the writeback engine has taken
 // its line, or the scratch row for a poisoned line or when no slot can be had. The
 // line is then written into the data store word by word, retrying words that lost the
-// RAM write port to an operation.
+// RAM write port to an operation. A head reduction installs its merged line as it is,
+// and waits for a slot instead of taking the scratch row.
 
 module lhn_alc_install
   import lhn_pkg::*;
@@ -43,6 +44,8 @@ module lhn_alc_install
     input logic                               evict_valid,
     input logic      [$clog2(TRACKERS+1)-1:0] row_count            [ROWS],
     input logic      [         ALC_LINES-1:0] haz_alc_slot_busy,
+    input logic      [         ALC_LINES-1:0] slot_pinned,
+    input logic      [         ALC_LINES-1:0] slot_poisoned,
     input logic                               haz_alc_enqueue_valid,
     input alc_slot_t                          haz_alc_slot,
 
@@ -86,7 +89,8 @@ module lhn_alc_install
     INSTALL_EVICT  = 4'd5,
     INSTALL_WRITE  = 4'd6,
     INSTALL_DONE   = 4'd7,
-    INSTALL_RESULT = 4'd8
+    INSTALL_RESULT = 4'd8,
+    INSTALL_HUNT   = 4'd9
   } install_state_e;
 
   install_state_e                      install_state_q;
@@ -121,7 +125,8 @@ module lhn_alc_install
     assign slot_free[slot] = !slot_valid[slot] && !flush_pending[slot] &&
         !(evict_valid && job_row == ROW_W'(slot));
     assign slot_idle[slot] = slot_valid[slot] && !slot_flushing[slot] &&
-        !flush_pending[slot] && row_count[slot] == '0 && !haz_alc_slot_busy[slot];
+        !flush_pending[slot] && row_count[slot] == '0 && !haz_alc_slot_busy[slot] &&
+        !slot_pinned[slot] && !slot_poisoned[slot];
   end
 
   lhn_ffs #(
@@ -156,12 +161,23 @@ module lhn_alc_install
 
   assign install_poisoned = |install_poison_q;
 
+  // A head reduction has no result of its own
+  logic result_ready;
+
+  assign result_ready = install_q.reduce || install_result_ready;
+
   // Install sequence
+  // A clean reduction line that finds no slot waits in HUNT, where the hazard unit is
+  // not held, so the reductions that pin every slot can still reach the queue and end
+  // their pins.
   logic place_scratch;
   logic place_free;
   logic place_evict;
+  logic place_hunt;
 
-  assign place_scratch = (install_poisoned || (!free_found && !victim_found)) && !scratch_taken_q;
+  assign place_scratch = (install_poisoned || (!free_found && !victim_found && !install_q.reduce))
+      && !scratch_taken_q;
+  assign place_hunt = !install_poisoned && !free_found && !victim_found && install_q.reduce;
   assign place_free = !install_poisoned && free_found;
   assign place_evict = !install_poisoned && !free_found && victim_found && engine_idle;
 
@@ -171,7 +187,7 @@ module lhn_alc_install
   logic place_early;
 
   assign read_clean  = lb_alc_read_poison == '0 && !install_q.poison;
-  assign place_early = lb_alc_read_valid && install_result_ready && read_clean && free_found;
+  assign place_early = lb_alc_read_valid && result_ready && read_clean && free_found;
 
   // Eviction claim
   // The victim chosen in PLACE is registered and handed to the writeback engine in
@@ -185,7 +201,8 @@ module lhn_alc_install
 
   assign claim_slot = alc_slot_t'(install_row_q);
   assign claim_ok = engine_idle && slot_valid[claim_slot] && !slot_flushing[claim_slot] &&
-      !flush_pending[claim_slot] && row_count[ROW_W'(claim_slot)] == '0;
+      !flush_pending[claim_slot] && row_count[ROW_W'(claim_slot)] == '0 &&
+      !slot_pinned[claim_slot] && !slot_poisoned[claim_slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -202,17 +219,20 @@ module lhn_alc_install
           if (place_early) begin
             install_state_q <= INSTALL_WRITE;
           end else if (lb_alc_read_valid) begin
-            install_state_q <= install_result_ready ? INSTALL_PLACE : INSTALL_RESULT;
+            install_state_q <= result_ready ? INSTALL_PLACE : INSTALL_RESULT;
           end
         end
-        INSTALL_RESULT: if (install_result_ready) install_state_q <= INSTALL_PLACE;
+        INSTALL_RESULT: if (result_ready) install_state_q <= INSTALL_PLACE;
         INSTALL_PLACE: begin
           if (place_free || place_scratch) begin
             install_state_q <= INSTALL_WRITE;
           end else if (place_evict) begin
             install_state_q <= INSTALL_CLAIM;
+          end else if (place_hunt) begin
+            install_state_q <= INSTALL_HUNT;
           end
         end
+        INSTALL_HUNT: if (free_found || victim_found) install_state_q <= INSTALL_PLACE;
         INSTALL_CLAIM: install_state_q <= claim_ok ? INSTALL_EVICT : INSTALL_PLACE;
         INSTALL_EVICT: if (engine_read_done) install_state_q <= INSTALL_WRITE;
         INSTALL_WRITE: if ((install_left_q & ~line_wr_done) == '0) install_state_q <= INSTALL_DONE;
@@ -237,7 +257,8 @@ module lhn_alc_install
     // The atomic's new word takes its place in the line, with the read or once the
     // result is in.
     if (((install_state_q == INSTALL_WAIT && lb_alc_read_valid) ||
-         install_state_q == INSTALL_RESULT) && install_result_ready && install_result_write) begin
+         install_state_q == INSTALL_RESULT) && result_ready && !install_q.reduce &&
+        install_result_write) begin
       install_data_q[install_result_index] <= install_result_word;
     end
     if (install_state_q == INSTALL_PLACE) begin
@@ -266,12 +287,13 @@ module lhn_alc_install
 
   // The installing head leaves its chain a cycle after its slot becomes valid, so the
   // atomic it wakes already finds the line cached. A scratch line is not cached, and
-  // its head stays in the chain and retires as usual.
+  // its head stays in the chain and retires as usual. A head reduction stays in its
+  // chain until it joins the queue with its operand.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       alc_haz_queued_valid <= 1'b0;
     end else begin
-      alc_haz_queued_valid <= install_push && install_row_q != SCRATCH_ROW;
+      alc_haz_queued_valid <= install_push && install_row_q != SCRATCH_ROW && !install_q.reduce;
     end
   end
 
@@ -319,7 +341,7 @@ module lhn_alc_install
   // The one-hot form of the pick is not needed
   // verilator lint_off UNUSEDSIGNAL
   logic unused_pick;
-  assign unused_pick = ^{free_onehot, install_q.reduce};
+  assign unused_pick = ^free_onehot;
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

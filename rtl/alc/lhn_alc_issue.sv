@@ -15,6 +15,10 @@
 // candidate in the cycle after it is ready, and enters the ALU like an atomic. A staged
 // sync request that finds no free lookup slot waits in the staging register and holds
 // the hazard unit's picks until it gets one.
+// A reduction at the head of the queue goes to the reduction engine instead. Queue
+// operations do not issue while a reduction is in the engine, and the engine waits for
+// the ALU to drain, so the two kinds never compute one word at the same time and their
+// answers stay in queue order.
 
 module lhn_alc_issue
   import lhn_pkg::*;
@@ -35,9 +39,26 @@ module lhn_alc_issue
     input logic                    push_valid,
     input trk_t                    push_trk,
     input logic [$clog2(ROWS)-1:0] push_row,
-    input logic                    stall,
-    input line_t                   slot_line   [ALC_LINES],
-    output logic                   stage_hold,
+    input  logic                    stall,
+    input  line_t                   slot_line         [ALC_LINES],
+    output logic                    stage_hold,
+    output logic                    stage_reduce,
+    output logic [$clog2(ROWS)-1:0] stage_row,
+
+    // reduction engine
+    output logic                    reduce_take_valid,
+    input  logic                    reduce_take_ready,
+    output trk_t                    reduce_take_trk,
+    output logic [$clog2(ROWS)-1:0] reduce_take_row,
+    output amo_op_e                 reduce_take_op,
+    output logic                    reduce_take_size64,
+    output agent_t                  reduce_take_src,
+    output txn_t                    reduce_take_txn,
+    input  logic                    reduce_busy,
+    output logic                    scalar_idle,
+    input  logic                    reduce_answer_valid,
+    output logic                    reduce_answer_ready,
+    input  rsp_t                    reduce_answer,
 
     // head atomic candidate
     input  logic  cand_valid,
@@ -66,6 +87,7 @@ module lhn_alc_issue
     input  logic  [  LINE_WORDS-1:0]            rd_uncorrectable,
     input  logic  [             7:0]            rd_syndrome     [LINE_WORDS],
     input  logic  [        ROWS-1:0][BEATS-1:0] row_poison,
+    input  logic  [   ALC_LINES-1:0]            slot_poisoned,
     output logic                                op_wr_valid,
     output logic  [$clog2(ROWS)-1:0]            op_wr_row,
     output logic  [ LINE_WORD_W-1:0]            op_wr_word,
@@ -124,6 +146,7 @@ module lhn_alc_issue
     txn_t    txn;
     logic    posted;
     logic    sync;
+    logic    reduce;
     amo_op_e op;
     logic    size64;
     logic [LINE_WORD_W-1:0] word;
@@ -133,6 +156,7 @@ module lhn_alc_issue
   typedef struct packed {
     trk_t                   trk;
     logic [ROW_W-1:0]       row;
+    logic                   reduce;
     amo_op_e                op;
     logic                   size64;
     logic [LINE_WORD_W-1:0] word;
@@ -203,6 +227,7 @@ module lhn_alc_issue
           txn: ing_alloc_req.txn,
           posted: ing_alloc_req.amo_posted,
           sync: ing_alloc_req.op == REQ_SYNC,
+          reduce: ing_alloc_req.op == REQ_REDUCE,
           op: ing_alloc_req.amo_op,
           size64: ing_alloc_req.amo_size64,
           word: ing_alloc_req.addr[LINE_OFFSET_W-1:3],
@@ -217,6 +242,7 @@ module lhn_alc_issue
   logic stage_leave;
   logic stage_bypass;
   logic queue_push_valid;
+  logic head_taken;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,7 +253,7 @@ module lhn_alc_issue
   end
 
   assign stage_leave = stage_valid_q && !stage_hold;
-  assign stage_bypass = stage_leave && !queue_valid && issue_i0;
+  assign stage_bypass = stage_leave && !queue_valid && head_taken;
   assign queue_push_valid = stage_leave && !stage_bypass;
 
   always_ff @(posedge clk) begin
@@ -242,6 +268,7 @@ module lhn_alc_issue
   assign queue_push = '{
           trk: stage_trk_q,
           row: stage_row_q,
+          reduce: push_ctl.reduce,
           op: push_ctl.op,
           size64: push_ctl.size64,
           word: push_ctl.word,
@@ -258,7 +285,7 @@ module lhn_alc_issue
       .push_ready(queue_push_ready),
       .push_data (queue_push),
       .pop_valid (queue_valid),
-      .pop_ready (issue_i0 && queue_valid),
+      .pop_ready (head_taken && queue_valid),
       .pop_data  (queue_head),
       .count     (queue_count)
   );
@@ -313,8 +340,24 @@ module lhn_alc_issue
 
   assign rsp_block = int'(rsp_count) + int'(pending_q) >= RSP_DEPTH;
 
-  assign issue_i0 = (queue_valid || stage_leave) && !stall && !fadd_block && !head_block &&
-      !rsp_block;
+  assign issue_i0 = (queue_valid || stage_leave) && !issue_entry.reduce && !reduce_busy &&
+      !stall && !fadd_block && !head_block && !rsp_block;
+
+  // Reductions
+  amo_ctl_t take_ctl;
+
+  assign reduce_take_valid = (queue_valid || stage_leave) && issue_entry.reduce;
+  assign head_taken = issue_i0 || (reduce_take_valid && reduce_take_ready);
+  assign take_ctl = ctl_q[issue_entry.trk];
+  assign reduce_take_trk = issue_entry.trk;
+  assign reduce_take_row = issue_entry.row;
+  assign reduce_take_op = issue_entry.op;
+  assign reduce_take_size64 = issue_entry.size64;
+  assign reduce_take_src = take_ctl.src;
+  assign reduce_take_txn = take_ctl.txn;
+  assign scalar_idle = pending_q == '0;
+  assign stage_reduce = stage_valid_q && push_ctl.reduce;
+  assign stage_row = stage_row_q;
 
   // Head operations
   // A clean ALU has nothing in flight and no result in its forwarding window, so the
@@ -419,17 +462,23 @@ module lhn_alc_issue
   word_t             old_word_i1;
   logic              old_poison_i1;
   logic  [BEATS-1:0] row_poison_i1;
+  logic              row_held_i1;
 
-  // The row index type reaches past the scratch row, so the read is bounded
+  // The row index type reaches past the scratch row, so the read is bounded. A line
+  // held poisoned for its pins poisons every word.
   always_comb begin
     row_poison_i1 = '0;
+    row_held_i1 = 1'b0;
     if ({1'b0, entry_i1_q.row} <= ($clog2(ROWS) + 1)'(ROWS - 1)) begin
       row_poison_i1 = row_poison[entry_i1_q.row];
+    end
+    if ({1'b0, entry_i1_q.row} < ($clog2(ROWS) + 1)'(ALC_LINES)) begin
+      row_held_i1 = slot_poisoned[alc_slot_t'(entry_i1_q.row)];
     end
   end
 
   assign old_word_i1 = rd_data[entry_i1_q.word];
-  assign old_poison_i1 = rd_uncorrectable[entry_i1_q.word] ||
+  assign old_poison_i1 = rd_uncorrectable[entry_i1_q.word] || row_held_i1 ||
       row_poison_i1[entry_i1_q.word[LINE_WORD_W-1]];
 
   assign ecc_valid = valid_i1_q &&
@@ -638,11 +687,18 @@ module lhn_alc_issue
   rsp_t rsp_head;
   logic rsp_direct;
 
-  // A parked sync request is answered later by the sync unit's wake queue.
+  // A parked sync request is answered later by the sync unit's wake queue. A reduction's
+  // Comp takes a cycle without an ALU result, and space not reserved by the ALU.
   logic rsp_new;
+  logic rsp_any;
+  rsp_t rsp_in;
 
   assign rsp_new = alu_alc_result_valid && !alu_alc_result.parked;
-  assign rsp_direct = rsp_new && !rsp_queued;
+  assign reduce_answer_ready = !alu_alc_result_valid &&
+      int'(rsp_count) + int'(pending_q) < RSP_DEPTH;
+  assign rsp_any = rsp_new || (reduce_answer_valid && reduce_answer_ready);
+  assign rsp_in = rsp_new ? rsp_push : reduce_answer;
+  assign rsp_direct = rsp_any && !rsp_queued;
 
   lhn_fifo #(
       .WIDTH($bits(rsp_t)),
@@ -650,17 +706,17 @@ module lhn_alc_issue
   ) u_rsp_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(rsp_new && !(rsp_direct && egr_alc_rsp_ready)),
+      .push_valid(rsp_any && !(rsp_direct && egr_alc_rsp_ready)),
       .push_ready(rsp_push_ready),
-      .push_data (rsp_push),
+      .push_data (rsp_in),
       .pop_valid (rsp_queued),
       .pop_ready (egr_alc_rsp_ready),
       .pop_data  (rsp_head),
       .count     (rsp_count)
   );
 
-  assign alc_egr_rsp_valid = rsp_queued || rsp_new;
-  assign alc_egr_rsp = rsp_queued ? rsp_head : rsp_push;
+  assign alc_egr_rsp_valid = rsp_queued || rsp_any;
+  assign alc_egr_rsp = rsp_queued ? rsp_head : rsp_in;
 
   assign done_valid = alc_egr_rsp_valid && egr_alc_rsp_ready;
   assign done_trk = trk_t'(alc_egr_rsp.home_id);
@@ -672,7 +728,10 @@ module lhn_alc_issue
   logic unused_ready;
   assign unused_ready = ^{queue_push_ready, rsp_push_ready, queue_count,
                           result_ctl.op, result_ctl.size64, result_ctl.word, result_ctl.upper,
-                          result_ctl.sync, push_ctl.src, push_ctl.txn, push_ctl.posted,
+                          result_ctl.sync, result_ctl.reduce, take_ctl.posted, take_ctl.sync,
+                          take_ctl.reduce, take_ctl.op, take_ctl.size64, take_ctl.word,
+                          take_ctl.upper, cand_ctl.reduce, ctl_i1.reduce, entry_i1_q.reduce,
+                          push_ctl.src, push_ctl.txn, push_ctl.posted,
                           cand_ctl.posted, cand_ctl.word, ctl_i1.posted, ctl_i1.op,
                           ctl_i1.size64, ctl_i1.word, ctl_i1.upper, ing_alloc_req.credit_used,
                           head_operand_q[AMO_OPERAND_W-1:COMPARE_LSB+WORD_ADDR_W],

@@ -20,6 +20,10 @@ module lhn_linebuf
     input logic   vic_lb_clear_valid,
     input owner_t vic_lb_clear_line,
 
+    // reduction operand lines, cleared when their DBID leaves
+    input logic   trk_lb_clear_valid,
+    input owner_t trk_lb_clear_line,
+
     // lines given up by their trackers, poisoned with every byte written
     input logic [OWNERS-1:0] trk_lb_poison,
     // lines written with every byte, poisoned in each beat that data-in did not fill
@@ -60,12 +64,13 @@ module lhn_linebuf
     output logic      lb_axi_wdata_valid,
     output lb_wdata_t lb_axi_wdata,
 
-    // atomic line cache: install reads, and line copies into a cleared line
+    // atomic line cache: install and operand reads, and line copies into a cleared line
     input  logic                   alc_lb_read_valid,
     output logic                   lb_alc_read_ready,
     input  owner_t                 alc_lb_read_line,
     output logic                   lb_alc_read_valid,
     output beat_data_t [BEATS-1:0] lb_alc_read_data,
+    output beat_mask_t [BEATS-1:0] lb_alc_read_mask,
     output logic       [BEATS-1:0] lb_alc_read_poison,
     input  logic                   alc_lb_clear_valid,
     input  owner_t                 alc_lb_clear_line,
@@ -225,19 +230,34 @@ module lhn_linebuf
   assign ports_free = !(|merge_busy);
   assign slot_free = int'(dout_count) + int'(send_valid_r1_q) + int'(send_valid_r2_q) < DOUT_SLOTS;
 
-  assign lb_trk_send_ready = active_q && ports_free && slot_free
+  // A line cache read that was refused takes the next free port cycle ahead of sends
+  // and W reads. Reductions read their operand here at up to one line every two
+  // cycles, and a steady stream of sends must not starve them.
+  logic alc_turn_q;
+
+  assign lb_trk_send_ready = active_q && ports_free && slot_free && !alc_turn_q
       && !(wread_turn_q && axi_lb_wread_valid);
-  assign lb_axi_wread_ready = active_q && ports_free
+  assign lb_axi_wread_ready = active_q && ports_free && !alc_turn_q
       && !(!wread_turn_q && trk_lb_send_valid && slot_free);
 
   assign send_fire = trk_lb_send_valid && lb_trk_send_ready;
   assign wread_fire = axi_lb_wread_valid && lb_axi_wread_ready;
 
-  // Install reads of the line cache come last, in a cycle that no send or W read wants
+  // Line cache reads come last, in a cycle that no send or W read wants, unless they
+  // hold the turn
   logic install_fire;
 
-  assign lb_alc_read_ready = active_q && ports_free && !trk_lb_send_valid && !axi_lb_wread_valid;
+  assign lb_alc_read_ready = active_q && ports_free &&
+      (alc_turn_q || (!trk_lb_send_valid && !axi_lb_wread_valid));
   assign install_fire = alc_lb_read_valid && lb_alc_read_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alc_turn_q <= 1'b0;
+    end else begin
+      alc_turn_q <= alc_lb_read_valid && !lb_alc_read_ready;
+    end
+  end
   assign read_line = send_fire ? trk_lb_send.line_index :
       wread_fire ? axi_lb_wread.owner : alc_lb_read_line;
 
@@ -252,6 +272,7 @@ module lhn_linebuf
   // Beat banks
   beat_data_t read_data_r2        [BEATS];
   beat_mask_t read_strb_r2        [BEATS];
+  beat_mask_t read_mask_r2        [BEATS];
   logic       read_poison_r2      [BEATS];
   logic       read_written_poison_r2[BEATS];
   logic       ecc_valid_m1        [BEATS];
@@ -292,6 +313,8 @@ module lhn_linebuf
         .flush_clear_line    (alc_lb_clear_line),
         .victim_clear_valid  (vic_lb_clear_valid),
         .victim_clear_line   (vic_lb_clear_line),
+        .operand_clear_valid (trk_lb_clear_valid),
+        .operand_clear_line  (trk_lb_clear_line),
         .spoil               (trk_lb_poison),
         .gaps                (trk_lb_gaps),
         .read_error_valid    (axi_lb_rd_done_valid && axi_lb_rd_done_error),
@@ -311,6 +334,7 @@ module lhn_linebuf
         .read_line           (read_line),
         .read_data_r2        (read_data_r2[b]),
         .read_strb_r2        (read_strb_r2[b]),
+        .read_mask_r2        (read_mask_r2[b]),
         .read_poison_r2      (read_poison_r2[b]),
         .read_written_poison_r2(read_written_poison_r2[b]),
         .ecc_valid_m1        (ecc_valid_m1[b]),
@@ -392,6 +416,7 @@ module lhn_linebuf
 
   for (genvar b = 0; b < BEATS; b++) begin : gen_install_out
     assign lb_alc_read_data[b]   = read_data_r2[b];
+    assign lb_alc_read_mask[b]   = read_mask_r2[b];
     assign lb_alc_read_poison[b] = read_poison_r2[b];
   end
 

@@ -22,6 +22,8 @@ module lhn_linebuf_bank
     input owner_t flush_clear_line,
     input logic   victim_clear_valid,
     input owner_t victim_clear_line,
+    input logic   operand_clear_valid,
+    input owner_t operand_clear_line,
 
     // lines given up: poisoned, and written to memory with every byte
     input logic [OWNERS-1:0] spoil,
@@ -49,6 +51,7 @@ module lhn_linebuf_bank
     // read result, two cycles after read_valid
     output beat_data_t read_data_r2,
     output beat_mask_t read_strb_r2,
+    output beat_mask_t read_mask_r2,
     output logic       read_poison_r2,
     output logic       read_written_poison_r2,
 
@@ -98,11 +101,13 @@ module lhn_linebuf_bank
   fwd_e                        fwd_r1_q;
   word_vec_t                   word_valid_r1_q;
   beat_mask_t                  strb_r1_q;
+  beat_mask_t                  mask_r1_q;
   logic                        poison_r1_q;
   logic                        late_r2_q;
   beat_data_t                  data_r2_q;
   logic                        flag_r2_q;
   beat_mask_t                  strb_r2_q;
+  beat_mask_t                  mask_r2_q;
   logic                        poison_r2_q;
 
   // RAM
@@ -178,7 +183,8 @@ module lhn_linebuf_bank
 
     assign clear_hit = (clear_valid && (clear_line == owner_t'(line))) ||
         (flush_clear_valid && (flush_clear_line == owner_t'(line))) ||
-        (victim_clear_valid && (victim_clear_line == owner_t'(line)));
+        (victim_clear_valid && (victim_clear_line == owner_t'(line))) ||
+        (operand_clear_valid && (operand_clear_line == owner_t'(line)));
     assign write_hit = enter_a && apply_hit[line];
     assign poison_hit = (poison_a && apply_hit[line])
         || (valid_m1_q && flag_m1 && (op_m1_q.line == owner_t'(line)))
@@ -396,6 +402,7 @@ module lhn_linebuf_bank
   beat_rank_t rank_r0;
   word_vec_t  word_valid_r0;
   beat_mask_t strb_r0;
+  beat_mask_t mask_r0;
   logic       gap_r0;
   logic       hole_r0;
 
@@ -418,6 +425,7 @@ module lhn_linebuf_bank
 
   for (genvar i = 0; i < BEAT_BYTES; i++) begin : gen_byte_r0
     assign strb_r0[i] = rank_r0[i] >= RANK_SNOOP || |(spoiled_q & read_hit) || gap_r0;
+    assign mask_r0[i] = rank_r0[i] == RANK_WRITE;
   end
 
   for (genvar w = 0; w < WORDS; w++) begin : gen_word_r0
@@ -446,6 +454,7 @@ module lhn_linebuf_bank
       fwd_r1_q        <= fwd_r0;
       word_valid_r1_q <= word_valid_r0;
       strb_r1_q       <= strb_r0;
+      mask_r1_q       <= mask_r0;
       poison_r1_q     <= |(line_poison & read_hit) || hole_r0;
     end
   end
@@ -479,6 +488,7 @@ module lhn_linebuf_bank
       data_r2_q   <= data_r1;
       flag_r2_q   <= flag_r1;
       strb_r2_q   <= strb_r1_q;
+      mask_r2_q   <= mask_r1_q;
       poison_r2_q <= poison_r1_q;
     end
   end
@@ -486,6 +496,7 @@ module lhn_linebuf_bank
   assign read_data_r2   = late_r2_q ? data_m2_q : data_r2_q;
   assign read_poison_r2 = poison_r2_q || (late_r2_q ? flag_m2_q : flag_r2_q);
   assign read_strb_r2   = strb_r2_q;
+  assign read_mask_r2   = mask_r2_q;
 
   // Memory bytes are never strobed, so the poison of a memory write leaves out the
   // memory beat's poison. Otherwise a write of partly dirty beats would carry it or not

@@ -1,0 +1,599 @@
+// Reduction engine of the atomic line cache.
+// A reduction taken from the head of the operation queue reads its operand beats and
+// byte masks from its tracker's line buffer into one of three operand buffers. Once the
+// ALU has drained it reads its whole line from the data store, issues the line into the
+// lanes one beat per cycle (half a beat for an FP32 add), gathers the results in one of
+// three line registers and writes the line back whole in the cycle after the last one.
+// A reduction that follows an executed one on the same line takes that line register
+// as its old line, and the lanes forward the results still on their way, so a hot line
+// never waits for the data store.
+
+module lhn_alc_reduce
+  import lhn_pkg::*;
+  import lhn_cfg_pkg::*;
+#(
+    parameter int ROWS = ALC_LINES + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // reductions taken from the queue
+    input  logic                    take_valid,
+    output logic                    take_ready,
+    input  trk_t                    take_trk,
+    input  logic [$clog2(ROWS)-1:0] take_row,
+    input  amo_op_e                 take_op,
+    input  logic                    take_size64,
+    input  agent_t                  take_src,
+    input  txn_t                    take_txn,
+    input  trk_vec_t                trk_alc_reduce_void,
+    output logic                    busy,
+    input  logic                    scalar_idle,
+    input  logic                    chain_break,
+
+    // slot state
+    input line_t                               slot_line    [ALC_LINES],
+    input logic  [     ROWS-1:0][   BEATS-1:0] row_poison,
+    input logic  [ALC_LINES-1:0]               slot_poisoned,
+
+    // operand read from the line buffer, answered two cycles later
+    output logic                   lb_read_valid,
+    input  logic                   lb_read_ready,
+    output owner_t                 lb_read_line,
+    input  logic                   lb_read_return,
+    input  beat_data_t [BEATS-1:0] lb_read_data,
+    input  beat_mask_t [BEATS-1:0] lb_read_mask,
+    input  logic       [BEATS-1:0] lb_read_poison,
+
+    // data store
+    output logic                             line_rd_valid,
+    output logic  [        $clog2(ROWS)-1:0] line_rd_row,
+    input  logic                             line_rd_blocked,
+    input  word_t [          LINE_WORDS-1:0] rd_data,
+    input  logic  [          LINE_WORDS-1:0] rd_uncorrectable,
+    output logic                             line_wr_valid,
+    output logic  [        $clog2(ROWS)-1:0] line_wr_row,
+    output word_t [          LINE_WORDS-1:0] line_wr_data,
+
+    // lanes
+    output logic          alc_lanes_valid,
+    output lanes_op_t     alc_lanes_op,
+    input  logic          lanes_alc_result_valid,
+    input  lanes_result_t lanes_alc_result,
+    input  logic          lanes_alc_short_block,
+
+    // Comp, in queue order
+    output logic answer_valid,
+    input  logic answer_ready,
+    output rsp_t answer,
+
+    // a reduction has left the engine, executed or not
+    output logic                    finish_valid,
+    output logic [$clog2(ROWS)-1:0] finish_row,
+    output trk_t                    finish_trk,
+
+    // reduction events
+    output logic        alc_ras_reduce_err_valid,
+    output reduce_err_t alc_ras_reduce_err,
+    output logic        alc_ras_reduce_done
+);
+
+  localparam int ROW_W = $clog2(ROWS);
+  localparam int BEAT_WORDS = LINE_WORDS / BEATS;
+  localparam int BUFFERS = 3;
+  localparam int BUFFER_W = 2;
+  localparam int ACCS = 3;
+  localparam int ACC_W = 2;
+  localparam int ANSWER_DEPTH = 4;
+  localparam int ANSWER_COUNT_W = $clog2(ANSWER_DEPTH + 1);
+
+  typedef logic [LANE_ELEMS-1:0] select_t;
+
+  typedef struct packed {
+    trk_t             trk;
+    logic [ROW_W-1:0] row;
+    amo_op_e          op;
+    logic             size64;
+    agent_t           src;
+    txn_t             txn;
+    logic             void_end;
+  } red_ctl_t;
+
+  // Element selects of one beat: an element is taken when its bytes are set. The
+  // tracker has already turned away partly masked elements.
+  function automatic select_t beat_select(beat_mask_t mask, logic size64);
+    select_t select;
+    for (int element = 0; element < LANE_ELEMS; element++) begin
+      select[element] = size64 ? &mask[(element/2)*8+:8] : &mask[element*4+:4];
+    end
+    return select;
+  endfunction
+
+  // Operand buffers
+  logic       [ BUFFERS-1:0]             buf_valid_q;
+  logic       [ BUFFERS-1:0]             buf_ready_q;
+  red_ctl_t                              buf_ctl_q    [BUFFERS];
+  beat_data_t [   BEATS-1:0]             buf_operand_q[BUFFERS];
+  select_t    [   BEATS-1:0]             buf_select_q [BUFFERS];
+  logic       [ BUFFERS-1:0]             buf_poison_q;
+  logic       [BUFFER_W-1:0]             take_ptr_q;
+  logic       [BUFFER_W-1:0]             exec_ptr_q;
+  logic       [BUFFER_W-1:0]             exec_buf_q;
+  logic       [         1:0]             return_valid_q;
+  logic       [BUFFER_W-1:0]             return_ptr_q   [2];
+  logic                                    take_void;
+  logic                                    take_fire;
+  logic                                    start;
+  logic                                    start_skip;
+  logic                                    start_exec;
+  logic                                    issue_fire;
+  logic                                    issue_last;
+  red_ctl_t                                take_ctl;
+
+  assign take_void = trk_alc_reduce_void[take_trk];
+  assign take_ctl = '{
+          trk: take_trk,
+          row: take_row,
+          op: take_op,
+          size64: take_size64,
+          src: take_src,
+          txn: take_txn,
+          void_end: take_void
+      };
+
+  // The operand read leaves with the take, so a reduction that cannot read stays in the
+  // queue. A void reduction reads nothing.
+  function automatic logic [BUFFER_W-1:0] buffer_next(logic [BUFFER_W-1:0] index);
+    return index == BUFFER_W'(BUFFERS - 1) ? '0 : index + BUFFER_W'(1);
+  endfunction
+
+  assign lb_read_valid = take_valid && !buf_valid_q[take_ptr_q] && !take_void;
+  assign lb_read_line = OWNER_W'(take_trk);
+  assign take_ready = !buf_valid_q[take_ptr_q] && (take_void || lb_read_ready);
+  assign take_fire = take_valid && take_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_ptr_q     <= '0;
+      return_valid_q <= '0;
+    end else begin
+      if (take_fire) begin
+        take_ptr_q <= buffer_next(take_ptr_q);
+      end
+      return_valid_q <= {return_valid_q[0], take_fire && !take_void};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    return_ptr_q[0] <= take_ptr_q;
+    return_ptr_q[1] <= return_ptr_q[0];
+  end
+
+  for (genvar index = 0; index < BUFFERS; index++) begin : gen_buffer
+    logic take_here;
+    logic return_here;
+    logic leave_here;
+
+    assign take_here = take_fire && take_ptr_q == BUFFER_W'(index);
+    assign return_here = lb_read_return && return_valid_q[1] &&
+        return_ptr_q[1] == BUFFER_W'(index);
+    assign leave_here = (start_skip && exec_ptr_q == BUFFER_W'(index)) ||
+        (issue_fire && issue_last && exec_buf_q == BUFFER_W'(index));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buf_valid_q[index] <= 1'b0;
+        buf_ready_q[index] <= 1'b0;
+      end else begin
+        if (take_here || leave_here) begin
+          buf_valid_q[index] <= take_here;
+        end
+        if (take_here || return_here) begin
+          buf_ready_q[index] <= take_here ? take_void : 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (take_here) begin
+        buf_ctl_q[index]    <= take_ctl;
+        buf_poison_q[index] <= 1'b0;
+      end
+      if (return_here) begin
+        buf_operand_q[index] <= lb_read_data;
+        buf_poison_q[index]  <= |lb_read_poison;
+        for (int beat = 0; beat < BEATS; beat++) begin
+          buf_select_q[index][beat] <= beat_select(lb_read_mask[beat], buf_ctl_q[index].size64);
+        end
+      end
+    end
+  end
+
+  // Line registers and their writes
+  logic     [ACCS-1:0]                  acc_busy_q;
+  logic     [ACCS-1:0]                  acc_write_q;
+  logic     [ACCS-1:0]                  acc_poison_q;
+  red_ctl_t                             acc_ctl_q    [ACCS];
+  word_t    [LINE_WORDS-1:0]            acc_line_q   [ACCS];
+  logic     [ACC_W-1:0]                 acc_next_q;
+  logic     [ACC_W-1:0]                 acc_count;
+  logic                                 acc_any_busy;
+  logic     [ACCS-1:0]                  acc_row_busy;
+
+  // Chain: the line register of the last reduction that executed, while the store has
+  // seen no other write of its row
+  logic                                 chain_valid_q;
+  logic     [ROW_W-1:0]                 chain_row_q;
+  logic     [ACC_W-1:0]                 chain_acc_q;
+
+  // Execution
+  typedef enum logic [1:0] {
+    EXEC_IDLE  = 2'd0,
+    EXEC_WAIT  = 2'd1,
+    EXEC_ISSUE = 2'd2
+  } exec_state_e;
+
+  exec_state_e                          exec_state_q;
+  red_ctl_t                             exec_ctl_q;
+  logic                                 exec_chained_q;
+  logic     [ACC_W-1:0]                 exec_chain_acc_q;
+  logic     [1:0]                       step_q;
+  word_t    [LINE_WORDS-1:0]            old_line_q;
+  logic                                 read_m1_q;
+  logic     [ACC_W-1:0]                 read_acc_m1_q;
+
+  red_ctl_t                             head_ctl;
+  logic                                 head_ready;
+  logic                                 head_poisoned;
+  logic                                 head_operand_bad;
+  logic                                 head_skip;
+  logic                                 head_chained;
+  logic                                 exec_free;
+  logic                                 answer_room;
+  logic     [ANSWER_COUNT_W-1:0]        answer_count;
+
+  always_comb begin
+    acc_count = '0;
+    for (int acc = 0; acc < ACCS; acc++) begin
+      acc_count = acc_count + ACC_W'(acc_busy_q[acc]);
+    end
+  end
+
+  assign acc_any_busy = |acc_busy_q;
+
+  assign head_ctl = buf_ctl_q[exec_ptr_q];
+  assign head_ready = buf_valid_q[exec_ptr_q] && buf_ready_q[exec_ptr_q];
+  assign head_operand_bad = buf_poison_q[exec_ptr_q];
+
+  // The row index type reaches past the scratch row, which never holds a reduction
+  always_comb begin
+    head_poisoned = 1'b0;
+    if ({1'b0, head_ctl.row} < (ROW_W + 1)'(ALC_LINES)) begin
+      head_poisoned = slot_poisoned[alc_slot_t'(head_ctl.row)] || (|row_poison[head_ctl.row]);
+    end
+  end
+
+  for (genvar acc = 0; acc < ACCS; acc++) begin : gen_acc_row
+    assign acc_row_busy[acc] = acc_busy_q[acc] && acc_ctl_q[acc].row == head_ctl.row;
+  end
+
+  assign head_skip = head_ctl.void_end || head_poisoned || head_operand_bad;
+  assign head_chained = chain_valid_q && chain_row_q == head_ctl.row;
+  assign exec_free = exec_state_q == EXEC_IDLE || (issue_fire && issue_last);
+  assign answer_room = int'(answer_count) + int'(acc_count) < ANSWER_DEPTH;
+
+  // A reduction that ends without executing answers once the ones ahead have, and one
+  // that executes waits for a free line register. Without a chain, the store read must
+  // come after the last write of the row.
+  assign start_skip = head_ready && head_skip && exec_free && scalar_idle && !acc_any_busy &&
+      answer_room;
+  assign start_exec = head_ready && !head_skip && exec_free && scalar_idle && answer_room &&
+      !line_rd_blocked && (!acc_busy_q[acc_next_q] || acc_write_q[acc_next_q]) &&
+      (head_chained || acc_row_busy == '0);
+  assign start = start_skip || start_exec;
+
+  assign line_rd_valid = start_exec;
+  assign line_rd_row = head_ctl.row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exec_ptr_q    <= '0;
+      exec_state_q  <= EXEC_IDLE;
+      acc_next_q    <= '0;
+      chain_valid_q <= 1'b0;
+      read_m1_q     <= 1'b0;
+      step_q        <= '0;
+    end else begin
+      if (start) begin
+        exec_ptr_q <= buffer_next(exec_ptr_q);
+      end
+      read_m1_q <= start_exec;
+      if (start_exec) begin
+        exec_state_q <= head_chained ? EXEC_ISSUE : EXEC_WAIT;
+        acc_next_q   <= acc_next_q == ACC_W'(ACCS - 1) ? '0 : acc_next_q + ACC_W'(1);
+        step_q       <= '0;
+      end else if (exec_state_q == EXEC_WAIT) begin
+        exec_state_q <= EXEC_ISSUE;
+      end else if (issue_fire) begin
+        step_q <= step_q + 2'd1;
+        if (issue_last) begin
+          exec_state_q <= EXEC_IDLE;
+        end
+      end
+      if (start_exec) begin
+        chain_valid_q <= 1'b1;
+      end else if (chain_break) begin
+        chain_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_exec) begin
+      exec_ctl_q       <= head_ctl;
+      exec_buf_q       <= exec_ptr_q;
+      exec_chained_q   <= head_chained;
+      exec_chain_acc_q <= chain_acc_q;
+      chain_row_q      <= head_ctl.row;
+      chain_acc_q      <= acc_next_q;
+      read_acc_m1_q    <= acc_next_q;
+    end
+    if (exec_state_q == EXEC_WAIT) begin
+      old_line_q <= rd_data;
+    end
+  end
+
+  // Operand of the reduction in execution, still in its buffer
+  beat_data_t [BEATS-1:0] exec_operand;
+  select_t    [BEATS-1:0] exec_select;
+
+  assign exec_operand = buf_operand_q[exec_buf_q];
+  assign exec_select  = buf_select_q[exec_buf_q];
+
+  // Issue into the lanes
+  // An FP32 add takes half a beat per step, anything else a beat. No op may read a word
+  // while an FP add on it is in its first two stages, and a one-stage op waits while
+  // the lanes' short block is up.
+  typedef struct packed {
+    logic             fadd;
+    alc_slot_t        slot;
+    logic             beat;
+    logic [LANES-1:0] words;
+  } issued_t;
+
+  logic             issued_valid_q[2];
+  issued_t          issued_q      [2];
+  issued_t          issue_now;
+  logic             half_steps;
+  logic             step_beat;
+  logic             step_half;
+  logic             one_stage;
+  logic             fadd_hold;
+  word_t [LANES-1:0] old_beat;
+
+  assign half_steps = exec_ctl_q.op == AMO_FADD && !exec_ctl_q.size64;
+  assign step_beat  = half_steps ? step_q[1] : step_q[0];
+  assign step_half  = half_steps && step_q[0];
+  assign issue_last = half_steps ? step_q == 2'd3 : step_q == 2'd1;
+  assign one_stage  = exec_ctl_q.op != AMO_FADD;
+
+  always_comb begin
+    issue_now.fadd  = !one_stage;
+    issue_now.slot  = alc_slot_t'(exec_ctl_q.row);
+    issue_now.beat  = step_beat;
+    issue_now.words = !half_steps ? '1 : step_half ? 4'b1100 : 4'b0011;
+  end
+
+  always_comb begin
+    fadd_hold = 1'b0;
+    for (int age = 0; age < 2; age++) begin
+      fadd_hold |= issued_valid_q[age] && issued_q[age].fadd &&
+          issued_q[age].slot == issue_now.slot && issued_q[age].beat == issue_now.beat &&
+          (issued_q[age].words & issue_now.words) != '0;
+    end
+  end
+
+  assign issue_fire = exec_state_q == EXEC_ISSUE && !fadd_hold &&
+      !(one_stage && lanes_alc_short_block);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_valid_q[0] <= 1'b0;
+      issued_valid_q[1] <= 1'b0;
+    end else begin
+      issued_valid_q[0] <= issue_fire;
+      issued_valid_q[1] <= issued_valid_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue_fire) begin
+      issued_q[0] <= issue_now;
+    end
+    if (issued_valid_q[0]) begin
+      issued_q[1] <= issued_q[0];
+    end
+  end
+
+  always_comb begin
+    for (int word = 0; word < BEAT_WORDS; word++) begin
+      old_beat[word] = exec_chained_q ?
+          acc_line_q[exec_chain_acc_q][int'(step_beat)*BEAT_WORDS+word] :
+          old_line_q[int'(step_beat)*BEAT_WORDS+word];
+    end
+  end
+
+  assign alc_lanes_valid = issue_fire;
+
+  always_comb begin
+    alc_lanes_op.trk     = exec_ctl_q.trk;
+    alc_lanes_op.slot    = alc_slot_t'(exec_ctl_q.row);
+    alc_lanes_op.op      = exec_ctl_q.op;
+    alc_lanes_op.size64  = exec_ctl_q.size64;
+    alc_lanes_op.beat    = step_beat;
+    alc_lanes_op.half    = step_half;
+    alc_lanes_op.last    = issue_last;
+    alc_lanes_op.select  = exec_select[step_beat];
+    alc_lanes_op.old     = old_beat;
+    for (int word = 0; word < BEAT_WORDS; word++) begin
+      alc_lanes_op.operand[word] = exec_operand[step_beat][word*64+:64];
+    end
+  end
+
+  // Results land in the line register of their reduction, found by tracker
+  logic [ACCS-1:0] result_hit;
+
+  for (genvar acc = 0; acc < ACCS; acc++) begin : gen_acc
+    logic start_here;
+    logic write_here;
+
+    assign result_hit[acc] = lanes_alc_result_valid && acc_busy_q[acc] &&
+        !acc_write_q[acc] && acc_ctl_q[acc].trk == lanes_alc_result.trk;
+    assign start_here = start_exec && acc_next_q == ACC_W'(acc);
+    assign write_here = acc_write_q[acc];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        acc_busy_q[acc]  <= 1'b0;
+        acc_write_q[acc] <= 1'b0;
+      end else begin
+        if (start_here || write_here) begin
+          acc_busy_q[acc] <= start_here;
+        end
+        acc_write_q[acc] <= result_hit[acc] && lanes_alc_result.last;
+      end
+    end
+
+    // An uncorrectable word in the line read spoils the result, which is not written
+    always_ff @(posedge clk) begin
+      if (start_here) begin
+        acc_ctl_q[acc]    <= head_ctl;
+        acc_poison_q[acc] <= 1'b0;
+      end else if (read_m1_q && read_acc_m1_q == ACC_W'(acc) && (|rd_uncorrectable)) begin
+        acc_poison_q[acc] <= 1'b1;
+      end
+      if (result_hit[acc]) begin
+        for (int word = 0; word < BEAT_WORDS; word++) begin
+          if (lanes_alc_result.word_valid[word]) begin
+            acc_line_q[acc][int'(lanes_alc_result.beat)*BEAT_WORDS+word] <=
+                lanes_alc_result.word[word];
+          end
+        end
+      end
+    end
+  end
+
+  // Whole-line write, and the answer, in the cycle after the last result. At most one
+  // line register writes in a cycle, because the lanes give one result per cycle.
+  logic                write_valid;
+  logic [ACC_W-1:0]    write_acc;
+
+  always_comb begin
+    write_valid = 1'b0;
+    write_acc   = '0;
+    for (int acc = 0; acc < ACCS; acc++) begin
+      if (acc_write_q[acc]) begin
+        write_valid = 1'b1;
+        write_acc   = ACC_W'(acc);
+      end
+    end
+  end
+
+  assign line_wr_valid = write_valid && !acc_poison_q[write_acc];
+  assign line_wr_row   = acc_ctl_q[write_acc].row;
+  assign line_wr_data  = acc_line_q[write_acc];
+
+  // Answers
+  // A void reduction answers error and logs nothing, the tracker has logged it. A line
+  // that is poisoned, or read with an uncorrectable word, answers poisoned, and an
+  // operand that turned poisoned in the line buffer answers error. Both are logged here.
+  red_ctl_t    end_ctl;
+  status_e     end_status;
+  logic        end_log;
+  reduce_cause_e end_cause;
+  logic        answer_push;
+  rsp_t        answer_in;
+  logic        answer_push_ready;
+
+  always_comb begin
+    if (write_valid) begin
+      end_ctl    = acc_ctl_q[write_acc];
+      end_status = acc_poison_q[write_acc] ? STATUS_POISON : STATUS_OK;
+      end_log    = acc_poison_q[write_acc];
+      end_cause  = REDUCE_CAUSE_LINE_POISON;
+    end else begin
+      end_ctl    = head_ctl;
+      end_status = head_ctl.void_end ? STATUS_ERROR : head_poisoned ? STATUS_POISON :
+          STATUS_ERROR;
+      end_log    = !head_ctl.void_end;
+      end_cause  = head_poisoned ? REDUCE_CAUSE_LINE_POISON : REDUCE_CAUSE_OPERAND_POISON;
+    end
+  end
+
+  assign answer_push = write_valid || start_skip;
+
+  assign answer_in = '{
+          op: RSP_COMP,
+          dest: end_ctl.src,
+          txn: end_ctl.txn,
+          home_id: OWNER_W'(end_ctl.trk),
+          status: end_status,
+          credit_class: CLASS_READ,
+          grant: GRANT_I,
+          result: '0
+      };
+
+  lhn_fifo #(
+      .WIDTH($bits(rsp_t)),
+      .DEPTH(ANSWER_DEPTH)
+  ) u_answer_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(answer_push),
+      .push_ready(answer_push_ready),
+      .push_data (answer_in),
+      .pop_valid (answer_valid),
+      .pop_ready (answer_ready),
+      .pop_data  (answer),
+      .count     (answer_count)
+  );
+
+  assign finish_valid = answer_push;
+  assign finish_row   = end_ctl.row;
+  assign finish_trk   = end_ctl.trk;
+
+  // The engine holds the queue's scalar operations until every answer is out
+  assign busy = buf_valid_q != '0 || exec_state_q != EXEC_IDLE ||
+      acc_any_busy || answer_valid;
+
+  // Events
+  line_t end_line;
+
+  assign end_line = slot_line[alc_slot_t'(end_ctl.row)];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alc_ras_reduce_err_valid <= 1'b0;
+      alc_ras_reduce_done      <= 1'b0;
+    end else begin
+      alc_ras_reduce_err_valid <= answer_push && end_log;
+      alc_ras_reduce_done      <= answer_push && end_status == STATUS_OK;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (answer_push && end_log) begin
+      alc_ras_reduce_err <= '{cause: end_cause, agent: end_ctl.src, txn: end_ctl.txn,
+                              line: end_line};
+    end
+  end
+
+  // Space is reserved at the start, so the bound checker watches this ready
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_reduce;
+  assign unused_reduce = ^{answer_push_ready, lanes_alc_result.slot, lanes_alc_result.half,
+                           exec_ctl_q.src, exec_ctl_q.txn, exec_ctl_q.void_end, end_ctl.op,
+                           end_ctl.size64, end_ctl.void_end};
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
