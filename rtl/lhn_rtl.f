@@ -56,6 +56,9 @@ rtl/amo/lhn_amo_int.sv
 rtl/amo/lhn_amo_fminmax.sv
 rtl/amo/lhn_amo_fadd.sv
 rtl/amo/lhn_amo_alu.sv
+rtl/amo/lhn_amo_lanes_word.sv
+rtl/amo/lhn_amo_lanes_fadd.sv
+rtl/amo/lhn_amo_lanes.sv
 rtl/sync/lhn_sync_table.sv
 rtl/sync/lhn_sync_head.sv
 rtl/sync/lhn_sync_lookup.sv
