@@ -66,6 +66,7 @@ include dv/formal/formal.mk
 include model/model.mk
 include syn/synth.mk
 include tools/synth_sync.mk
+include tools/synth_lanes.mk
 include tools/layout.mk
 include tools/netlist_sim.mk
 
