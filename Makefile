@@ -20,14 +20,14 @@ export CCACHE_NOHASHDIR ?= 1
 all: lint elab test
 
 # Verilator -Wall and slang on every shipped build, one job each, so that make -j runs
-# them side by side, and on the sync unit alone
+# them side by side, and on the sync unit and the reduction lanes alone
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG := $(addprefix lint-slang-,$(BUILDS))
 ELAB_BUILDS := $(addprefix elab-,$(BUILDS))
 
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB_BUILDS)
 
-lint: $(LINT_VERILATOR) $(LINT_SLANG) lint-sync
+lint: $(LINT_VERILATOR) $(LINT_SLANG) lint-sync lint-lanes
 	@echo "lint passed"
 
 $(LINT_VERILATOR): lint-verilator-%:
@@ -39,7 +39,7 @@ $(LINT_SLANG): lint-slang-%:
 	@$(SLANG) -q --top $(TOP) -f rtl/$*.f
 
 # elaboration check for latches, loops, undriven and multiply driven nets
-elab: $(ELAB_BUILDS) elab-sync
+elab: $(ELAB_BUILDS) elab-sync elab-lanes
 	@echo "elab passed"
 
 $(ELAB_BUILDS): elab-%:
@@ -59,6 +59,7 @@ include dv/unit/dir/dir_tests.mk
 include dv/unit/ingress/ingress_tests.mk
 include dv/unit/hazard/hazard_tests.mk
 include dv/unit/amo_alu/amo_alu_tests.mk
+include dv/unit/amo_lanes/amo_lanes_tests.mk
 include dv/unit/sync/sync_tests.mk
 include dv/tb/tb.mk
 include dv/coverage/coverage.mk
