@@ -18,6 +18,7 @@ rtl/tracker/lhn_tracker_pkg.sv
 rtl/tracker/lhn_tracker_read_fsm.sv
 rtl/tracker/lhn_tracker_write_fsm.sv
 rtl/tracker/lhn_tracker_atomic_fsm.sv
+rtl/tracker/lhn_tracker_reduce_fsm.sv
 rtl/tracker/lhn_tracker_entry.sv
 rtl/tracker/lhn_tracker_issue.sv
 rtl/tracker/lhn_tracker_block.sv

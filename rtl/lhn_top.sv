@@ -114,6 +114,8 @@ module lhn_top
   trk_t haz_alc_trk;
   alc_slot_t haz_alc_slot;
   logic [ALC_LINES-1:0] haz_alc_slot_busy;
+  logic [ALC_LINES-1:0] haz_alc_slot_pinned;
+  trk_vec_t haz_trk_reduce_grant;
 
   // tracker
   trk_vec_t trk_retire;
@@ -142,6 +144,13 @@ module lhn_top
   alc_install_t trk_alc_install;
   logic trk_alc_flushed_valid;
   trk_t trk_alc_flushed_trk;
+  trk_vec_t trk_haz_reduce_granted;
+  trk_vec_t trk_haz_reduce_ready;
+  trk_vec_t trk_alc_reduce_void;
+  logic trk_lb_clear_valid;
+  owner_t trk_lb_clear_line;
+  logic trk_ras_reduce_err_valid;
+  reduce_err_t trk_ras_reduce_err;
 
   // atomic line cache and ALU
   alc_tag_t [ALC_TAGS-1:0] alc_haz_tags;
@@ -419,7 +428,11 @@ module lhn_top
       .alc_haz_queued_valid (alc_haz_queued_valid),
       .alc_haz_queued_trk   (alc_haz_queued_trk),
       .haz_trk_queued       (haz_trk_queued),
-      .haz_alc_slot_busy    (haz_alc_slot_busy)
+      .haz_alc_slot_busy    (haz_alc_slot_busy),
+      .trk_haz_reduce_granted(trk_haz_reduce_granted),
+      .trk_haz_reduce_ready (trk_haz_reduce_ready),
+      .haz_trk_reduce_grant (haz_trk_reduce_grant),
+      .haz_alc_slot_pinned  (haz_alc_slot_pinned)
   );
 
   lhn_tracker u_tracker (
@@ -503,6 +516,15 @@ module lhn_top
       .trk_alc_exec_req           (trk_alc_exec_req),
       .trk_alc_line_poison        (trk_alc_line_poison),
       .trk_alc_recall_lost        (trk_alc_recall_lost),
+      .haz_trk_reduce_grant       (haz_trk_reduce_grant),
+      .trk_haz_reduce_granted     (trk_haz_reduce_granted),
+      .trk_haz_reduce_ready       (trk_haz_reduce_ready),
+      .trk_alc_reduce_void        (trk_alc_reduce_void),
+      .trk_lb_clear_valid         (trk_lb_clear_valid),
+      .trk_lb_clear_line          (trk_lb_clear_line),
+      .lb_trk_poison              (lb_alc_poison),
+      .trk_ras_reduce_err_valid   (trk_ras_reduce_err_valid),
+      .trk_ras_reduce_err         (trk_ras_reduce_err),
       .ras_trk_quarantine    (ras_quarantine),
       .ras_watchdog_tick     (ras_watchdog_tick),
       .trk_ras_evt_valid     (trk_ras_evt_valid),
@@ -987,5 +1009,13 @@ module lhn_top
       .sync_ras_occupancy       (sync_ras_occupancy),
       .sync_ras_high_water      (sync_ras_high_water)
   );
+
+  // Temporary sinks for the reduction signals whose line cache, line buffer and RAS
+  // ends are not yet connected. To be removed when those units take them.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_reduce_ends;
+  assign unused_reduce_ends = ^{haz_alc_slot_pinned, trk_alc_reduce_void, trk_lb_clear_valid,
+                                trk_lb_clear_line, trk_ras_reduce_err_valid, trk_ras_reduce_err};
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

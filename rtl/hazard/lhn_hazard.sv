@@ -8,6 +8,10 @@
 // other request on a cached line asks for a flush and waits for the line to be dropped.
 // A new request that heads its line and finds its line cached takes that check in the
 // next cycle from its registered line, so the line cache actions start from flops.
+// A reduction gets its DBID (a grant) when everything ahead of it on an open cached line
+// is an atomic, a sync request or a granted reduction. The front of a chain is granted
+// through the line cache pick, and grants then step one tracker per cycle down the chain
+// from the registered predecessor, so the DBIDs of a line leave in chain order.
 // A victim entry is the head of its line from the cycle after the directory moves it,
 // and a request that finds no tracker tail on its line but an active victim entry
 // waits behind that entry until it retires.
@@ -52,7 +56,13 @@ module lhn_hazard
     input  logic                         alc_haz_queued_valid,
     input  trk_t                         alc_haz_queued_trk,
     output trk_vec_t                     haz_trk_queued,
-    output logic         [ALC_LINES-1:0] haz_alc_slot_busy
+    output logic         [ALC_LINES-1:0] haz_alc_slot_busy,
+
+    // line reductions: DBID decisions, operands in, and pinned slots
+    input  trk_vec_t                     trk_haz_reduce_granted,
+    input  trk_vec_t                     trk_haz_reduce_ready,
+    output trk_vec_t                     haz_trk_reduce_grant,
+    output logic         [ALC_LINES-1:0] haz_alc_slot_pinned
 );
 
   // A waiting tracker's predecessor is a tracker, a victim entry or a line block, so the
@@ -68,6 +78,9 @@ module lhn_hazard
   trk_vec_t       tail_q;
   trk_vec_t       waiting_q;
   trk_vec_t       atomic_q;
+  trk_vec_t       reduce_q;
+  trk_vec_t       granted_q;
+  trk_vec_t       head_run_q;
   trk_vec_t       bypass_q;
   trk_vec_t       check_q;
   trk_vec_t       alc_wait_q;
@@ -80,6 +93,7 @@ module lhn_hazard
 
   line_t          alloc_line;
   logic           alloc_atomic;
+  logic           alloc_reduce;
   logic           alloc_bypass;
   trk_vec_t       alloc_onehot;
   alc_tag_vec_t   alloc_tag_hit;
@@ -98,8 +112,17 @@ module lhn_hazard
   trk_vec_t       cache_hit;
   trk_vec_t       cache_flushing;
   trk_vec_t       cache_dropping;
+  trk_vec_t       cache_poisoned;
+  trk_vec_t       cache_open;
   trk_vec_t       cache_closed;
   alc_tag_index_t cache_tag           [TRACKERS];
+  alc_tag_vec_t   cache_tag_hit       [TRACKERS];
+  trk_vec_t       front;
+  trk_vec_t       want_enqueue;
+  trk_vec_t       want_grant;
+  trk_vec_t       want_flush;
+  trk_vec_t       reduce_enqueue_want;
+  trk_vec_t       candidate_want;
   trk_vec_t       cache_want;
   logic           pick_found;
   trk_vec_t       pick_onehot;
@@ -109,7 +132,11 @@ module lhn_hazard
   trk_vec_t       check_next;
   trk_vec_t       alc_wait_set;
   trk_vec_t       enqueue_onehot;
-  trk_vec_t       atomic_entry;
+  trk_vec_t       enqueue_kind;
+  trk_vec_t       grant_kind;
+  trk_vec_t       grant_pick;
+  trk_vec_t       grant_step;
+  trk_vec_t       grant_report_q;
   logic           chain_update;
 
   // Victim entries
@@ -146,6 +173,7 @@ module lhn_hazard
 
   assign alloc_line = ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W];
   assign alloc_atomic = amo_request_valid(ing_alloc_req);
+  assign alloc_reduce = alloc_atomic && ing_alloc_req.op == REQ_REDUCE;
   assign alloc_bypass = req_is_amo(ing_alloc_req.op) && !alloc_atomic;
   assign alloc_onehot = ing_alloc_valid ? trk_vec_t'(1) << ing_alloc_id : '0;
   assign install_leave = alc_haz_queued_valid ? trk_vec_t'(1) << alc_haz_queued_trk : '0;
@@ -294,9 +322,11 @@ module lhn_hazard
   // A line sits in at most one tag, because a line is installed only by the head of an
   // uncached line, so the tag index and state are ORed from the hits without priority.
   alc_tag_vec_t tag_flushing;
+  alc_tag_vec_t tag_poisoned;
 
   for (genvar tag = 0; tag < ALC_TAGS; tag++) begin : gen_tag_flushing
     assign tag_flushing[tag] = alc_haz_tags[tag].flushing;
+    assign tag_poisoned[tag] = alc_haz_tags[tag].poisoned;
   end
 
   for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_cache
@@ -314,6 +344,8 @@ module lhn_hazard
     end
 
     assign cache_flushing[entry] = |(tag_hit & tag_flushing);
+    assign cache_poisoned[entry] = |(tag_hit & tag_poisoned);
+    assign cache_tag_hit[entry] = tag_hit;
 
     assign cache_hit[entry] = |tag_hit && !bypass_q[entry];
     assign cache_dropping[entry] = drop_wide[cache_tag[entry]];
@@ -332,8 +364,23 @@ module lhn_hazard
     end
   end
 
+  // What a candidate at the front of its line wants from the line cache
+  // An atomic or sync request also joins the queue of a poisoned line, because waiting
+  // for the drop would deadlock against a pinned reduction behind it. A granted
+  // reduction is no candidate: it stays at the front until its operand is in.
+  assign cache_open = cache_hit & ~cache_flushing & ~cache_poisoned;
+  assign front = active_q & ~waiting_q;
+  assign enqueue_kind = (atomic_q & ~reduce_q) | (reduce_q & granted_q);
+  assign grant_kind = reduce_q & ~granted_q;
+  assign want_enqueue = candidate & cache_hit & ~cache_flushing & atomic_q & ~reduce_q;
+  assign want_grant = candidate & cache_open & grant_kind;
+  assign want_flush = candidate & cache_open & ~atomic_q;
+  assign reduce_enqueue_want = front & reduce_q & granted_q & trk_haz_reduce_ready &
+      cache_hit & ~queued_q;
+  assign candidate_want = want_enqueue | want_grant | want_flush;
+
   // One line cache action per cycle, the others try again next cycle
-  assign cache_want = candidate & cache_hit & ~cache_flushing;
+  assign cache_want = candidate_want | reduce_enqueue_want;
 
   // Lowest wanting tracker, found in groups of eight to keep the pick shallow. Builds
   // of fewer than 16 trackers split them into two groups.
@@ -388,17 +435,20 @@ module lhn_hazard
 
   // A candidate that finds its line flushing waits for the drop. If the drop comes in
   // this very cycle, the waiter would miss it, so it checks again in the next cycle.
-  assign cache_closed = candidate & cache_hit & cache_flushing;
+  // A reduction without its DBID and a plain request also wait for a poisoned line to
+  // be dropped.
+  assign cache_closed = candidate & ~(reduce_q & granted_q) & cache_hit & ~candidate_want;
   assign picked = alc_haz_ready ? pick_onehot : '0;
-  assign head_next = (candidate & ~cache_hit) | alloc_head;
-  assign check_next = (cache_want & ~picked) | (cache_closed & cache_dropping) | drop_wake |
+  assign head_next = (candidate & ~(reduce_q & granted_q) & ~cache_hit) | alloc_head;
+  assign check_next = (candidate_want & ~picked) | (cache_closed & cache_dropping) | drop_wake |
       alloc_check;
-  assign atomic_entry = atomic_q;
-  assign alc_wait_set = (cache_closed & ~cache_dropping) | (picked & ~atomic_entry);
-  assign enqueue_onehot = picked & atomic_entry;
+  assign alc_wait_set = (cache_closed & ~cache_dropping) | (picked & ~atomic_q);
+  assign enqueue_onehot = picked & enqueue_kind;
+  assign grant_pick = picked & grant_kind;
 
   // Pick outputs from the one-hot pick, in parallel with its index
   logic      pick_atomic;
+  logic      pick_enqueue;
   alc_slot_t pick_slot;
 
   always_comb begin
@@ -408,9 +458,10 @@ module lhn_hazard
     end
   end
 
-  assign pick_atomic = |(pick_onehot & atomic_entry);
+  assign pick_atomic = |(pick_onehot & atomic_q);
+  assign pick_enqueue = |(pick_onehot & enqueue_kind);
 
-  assign haz_alc_enqueue_valid = pick_found && alc_haz_ready && pick_atomic;
+  assign haz_alc_enqueue_valid = pick_found && alc_haz_ready && pick_enqueue;
   assign haz_alc_flush_valid = pick_found && alc_haz_ready && !pick_atomic;
   assign haz_alc_trk = pick_index;
   assign haz_alc_slot = pick_slot;
@@ -445,6 +496,7 @@ module lhn_hazard
         behind_victim_q[entry] <= !tail_found && !behind_new_block;
         behind_block_q[entry] <= behind_new_block;
         atomic_q[entry] <= alloc_atomic;
+        reduce_q[entry] <= alloc_reduce;
         bypass_q[entry] <= alloc_bypass;
       end else if (repoint[entry]) begin
         prev_q[entry] <= link_t'(trk_haz_pass_block);
@@ -453,6 +505,49 @@ module lhn_hazard
       end
       if (alc_wait_set[entry]) begin
         wait_tag_q[entry] <= cache_tag[entry];
+      end
+    end
+  end
+
+  // DBID grants
+  // A waiting atomic, sync request or reduction is granted one cycle after its tracker
+  // predecessor, from the registered one-hot link and grant flags, so the step stays
+  // off the pick. A tracker that reaches the front in this cycle is left to the pick,
+  // which keeps a reduction from being granted twice.
+  for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_grant
+    assign grant_step[entry] = active_q[entry] && waiting_q[entry] && !wake[entry] &&
+        atomic_q[entry] && !granted_q[entry] && !behind_victim_q[entry] &&
+        !behind_block_q[entry] && |(prev_onehot_q[entry] & granted_q) && cache_open[entry];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      granted_q      <= '0;
+      head_run_q     <= '0;
+      grant_report_q <= '0;
+    end else begin
+      granted_q <= (granted_q | grant_pick | grant_step | trk_haz_reduce_granted) & ~leave &
+          ~alloc_onehot;
+      head_run_q <= (head_run_q & ~leave & ~alloc_onehot) | head_next;
+      grant_report_q <= (grant_pick | grant_step) & reduce_q;
+    end
+  end
+
+  assign haz_trk_reduce_grant = grant_report_q;
+
+  // Pinned slots
+  // A reduction pins its slot from the cycle its DBID is decided, and a head reduction
+  // from its install, which is when its line first hits a tag. Same-cycle grants are
+  // included so that the victim choice never takes a slot that is being pinned.
+  trk_vec_t pin_entry;
+
+  assign pin_entry = active_q & reduce_q & (granted_q | head_run_q | grant_pick | grant_step);
+
+  always_comb begin
+    haz_alc_slot_pinned = '0;
+    for (int slot = 0; slot < ALC_LINES; slot++) begin
+      for (int entry = 0; entry < TRACKERS; entry++) begin
+        haz_alc_slot_pinned[slot] |= pin_entry[entry] && cache_tag_hit[entry][slot];
       end
     end
   end

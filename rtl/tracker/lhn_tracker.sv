@@ -3,6 +3,7 @@
 // raise requests toward the directory, memory reads and writes, line sends and
 // responses, and one round-robin arbiter per destination picks among them.
 // Events coming back carry the owner ID and are decoded to the entry here.
+// Line reductions check their operand beats here, and their errors leave one a cycle.
 module lhn_tracker
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -112,6 +113,17 @@ module lhn_tracker
     output trk_vec_t     trk_alc_line_poison,
     output trk_vec_t     trk_alc_recall_lost,
 
+    // line reductions
+    input  trk_vec_t                       haz_trk_reduce_grant,
+    output trk_vec_t                       trk_haz_reduce_granted,
+    output trk_vec_t                       trk_haz_reduce_ready,
+    output trk_vec_t                       trk_alc_reduce_void,
+    output logic                           trk_lb_clear_valid,
+    output owner_t                         trk_lb_clear_line,
+    input  logic [BEATS-1:0][TRACKERS-1:0] lb_trk_poison,
+    output logic                           trk_ras_reduce_err_valid,
+    output reduce_err_t                    trk_ras_reduce_err,
+
     // RAS
     input  agent_vec_t ras_trk_quarantine,
     input  logic       ras_watchdog_tick,
@@ -137,6 +149,10 @@ module lhn_tracker
     logic      beat;
     logic      parity_ok;
     logic      quarantined;
+    logic      poison;
+    logic      payload_ok;
+    logic      whole_words;
+    logic      whole_doubles;
   } din_header_t;
 
   trk_request_t                                    alloc_request;
@@ -308,6 +324,21 @@ module lhn_tracker
   logic                   din_quarantine_evt;
   evt_count_t             evt_count_next;
 
+  // line reductions
+  trk_vec_t                                        beat_partial;
+  trk_vec_t                                        beat_poison;
+  trk_vec_t                                        entry_lb_clear;
+  trk_vec_t                                        entry_err_req;
+  reduce_cause_e                                   entry_err_cause        [    TRACKERS];
+  logic          [       BEATS-1:0]                entry_beats_open       [    TRACKERS];
+  logic          [       BEATS-1:0]                entry_line_poison      [    TRACKERS];
+  trk_vec_t                                        err_grant;
+  trk_t                                            err_index;
+  logic                                            err_valid;
+  trk_t                                            lb_clear_index;
+  logic                                            lb_clear_found;
+  trk_vec_t                                        lb_clear_onehot;
+
   // Shared buses toward the entries
   // A Sync runs the atomic flow, so the entries and the directory see it as an atomic.
   // Every Sync is answered with AtomicResult, a malformed one with a posted flag too.
@@ -317,7 +348,10 @@ module lhn_tracker
           txn: ing_alloc_req.txn,
           line: ing_alloc_req.addr[ADDR_W-1:LINE_OFFSET_W],
           amo_valid: amo_request_valid(ing_alloc_req),
-          amo_posted: ing_alloc_req.amo_posted && ing_alloc_req.op != REQ_SYNC
+          amo_posted: ing_alloc_req.op == REQ_REDUCE ||
+              (ing_alloc_req.amo_posted && ing_alloc_req.op != REQ_SYNC),
+          reduce: ing_alloc_req.op == REQ_REDUCE,
+          size64: ing_alloc_req.amo_size64
       };
 
   assign outcome = '{
@@ -386,14 +420,44 @@ module lhn_tracker
     end
   end
 
+  // Reduction operand checks, taken at the port so that only flags are kept. A beat
+  // with bad payload parity is poisoned by the line buffer, so it counts as poisoned
+  // here too, whatever its mask says.
+  logic [BEAT_BYTES/4-1:0] word_whole;
+  logic [BEAT_BYTES/8-1:0] double_whole;
+
+  for (genvar word = 0; word < BEAT_BYTES / 4; word++) begin : gen_word_mask
+    assign word_whole[word] = din_msg.din.mask[4*word+:4] inside {4'h0, 4'hf};
+  end
+
+  for (genvar double = 0; double < BEAT_BYTES / 8; double++) begin : gen_double_mask
+    assign double_whole[double] = din_msg.din.mask[8*double+:8] inside {8'h00, 8'hff};
+  end
+
+  always_ff @(posedge clk) begin
+    if (din_fire) begin
+      din_q.poison        <= din_msg.din.poison;
+      din_q.payload_ok    <= din_msg.payload_parity == din_payload_parity(din_msg.din);
+      din_q.whole_words   <= &word_whole;
+      din_q.whole_doubles <= &double_whole;
+    end
+  end
+
   assign din_write     = din_valid_q && din_q.kind == DIN_WRITE;
   assign din_owner_hit = owner_tracker(din_q.owner);
 
   for (genvar index = 0; index < TRACKERS; index++) begin : gen_check
     assign din_accept[index] = din_write && din_q.parity_ok && !din_q.quarantined &&
         din_owner_hit[index] &&
-        entry_data_wait[index] && entry_request[index].src == din_q.src;
+        entry_data_wait[index] && entry_request[index].src == din_q.src &&
+        entry_beats_open[index][din_q.beat];
     assign data_done[index] = din_accept[index] && din_q.beat;
+    assign beat_partial[index] = din_q.payload_ok &&
+        !(entry_request[index].size64 ? din_q.whole_doubles : din_q.whole_words);
+    assign beat_poison[index] = din_q.poison || !din_q.payload_ok;
+    for (genvar beat = 0; beat < BEATS; beat++) begin : gen_line_poison
+      assign entry_line_poison[index][beat] = lb_trk_poison[beat][index];
+    end
     // An entry that holds a line block answers only to the block's home ID.
     assign block_compack_hit[index] = snp_trk_compack_valid && owner_is_block &&
         owner_block == entry_block[index];
@@ -462,6 +526,20 @@ module lhn_tracker
         .atomic_recall_lost(trk_alc_recall_lost[index]),
         .flushed       (entry_flushed[index]),
         .write_line    (entry_write_line[index]),
+        .reduce_grant  (haz_trk_reduce_grant[index]),
+        .data_accept   (din_accept[index]),
+        .data_beat     (din_q.beat),
+        .beat_partial  (beat_partial[index]),
+        .beat_poison   (beat_poison[index]),
+        .line_poison   (entry_line_poison[index]),
+        .err_grant     (err_grant[index]),
+        .reduce_granted(trk_haz_reduce_granted[index]),
+        .reduce_ready  (trk_haz_reduce_ready[index]),
+        .reduce_void   (trk_alc_reduce_void[index]),
+        .lb_clear      (entry_lb_clear[index]),
+        .data_beats_open(entry_beats_open[index]),
+        .err_req       (entry_err_req[index]),
+        .err_cause     (entry_err_cause[index]),
         .request       (entry_request[index]),
         .lookup_req    (entry_lookup_req[index]),
         .rd_req        (entry_rd_req[index]),
@@ -521,8 +599,8 @@ module lhn_tracker
     assign install_payload[index] = alc_install_t'{
             trk: TRK_W'(index),
             line: entry_request[index].line,
-            poison: entry_install_poison[index],
-            reduce: 1'b0
+            poison: entry_install_poison[index] && !entry_request[index].reduce,
+            reduce: entry_request[index].reduce
         };
     assign send_payload[index] = lb_send_t'{
             line_index: OWNER_W'(index),
@@ -947,6 +1025,52 @@ module lhn_tracker
     end
   end
 
+  // Reduction errors
+  // Each entry holds its error until it is taken, one per cycle in round robin.
+  lhn_rr_arb #(
+      .N(TRACKERS)
+  ) u_err_arb (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .req        (entry_err_req),
+      .advance    (err_valid),
+      .grant      (err_grant),
+      .grant_index(err_index),
+      .grant_valid(err_valid)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trk_ras_reduce_err_valid <= 1'b0;
+    end else if (err_valid || trk_ras_reduce_err_valid) begin
+      trk_ras_reduce_err_valid <= err_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (err_valid) begin
+      trk_ras_reduce_err <= '{
+          cause: entry_err_cause[err_index],
+          agent: entry_request[err_index].src,
+          txn: entry_request[err_index].txn,
+          line: entry_request[err_index].line
+      };
+    end
+  end
+
+  // Operand buffer clear, in the cycle the DBID wins the response port
+  lhn_ffs #(
+      .N(TRACKERS)
+  ) u_lb_clear_ffs (
+      .in    (entry_lb_clear),
+      .found (lb_clear_found),
+      .onehot(lb_clear_onehot),
+      .index (lb_clear_index)
+  );
+
+  assign trk_lb_clear_valid = lb_clear_found;
+  assign trk_lb_clear_line  = OWNER_W'(lb_clear_index);
+
   // Error events
   // The record keeps the more severe event: a lost line first, then write-data
   // header parity, a beat from a quarantined agent, unexpected write data and an
@@ -1035,14 +1159,12 @@ module lhn_tracker
   logic unused_inputs;
   assign unused_inputs = ^{dir_trk_result.state_before,
                            dir_trk_result.requester_present,
-                           din_msg.payload_parity, din_msg.din.poison,
-                           din_msg.din.mask, din_msg.din.data, ing_alloc_req.amo_op,
-                           ing_alloc_req.amo_size64, ing_alloc_req.amo_posted,
+                           ing_alloc_req.amo_op, ing_alloc_req.amo_posted,
                            ing_alloc_req.amo_operand, ing_alloc_req.credit_used,
                            ing_alloc_req.addr[LINE_OFFSET_W-1:0], snp_trk_done.no_copy,
                            snp_trk_done.lost, flushed_onehot, rd_grant_index, rd_out_index,
                            wr_grant_index, wr_out_index, install_grant_index, lookup_arb_index,
-                           install_out_index, send_out_index};
+                           install_out_index, send_out_index, lb_clear_onehot};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

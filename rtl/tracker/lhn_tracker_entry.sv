@@ -72,6 +72,22 @@ module lhn_tracker_entry
     output logic  flushed,
     output line_t write_line,
 
+    // line reduction
+    input  logic             reduce_grant,
+    input  logic             data_accept,
+    input  logic             data_beat,
+    input  logic             beat_partial,
+    input  logic             beat_poison,
+    input  logic [BEATS-1:0] line_poison,
+    input  logic             err_grant,
+    output logic             reduce_granted,
+    output logic             reduce_ready,
+    output logic             reduce_void,
+    output logic             lb_clear,
+    output logic [BEATS-1:0] data_beats_open,
+    output logic             err_req,
+    output reduce_cause_e    err_cause,
+
     output trk_request_t  request,
     output logic          lookup_req,
     output logic          rd_req,
@@ -141,12 +157,30 @@ module lhn_tracker_entry
   logic          atomic_start;
   logic          atomic_rd_req;
   logic          atomic_finished;
+  logic          reduce_head;
+  logic          reduce_replay;
+  logic          reduce_start;
+  logic          reduce_rd_req;
+  logic          reduce_wr_req;
+  logic          reduce_spoil;
+  logic          reduce_rsp_req;
+  trk_response_t reduce_response;
+  logic          reduce_data_wait;
+  logic          reduce_install_req;
+  logic          atomic_install_req;
+  logic          reduce_err_req;
+  logic          reduce_finished;
+  logic          reject_err_q;
+  logic          reject_err_done_q;
   logic          flush_wr_req_q;
   logic          flush_wr_wait_q;
   line_t         flush_line_q;
   logic          queued_done_q;
   logic          hold_q;
   logic          read_spoil;
+  logic          write_data_wait;
+  logic [BEATS-1:0] reduce_beats_open;
+  reduce_cause_e reduce_cause;
   logic          write_spoil;
   logic          read_block_want;
   logic          block_valid_q;
@@ -321,6 +355,10 @@ module lhn_tracker_entry
   assign atomic_head = state_q == ENTRY_WAIT_HEAD && head && flow == FLOW_ATOMIC;
   assign atomic_replay = state_q == ENTRY_LOOKUP_WAIT && result_valid && result.replay &&
       flow == FLOW_ATOMIC;
+  assign reduce_start = state_q == ENTRY_LOOKUP_WAIT && result_final && flow == FLOW_REDUCE;
+  assign reduce_head = state_q == ENTRY_WAIT_HEAD && head && flow == FLOW_REDUCE;
+  assign reduce_replay = state_q == ENTRY_LOOKUP_WAIT && result_valid && result.replay &&
+      flow == FLOW_REDUCE;
 
   lhn_tracker_read_fsm u_read (
       .clk           (clk),
@@ -377,7 +415,7 @@ module lhn_tracker_entry
       .rsp_req       (write_rsp_req),
       .response      (write_response),
       .wr_req        (write_wr_req),
-      .data_wait     (data_wait),
+      .data_wait     (write_data_wait),
       .spoil         (write_spoil),
       .poison_gaps   (poison_gaps),
       .finished      (write_finished)
@@ -402,7 +440,7 @@ module lhn_tracker_entry
       .alc_done           (alc_done),
       .flushed            (flushed),
       .rd_req             (atomic_rd_req),
-      .install_req        (install_req),
+      .install_req        (atomic_install_req),
       .line_poison        (install_poison),
       .gather             (atomic_gather),
       .snoop_wait         (atomic_snoop_wait),
@@ -412,6 +450,75 @@ module lhn_tracker_entry
       .recall_lost        (atomic_recall_lost),
       .finished           (atomic_finished)
   );
+
+  lhn_tracker_reduce_fsm u_reduce (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .head_start         (reduce_head),
+      .replay             (reduce_replay),
+      .start              (reduce_start),
+      .result             (result),
+      .retire             (retire_grant),
+      .snoop_done         (snoop_done),
+      .snoop_lost         (snoop_lost),
+      .snoop_got_data     (snoop_got_data),
+      .rd_grant           (rd_grant),
+      .rd_done            (rd_done),
+      .line_poison        (line_poison),
+      .install_grant      (install_grant),
+      .installed          (installed),
+      .installed_writeback(installed_writeback),
+      .flushed            (flushed),
+      .grant              (reduce_grant),
+      .rsp_grant          (rsp_grant),
+      .beat_accept        (data_accept),
+      .beat_index         (data_beat),
+      .beat_partial       (beat_partial),
+      .beat_poison        (beat_poison),
+      .abandon            (data_abort),
+      .wr_grant           (wr_grant),
+      .wr_taken           (wr_taken),
+      .queued             (queued),
+      .alc_done           (alc_done),
+      .err_grant          (err_grant),
+      .rd_req             (reduce_rd_req),
+      .install_req        (reduce_install_req),
+      .wr_req             (reduce_wr_req),
+      .spoil              (reduce_spoil),
+      .rsp_req            (reduce_rsp_req),
+      .response           (reduce_response),
+      .data_wait          (reduce_data_wait),
+      .beats_open         (reduce_beats_open),
+      .lb_clear           (lb_clear),
+      .granted            (reduce_granted),
+      .ready              (reduce_ready),
+      .void_out           (reduce_void),
+      .err_req            (reduce_err_req),
+      .err_cause          (reduce_cause),
+      .finished           (reduce_finished)
+  );
+
+  // A malformed reduction is logged once, before it retires
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reject_err_q      <= 1'b0;
+      reject_err_done_q <= 1'b0;
+    end else begin
+      if (err_grant || retire_grant ||
+          (state_q == ENTRY_REJECT && request_q.reduce && !reject_err_q && !reject_err_done_q)) begin
+        reject_err_q <= !err_grant && !retire_grant;
+      end
+      if ((reject_err_q && err_grant) || retire_grant) begin
+        reject_err_done_q <= !retire_grant;
+      end
+    end
+  end
+
+  assign err_req = reduce_err_req || reject_err_q;
+  assign err_cause = reject_err_q ? REDUCE_CAUSE_MALFORMED : reduce_cause;
+  assign install_req = atomic_install_req || reduce_install_req;
+  assign data_wait = write_data_wait || reduce_data_wait;
+  assign data_beats_open = flow == FLOW_REDUCE ? reduce_beats_open : '1;
 
   // Line block
   // Taken when the send or Comp that needs the CompAck is loaded for output, and held
@@ -441,12 +548,12 @@ module lhn_tracker_entry
   // A head atomic asks for its lookup in the cycle of its head pulse, which keeps its
   // recall within budget. Other classes go through the lookup state, so their order
   // at the arbiter is unchanged.
-  assign lookup_req = state_q == ENTRY_LOOKUP || atomic_head;
-  assign rd_req     = read_rd_req || atomic_rd_req;
-  assign wr_req     = read_wr_req || write_wr_req || flush_wr_req_q;
+  assign lookup_req = state_q == ENTRY_LOOKUP || atomic_head || reduce_head;
+  assign rd_req     = read_rd_req || atomic_rd_req || reduce_rd_req;
+  assign wr_req     = read_wr_req || write_wr_req || flush_wr_req_q || reduce_wr_req;
   assign send_req   = read_send_req;
-  assign rsp_req    = read_rsp_req || write_rsp_req || reject_rsp_q;
-  assign spoil      = read_spoil || write_spoil;
+  assign rsp_req    = read_rsp_req || write_rsp_req || reject_rsp_q || reduce_rsp_req;
+  assign spoil      = read_spoil || write_spoil || reduce_spoil;
 
   always_comb begin
     if (state_q == ENTRY_REJECT) begin
@@ -457,6 +564,8 @@ module lhn_tracker_entry
       };
     end else if (flow == FLOW_WRITE) begin
       response = write_response;
+    end else if (flow == FLOW_REDUCE) begin
+      response = reduce_response;
     end else begin
       response = read_response;
     end
@@ -467,10 +576,11 @@ module lhn_tracker_entry
   // never asks twice.
   assign retire_now = !rsp_out_q && ((state_q == ENTRY_RUN &&
       (read_finished || write_finished || atomic_finished ||
+       (reduce_finished && !hold_q && !flush_wr_req_q && !flush_wr_wait_q) ||
        (flow == FLOW_READ && ack_alone && block_valid_q))) ||
-      (state_q == ENTRY_REJECT && reject_sent_q) ||
+      (state_q == ENTRY_REJECT && reject_sent_q && (!request_q.reduce || reject_err_done_q)) ||
       (state_q == ENTRY_QUEUED && queued_done_q && !hold_q && !flush_wr_req_q &&
-       !flush_wr_wait_q));
+       !flush_wr_wait_q && !reduce_err_req));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -12,6 +12,8 @@ package lhn_tracker_pkg;
     line_t   line;
     logic    amo_valid;
     logic    amo_posted;
+    logic    reduce;
+    logic    size64;
   } trk_request_t;
 
   // lookup result fields the entries act on
@@ -38,11 +40,12 @@ package lhn_tracker_pkg;
     grant_e  grant;
   } trk_response_t;
 
-  typedef enum logic [1:0] {
-    FLOW_READ   = 2'd0,
-    FLOW_WRITE  = 2'd1,
-    FLOW_REJECT = 2'd2,
-    FLOW_ATOMIC = 2'd3
+  typedef enum logic [2:0] {
+    FLOW_READ   = 3'd0,
+    FLOW_WRITE  = 3'd1,
+    FLOW_REJECT = 3'd2,
+    FLOW_ATOMIC = 3'd3,
+    FLOW_REDUCE = 3'd4
   } trk_flow_e;
 
   // A misaligned atomic or an unknown operation is answered with an error and never
@@ -52,7 +55,10 @@ package lhn_tracker_pkg;
     case (request.op)
       REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_READ_NOSNP: return FLOW_READ;
       REQ_WRITEBACK_FULL, REQ_WRITEBACK_PARTIAL, REQ_EVICT, REQ_WRITE_NOSNP: return FLOW_WRITE;
-      REQ_ATOMIC: return request.amo_valid ? FLOW_ATOMIC : FLOW_REJECT;
+      REQ_ATOMIC: begin
+        if (!request.amo_valid) return FLOW_REJECT;
+        return request.reduce ? FLOW_REDUCE : FLOW_ATOMIC;
+      end
       default: return FLOW_REJECT;
     endcase
   endfunction

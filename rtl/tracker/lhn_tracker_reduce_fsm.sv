@@ -1,0 +1,356 @@
+// Line reduction flow of one tracker entry. A head reduction runs the head atomic's
+// gather without executing: memory read with the lookup, recall or invalidation, merge
+// in the line buffer, then a whole-line install and, when the install handed back a
+// victim, the victim's memory write. Only then is its DBID decided. A reduction further
+// down its chain is granted by the hazard unit. From the DBID on both kinds send DBID,
+// take exactly two operand beats, check them and report ready, void if a check failed.
+module lhn_tracker_reduce_fsm
+  import lhn_cfg_pkg::*;
+  import lhn_pkg::*;
+  import lhn_tracker_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic         head_start,
+    input logic         replay,
+    input logic         start,
+    // Only the snoop and lost-line fields matter here.
+    // verilator lint_off UNUSEDSIGNAL
+    input trk_outcome_t result,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic         retire,
+
+    // head gather
+    input logic             snoop_done,
+    input logic             snoop_lost,
+    input logic             snoop_got_data,
+    input logic             rd_grant,
+    input logic             rd_done,
+    input logic [BEATS-1:0] line_poison,
+
+    // install and victim write
+    input logic install_grant,
+    input logic installed,
+    input logic installed_writeback,
+    input logic flushed,
+
+    // DBID and operand
+    input logic grant,
+    input logic rsp_grant,
+    input logic beat_accept,
+    input logic beat_index,
+    input logic beat_partial,
+    input logic beat_poison,
+    input logic abandon,
+
+    // poisoned line written home
+    input logic wr_grant,
+    input logic wr_taken,
+
+    // line cache
+    input logic queued,
+    input logic alc_done,
+    input logic err_grant,
+
+    output logic             rd_req,
+    output logic             install_req,
+    output logic             wr_req,
+    output logic             spoil,
+    output logic             rsp_req,
+    output trk_response_t    response,
+    output logic             data_wait,
+    output logic [BEATS-1:0] beats_open,
+    output logic             lb_clear,
+    output logic             granted,
+    output logic             ready,
+    output logic             void_out,
+    output logic             err_req,
+    output reduce_cause_e    err_cause,
+    output logic             finished
+);
+
+  typedef enum logic [3:0] {
+    REDUCE_IDLE      = 4'd0,
+    REDUCE_GATHER    = 4'd1,
+    REDUCE_SETTLE    = 4'd2,
+    REDUCE_INSTALL   = 4'd3,
+    REDUCE_INSTALLED = 4'd4,
+    REDUCE_DBID      = 4'd5,
+    REDUCE_OPERAND   = 4'd6,
+    REDUCE_READY     = 4'd7,
+    REDUCE_POISONED  = 4'd8
+  } reduce_state_e;
+
+  // A poisoned beat reaches the line buffer's flags up to two cycles after its answer or
+  // read is reported done. The merged line is judged three cycles after the last report.
+  localparam int SETTLE_CYCLES = 1;
+  localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+
+  reduce_state_e               state_q;
+  reduce_state_e               state_next;
+  logic                        head_q;
+  logic                        snoop_wait_q;
+  logic                        recall_q;
+  logic                        got_data_q;
+  logic                        lost_answer;
+  logic                        lost_q;
+  logic                        rd_req_q;
+  logic                        rd_wait_q;
+  logic                        rd_stale_q;
+  logic                        reread;
+  logic                        read_open;
+  logic                        gathered;
+  logic        [SETTLE_W-1:0] settle_q;
+  logic                        settled;
+  logic                        line_bad;
+  logic                        installed_q;
+  logic                        writeback_q;
+  logic                        flushed_q;
+  logic                        victim_clear;
+  logic        [   BEATS-1:0] beats_q;
+  logic        [   BEATS-1:0] beats_next;
+  logic                        operand_in;
+  logic                        fault_q;
+  reduce_cause_e               cause_q;
+  logic                        void_q;
+  logic                        err_req_q;
+  logic                        queued_q;
+  logic                        done_q;
+  logic                        write_home;
+  logic                        wr_req_q;
+  logic                        wr_wait_q;
+  logic                        rsp_req_q;
+  logic                        comp_sent_q;
+
+  // State
+  assign gathered = !snoop_wait_q && !rd_wait_q && !rd_stale_q;
+  assign settled = settle_q == SETTLE_W'(SETTLE_CYCLES);
+  assign line_bad = lost_q || (|line_poison);
+  assign victim_clear = installed_q && (!writeback_q || flushed_q);
+  assign beats_next = beats_q | (beat_accept ? BEATS'(1) << beat_index : '0);
+  assign operand_in = &beats_next;
+
+  always_comb begin
+    state_next = state_q;
+    case (state_q)
+      REDUCE_IDLE:      if (grant) state_next = REDUCE_DBID;
+      REDUCE_GATHER:    if (gathered) state_next = REDUCE_SETTLE;
+      REDUCE_SETTLE: begin
+        if (settled) state_next = line_bad ? REDUCE_POISONED : REDUCE_INSTALL;
+      end
+      REDUCE_INSTALL:   if (install_grant) state_next = REDUCE_INSTALLED;
+      REDUCE_INSTALLED: if (victim_clear) state_next = REDUCE_DBID;
+      REDUCE_DBID:      if (rsp_grant) state_next = REDUCE_OPERAND;
+      REDUCE_OPERAND:   if (abandon || operand_in) state_next = REDUCE_READY;
+      default:          ;
+    endcase
+    if (start) begin
+      state_next = REDUCE_GATHER;
+    end
+    if (retire) begin
+      state_next = REDUCE_IDLE;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= REDUCE_IDLE;
+    end else if (state_next != state_q) begin
+      state_q <= state_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q <= 1'b0;
+    end else if (head_start || retire) begin
+      head_q <= head_start;
+    end
+  end
+
+  // Memory read, as in the atomic flow
+  // A read whose lookup replayed is stale, and is read again once it is done.
+  assign read_open = head_start || reread;
+  assign reread = state_q == REDUCE_GATHER && rd_stale_q && !rd_wait_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_req_q   <= 1'b0;
+      rd_wait_q  <= 1'b0;
+      rd_stale_q <= 1'b0;
+    end else begin
+      if (read_open || rd_grant) rd_req_q <= read_open && !rd_grant;
+      if (read_open || rd_done) rd_wait_q <= read_open;
+      if (read_open || replay) rd_stale_q <= replay;
+    end
+  end
+
+  // Recall or invalidation answers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snoop_wait_q <= 1'b0;
+    end else if (start || snoop_done) begin
+      snoop_wait_q <= start && result.snoop;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      recall_q <= result.snoop && result.snoop_op == SNP_RECALL;
+    end
+  end
+
+  assign lost_answer = snoop_done && snoop_wait_q && snoop_lost && recall_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q     <= 1'b0;
+      got_data_q <= 1'b0;
+    end else if (start || lost_answer || (snoop_done && snoop_wait_q)) begin
+      lost_q     <= start ? result.lost_line : (lost_q || lost_answer);
+      got_data_q <= !start && (got_data_q || snoop_got_data);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+    end else if (state_q == REDUCE_SETTLE) begin
+      settle_q <= settle_q + SETTLE_W'(!settled);
+    end else if (settle_q != '0) begin
+      settle_q <= '0;
+    end
+  end
+
+  // Install and victim write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      installed_q <= 1'b0;
+      writeback_q <= 1'b0;
+      flushed_q   <= 1'b0;
+    end else if (start || installed || flushed) begin
+      installed_q <= !start && (installed_q || installed);
+      writeback_q <= !start && (writeback_q || (installed && installed_writeback));
+      flushed_q   <= !start && (flushed_q || flushed);
+    end
+  end
+
+  // Operand beats
+  // The first failed check names the cause. A partly masked element wins over poison
+  // in the same beat, and a beat with bad payload parity arrives here as poisoned.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_q <= '0;
+      fault_q <= 1'b0;
+      void_q  <= 1'b0;
+    end else if (retire) begin
+      beats_q <= '0;
+      fault_q <= 1'b0;
+      void_q  <= 1'b0;
+    end else if (state_q == REDUCE_OPERAND) begin
+      beats_q <= beats_next;
+      fault_q <= fault_q || (beat_accept && (beat_partial || beat_poison));
+      void_q  <= void_q || abandon || (beat_accept && (beat_partial || beat_poison));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == REDUCE_OPERAND && beat_accept && !fault_q && (beat_partial || beat_poison)) begin
+      cause_q <= beat_partial ? REDUCE_CAUSE_PARTIAL_MASK : REDUCE_CAUSE_OPERAND_POISON;
+    end else if (state_q == REDUCE_OPERAND && abandon && !fault_q) begin
+      cause_q <= REDUCE_CAUSE_ABANDONED;
+    end else if (state_q == REDUCE_SETTLE && settled) begin
+      cause_q <= REDUCE_CAUSE_LINE_POISON;
+    end
+  end
+
+  // Error report, one per reduction that fails
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_req_q <= 1'b0;
+    end else if (err_grant || retire) begin
+      err_req_q <= 1'b0;
+    end else if ((state_q == REDUCE_OPERAND && state_next == REDUCE_READY &&
+                  (abandon || fault_q || (beat_accept && (beat_partial || beat_poison)))) ||
+                 (state_q == REDUCE_SETTLE && state_next == REDUCE_POISONED)) begin
+      err_req_q <= 1'b1;
+    end
+  end
+
+  // Line cache progress after the enqueue of a head reduction
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_q <= 1'b0;
+      done_q   <= 1'b0;
+    end else if (retire) begin
+      queued_q <= 1'b0;
+      done_q   <= 1'b0;
+    end else begin
+      if (queued) queued_q <= 1'b1;
+      if (alc_done && (queued_q || queued)) done_q <= 1'b1;
+    end
+  end
+
+  // Poisoned merged line
+  // The line is never installed. Dirty data from the recall and a lost copy must still
+  // reach memory, so such a line is written home, given up whole when it was lost.
+  assign write_home = lost_q || got_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_req_q  <= 1'b0;
+      wr_wait_q <= 1'b0;
+    end else begin
+      if ((state_q == REDUCE_SETTLE && state_next == REDUCE_POISONED && write_home) ||
+          wr_grant || retire) begin
+        wr_req_q <= !wr_grant && !retire;
+      end
+      if ((wr_req_q && wr_grant) || wr_taken || retire) begin
+        wr_wait_q <= !wr_taken && !retire;
+      end
+    end
+  end
+
+  // DBID, or the Comp of a poisoned line
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_req_q   <= 1'b0;
+      comp_sent_q <= 1'b0;
+    end else begin
+      if (rsp_grant || retire || (state_q != REDUCE_DBID && state_next == REDUCE_DBID) ||
+          (state_q == REDUCE_SETTLE && state_next == REDUCE_POISONED)) begin
+        rsp_req_q <= !rsp_grant && !retire;
+      end
+      if ((state_q == REDUCE_POISONED && rsp_grant) || retire) begin
+        comp_sent_q <= !retire;
+      end
+    end
+  end
+
+  always_comb begin
+    if (state_q == REDUCE_POISONED) begin
+      response = '{op: RSP_COMP, status: STATUS_POISON, grant: GRANT_I};
+    end else begin
+      response = '{op: RSP_DBID, status: STATUS_OK, grant: GRANT_I};
+    end
+  end
+
+  // Outputs
+  assign rd_req      = rd_req_q || head_start;
+  assign install_req = state_q == REDUCE_INSTALL;
+  assign wr_req      = wr_req_q;
+  assign spoil       = state_q == REDUCE_SETTLE && state_next == REDUCE_POISONED && lost_q;
+  assign rsp_req     = rsp_req_q;
+  assign data_wait   = state_q == REDUCE_OPERAND;
+  assign beats_open  = ~beats_q;
+  assign lb_clear    = state_q == REDUCE_DBID && rsp_grant;
+  assign granted     = state_q == REDUCE_INSTALLED && victim_clear;
+  assign ready       = state_q == REDUCE_READY;
+  assign void_out    = state_q == REDUCE_READY && void_q;
+  assign err_req     = err_req_q;
+  assign err_cause   = cause_q;
+  assign finished    = !err_req_q && ((state_q == REDUCE_READY && head_q && done_q) ||
+      (state_q == REDUCE_POISONED && comp_sent_q && !wr_req_q && !wr_wait_q));
+
+endmodule
