@@ -28,7 +28,14 @@ module lhn_hazard_chk
     input trk_vec_t queued_q,
     input trk_vec_t check_q,
     input trk_vec_t alc_wait_q,
-    input trk_vec_t atomic_entry,
+    input trk_vec_t atomic_q,
+    input trk_vec_t reduce_q,
+    input trk_vec_t granted_q,
+    input trk_vec_t grant_pick,
+    input trk_vec_t grant_step,
+    input trk_vec_t cache_open,
+    input trk_vec_t prev_onehot_q  [TRACKERS],
+    input trk_vec_t trk_haz_reduce_ready,
     input trk_vec_t active_q,
     input trk_vec_t tail_q,
     input trk_vec_t waiting_q,
@@ -61,8 +68,10 @@ module lhn_hazard_chk
   trk_vec_t alloc_onehot;
 
   // A tracker at the front of its line that is still being checked against the line
-  // cache, waits for a line cache drop or has just moved into the op queue is no head.
-  assign heads        = active_q & ~waiting_q & ~check_q & ~alc_wait_q & ~queued_q;
+  // cache, waits for a line cache drop or has just moved into the op queue is no head,
+  // nor is a granted reduction that waits at the front for its operand.
+  assign heads        = active_q & ~waiting_q & ~check_q & ~alc_wait_q & ~queued_q &
+      ~(reduce_q & granted_q);
   assign alloc_onehot = ing_alloc_valid ? trk_vec_t'(1) << ing_alloc_id : '0;
 
   // Trackers that left their chain for the line cache queue and have not retired
@@ -221,12 +230,18 @@ module lhn_hazard_chk
 
   enqueue_only_atomics :
   assert property (@(posedge clk) disable iff (!rst_n)
-    haz_alc_enqueue_valid |-> atomic_entry[haz_alc_trk])
+    haz_alc_enqueue_valid |-> atomic_q[haz_alc_trk])
   else $error("hazard: tracker %0d queued but is no atomic", haz_alc_trk);
+
+  enqueue_reduce_granted_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    haz_alc_enqueue_valid && reduce_q[haz_alc_trk] |->
+      granted_q[haz_alc_trk] && trk_haz_reduce_ready[haz_alc_trk] && !waiting_q[haz_alc_trk])
+  else $error("hazard: reduction %0d queued without its DBID and operand", haz_alc_trk);
 
   flush_only_others :
   assert property (@(posedge clk) disable iff (!rst_n)
-    haz_alc_flush_valid |-> !atomic_entry[haz_alc_trk])
+    haz_alc_flush_valid |-> !atomic_q[haz_alc_trk])
   else $error("hazard: atomic tracker %0d asked for a flush", haz_alc_trk);
 
   cache_action_on_cached_line :
@@ -236,6 +251,47 @@ module lhn_hazard_chk
       alc_haz_tags[haz_alc_slot].line == picked_line)
   else $error("hazard: line cache action on slot %0d, which does not hold the line",
               haz_alc_slot);
+
+  flush_of_unpoisoned_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    haz_alc_flush_valid |-> !alc_haz_tags[haz_alc_slot].poisoned)
+  else $error("hazard: flush of poisoned slot %0d", haz_alc_slot);
+
+  // DBID grants
+  trk_vec_t grant_new;
+  trk_vec_t grant_behind_plain;
+  trk_vec_t grant_out_of_order;
+
+  assign grant_new = grant_pick | grant_step;
+
+  for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_grant_order
+    assign grant_behind_plain[entry] = grant_step[entry] &&
+        |(prev_onehot_q[entry] & ~(atomic_q & granted_q));
+    assign grant_out_of_order[entry] = active_q[entry] && waiting_q[entry] &&
+        granted_q[entry] && !(|(prev_onehot_q[entry] & granted_q));
+  end
+
+  grant_only_waiting_reduction_or_atomic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (grant_pick & ~(reduce_q & active_q)) == '0 &&
+    (grant_step & ~(atomic_q & active_q & waiting_q)) == '0)
+  else $error("hazard: grant %0h to a tracker that may not take one", grant_new);
+
+  grant_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant_new & granted_q) == '0)
+  else $error("hazard: second grant %0h", grant_new & granted_q);
+
+  grant_on_open_line :
+  assert property (@(posedge clk) disable iff (!rst_n) (grant_new & ~cache_open) == '0)
+  else $error("hazard: grant %0h on a line that is not open", grant_new & ~cache_open);
+
+  no_grant_past_plain :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_behind_plain == '0)
+  else $error("hazard: grant %0h past a request without its grant", grant_behind_plain);
+
+  grants_in_chain_order :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_out_of_order == '0)
+  else $error("hazard: granted %0h behind a tracker without its grant", grant_out_of_order);
 
   // The tag compare ORs its hits without priority, so a line may sit in one tag only
   logic line_in_two_tags;

@@ -15,7 +15,8 @@ HAZARD_TESTS_BUILD ?= $(HAZARD_TESTS_ROOT)/build/unit/hazard
 HAZARD_TESTS_SEED ?= 1
 HAZARD_TESTS_JOBS ?= $(shell nproc)
 
-hazard_tests := hazard_directed hazard_random hazard_one_line hazard_reset hazard_cache hazard_victim
+hazard_tests := hazard_directed hazard_random hazard_one_line hazard_reset hazard_cache hazard_victim \
+  hazard_reduce
 hazard_sim_configs := lhn36 lhn_layout hazard4
 hazard_verilator_config := lhn36
 

@@ -38,6 +38,10 @@ module tb_hazard;
   trk_t                    alc_haz_queued_trk;
   trk_vec_t                haz_trk_queued;
   logic    [ALC_LINES-1:0] haz_alc_slot_busy;
+  trk_vec_t                trk_haz_reduce_granted;
+  trk_vec_t                trk_haz_reduce_ready;
+  trk_vec_t                haz_trk_reduce_grant;
+  logic    [ALC_LINES-1:0] haz_alc_slot_pinned;
 
   lhn_hazard dut (
       .clk                  (clk),
@@ -67,7 +71,11 @@ module tb_hazard;
       .alc_haz_queued_valid (alc_haz_queued_valid),
       .alc_haz_queued_trk   (alc_haz_queued_trk),
       .haz_trk_queued       (haz_trk_queued),
-      .haz_alc_slot_busy    (haz_alc_slot_busy)
+      .haz_alc_slot_busy    (haz_alc_slot_busy),
+      .trk_haz_reduce_granted(trk_haz_reduce_granted),
+      .trk_haz_reduce_ready (trk_haz_reduce_ready),
+      .haz_trk_reduce_grant (haz_trk_reduce_grant),
+      .haz_alc_slot_pinned  (haz_alc_slot_pinned)
   );
 
   initial clk = 1'b0;
@@ -710,6 +718,426 @@ module tb_hazard;
     end
   endtask
 
+  // Line reductions on the line cache traffic. The testbench plays the trackers and the
+  // line cache as in run_cache, and adds reductions and poisoned lines: a granted
+  // reduction reports its operand in after a random delay, a head reduction installs
+  // its line and reports its own DBID, and a cached line is now and then held poisoned
+  // until no granted reduction is left on it. The grants are checked against the DBID
+  // rule, and a waiting request whose predecessor holds its grant must be granted in
+  // the very next cycle, so that the DBIDs of a line leave one per cycle.
+  typedef enum int {
+    RKIND_ATOMIC,
+    RKIND_REDUCE,
+    RKIND_OTHER,
+    RKIND_BYPASS
+  } reduce_kind_e;
+
+  task automatic run_reduce(int cycles, int lines_used);
+    cache_state_e state           [TRACKERS];
+    reduce_kind_e kind            [TRACKERS];
+    int           line_of         [TRACKERS];
+    int           timer           [TRACKERS];
+    bit           granted         [TRACKERS];
+    bit           installed       [TRACKERS];
+    int           ready_timer     [TRACKERS];
+    bit           ready           [TRACKERS];
+    int           queued_at       [TRACKERS];
+    int           alloc_at        [TRACKERS];
+    bit           expect_step     [TRACKERS];
+    int           chain           [LINES_MAX] [$];
+    bit           cached          [LINES_MAX];
+    bit           flushing        [LINES_MAX];
+    bit           poisoned        [LINES_MAX];
+    bit           open_prev       [LINES_MAX];
+    bit           open_decided    [LINES_MAX];
+    int           drop_timer      [LINES_MAX];
+    int           flusher         [LINES_MAX];
+    bit           cached_prev     [LINES_MAX];
+    logic         [ALC_LINES-1:0] pinned_prev;
+    bit           action_prev;
+    bit           ready_prev;
+    int           install_next;
+    int           head_grant_next;
+    int           head_grant_late;
+    int           counts          [8];
+    int           run_length;
+    bit           draining;
+
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      state[entry]     = CACHE_IDLE;
+      granted[entry]   = 1'b0;
+      installed[entry] = 1'b0;
+      ready[entry]     = 1'b0;
+      queued_at[entry] = -10;
+    end
+    for (int line = 0; line < LINES_MAX; line++) begin
+      cached[line]      = 1'b0;
+      flushing[line]    = 1'b0;
+      poisoned[line]    = 1'b0;
+      open_prev[line]   = 1'b0;
+      cached_prev[line] = 1'b0;
+      drop_timer[line]  = 0;
+    end
+    pinned_prev     = '0;
+    action_prev     = 1'b0;
+    ready_prev      = 1'b0;
+    install_next    = -1;
+    head_grant_next = -1;
+    head_grant_late = -1;
+    run_length      = 0;
+    for (int index = 0; index < 8; index++) counts[index] = 0;
+    draining = 1'b0;
+
+    for (int count = 0; count < cycles + 60 * TRACKERS; count++) begin
+      trk_vec_t retire;
+      trk_vec_t grants;
+      int       entry;
+      int       line;
+      req_t     request;
+      int       action_trk;
+      bit       enqueue;
+      bit       flush;
+      bit       pick_grant;
+      bit       stepped;
+
+      @(posedge clk);
+      model.cycle++;
+      draining = count >= cycles;
+
+      // A head reduction's own DBID is in the unit's flags from the cycle after its
+      // report, so it counts for the grants decided from then on
+      if (head_grant_late >= 0) granted[head_grant_late] = 1'b1;
+      head_grant_late = head_grant_next;
+
+      // Open lines of the cycle before and of this one
+      for (int index = 0; index < LINES_MAX; index++) begin
+        open_decided[index] = open_prev[index];
+        open_prev[index]    = cached[index] && !flushing[index] && !poisoned[index];
+      end
+
+      // Grants decided in the cycle before
+      grants     = haz_trk_reduce_grant;
+      pick_grant = 1'b0;
+      stepped    = 1'b0;
+      for (int index = 0; index < TRACKERS; index++) begin
+        if (grants[index]) begin
+          line = line_of[index];
+          if (kind[index] != RKIND_REDUCE || state[index] != CACHE_CHAINED || granted[index]) begin
+            model.fail($sformatf("grant to tracker %0d, not a waiting reduction", index));
+          end else if (!open_decided[line]) begin
+            model.fail($sformatf("grant to tracker %0d on a line that was not open", index));
+          end else if (!pinned_prev[line]) begin
+            model.fail($sformatf("slot %0d not pinned in the cycle of its grant", line));
+          end else begin
+            for (int position = 0; position < chain[line].size(); position++) begin
+              int ahead;
+              ahead = chain[line][position];
+              if (ahead == index) break;
+              if (kind[ahead] != RKIND_ATOMIC && !(kind[ahead] == RKIND_REDUCE && granted[ahead])) begin
+                model.fail($sformatf("grant to tracker %0d past tracker %0d", index, ahead));
+              end
+            end
+            if (!expect_step[index]) begin
+              pick_grant = 1'b1;
+              if (action_prev || !ready_prev) model.fail("grant by a pick that was not free");
+            end else begin
+              stepped = 1'b1;
+            end
+          end
+          granted[index]     = 1'b1;
+          ready_timer[index] = 1 + int'($urandom_range(12));
+          counts[5]++;
+        end
+        if (expect_step[index] && !grants[index] && kind[index] == RKIND_REDUCE) begin
+          model.fail($sformatf("tracker %0d not granted in the cycle after its predecessor",
+                               index));
+        end
+        // atomics are granted by the same rule, unseen
+        if (expect_step[index] && kind[index] == RKIND_ATOMIC) granted[index] = 1'b1;
+      end
+      run_length = stepped ? run_length + 1 : 0;
+      if (run_length == 3) counts[6]++;
+
+      // Grant steps the unit must take in this cycle, from its chains, grants and tags
+      for (int index = 0; index < TRACKERS; index++) expect_step[index] = 1'b0;
+      for (int index = 0; index < LINES_MAX; index++) begin
+        for (int position = 1; position < chain[index].size(); position++) begin
+          int current;
+          int ahead;
+          current = chain[index][position];
+          ahead   = chain[index][position-1];
+          expect_step[current] = alloc_at[current] < model.cycle - 1 &&
+              kind[current] inside {RKIND_ATOMIC, RKIND_REDUCE} &&
+              !granted[current] && granted[ahead] &&
+              open_prev[index];
+        end
+      end
+
+
+      // Actions of the cycle that ends at this edge
+      enqueue    = haz_alc_enqueue_valid;
+      flush      = haz_alc_flush_valid;
+      action_trk = int'(haz_alc_trk);
+      if (enqueue || flush) begin
+        line = line_of[action_trk];
+        if (chain[line].size() == 0 || chain[line][0] != action_trk) begin
+          model.fail($sformatf("line cache action by tracker %0d, not the front of its line",
+                               action_trk));
+        end else if (!cached[line] || flushing[line] || int'(haz_alc_slot) != line) begin
+          model.fail($sformatf("line cache action by tracker %0d on a closed line", action_trk));
+        end else if (enqueue) begin
+          if (kind[action_trk] == RKIND_REDUCE) begin
+            if (!granted[action_trk] || !ready[action_trk]) begin
+              model.fail($sformatf("reduction %0d queued without its grant and operand",
+                                   action_trk));
+            end
+            counts[7]++;
+          end else if (kind[action_trk] != RKIND_ATOMIC) begin
+            model.fail("queue move of a plain request");
+          end
+          void'(chain[line].pop_front());
+          state[action_trk]     = CACHE_QUEUED;
+          timer[action_trk]     = 2 + int'($urandom_range(6));
+          queued_at[action_trk] = model.cycle;
+          counts[0]++;
+        end else begin
+          if (kind[action_trk] != RKIND_OTHER) model.fail("flush request by an atomic");
+          if (poisoned[line]) model.fail("flush request on a poisoned line");
+          flushing[line]    = 1'b1;
+          flusher[line]     = action_trk;
+          drop_timer[line]  = 2 + int'($urandom_range(8));
+          state[action_trk] = CACHE_FLUSHING;
+          counts[1]++;
+        end
+      end
+      action_prev = enqueue || flush;
+      ready_prev  = alc_haz_ready;
+
+      // Pinned slots of this cycle: every granted or installed reduction still before
+      // the queue, and nothing on a line without a reduction
+      for (int index = 0; index < TRACKERS; index++) begin
+        if (kind[index] == RKIND_REDUCE && state[index] inside {CACHE_CHAINED, CACHE_HEAD} &&
+            (granted[index] || installed[index]) && !haz_alc_slot_pinned[line_of[index]]) begin
+          model.fail($sformatf("slot %0d not pinned for tracker %0d", line_of[index], index));
+        end
+      end
+      for (int slot = 0; slot < lines_used; slot++) begin
+        if (haz_alc_slot_pinned[slot]) begin
+          bit held;
+          held = 1'b0;
+          for (int index = 0; index < TRACKERS; index++) begin
+            held |= kind[index] == RKIND_REDUCE && line_of[index] == slot &&
+                (state[index] inside {CACHE_CHAINED, CACHE_HEAD} ||
+                 (state[index] == CACHE_QUEUED && queued_at[index] >= model.cycle - 1));
+          end
+          if (!held) model.fail($sformatf("slot %0d pinned without a reduction", slot));
+        end
+      end
+      pinned_prev = haz_alc_slot_pinned[LINES_MAX-1:0];
+
+      // Head pulses decided in the cycle before, against the tags of that cycle
+      for (int index = 0; index < TRACKERS; index++) begin
+        if (haz_trk_head[index]) begin
+          line = line_of[index];
+          if (state[index] != CACHE_CHAINED && state[index] != CACHE_FLUSHING) begin
+            model.fail($sformatf("head pulse to tracker %0d in state %s", index,
+                                 state[index].name()));
+          end else if (chain[line].size() == 0 || chain[line][0] != index) begin
+            model.fail($sformatf("head pulse to tracker %0d, not the front", index));
+          end else if (cached_prev[line] && kind[index] != RKIND_BYPASS) begin
+            model.fail($sformatf("head pulse to tracker %0d on a cached line", index));
+          end else if (granted[index] && kind[index] == RKIND_REDUCE) begin
+            model.fail($sformatf("head pulse to granted reduction %0d", index));
+          end
+          state[index] = CACHE_HEAD;
+          timer[index] = 1 + int'($urandom_range(5));
+          counts[2]++;
+        end
+      end
+      for (int index = 0; index < LINES_MAX; index++) cached_prev[index] = cached[index];
+
+      // Line cache side for the next cycle
+      alc_haz_drop         <= '0;
+      alc_haz_queued_valid <= 1'b0;
+      if (install_next >= 0) begin
+        alc_haz_queued_valid <= 1'b1;
+        alc_haz_queued_trk   <= trk_t'(install_next);
+        void'(chain[line_of[install_next]].pop_front());
+        state[install_next]     = CACHE_QUEUED;
+        timer[install_next]     = 2 + int'($urandom_range(6));
+        queued_at[install_next] = model.cycle;
+        install_next            = -1;
+      end
+      for (int index = 0; index < LINES_MAX; index++) begin
+        if ((flushing[index] || poisoned[index]) && drop_timer[index] > 0) begin
+          drop_timer[index]--;
+          if (drop_timer[index] == 0) begin
+            alc_haz_drop[index] <= 1'b1;
+            cached[index]       = 1'b0;
+            if (flushing[index]) state[flusher[index]] = CACHE_CHAINED;
+            flushing[index]     = 1'b0;
+            poisoned[index]     = 1'b0;
+            counts[3]++;
+          end
+        end
+      end
+
+      // A poisoned line is dropped once no reduction pins it
+      for (int index = 0; index < LINES_MAX; index++) begin
+        if (poisoned[index] && drop_timer[index] == 0) begin
+          bit held;
+          held = 1'b0;
+          for (int other = 0; other < TRACKERS; other++) begin
+            held |= kind[other] == RKIND_REDUCE && line_of[other] == index &&
+                (granted[other] || installed[other]) && state[other] != CACHE_IDLE;
+          end
+          if (!held) drop_timer[index] = 1 + int'($urandom_range(4));
+        end else if (!draining && cached[index] && !flushing[index] && !poisoned[index] &&
+                     $urandom_range(199) == 0) begin
+          poisoned[index] = 1'b1;
+          counts[4]++;
+        end
+      end
+
+      // Operands in
+      for (int index = 0; index < TRACKERS; index++) begin
+        if (granted[index] && !ready[index] && state[index] != CACHE_IDLE) begin
+          if (ready_timer[index] > 0) ready_timer[index]--;
+          if (ready_timer[index] == 0) ready[index] = 1'b1;
+        end
+      end
+
+      // Heads finish: a valid atomic or reduction mostly installs its line, a head
+      // reduction then reports its own DBID, and the others retire
+      retire = '0;
+      head_grant_next = -1;
+      for (int index = 0; index < TRACKERS; index++) begin
+        if (state[index] == CACHE_HEAD || state[index] == CACHE_QUEUED) begin
+          if (timer[index] > 0) timer[index]--;
+          if (timer[index] == 0) begin
+            line = line_of[index];
+            if (state[index] == CACHE_HEAD && kind[index] == RKIND_REDUCE && installed[index]) begin
+              if (head_grant_next < 0 && !granted[index] && head_grant_late != index) begin
+                head_grant_next    = index;
+                ready_timer[index] = 1 + int'($urandom_range(12));
+              end
+            end else if (state[index] == CACHE_HEAD && kind[index] == RKIND_REDUCE &&
+                         !cached[line] && $urandom_range(3) != 0) begin
+              cached[line]     = 1'b1;
+              installed[index] = 1'b1;
+              timer[index]     = 1 + int'($urandom_range(4));
+            end else if (state[index] == CACHE_HEAD && kind[index] == RKIND_ATOMIC &&
+                         !cached[line] && install_next < 0 && $urandom_range(3) != 0) begin
+              cached[line] = 1'b1;
+              install_next = index;
+            end else if (state[index] != CACHE_HEAD || install_next != index) begin
+              retire[index] = 1'b1;
+              if (state[index] == CACHE_HEAD) void'(chain[line].pop_front());
+              state[index]     = CACHE_IDLE;
+              granted[index]   = 1'b0;
+              installed[index] = 1'b0;
+              ready[index]     = 1'b0;
+            end
+          end
+        end
+      end
+      // An installed head reduction with its DBID is a front reduction from now on
+      for (int index = 0; index < TRACKERS; index++) begin
+        if (state[index] == CACHE_HEAD && kind[index] == RKIND_REDUCE && granted[index]) begin
+          state[index] = CACHE_CHAINED;
+        end
+      end
+
+      for (int index = 0; index < LINES_MAX; index++) begin
+        alc_haz_tags[index] <= '{
+            valid: cached[index],
+            flushing: flushing[index],
+            poisoned: poisoned[index],
+            line: model.lines[index]
+        };
+      end
+      alc_haz_ready <= (install_next < 0) && ($urandom_range(4) != 0);
+      trk_haz_retire <= retire;
+      trk_haz_reduce_granted <= head_grant_next >= 0 ? trk_vec_t'(1) << head_grant_next : '0;
+      for (int index = 0; index < TRACKERS; index++) begin
+        trk_haz_reduce_ready[index] <= ready[index];
+      end
+
+      // New request
+      entry = -1;
+      if (!draining && $urandom_range(99) < 60) begin
+        int idle[$];
+        for (int index = 0; index < TRACKERS; index++) begin
+          if (state[index] == CACHE_IDLE && !retire[index]) idle.push_back(index);
+        end
+        if (idle.size() != 0) entry = idle[$urandom_range(idle.size() - 1)];
+      end
+      ing_alloc_valid <= entry >= 0;
+      if (entry >= 0) begin
+        line = int'($urandom_range(lines_used - 1));
+        request = req_t'({
+          $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom()
+        });
+        request.addr = {model.lines[line], LINE_OFFSET_W'($urandom())};
+        case ($urandom_range(9))
+          0: begin
+            kind[entry] = RKIND_BYPASS;
+            request.op = REQ_REDUCE;
+            request.amo_posted = 1'b0;
+          end
+          1, 2: begin
+            kind[entry] = RKIND_ATOMIC;
+            request.op = REQ_ATOMIC;
+            request.amo_op = amo_op_e'($urandom_range(12));
+            request.amo_size64 = 1'b1;
+            request.addr[2:0] = 3'd0;
+            if ($urandom_range(3) == 0) begin
+              request.op = REQ_SYNC;
+              request.amo_op = amo_op_e'($urandom_range(2));
+              request.amo_posted = 1'b0;
+            end
+          end
+          3, 4, 5, 6, 7: begin
+            kind[entry] = RKIND_REDUCE;
+            request.op = REQ_REDUCE;
+            request.amo_op = AMO_ADD;
+            request.amo_posted = 1'b1;
+            request.addr[LINE_OFFSET_W-1:0] = '0;
+          end
+          default: begin
+            kind[entry] = RKIND_OTHER;
+            request.op = req_op_e'($urandom_range(7));
+          end
+        endcase
+        line_of[entry]   = line;
+        alloc_at[entry]  = model.cycle;
+        granted[entry]   = 1'b0;
+        installed[entry] = 1'b0;
+        ready[entry]     = 1'b0;
+        chain[line].push_back(entry);
+        state[entry]     = CACHE_CHAINED;
+        ing_alloc_id  <= trk_t'(entry);
+        ing_alloc_req <= request;
+      end
+    end
+
+    for (int line = 0; line < LINES_MAX; line++) begin
+      if (chain[line].size() != 0) model.fail($sformatf("line %0d still chained", line));
+    end
+    for (int index = 0; index < TRACKERS; index++) begin
+      if (state[index] != CACHE_IDLE) begin
+        model.fail($sformatf("tracker %0d stuck in %s", index, state[index].name()));
+      end
+    end
+    $display("queue moves %0d (reductions %0d), flushes %0d, head pulses %0d, drops %0d,",
+             counts[0], counts[7], counts[1], counts[2], counts[3]);
+    $display("  poisoned lines %0d, grants %0d, runs of three stepped grants %0d", counts[4],
+             counts[5], counts[6]);
+    if (counts[7] == 0 || counts[1] == 0 || counts[4] == 0 || counts[6] == 0) begin
+      model.fail("reduction traffic missed a case");
+    end
+  endtask
+
   function automatic bit corners_seen(bit need_reuse, bit need_multi);
     return model.seen_alloc_at_tail_retire != 0 && model.seen_alloc_at_head_retire != 0 &&
         model.seen_back_to_back != 0 && model.seen_long_chain != 0 &&
@@ -737,6 +1165,8 @@ module tb_hazard;
     alc_haz_ready    = 1'b1;
     alc_haz_queued_valid = 1'b0;
     alc_haz_queued_trk   = '0;
+    trk_haz_reduce_granted = '0;
+    trk_haz_reduce_ready   = '0;
     vic_haz_alloc_valid = 1'b0;
     vic_haz_alloc_index = '0;
     vic_haz_alloc_line  = '0;
@@ -786,6 +1216,9 @@ module tb_hazard;
       end
       "hazard_cache": begin
         run_cache(20000, 4);
+      end
+      "hazard_reduce": begin
+        run_reduce(20000, 4);
       end
       default: model.fail($sformatf("unknown test %s", test_name));
     endcase
