@@ -152,7 +152,7 @@ module lhn_tracker_retire_chk
     if (!rst_n) begin
       checked_q <= 1'b0;
     end else if (alloc) begin
-      checked_q <= request_flow(alloc_request) != FLOW_ATOMIC;
+      checked_q <= !(request_flow(alloc_request) inside {FLOW_ATOMIC, FLOW_REDUCE});
     end else if (active_q && outside) begin
       checked_q <= 1'b0;
     end

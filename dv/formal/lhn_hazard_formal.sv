@@ -75,6 +75,8 @@ module lhn_hazard_formal
   // verilator lint_off UNUSEDSIGNAL
   alc_slot_t            alc_slot;
   logic [ALC_LINES-1:0] slot_busy;
+  trk_vec_t             reduce_grant;
+  logic [ALC_LINES-1:0] slot_pinned;
   // verilator lint_on UNUSEDSIGNAL
 
   lhn_hazard u_hazard (
@@ -104,7 +106,11 @@ module lhn_hazard_formal
       .alc_haz_queued_valid (install_valid),
       .alc_haz_queued_trk   (install_trk),
       .haz_trk_queued       (haz_trk_queued),
-      .haz_alc_slot_busy    (slot_busy)
+      .haz_alc_slot_busy    (slot_busy),
+      .trk_haz_reduce_granted('0),
+      .trk_haz_reduce_ready ('0),
+      .haz_trk_reduce_grant (reduce_grant),
+      .haz_alc_slot_pinned  (slot_pinned)
   );
 
   // Trackers as the rest of the block sees them
@@ -144,6 +150,8 @@ module lhn_hazard_formal
   // line or left it for the line cache, and only a head atomic installs its line.
   always_comb begin
     assume (!alloc_valid || !busy_q[alloc_id]);
+    // reductions are covered by the hazard testbench, not by this proof
+    assume (!alloc_valid || request.op != REQ_REDUCE);
     assume ((retire & ~(busy_q & (headed_q | queued_q))) == '0);
     assume (!install_valid || (headed_q[install_trk] && atomic_q[install_trk] &&
                                !retire[install_trk]));

@@ -93,6 +93,13 @@ module lhn_tracker_formal
   set_t          record_set;
   way_t          record_way;
   block_t        block;
+  logic          reduce_granted;
+  logic          reduce_ready;
+  logic          reduce_void;
+  logic          lb_clear;
+  logic [BEATS-1:0] data_beats_open;
+  logic          err_req;
+  reduce_cause_e err_cause;
   // verilator lint_on UNUSEDSIGNAL
   logic          block_want;
   logic          block_held;
@@ -160,6 +167,20 @@ module lhn_tracker_formal
       .atomic_exec_req    (atomic_exec_req),
       .flushed            (flushed),
       .write_line         (write_line),
+      .reduce_grant       (1'b0),
+      .data_accept        (1'b0),
+      .data_beat          (1'b0),
+      .beat_partial       (1'b0),
+      .beat_poison        (1'b0),
+      .line_poison        ('0),
+      .err_grant          (1'b0),
+      .reduce_granted     (reduce_granted),
+      .reduce_ready       (reduce_ready),
+      .reduce_void        (reduce_void),
+      .lb_clear           (lb_clear),
+      .data_beats_open    (data_beats_open),
+      .err_req            (err_req),
+      .err_cause          (err_cause),
       .request            (request),
       .lookup_req         (lookup_req),
       .rd_req             (rd_req),
@@ -205,7 +226,7 @@ module lhn_tracker_formal
 
   always_comb begin
     assume (!alloc || !active_q);
-    assume (!alloc || request_flow(alloc_request) != FLOW_ATOMIC);
+    assume (!alloc || !(request_flow(alloc_request) inside {FLOW_ATOMIC, FLOW_REDUCE}));
     assume (!head || ((active_q || alloc) && !headed_q));
   end
 

@@ -1,0 +1,23 @@
+// Reduction flow checker for every tracker entry
+
+bind lhn_tracker_reduce_fsm lhn_tracker_reduce_chk u_lhn_tracker_reduce_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .retire     (retire),
+    .head_q     (head_q),
+    .installed_q(installed_q),
+    .writeback_q(writeback_q),
+    .flushed_q  (flushed_q),
+    .lost_q     (lost_q),
+    .install_req(install_req),
+    .lb_clear   (lb_clear),
+    .rsp_grant  (rsp_grant),
+    .data_wait  (data_wait),
+    .beat_accept(beat_accept),
+    .beat_index (beat_index),
+    .beats_q    (beats_q),
+    .ready      (ready),
+    .void_q     (void_q),
+    .queued     (queued),
+    .err_grant  (err_grant)
+);
