@@ -114,6 +114,12 @@ module tb_ingress;
     int       reclaims;
     int       writeback_grant_ahead_of_read;
 
+    // Credit class as the specification lists it: the writebacks and Evict are the
+    // writeback class, every other request the read class
+    function credit_class_e opcode_class(req_op_e op);
+      return int'(op) inside {3, 4, 5} ? CLASS_WRITEBACK : CLASS_READ;
+    endfunction
+
     function void fail(string message);
       errors++;
       if (errors <= 10) $display("[%0d] ERROR %s", cycle, message);
@@ -294,7 +300,7 @@ module tb_ingress;
       reclaim_allowed = !(i1_valid && i1_msg.req.credit_used);
       evt_expected    = 1'b0;
       request         = i1_msg.req;
-      request_class   = req_class(request.op);
+      request_class   = opcode_class(request.op);
       if (i1_valid) begin
         bit header_parity_ok;
         bit opcode_ok;
@@ -302,7 +308,7 @@ module tb_ingress;
         bit payload_ok;
         bit holds_credit;
         header_parity_ok = i1_msg.header_parity == req_header_parity(request);
-        opcode_ok = req_op_known(request.op);
+        opcode_ok = int'(request.op) <= 10;
         agent_ok = int'(request.src) < AGENTS;
         payload_ok = i1_msg.payload_parity == req_payload_parity(request);
         holds_credit = agent_ok && request.credit_used && held[request_class][request.src] > 0;
@@ -520,7 +526,7 @@ module tb_ingress;
         3: return REQ_READ_NOSNP;
         4: return REQ_WRITE_NOSNP;
         5: return REQ_SYNC;
-        default: return REQ_ATOMIC;
+        default: return $urandom_range(3) == 0 ? REQ_REDUCE : REQ_ATOMIC;
       endcase
     endfunction
 
@@ -577,7 +583,7 @@ module tb_ingress;
         ))
           0: msg.header_parity = !msg.header_parity;
           1: begin
-            msg.req.op        = req_op_e'(10 + $urandom_range(5));
+            msg.req.op        = req_op_e'(11 + $urandom_range(4));
             msg.header_parity = req_header_parity(msg.req);
           end
           default: begin
