@@ -48,7 +48,8 @@ module lhn_hazard_head_chk
     end else begin
       busy_q   <= (busy_q & ~trk_haz_retire) | alloc_onehot;
       queued_q <= (queued_q | haz_trk_queued | install_onehot) & ~trk_haz_retire;
-      headed_q <= (headed_q | haz_trk_head) & ~trk_haz_retire & ~install_onehot;
+      // a head reduction leaves its line when it joins the op queue
+      headed_q <= (headed_q | haz_trk_head) & ~trk_haz_retire & ~install_onehot & ~haz_trk_queued;
     end
   end
 
