@@ -2259,7 +2259,9 @@ Registers and counters
 
 ``REDUCE_ERR_LOG`` follows the rules of the other logs (first event after a clear,
 overflow for later ones), and ``REDUCE_ERR_ADDR_LO`` and ``REDUCE_ERR_ADDR_HI`` are
-captured with it, the address bits in place. Reduction errors raise no interrupt. A
+captured with it, the address bits in place. When the tracker and the line cache
+report an error in the same cycle, the tracker's error is logged and the line cache's
+sets overflow, even when the log was empty. Reduction errors raise no interrupt. A
 watchdog end of a reduction is one event that moves ``WATCHDOG_COUNT`` and the
 recovery log (cause 0) as well as ``REDUCE_ERROR_COUNT`` and ``REDUCE_ERR_LOG``
 (cause 4). A reduction that holds its DBID on a line that turns poisoned while pinned
@@ -2431,6 +2433,11 @@ Map
      - 0x0
      - cancel command, occupancy and error log of the waiter table (see Sync
        operations, Registers and counters)
+   * - 0x0EC to 0x0F4
+     - reduction registers
+     - per register
+     - 0x0
+     - error log of line reductions (see Line reductions, Registers and counters)
    * - 0x100 + 4k, k = 0 to 27
      - event counters
      - RC
@@ -2441,11 +2448,6 @@ Map
      - RC
      - 0x0
      - 31:0 saturating count (see Sync operations, Registers and counters)
-   * - 0x0EC to 0x0F4
-     - reduction registers
-     - per register
-     - 0x0
-     - error log of line reductions (see Line reductions, Registers and counters)
    * - 0x100 + 4k, k = 35 and 36
      - reduction counters
      - RC
@@ -2635,6 +2637,10 @@ transfer, memory response or RAM read that caused them.
      - 0x16C
      - ``QUARANTINE_RELEASE_COUNT``
      - CompAck wait of a tracker or line block released by a quarantine
+
+The sync counters (k = 28 to 34) and the reduction counters (k = 35 and 36) follow
+the same rules. They are listed under Registers and counters in Sync operations and in
+Line reductions.
 
 Logs
 ^^^^

@@ -48,6 +48,7 @@ rtl/axi/lhn_axi_read.sv
 rtl/axi/lhn_axi_write.sv
 rtl/axi/lhn_axi.sv
 rtl/ras/lhn_ras_events.sv
+rtl/ras/lhn_ras_reduce.sv
 rtl/ras/lhn_ras.sv
 rtl/egress/lhn_egress_channel.sv
 rtl/egress/lhn_egress.sv

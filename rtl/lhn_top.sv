@@ -224,6 +224,13 @@ module lhn_top
   logic [SYNC_OCCUPANCY_W-1:0] sync_ras_high_water;
   release_count_t trk_ras_release_count;
 
+  // line reduction errors and done strobe toward the RAS unit
+  logic trk_ras_reduce_err_valid;
+  reduce_err_t trk_ras_reduce_err;
+  logic alc_ras_reduce_err_valid;
+  reduce_err_t alc_ras_reduce_err;
+  logic alc_ras_reduce_done;
+
   // directory
   logic dir_init_done;
   logic dir_trk_lookup_ready;
@@ -947,6 +954,14 @@ module lhn_top
           count: vic_ras_evt_count
       };
 
+  // Temporary tie-offs of the reduction strobes, to be removed at the merge with the
+  // tracker and the line cache, which drive them.
+  assign trk_ras_reduce_err_valid = 1'b0;
+  assign trk_ras_reduce_err       = '0;
+  assign alc_ras_reduce_err_valid = 1'b0;
+  assign alc_ras_reduce_err       = '0;
+  assign alc_ras_reduce_done      = 1'b0;
+
   lhn_ras u_ras (
       .clk                      (clk),
       .rst_n                    (rst_n_sync),
@@ -985,7 +1000,12 @@ module lhn_top
       .sync_ras_err_valid       (sync_ras_err_valid),
       .sync_ras_err             (sync_ras_err),
       .sync_ras_occupancy       (sync_ras_occupancy),
-      .sync_ras_high_water      (sync_ras_high_water)
+      .sync_ras_high_water      (sync_ras_high_water),
+      .trk_ras_reduce_err_valid (trk_ras_reduce_err_valid),
+      .trk_ras_reduce_err       (trk_ras_reduce_err),
+      .alc_ras_reduce_err_valid (alc_ras_reduce_err_valid),
+      .alc_ras_reduce_err       (alc_ras_reduce_err),
+      .alc_ras_reduce_done      (alc_ras_reduce_done)
   );
 
 endmodule

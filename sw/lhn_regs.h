@@ -175,6 +175,24 @@
 #define LHN_SYNC_ERR_ADDR_HI         0x0e8u
 #define LHN_SYNC_ERR_ADDR_HI_MASK    0x0000ffffu
 
+/* line reductions: error log, first error after a clear */
+#define LHN_REDUCE_ERR_LOG           0x0ecu
+#define LHN_REDUCE_ERR_CAUSE_SHIFT   1
+#define LHN_REDUCE_ERR_CAUSE_MASK    0x0000000eu
+#define LHN_REDUCE_ERR_MALFORMED     0u
+#define LHN_REDUCE_ERR_PARTIAL_MASK  1u
+#define LHN_REDUCE_ERR_OPERAND_POISON 2u
+#define LHN_REDUCE_ERR_LINE_POISON   3u
+#define LHN_REDUCE_ERR_ABANDONED     4u
+#define LHN_REDUCE_ERR_AGENT_SHIFT   8
+#define LHN_REDUCE_ERR_AGENT_MASK    0x00007f00u
+#define LHN_REDUCE_ERR_TXN_SHIFT     16
+#define LHN_REDUCE_ERR_TXN_MASK      0x00ff0000u
+#define LHN_REDUCE_ERR_ADDR_LO       0x0f0u
+#define LHN_REDUCE_ERR_ADDR_LO_MASK  0xffffffc0u
+#define LHN_REDUCE_ERR_ADDR_HI       0x0f4u
+#define LHN_REDUCE_ERR_ADDR_HI_MASK  0x0000ffffu
+
 /* patrol scrubber */
 #define LHN_SCRUB_STATUS             0x0c0u
 #define LHN_SCRUB_NEXT_SET_MASK      0x000007ffu
@@ -221,5 +239,10 @@
 #define LHN_CNT_SYNC_CANCEL          32
 #define LHN_CNT_SYNC_QUARANTINE      33
 #define LHN_CNT_SYNC_POISON          34
+
+/* reduction counters, after the sync counters at LHN_COUNT(k) */
+#define LHN_REDUCE_COUNTERS          2
+#define LHN_CNT_REDUCE               35
+#define LHN_CNT_REDUCE_ERROR         36
 
 #endif

@@ -1,5 +1,6 @@
 // RAS unit rules: the APB handshake, saturating counters, the count of released CompAck
-// waits, the interrupt level, the quarantine mask and the scrub request handshake.
+// waits, the interrupt level, the quarantine mask, the scrub request handshake, and the
+// reduction counters and error log.
 
 // verilator lint_off UNUSEDSIGNAL
 module lhn_ras_chk
@@ -42,7 +43,21 @@ module lhn_ras_chk
     input lhn_sync_pkg::word_addr_t         ras_sync_cancel_addr,
     input logic                [SYNC_COUNTERS-1:0] sync_strobe,
     input logic                [SYNC_COUNTERS-1:0] sync_counter_clear,
-    input logic                [      COUNT_W-1:0] sync_counter_q     [SYNC_COUNTERS]
+    input logic                [      COUNT_W-1:0] sync_counter_q     [SYNC_COUNTERS],
+
+    // line reductions
+    input logic                              trk_ras_reduce_err_valid,
+    input reduce_err_t                       trk_ras_reduce_err,
+    input logic                              alc_ras_reduce_err_valid,
+    input reduce_err_t                       alc_ras_reduce_err,
+    input logic                              alc_ras_reduce_done,
+    input logic        [REDUCE_COUNTERS-1:0] reduce_counter_clear,
+    input logic        [        COUNT_W-1:0] reduce_counter_q       [REDUCE_COUNTERS],
+    input logic                              reduce_log_clear,
+    input logic                              reduce_overflow_clear,
+    input logic                              reduce_log_valid_q,
+    input logic                              reduce_log_overflow_q,
+    input reduce_err_t                       reduce_log_q
 );
 
   // Assertions are disabled by the asynchronous reset on purpose
@@ -197,6 +212,132 @@ module lhn_ras_chk
     else $error("ras: sync counter %0d holds %0d after %0d", SYNC_COUNTER_FIRST + counter,
                 sync_counter_q[counter], value_prev_q);
   end
+
+  // Reduction strobes
+  reduce_strobes_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown({trk_ras_reduce_err_valid, alc_ras_reduce_err_valid, alc_ras_reduce_done}))
+  else $error("ras: reduction strobe unknown");
+
+  reduce_trk_record_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    trk_ras_reduce_err_valid |-> !$isunknown(trk_ras_reduce_err))
+  else $error("ras: tracker reduction error record unknown");
+
+  reduce_alc_record_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alc_ras_reduce_err_valid |-> !$isunknown(alc_ras_reduce_err))
+  else $error("ras: line cache reduction error record unknown");
+
+  // Reduction counters take their strobes two cycles later, since the unit registers
+  // them first. Each error port adds one, so the error counter can move by two.
+  logic [1:0] reduce_step_q[2][REDUCE_COUNTERS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reduce_step_q <= '{default: '0};
+    end else begin
+      reduce_step_q[0][REDUCE_CNT_DONE]  <= 2'(alc_ras_reduce_done);
+      reduce_step_q[0][REDUCE_CNT_ERROR] <= 2'(trk_ras_reduce_err_valid) +
+          2'(alc_ras_reduce_err_valid);
+      reduce_step_q[1] <= reduce_step_q[0];
+    end
+  end
+
+  for (genvar counter = 0; counter < REDUCE_COUNTERS; counter++) begin : gen_reduce_counter
+    logic [COUNT_W-1:0] value;
+    logic               clear;
+    logic [COUNT_W-1:0] value_prev_q;
+    logic               clear_prev_q;
+    logic [  COUNT_W:0] sum;
+
+    assign value = reduce_counter_q[counter];
+    assign clear = reduce_counter_clear[counter];
+
+    always_ff @(posedge clk) begin
+      value_prev_q <= value;
+      clear_prev_q <= clear;
+    end
+
+    assign sum = {1'b0, value_prev_q} + (COUNT_W + 1)'(reduce_step_q[1][counter]);
+
+    reduce_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(!rst_n) |-> value ==
+        (clear_prev_q ? COUNT_W'(reduce_step_q[1][counter]) :
+         sum[COUNT_W] ? SATURATED : sum[COUNT_W-1:0]))
+    else $error("ras: reduction counter %0d holds %0d after %0d", REDUCE_COUNTER_FIRST + counter,
+                value, value_prev_q);
+
+    reduce_counter_monotonic :
+    assert property (@(posedge clk) disable iff (!rst_n) !clear |=> value >= $past(value))
+    else $error("ras: reduction counter %0d went down without a clear",
+                REDUCE_COUNTER_FIRST + counter);
+
+    reduce_counter_saturates :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !clear && value == SATURATED |=> value == SATURATED)
+    else $error("ras: reduction counter %0d wrapped", REDUCE_COUNTER_FIRST + counter);
+  end
+
+  // Reduction error log
+  // The records seen one cycle late line up with the unit's registered copy.
+  logic        reduce_trk_prev_q;
+  logic        reduce_alc_prev_q;
+  reduce_err_t reduce_trk_record_prev_q;
+  reduce_err_t reduce_alc_record_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reduce_trk_prev_q <= 1'b0;
+      reduce_alc_prev_q <= 1'b0;
+    end else begin
+      reduce_trk_prev_q <= trk_ras_reduce_err_valid;
+      reduce_alc_prev_q <= alc_ras_reduce_err_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    reduce_trk_record_prev_q <= trk_ras_reduce_err;
+    reduce_alc_record_prev_q <= alc_ras_reduce_err;
+  end
+
+  reduce_log_holds_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reduce_log_valid_q && !reduce_log_clear |=> reduce_log_valid_q && $stable(reduce_log_q))
+  else $error("ras: reduction log replaced its first error");
+
+  reduce_log_takes_tracker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!reduce_log_valid_q || reduce_log_clear) && reduce_trk_prev_q |=>
+      reduce_log_valid_q && reduce_log_q == $past(reduce_trk_record_prev_q))
+  else $error("ras: reduction log missed the tracker's error");
+
+  reduce_log_takes_line_cache :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!reduce_log_valid_q || reduce_log_clear) && !reduce_trk_prev_q && reduce_alc_prev_q |=>
+      reduce_log_valid_q && reduce_log_q == $past(reduce_alc_record_prev_q))
+  else $error("ras: reduction log missed the line cache's error");
+
+  reduce_log_rises_on_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!reduce_log_valid_q || reduce_log_clear) && !reduce_trk_prev_q && !reduce_alc_prev_q |=>
+      !reduce_log_valid_q)
+  else $error("ras: reduction log set without an error");
+
+  reduce_overflow_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reduce_trk_prev_q && reduce_alc_prev_q ||
+      reduce_log_valid_q && !reduce_log_clear && (reduce_trk_prev_q || reduce_alc_prev_q)
+      |=> reduce_log_overflow_q)
+  else $error("ras: reduction error lost without setting overflow");
+
+  reduce_overflow_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !reduce_log_overflow_q ##1 reduce_log_overflow_q |-> $past(
+      reduce_trk_prev_q || reduce_alc_prev_q
+  ))
+  else $error("ras: reduction overflow set without an error");
 
   // verilator lint_on SYNCASYNCNET
 

@@ -30,5 +30,17 @@ bind lhn_ras lhn_ras_chk ras_chk (
     .ras_sync_cancel_addr    (ras_sync_cancel_addr),
     .sync_strobe             (sync_strobe),
     .sync_counter_clear      (sync_counter_clear),
-    .sync_counter_q          (sync_counter_q)
+    .sync_counter_q          (sync_counter_q),
+    .trk_ras_reduce_err_valid(trk_ras_reduce_err_valid),
+    .trk_ras_reduce_err      (trk_ras_reduce_err),
+    .alc_ras_reduce_err_valid(alc_ras_reduce_err_valid),
+    .alc_ras_reduce_err      (alc_ras_reduce_err),
+    .alc_ras_reduce_done     (alc_ras_reduce_done),
+    .reduce_counter_clear    (reduce_counter_clear),
+    .reduce_counter_q        (reduce_counter_q),
+    .reduce_log_clear        (reduce_log_clear),
+    .reduce_overflow_clear   (reduce_overflow_clear),
+    .reduce_log_valid_q      (reduce_log_valid_q),
+    .reduce_log_overflow_q   (reduce_log_overflow_q),
+    .reduce_log_q            (reduce_log_q)
 );

@@ -1,6 +1,7 @@
 // RAS unit: APB4 register file, error counters and logs, interrupt, quarantine mask,
 // watchdog period, patrol scrub requests, the broadcast-set table view and the sync
-// unit's cancel command, occupancy, counters and error log.
+// unit's cancel command, occupancy, counters and error log, and the line reductions'
+// counters and error log.
 // The APB read word is picked in the setup phase and registered, so the access phase
 // drives it from a flop and PREADY is always high. A write's word address is also
 // registered in the setup phase, and the write acts at the end of the access phase.
@@ -55,16 +56,23 @@ module lhn_ras
     output logic                             ras_dir_global_clear,
 
     // sync unit
-    output logic                        ras_sync_cancel_valid,
-    output logic                        ras_sync_cancel_all,
-    output word_addr_t                  ras_sync_cancel_addr,
-    input  logic                        sync_ras_cancel_ready,
-    output logic                        ras_sync_high_water_clear,
-    input  sync_evt_t                   sync_ras_evt,
-    input  logic                        sync_ras_err_valid,
-    input  sync_err_t                   sync_ras_err,
-    input  logic      [SYNC_OCCUPANCY_W-1:0] sync_ras_occupancy,
-    input  logic      [SYNC_OCCUPANCY_W-1:0] sync_ras_high_water
+    output logic                              ras_sync_cancel_valid,
+    output logic                              ras_sync_cancel_all,
+    output word_addr_t                        ras_sync_cancel_addr,
+    input  logic                              sync_ras_cancel_ready,
+    output logic                              ras_sync_high_water_clear,
+    input  sync_evt_t                         sync_ras_evt,
+    input  logic                              sync_ras_err_valid,
+    input  sync_err_t                         sync_ras_err,
+    input  logic       [SYNC_OCCUPANCY_W-1:0] sync_ras_occupancy,
+    input  logic       [SYNC_OCCUPANCY_W-1:0] sync_ras_high_water,
+
+    // line reductions
+    input logic        trk_ras_reduce_err_valid,
+    input reduce_err_t trk_ras_reduce_err,
+    input logic        alc_ras_reduce_err_valid,
+    input reduce_err_t alc_ras_reduce_err,
+    input logic        alc_ras_reduce_done
 );
 
   localparam int QUARANTINE_BITS = QUARANTINE_REGS * 32;
@@ -386,7 +394,7 @@ module lhn_ras
   // Sync counters
   logic [SYNC_COUNTERS-1:0] sync_strobe;
   logic [SYNC_COUNTERS-1:0] sync_counter_clear;
-  logic [      COUNT_W-1:0] sync_counter_q    [SYNC_COUNTERS];
+  logic [      COUNT_W-1:0] sync_counter_q     [SYNC_COUNTERS];
 
   assign sync_strobe = {
     sync_ras_evt.poison,
@@ -419,12 +427,12 @@ module lhn_ras
   // Sync error log
   // It keeps the last error, and an error in the cycle of a clear is logged. Writing 1
   // to bit 0 clears the whole log, and writing 1 to bit 31 clears the overflow bit.
-  logic       sync_log_valid_q;
-  logic       sync_log_overflow_q;
-  sync_err_t  sync_log_q;
-  logic       write_sync_log;
-  logic       sync_log_clear;
-  logic       sync_overflow_clear;
+  logic      sync_log_valid_q;
+  logic      sync_log_overflow_q;
+  sync_err_t sync_log_q;
+  logic      write_sync_log;
+  logic      sync_log_clear;
+  logic      sync_overflow_clear;
 
   assign write_sync_log = apb_write && write_word_q == word_of(REG_SYNC_ERR_LOG);
   assign sync_log_clear = write_sync_log && write_data[0];
@@ -445,6 +453,45 @@ module lhn_ras
       end
     end
   end
+
+  // Reduction counters and error log
+  localparam int LINE_ADDR_LO_W = 32 - LINE_OFFSET_W;
+
+  logic        [REDUCE_COUNTERS-1:0] reduce_counter_clear;
+  logic        [        COUNT_W-1:0] reduce_counter_q      [REDUCE_COUNTERS];
+  logic                              write_reduce_log;
+  logic                              reduce_log_clear;
+  logic                              reduce_overflow_clear;
+  logic                              reduce_log_valid_q;
+  logic                              reduce_log_overflow_q;
+  reduce_err_t                       reduce_log_q;
+
+  for (genvar counter = 0; counter < REDUCE_COUNTERS; counter++) begin : gen_reduce_clear
+    assign reduce_counter_clear[counter] = apb_write && write_word_q == word_of(
+        REG_COUNTER_BASE
+    ) + word_index_t'(REDUCE_COUNTER_FIRST + counter);
+  end
+
+  assign write_reduce_log      = apb_write && write_word_q == word_of(REG_REDUCE_ERR_LOG);
+  assign reduce_log_clear      = write_reduce_log && write_data[0];
+  assign reduce_overflow_clear = write_reduce_log && write_data[31];
+
+  lhn_ras_reduce u_reduce (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .trk_ras_reduce_err_valid(trk_ras_reduce_err_valid),
+      .trk_ras_reduce_err      (trk_ras_reduce_err),
+      .alc_ras_reduce_err_valid(alc_ras_reduce_err_valid),
+      .alc_ras_reduce_err      (alc_ras_reduce_err),
+      .alc_ras_reduce_done     (alc_ras_reduce_done),
+      .counter_clear           (reduce_counter_clear),
+      .log_clear               (reduce_log_clear),
+      .log_overflow_clear      (reduce_overflow_clear),
+      .counter_q               (reduce_counter_q),
+      .log_valid_q             (reduce_log_valid_q),
+      .log_overflow_q          (reduce_log_overflow_q),
+      .log_record_q            (reduce_log_q)
+  );
 
   // Read mux, picked in the setup phase
   // Every offset selects one source, so the words are ORed under their selects rather
@@ -597,6 +644,32 @@ module lhn_ras
     for (int counter = 0; counter < SYNC_COUNTERS; counter++) begin
       hit = access_word == word_of(REG_COUNTER_BASE) + word_index_t'(SYNC_COUNTER_FIRST + counter);
       read_word |= hit ? sync_counter_q[counter] : '0;
+      read_mapped |= hit;
+    end
+
+    // Line reductions
+    word = '0;
+    word[0] = reduce_log_valid_q;
+    word[3:1] = reduce_log_q.cause;
+    word[14:8] = 7'(reduce_log_q.agent);
+    word[23:16] = reduce_log_q.txn;
+    word[31] = reduce_log_overflow_q;
+    hit = access_word == word_of(REG_REDUCE_ERR_LOG);
+    read_word |= hit ? word : '0;
+    read_mapped |= hit;
+
+    hit = access_word == word_of(REG_REDUCE_ERR_ADDR_LO);
+    read_word |= hit ? {reduce_log_q.line[LINE_ADDR_LO_W-1:0], LINE_OFFSET_W'(0)} : '0;
+    read_mapped |= hit;
+
+    hit = access_word == word_of(REG_REDUCE_ERR_ADDR_HI);
+    read_word |= hit ? 32'(reduce_log_q.line[LINE_W-1:LINE_ADDR_LO_W]) : '0;
+    read_mapped |= hit;
+
+    for (int counter = 0; counter < REDUCE_COUNTERS; counter++) begin
+      hit = access_word ==
+          word_of(REG_COUNTER_BASE) + word_index_t'(REDUCE_COUNTER_FIRST + counter);
+      read_word |= hit ? reduce_counter_q[counter] : '0;
       read_mapped |= hit;
     end
   end

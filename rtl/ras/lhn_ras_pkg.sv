@@ -132,11 +132,20 @@ package lhn_ras_pkg;
   localparam logic [11:0] REG_SYNC_ERR_LOG = 12'h0E0;
   localparam logic [11:0] REG_SYNC_ERR_ADDR_LO = 12'h0E4;
   localparam logic [11:0] REG_SYNC_ERR_ADDR_HI = 12'h0E8;
+  localparam logic [11:0] REG_REDUCE_ERR_LOG = 12'h0EC;
+  localparam logic [11:0] REG_REDUCE_ERR_ADDR_LO = 12'h0F0;
+  localparam logic [11:0] REG_REDUCE_ERR_ADDR_HI = 12'h0F4;
   localparam logic [11:0] REG_COUNTER_BASE = 12'h100;
 
   // sync counters follow the event counters, from k = 28
   localparam int SYNC_COUNTERS = 7;
   localparam int SYNC_COUNTER_FIRST = COUNTERS;
+
+  // reduction counters follow the sync counters, from k = 35
+  localparam int REDUCE_COUNTERS = 2;
+  localparam int REDUCE_COUNTER_FIRST = SYNC_COUNTER_FIRST + SYNC_COUNTERS;
+  localparam int REDUCE_CNT_DONE = 0;
+  localparam int REDUCE_CNT_ERROR = 1;
 
   localparam int QUARANTINE_REGS = 4;
   localparam int BLOCK_REVISION = 1;
