@@ -18,6 +18,7 @@ rtl/tracker/lhn_tracker_pkg.sv
 rtl/tracker/lhn_tracker_read_fsm.sv
 rtl/tracker/lhn_tracker_write_fsm.sv
 rtl/tracker/lhn_tracker_atomic_fsm.sv
+rtl/tracker/lhn_tracker_reduce_fsm.sv
 rtl/tracker/lhn_tracker_entry.sv
 rtl/tracker/lhn_tracker_issue.sv
 rtl/tracker/lhn_tracker_block.sv
@@ -48,6 +49,7 @@ rtl/axi/lhn_axi_read.sv
 rtl/axi/lhn_axi_write.sv
 rtl/axi/lhn_axi.sv
 rtl/ras/lhn_ras_events.sv
+rtl/ras/lhn_ras_reduce.sv
 rtl/ras/lhn_ras.sv
 rtl/egress/lhn_egress_channel.sv
 rtl/egress/lhn_egress.sv
