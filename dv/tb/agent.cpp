@@ -56,7 +56,9 @@ int Agent::parked_syncs() const {
 }
 
 bool Agent::idle() const {
-    return static_cast<int>(by_line_.size()) == parked_syncs() && req_out.empty() && srsp_out.empty() && din_out.empty() &&
+    for (const OutDin& out : din_out)
+        if (!out.abandoned || out.next_beat < out.beats_to_send) return false;
+    return static_cast<int>(by_line_.size()) == parked_syncs() && req_out.empty() && srsp_out.empty() &&
            retried_[0].empty() && retried_[1].empty() && held_snoops.empty();
 }
 
@@ -313,6 +315,7 @@ void Agent::on_rsp(const Rsp& rsp) {
     if (quarantined && rsp.op == RSP_COMP && rsp.status == STATUS_ERROR) {
         request->status = rsp.status;
         request->last_rsp = rsp.op;
+        if (request->op == REQ_REDUCE) end_reduction(*request, rsp);
         release(*request);
         return;
     }
@@ -348,6 +351,14 @@ void Agent::on_rsp(const Rsp& rsp) {
             return;
 
         case RSP_DBID:
+            if (request->op == REQ_REDUCE) {
+                if (++request->dbids > 1 || request->stage != WAIT_RSP) break;
+                request->dbid_cycle = env_.now;
+                request->dbid_home_id = rsp.home_id;
+                request->stage = WAIT_COMP;
+                send_operand(*request);
+                return;
+            }
             if (request->op != REQ_WRITE_NOSNP || request->stage != WAIT_RSP) break;
             send_write_data(*request);
             request->stage = WAIT_COMP;
@@ -382,13 +393,17 @@ void Agent::on_rsp(const Rsp& rsp) {
                     if (request->stage != WAIT_COMP) break;
                     release(*request);
                     return;
+                case REQ_REDUCE:
+                    end_reduction(*request, rsp);
+                    release(*request);
+                    return;
                 default:
                     break;
             }
             break;
 
         case RSP_AMO_RESULT:
-            if (!executes_at_home(request->op)) break;
+            if (!executes_at_home(request->op) || request->op == REQ_REDUCE) break;
             release(*request);
             return;
 
@@ -499,6 +514,59 @@ void Agent::send_write_data(Request& request) {
         out.beats_to_send = applied.beats;
     }
     din_out.push_back(out);
+}
+
+// The two operand beats of a reduction go to the home ID of its DBID as write data.
+// Beats past operand_beats stay queued, withheld, until the Comp ends the reduction.
+void Agent::send_operand(Request& request) {
+    const IssueOptions& options = request.options;
+    request.data = options.operand_line;
+    request.mask = options.operand_mask;
+    if (options.operand_beats <= 0) return;
+    OutDin out;
+    for (int beat = 0; beat < BEATS; ++beat) {
+        Din din;
+        din.kind = DIN_WRITE;
+        din.src = id;
+        din.owner = request.dbid_home_id;
+        din.beat = beat;
+        din.poison = options.operand_line.poison[beat];
+        din.mask = options.operand_mask[beat];
+        din.data = options.operand_line.beat(beat);
+        out.beats[beat] = make_din_msg(din);
+        if (options.write_bad_payload[beat]) {
+            out.beats[beat].payload_parity = !out.beats[beat].payload_parity;
+            out.bad_payload[beat] = true;
+            request.data.poison[beat] = true;
+        }
+    }
+    out.line = request.line;
+    out.handle = request.handle;
+    out.ready_at = env_.now + options.operand_delay;
+    out.beats_to_send = std::min(options.operand_beats, BEATS);
+    din_out.push_back(out);
+}
+
+// Every reduction ends with exactly one Comp, after at most one DBID. Operand beats still
+// queued then are no longer expected by the home: late ones are sent and counted as
+// unexpected write data, withheld ones are never sent.
+void Agent::end_reduction(Request& request, const Rsp& rsp) {
+    if (++request.comps > 1)
+        env_.report.error("agent %d: second Comp for its ReduceLine txn %d", id, request.txn);
+    if (rsp.result != 0)
+        env_.report.error("agent %d: Comp of its ReduceLine txn %d carries result 0x%llx", id,
+                          request.txn, static_cast<unsigned long long>(rsp.result));
+    for (OutDin& out : din_out) {
+        if (out.handle != request.handle) continue;
+        if (request.dbids == 0)
+            env_.report.error("agent %d: operand of ReduceLine txn %d queued without a DBID", id,
+                              request.txn);
+        if (rsp.status == STATUS_OK && out.next_beat < BEATS)
+            env_.report.error("agent %d: Comp with status OK for ReduceLine txn %d before its "
+                              "operand beat %d was sent", id, request.txn, out.next_beat);
+        out.expected = false;
+        out.abandoned = true;
+    }
 }
 
 // snoops

@@ -38,8 +38,21 @@ struct OutDin {
     uint64_t ready_at = 0;
     int next_beat = 0;
     int beats_to_send = BEATS;  // beats past this are withheld
+    int handle = -1;            // request whose write data this is
+    bool abandoned = false;     // its reduction has ended, so the withheld beats never go
 };
 
+// Line reductions. issue(REQ_REDUCE, line, options) sends a ReduceLine with amo_op,
+// amo_size64, posted (set it, steps::reduce does) and offset (nonzero for a misaligned
+// one). When the DBID comes the agent sends operand_line as two write-data beats to its
+// home ID, under operand_mask and with the beat poison in operand_line.poison, after
+// operand_delay cycles. Beats past operand_beats are never sent, so 0 withholds the whole
+// operand and 1 sends beat 0 alone. write_bad_payload breaks the payload parity of a beat.
+// The Comp ends the request: its status is in Request::status and the DBIDs and Comps
+// it got in dbids and comps. The agent reports a second DBID or Comp, a result other than
+// 0, and a Comp with status OK before its operand left. Operand beats still queued at
+// the Comp are sent later as unexpected write data. The model's value of a line is
+// HomeModel::expected_line, and steps::read_line reads it back with a ReadNoSnp.
 struct IssueOptions {
     bool bad_payload = false;     // payload parity error, must be retried
     bool claim_credit = false;    // credit_used without a grant
@@ -57,6 +70,11 @@ struct IssueOptions {
     bool amo_size64 = true;
     bool posted = false;
     uint64_t compare = 0;
+    // line reductions, with amo_op, amo_size64, posted and offset as above
+    LineData operand_line;       // poison per beat in operand_line.poison
+    LineMask operand_mask{};
+    uint64_t operand_delay = 0;  // cycles from the DBID to the first operand beat
+    int operand_beats = BEATS;   // beats past this are never sent
 };
 
 struct Traffic {
@@ -108,6 +126,11 @@ public:
         LineData received;
         bool got_data = false;
         uint64_t result = 0;
+        // reductions
+        int dbids = 0;
+        uint64_t dbid_cycle = 0;
+        int dbid_home_id = -1;
+        int comps = 0;
     };
 
     Agent(Env& env, int id);
@@ -198,6 +221,8 @@ private:
     void lose_answer(const Snp& snp);
     void answer_data(const Snp& snp, int kind, const CacheLine& line);
     void send_write_data(Request& request);
+    void send_operand(Request& request);
+    void end_reduction(Request& request, const Rsp& rsp);
     void queue_compack(Request& request);
     void use_grants(int cls);
     void set_state(uint64_t line, State state);

@@ -200,13 +200,76 @@ void fp_log_close() {
     fp_log_file = nullptr;
 }
 
-void fp_log(int op, bool size64, uint64_t old, uint64_t operand, uint64_t result) {
+void fp_log(int op, bool size64, uint64_t old, uint64_t operand, uint64_t result,
+            int element) {
     if (!fp_log_file) return;
     const int digits = size64 ? 16 : 8;
-    std::fprintf(fp_log_file, "%s %d %0*llx %0*llx %0*llx\n", amo_op_name(op), size64 ? 64 : 32,
+    std::fprintf(fp_log_file, "%s %d %0*llx %0*llx %0*llx", amo_op_name(op), size64 ? 64 : 32,
                  digits, static_cast<unsigned long long>(old), digits,
                  static_cast<unsigned long long>(operand), digits,
                  static_cast<unsigned long long>(result));
+    if (element >= 0) std::fprintf(fp_log_file, " e%d", element);
+    std::fputc('\n', fp_log_file);
+}
+
+// line reductions
+
+bool reduce_op_valid(int op) {
+    return amo_op_valid(op) && op != AMO_CODE_SWAP && op != AMO_CODE_CAS;
+}
+
+int reduce_elements(bool size64) { return LINE_BYTES / (size64 ? 8 : 4); }
+
+namespace {
+
+uint32_t element_bits(const LineMask& mask, bool size64, int element) {
+    const int size = size64 ? 8 : 4;
+    const int first = element * size;
+    const uint32_t ones = size64 ? 0xffu : 0xfu;
+    return (mask[first / BEAT_BYTES] >> (first % BEAT_BYTES)) & ones;
+}
+
+}  // namespace
+
+int partly_masked_element(bool size64, const LineMask& mask) {
+    const uint32_t ones = size64 ? 0xffu : 0xfu;
+    for (int element = 0; element < reduce_elements(size64); ++element) {
+        const uint32_t bits = element_bits(mask, size64, element);
+        if (bits != 0 && bits != ones) return element;
+    }
+    return -1;
+}
+
+bool element_selected(bool size64, const LineMask& mask, int element) {
+    return element_bits(mask, size64, element) != 0;
+}
+
+uint64_t read_element(const LineData& data, bool size64, int element) {
+    const int size = size64 ? 8 : 4;
+    uint64_t value = 0;
+    for (int i = size - 1; i >= 0; --i) value = (value << 8) | data.bytes[element * size + i];
+    return value;
+}
+
+void write_element(LineData& data, bool size64, int element, uint64_t value) {
+    const int size = size64 ? 8 : 4;
+    for (int i = 0; i < size; ++i)
+        data.bytes[element * size + i] = static_cast<uint8_t>(value >> (8 * i));
+}
+
+LineData reduce_line(int op, bool size64, const LineData& old, const LineData& operand,
+                     const LineMask& mask, bool record) {
+    LineData result = old;
+    for (int element = 0; element < reduce_elements(size64); ++element) {
+        if (!element_selected(size64, mask, element)) continue;
+        const uint64_t before = read_element(old, size64, element);
+        const uint64_t opnd = read_element(operand, size64, element);
+        const AmoOutcome outcome = amo_execute(op, size64, before, opnd, 0);
+        if (outcome.writes) write_element(result, size64, element, outcome.value);
+        if (record && amo_is_fp(op))
+            fp_log(op, size64, before, opnd, outcome.writes ? outcome.value : before, element);
+    }
+    return result;
 }
 
 }  // namespace lhn

@@ -4,6 +4,8 @@
 #include <cstdint>
 #include <string>
 
+#include "common.h"
+
 namespace lhn {
 
 enum AmoCode : int {
@@ -47,6 +49,21 @@ constexpr uint64_t FP64_CANONICAL_NAN = 0x7ff8000000000000ull;
 // record of every FP atomic the model executed, for the outside check
 void fp_log_open(const std::string& path);
 void fp_log_close();
-void fp_log(int op, bool size64, uint64_t old, uint64_t operand, uint64_t result);
+// `element` is the element of a line reduction, or -1 for a scalar atomic
+void fp_log(int op, bool size64, uint64_t old, uint64_t operand, uint64_t result,
+            int element = -1);
+
+// line reductions
+bool reduce_op_valid(int op);
+int reduce_elements(bool size64);
+// the first element whose bytes are neither all selected nor all masked off, or -1
+int partly_masked_element(bool size64, const LineMask& mask);
+bool element_selected(bool size64, const LineMask& mask, int element);
+uint64_t read_element(const LineData& data, bool size64, int element);
+void write_element(LineData& data, bool size64, int element, uint64_t value);
+// The line after a reduction of `operand` into `old`, element by element in line order.
+// The mask must select whole elements. With `record` set, FP elements go to the FP log.
+LineData reduce_line(int op, bool size64, const LineData& old, const LineData& operand,
+                     const LineMask& mask, bool record = false);
 
 }  // namespace lhn

@@ -66,8 +66,16 @@ def check_record(path):
         try:
             op, width = fields[0], int(fields[1])
             old, operand, result = (int(field, 16) for field in fields[2:5])
-            if len(fields) != 5 or width not in FORMATS:
+            if len(fields) not in (5, 6) or width not in FORMATS:
                 raise ValueError
+            # a line reduction adds the element, e0 to e7 for 64 bits or e0 to e15 for 32
+            element = None
+            if len(fields) == 6:
+                if not fields[5].startswith("e"):
+                    raise ValueError
+                element = int(fields[5][1:])
+                if not 0 <= element < 512 // width:
+                    raise ValueError
         except (ValueError, IndexError):
             problems.append(f"line {number} cannot be read: {line!r}")
             continue
@@ -81,8 +89,10 @@ def check_record(path):
         count += 1
         if expected != result:
             digits = width // 4
-            problems.append(f"line {number}: {op}{width} {old:0{digits}x} {operand:0{digits}x} "
-                            f"gave {result:0{digits}x}, expected {expected:0{digits}x}")
+            where = "" if element is None else f" element {element}"
+            problems.append(f"line {number}: {op}{width}{where} {old:0{digits}x} "
+                            f"{operand:0{digits}x} gave {result:0{digits}x}, expected "
+                            f"{expected:0{digits}x}")
     if count == 0 and not problems:
         problems.append(f"{path.name} holds no FP operation")
     return count, problems

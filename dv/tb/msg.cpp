@@ -320,8 +320,9 @@ DoutMsg unpack_dout(const BitVec& bits) {
 const char* req_op_name(int op) {
     static const char* names[] = {"ReadShared", "ReadUnique",  "CleanUnique",
                                   "WriteBackFull", "WriteBackPartial", "Evict",
-                                  "ReadNoSnp",  "WriteNoSnp",  "Atomic", "Sync"};
-    return (op >= 0 && op <= 9) ? names[op] : "UnknownOp";
+                                  "ReadNoSnp",  "WriteNoSnp",  "Atomic", "Sync",
+                                  "ReduceLine"};
+    return (op >= 0 && op <= REQ_REDUCE) ? names[op] : "UnknownOp";
 }
 
 const char* rsp_op_name(int op) {

@@ -83,7 +83,8 @@ enum ReqOp : int {
     REQ_READ_NOSNP = 6,
     REQ_WRITE_NOSNP = 7,
     REQ_ATOMIC = 8,
-    REQ_SYNC = 9
+    REQ_SYNC = 9,
+    REQ_REDUCE = 10
 };
 
 enum AmoOp : int { AMO_ADD = 0, AMO_SWAP = 4, AMO_CAS = 9 };
@@ -271,12 +272,19 @@ inline int req_class(int op) {
 // the request path. Set it false for a tree without it, where opcode 9 is reserved.
 constexpr bool SYNC_CONNECTED = true;
 
+// Opcode 10 and the reduction registers, live once the line cache runs reductions. Opcodes
+// 11 to 15 stay reserved.
+constexpr bool REDUCE_CONNECTED = true;
+
 inline bool req_op_known(int op) {
-    return op >= REQ_READ_SHARED && op <= (SYNC_CONNECTED ? REQ_SYNC : REQ_ATOMIC);
+    const int last = REDUCE_CONNECTED ? REQ_REDUCE : SYNC_CONNECTED ? REQ_SYNC : REQ_ATOMIC;
+    return op >= REQ_READ_SHARED && op <= last;
 }
 
 // requests that execute where an atomic executes
-inline bool executes_at_home(int op) { return op == REQ_ATOMIC || op == REQ_SYNC; }
+inline bool executes_at_home(int op) {
+    return op == REQ_ATOMIC || op == REQ_SYNC || op == REQ_REDUCE;
+}
 
 const char* req_op_name(int op);
 const char* rsp_op_name(int op);

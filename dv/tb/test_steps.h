@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "amo_ref.h"
 #include "env.h"
 #include "tests.h"
 
@@ -296,6 +297,60 @@ inline void flush_atomic_lines(Env& env) {
     for (uint64_t line : lines)
         check(env, !env.model.line_cached(line), "line 0x%llx still in the line cache after a "
               "read", static_cast<unsigned long long>(line));
+}
+
+// line reductions
+
+// a well-formed ReduceLine of `operand`, the mask selecting every element unless given
+inline IssueOptions reduce(int op, bool size64, const LineData& operand,
+                           const LineMask& mask = full_mask()) {
+    IssueOptions options;
+    options.amo_op = op;
+    options.amo_size64 = size64;
+    options.posted = true;
+    options.operand_line = operand;
+    options.operand_mask = mask;
+    return options;
+}
+
+// a byte mask that selects the listed elements whole
+inline LineMask element_mask(bool size64, std::initializer_list<int> elements) {
+    const int size = size64 ? 8 : 4;
+    LineMask mask{0, 0};
+    for (int element : elements)
+        for (int byte = element * size; byte < (element + 1) * size; ++byte)
+            mask[byte / BEAT_BYTES] |= 1u << (byte % BEAT_BYTES);
+    return mask;
+}
+
+// an operand line from its elements, element 0 first; missing elements are zero
+inline LineData operand_of(bool size64, const std::vector<uint64_t>& elements) {
+    LineData line;
+    for (size_t i = 0; i < elements.size() && static_cast<int>(i) < reduce_elements(size64); ++i)
+        write_element(line, size64, static_cast<int>(i), elements[i]);
+    return line;
+}
+
+// the Comp of a reduction, with whether a DBID came before it
+inline void expect_reduce(Env& env, const Agent::Request& request, int status, bool dbid,
+                          const char* what) {
+    check(env, request.stage == Agent::DONE, "%s has no Comp", what);
+    check(env, request.last_rsp == RSP_COMP, "%s completed with %s", what,
+          rsp_op_name(request.last_rsp));
+    check(env, request.comps == 1, "%s got %d Comps", what, request.comps);
+    check(env, request.status == status, "%s completed with status %d, expected %d", what,
+          request.status, status);
+    check(env, request.dbids == (dbid ? 1 : 0), "%s got %d DBIDs, expected %d", what,
+          request.dbids, dbid ? 1 : 0);
+    check(env, request.result == 0, "%s returned 0x%llx", what, hex(request.result));
+}
+
+// A plain read of a line by a non-coherent requester. The model checks the data as it
+// arrives, and the line read is returned for the test's own comparison.
+inline LineData read_line(Env& env, uint64_t line, int agent = COHERENT_AGENTS,
+                          uint64_t limit = 6000) {
+    const int handle = complete(env, agent, REQ_READ_NOSNP, line, {}, limit);
+    return env.agent(agent).request(handle).received;
 }
 
 // software release of a quarantined agent, in the registers, the model and the agent
