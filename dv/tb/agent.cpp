@@ -541,6 +541,7 @@ void Agent::send_operand(Request& request) {
         }
     }
     out.line = request.line;
+    out.expected = !quarantined;
     out.handle = request.handle;
     out.ready_at = env_.now + options.operand_delay;
     out.beats_to_send = std::min(options.operand_beats, BEATS);

@@ -194,6 +194,10 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
     } settle{*this, txn.req.op == REQ_SYNC};
     txn.amo_executed = true;
     txn.amo_result = 0;
+    if (txn.req.op == REQ_REDUCE) {
+        execute_reduce(line, txn, end_cycle ? end_cycle : now_);
+        return;
+    }
     if (txn.amo_bad) {
         txn.amo_status = STATUS_ERROR;
         return;
@@ -299,37 +303,12 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
     // An AXI read error poisons the memory bytes of both beats in the line buffer.
     const ReadOutcome read =
         txn.amo_cached ? ReadOutcome{} : read_outcome(line, txn, end_cycle);
-    const bool read_error = read.error;
     std::array<bool, BEATS> poison = value.poison;
     for (int b = 0; b < BEATS; ++b) poison[b] = poison[b] || read.poison[b];
     const bool failed = poison[beat];
 
-    // A line with a poisoned beat is never installed and is written whole with its
-    // beat poison.
     auto write_back = [&](const LineData& merged_value) {
-        ExpectedWrite merged;
-        merged.cause = "merged line of an atomic that is not installed";
-        merged.data = merged_value;
-        merged.data.poison = poison;
-        merged.strb = full_mask();
-        if (line.closing) merged.loose_beat = line.closed_beat;
-        if (read_error && !line.closing) {
-            // memory bytes of a beat poisoned by the read are not defined
-            if (read.poison[0] && read.poison[1])
-                merged.any_bytes = true;
-            else if (read.poison[0] || read.poison[1])
-                merged.loose_beat = read.poison[0] ? 0 : 1;
-            LineData poisoned = golden_.get(txn.line);
-            for (int b = 0; b < BEATS; ++b) poisoned.poison[b] = poisoned.poison[b] || poison[b];
-            golden_.set(txn.line, poisoned);
-        }
-        for (int b = 0; b < BEATS; ++b) {
-            if (!line.lost_bytes || !poison[b] || merged.loose_beat == b) continue;
-            if (merged.loose_beat >= 0) merged.any_bytes = true;
-            merged.loose_beat = b;
-        }
-        line.expected_writes.push_back(merged);
-        match_writes(txn.line);
+        expect_merged_write(line, txn, merged_value, poison, read);
     };
 
     if (failed) {
@@ -376,6 +355,39 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
     match_writes(txn.line);
 }
 
+// A line with a poisoned beat is never installed and is written whole with its beat
+// poison.
+void HomeModel::expect_merged_write(LineRec& line, Txn& txn, const LineData& value,
+                                    const std::array<bool, BEATS>& poison,
+                                    const ReadOutcome& read) {
+    ExpectedWrite merged;
+    merged.cause = txn.req.op == REQ_REDUCE ? "merged line of a reduction that is not installed"
+                                            : "merged line of an atomic that is not installed";
+    merged.data = value;
+    merged.data.poison = poison;
+    merged.strb = full_mask();
+    if (line.closing) merged.loose_beat = line.closed_beat;
+    if (read.error && !line.closing) {
+        // memory bytes of a beat poisoned by the read are not defined
+        if (read.poison[0] && read.poison[1])
+            merged.any_bytes = true;
+        else if (read.poison[0] || read.poison[1])
+            merged.loose_beat = read.poison[0] ? 0 : 1;
+        LineData poisoned = golden_.get(txn.line);
+        for (int b = 0; b < BEATS; ++b) poisoned.poison[b] = poisoned.poison[b] || poison[b];
+        golden_.set(txn.line, poisoned);
+    }
+    for (int b = 0; b < BEATS; ++b) {
+        if (!line.lost_bytes || !poison[b] || merged.loose_beat == b) continue;
+        if (merged.loose_beat >= 0) merged.any_bytes = true;
+        merged.loose_beat = b;
+    }
+    // the bytes of a line lost with its owner are whatever memory held
+    if (txn.lost_line && poison[0] && poison[1]) merged.any_bytes = true;
+    line.expected_writes.push_back(merged);
+    match_writes(txn.line);
+}
+
 // The owner of the line was quarantined before it answered the recall. Nothing is
 // executed, the line is not installed, and because the owner may have held it dirty the
 // whole line goes to memory with poison on both beats. Its bytes are not defined.
@@ -407,7 +419,8 @@ void HomeModel::lost_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
 }
 
 void HomeModel::atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
-    const bool posted = txn.req.amo_posted && txn.req.op != REQ_SYNC;
+    const bool posted =
+        txn.req.op == REQ_REDUCE || (txn.req.amo_posted && txn.req.op != REQ_SYNC);
     const int expected_op = posted ? RSP_COMP : RSP_AMO_RESULT;
     if (rsp.op != expected_op)
         report_.error("%s for %s, a %s atomic completes with %s", describe(rsp).c_str(),
@@ -438,6 +451,13 @@ void HomeModel::atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle) {
     }
 
     if (!txn.amo_executed) execute_atomic(line, txn, cycle);
+    if (txn.req.op == REQ_REDUCE) {
+        if (txn.dbid_seen && rsp.home_id != txn.dbid_home_id)
+            report_.error("%s for %s carries home ID %d, its DBID carried %d",
+                          describe(rsp).c_str(), name(txn).c_str(), rsp.home_id,
+                          txn.dbid_home_id);
+        reduce_record(txn, cycle);
+    }
     if (rsp.status != txn.amo_status)
         report_.error("%s for %s: status %d, expected %d", describe(rsp).c_str(),
                       name(txn).c_str(), rsp.status, txn.amo_status);

@@ -59,6 +59,7 @@ void HomeModel::reset() {
     read_grants_over_writeback_ = 0;
     atomic_lines_.clear();
     cache_ram_errors_.clear();
+    reduce_by_home_id_.clear();
     sync_reset();
 }
 
@@ -233,6 +234,10 @@ void HomeModel::on_rsp(const Rsp& rsp) {
                       describe(rsp).c_str(), name(*txn).c_str());
         return;
     }
+    if (txn->req.op == REQ_REDUCE && rsp.op == RSP_DBID) {
+        reduce_dbid(*txn, rsp);
+        return;
+    }
     Event event{EV_RSP};
     event.rsp = rsp;
     if (txn->retired_early) {
@@ -339,6 +344,7 @@ void HomeModel::on_srsp(const Srsp& srsp, uint64_t line, bool expected_by_sender
 
 void HomeModel::on_din(const DinLine& din, uint64_t line, bool expected_by_sender) {
     if (!expected_by_sender) return;
+    if (din.kind == DIN_WRITE && reduce_operand(din)) return;
     if (din.kind != DIN_WRITE) {
         auto orphan = orphans_.find({din.owner, din.src, din.attempt});
         if (orphan != orphans_.end()) {
@@ -545,6 +551,7 @@ void HomeModel::drain(uint64_t line_addr) {
             recover_compack(*head, next.cycle - 1);
             continue;
         }
+        if (head->req.op == REQ_REDUCE && malformed_overtakes(line)) continue;
         Event event = line.events.front();
         line.events.pop_front();
         apply(line, *head, event);
@@ -705,6 +712,7 @@ void HomeModel::lookup(LineRec& line, Txn& txn) {
 
         case REQ_ATOMIC:
         case REQ_SYNC:
+        case REQ_REDUCE:
             lookup_atomic(line, txn, row);
             break;
     }
@@ -1196,6 +1204,8 @@ void HomeModel::apply_din(Txn& txn, const DinLine& din, uint64_t cycle) {
 
 bool HomeModel::only_completion_missing(const Txn& txn) const {
     if (txn.completed || !answers_done(txn)) return false;
+    // a reduction that still waits for its operand has not finished
+    if (txn.req.op == REQ_REDUCE && !rejected_at_home(txn.req) && !txn.write_seen) return false;
     switch (txn.kind) {
         case K_COMP:
         case K_ATOMIC:
@@ -1494,11 +1504,18 @@ void HomeModel::mark_lost(Txn& txn, int agent) {
         txn.settle_bounded = true;
         txn.lost_after = std::max(txn.lost_after, quarantine_effect(agent));
     }
+    if (!txn.victim && txn.req.src == agent && txn.req.op == REQ_REDUCE && txn.dbid_seen &&
+        !txn.write_seen && !txn.completed) {
+        txn.operand_abandoned = true;
+        txn.settle_bounded = true;
+        txn.lost_after = std::max(txn.lost_after, quarantine_effect(agent));
+    }
     if (txn.waiter_lost || txn.write_lost) watch_.insert(txn.line);
 }
 
 void HomeModel::tick() {
     sync_tick();
+    reduce_tick();
     const uint64_t period = regs ? regs->watchdog() : 0;
     if (period && !compack_waits_.empty()) {
         const std::vector<Txn*> waits(compack_waits_.begin(), compack_waits_.end());
@@ -1644,6 +1661,7 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
     }
     end_compack_wait(*txn);
     free_line_block(*txn, now_);
+    reduce_retire(*txn);
     line.order.pop_front();
     if (!txn->retired_early) by_key_.erase(Key{txn->req.src, txn->req.txn});
     if (atomic) settle_exits(line);

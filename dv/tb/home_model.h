@@ -181,6 +181,26 @@ public:
     static constexpr uint64_t QUARANTINE_SETTLE_BOUND = 46;
     int rejected_requests = 0;
 
+    // line reductions, in home_reduce.cpp
+    struct ReduceRecord {
+        int agent = 0;
+        int txn = 0;
+        uint64_t line = 0;
+        int op = 0;
+        bool size64 = false;
+        int status = 0;
+        int cause = -1;           // REDUCE_ERR_LOG cause, or -1 when it executed
+        bool from_cache = false;  // the line was in the line cache when it looked up
+        bool recalled = false;
+        uint64_t accept_cycle = 0;
+        uint64_t dbid_cycle = 0;     // 0 without a DBID
+        uint64_t operand_cycle = 0;  // last operand beat in, 0 without one
+        uint64_t comp_cycle = 0;
+    };
+    std::vector<ReduceRecord> reductions;
+    // the value a plain read of the line returns now, in the home's order
+    LineData expected_line(uint64_t line) { return golden_.get(line); }
+
     // barrier and queue-lock unit, in home_sync.cpp
     // SYNC_CANCEL as written by a test, of one word (byte address) or of every word
     void sync_cancel(bool every_word, uint64_t word_address);
@@ -290,6 +310,13 @@ private:
         bool settle_bounded = false; // lost while it waited, so it ends within the bound
         uint64_t answered_cycle = 0; // the last answer of any attempt
         std::vector<std::pair<uint64_t, uint64_t>> held_spans;  // cycles with a held answer
+
+        // reductions: the DBID in dbid_seen and the operand in write, write_seen, write_cycle
+        uint64_t dbid_cycle = 0;
+        int dbid_home_id = -1;
+        bool operand_abandoned = false;  // its requester was quarantined while it waited
+        bool overdue_reported = false;
+        int reduce_cause = -1;
     };
 
     enum EventKind { EV_SNP, EV_RSP, EV_DOUT, EV_FWD_DATA, EV_SRSP, EV_DIN };
@@ -423,6 +450,19 @@ private:
     void settle_exits(LineRec& line);
     void defer_behind_atomic(uint64_t line, int agent, int txn);
     void atomic_final_check();
+    void expect_merged_write(LineRec& line, Txn& txn, const LineData& value,
+                             const std::array<bool, BEATS>& poison, const ReadOutcome& read);
+
+    // line reductions, in home_reduce.cpp
+    std::map<int, Txn*> reduce_by_home_id_;  // reductions that hold a DBID, by its home ID
+    void reduce_dbid(Txn& txn, const Rsp& rsp);
+    bool reduce_operand(const DinLine& din);
+    void execute_reduce(LineRec& line, Txn& txn, uint64_t end_cycle);
+    void reduce_error(const Txn& txn, int cause);
+    void reduce_record(const Txn& txn, uint64_t cycle);
+    void reduce_retire(const Txn& txn);
+    void reduce_tick();
+    bool malformed_overtakes(LineRec& line);
 
     // the waiter table, in home_sync.cpp
     struct SyncAnswer {

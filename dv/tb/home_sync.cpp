@@ -57,6 +57,9 @@ const char* sync_op_name(int op) {
 }  // namespace
 
 bool rejected_at_home(const Req& req) {
+    if (req.op == REQ_REDUCE)
+        return !reduce_op_valid(req.amo_op) || !req.amo_posted ||
+               (req.addr & (LINE_BYTES - 1)) != 0;
     if (req.op == REQ_SYNC)
         return req.amo_op > SYNC_BARRIER_ARRIVE || !req.amo_size64 || req.amo_posted ||
                (req.addr & 7) != 0;

@@ -16,7 +16,7 @@ const char* const counter_names[COUNTERS] = {
     "REQ_QUARANTINED_COUNT", "WATCHDOG_COUNT", "CREDIT_RECLAIM_COUNT", "LOST_LINE_COUNT",
     "BCAST_OVERFLOW_COUNT", "QUARANTINE_RELEASE_COUNT", "SYNC_PARK_COUNT", "SYNC_WAKE_COUNT",
     "SYNC_NOT_QUEUED_COUNT", "SYNC_RELEASE_ERROR_COUNT", "SYNC_CANCEL_COUNT",
-    "SYNC_QUARANTINE_COUNT", "SYNC_POISON_COUNT"};
+    "SYNC_QUARANTINE_COUNT", "SYNC_POISON_COUNT", "REDUCE_COUNT", "REDUCE_ERROR_COUNT"};
 
 std::vector<RegSpec> build_table() {
     std::vector<RegSpec> table = {
@@ -60,7 +60,14 @@ std::vector<RegSpec> build_table() {
         table.push_back({REG_SYNC_ERR_ADDR_LO, "SYNC_ERR_ADDR_LO", REG_RO, 0xfffffff8u, 0});
         table.push_back({REG_SYNC_ERR_ADDR_HI, "SYNC_ERR_ADDR_HI", REG_RO, 0xffffu, 0});
     }
-    const int counters = SYNC_CONNECTED ? COUNTERS : CNT_SYNC_PARK;
+    if (REDUCE_CONNECTED) {
+        table.push_back({REG_REDUCE_ERR_LOG, "REDUCE_ERR_LOG", REG_LOG, 0x80ff7f0fu, 0});
+        table.push_back({REG_REDUCE_ERR_ADDR_LO, "REDUCE_ERR_ADDR_LO", REG_RO, 0xffffffc0u, 0});
+        table.push_back({REG_REDUCE_ERR_ADDR_HI, "REDUCE_ERR_ADDR_HI", REG_RO, 0xffffu, 0});
+    }
+    const int counters = REDUCE_CONNECTED ? COUNTERS
+                         : SYNC_CONNECTED ? CNT_REDUCE
+                                          : CNT_SYNC_PARK;
     for (int k = 0; k < counters; ++k)
         table.push_back({counter_offset(k), counter_names[k], REG_RC, 0xffffffffu, 0});
     std::sort(table.begin(), table.end(),
@@ -118,6 +125,10 @@ void RasRegs::write(int offset, uint32_t data) {
                 loose_[index(REG_SYNC_ERR_ADDR_LO)] = 0xffffffffu;
                 loose_[index(REG_SYNC_ERR_ADDR_HI)] = 0xffffffffu;
             }
+            if ((data & LOG_VALID) && offset == REG_REDUCE_ERR_LOG) {
+                loose_[index(REG_REDUCE_ERR_ADDR_LO)] = 0xffffffffu;
+                loose_[index(REG_REDUCE_ERR_ADDR_HI)] = 0xffffffffu;
+            }
             if (data & LOG_VALID)
                 value = 0;
             else if (data & LOG_OVERFLOW)
@@ -147,14 +158,27 @@ void RasRegs::sync_error(int cause, int agent, int txn, uint64_t address) {
     value_[index(REG_SYNC_ERR_ADDR_HI)] = static_cast<uint32_t>(address >> 32) & 0xffffu;
 }
 
+// The address registers are captured with the first error after a clear, the line
+// address bits in place.
+void RasRegs::reduce_error(int cause, int agent, int txn, uint64_t line) {
+    count(CNT_REDUCE_ERROR);
+    if (!(value_[index(REG_REDUCE_ERR_LOG)] & LOG_VALID)) {
+        const uint64_t address = line << LINE_OFFSET_W;
+        loose_[index(REG_REDUCE_ERR_ADDR_LO)] = loose_[index(REG_REDUCE_ERR_ADDR_HI)] = 0;
+        value_[index(REG_REDUCE_ERR_ADDR_LO)] = static_cast<uint32_t>(address) & 0xffffffc0u;
+        value_[index(REG_REDUCE_ERR_ADDR_HI)] = static_cast<uint32_t>(address >> 32) & 0xffffu;
+    }
+    log(REG_REDUCE_ERR_LOG, (static_cast<uint32_t>(cause) << 1) |
+                                (static_cast<uint32_t>(agent & 0x7f) << 8) |
+                                (static_cast<uint32_t>(txn & 0xff) << 16));
+}
+
 void RasRegs::sync_occupancy(int entries) {
     sync_entries_ = entries;
     uint32_t& value = value_[index(REG_SYNC_OCCUPANCY)];
     const uint32_t mark = std::max<uint32_t>(value >> 16, static_cast<uint32_t>(entries));
     value = (mark << 16) | static_cast<uint32_t>(entries);
 }
-
-
 
 void RasRegs::count(int counter, uint64_t events) {
     uint32_t& value = value_[index(counter_offset(counter))];

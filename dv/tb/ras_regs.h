@@ -50,6 +50,9 @@ constexpr int REG_SYNC_OCCUPANCY = 0x0dc;
 constexpr int REG_SYNC_ERR_LOG = 0x0e0;
 constexpr int REG_SYNC_ERR_ADDR_LO = 0x0e4;
 constexpr int REG_SYNC_ERR_ADDR_HI = 0x0e8;
+constexpr int REG_REDUCE_ERR_LOG = 0x0ec;
+constexpr int REG_REDUCE_ERR_ADDR_LO = 0x0f0;
+constexpr int REG_REDUCE_ERR_ADDR_HI = 0x0f4;
 constexpr int REG_COUNTER0 = 0x100;
 
 // event counters, at REG_COUNTER0 + 4k
@@ -89,6 +92,8 @@ enum Counter : int {
     CNT_SYNC_CANCEL,
     CNT_SYNC_QUARANTINE,
     CNT_SYNC_POISON,
+    CNT_REDUCE,
+    CNT_REDUCE_ERROR,
     COUNTERS
 };
 
@@ -136,6 +141,9 @@ enum AnswerMessage { MSG_SNOOP_RESPONSE = 0, MSG_COMPACK = 1, MSG_SNOOP_DATA = 2
 enum SyncErrCause { SYNC_ERR_RELEASE = 0, SYNC_ERR_POISONED_WORD = 1,
                     SYNC_ERR_MALFORMED_WORD = 2, SYNC_ERR_QUARANTINED = 3,
                     SYNC_ERR_BARRIER = 4, SYNC_ERR_HOLDER_QUARANTINED = 5 };
+enum ReduceErrCause { REDUCE_ERR_MALFORMED = 0, REDUCE_ERR_PARTIAL_MASK = 1,
+                      REDUCE_ERR_OPERAND_POISON = 2, REDUCE_ERR_LINE_POISON = 3,
+                      REDUCE_ERR_ABANDONED = 4 };
 enum RecoveryCause { RECOVERY_WRITE_DATA = 0, RECOVERY_COMPACK = 1, RECOVERY_CREDIT = 2,
                      RECOVERY_LOST_LINE = 3 };
 
@@ -174,6 +182,8 @@ public:
 
     // SYNC_ERR_LOG keeps the last error and sets overflow when it replaces one
     void sync_error(int cause, int agent, int txn, uint64_t address);
+    // REDUCE_ERR_LOG with its line address, and REDUCE_ERROR_COUNT
+    void reduce_error(int cause, int agent, int txn, uint64_t line);
     // entries of the waiter table taken now, and the high-water mark with them
     void sync_occupancy(int entries);
 

@@ -484,7 +484,7 @@ void test_parity_request(Env& env) {
     for (int round = 0; round < 24; ++round) {
         const int agent = 32 + round % 4;
         env.agent(agent).issue_dropped(REQ_READ_NOSNP, lines.fresh(), true);
-        env.agent(agent).issue_dropped(10 + round % 6, lines.fresh(), false);
+        env.agent(agent).issue_dropped(11 + round % 5, lines.fresh(), false);
         IssueOptions bad;
         bad.bad_payload = true;
         const int coherent = round % 4;
@@ -1369,6 +1369,7 @@ std::vector<TestCase> build_registry() {
                         [](Env& env) { random_hot(env, 60000); }});
     add_atomic_tests(list);
     add_sync_tests(list);
+    add_reduce_tests(list);
     for (const TestCase& test : ras_tests()) list.push_back(test);
     for (const TestCase& test : fault_tests()) list.push_back(test);
     for (const TestCase& test : snoop_queue_tests()) list.push_back(test);

@@ -21,6 +21,8 @@ struct TestCase {
 void add_atomic_tests(std::vector<TestCase>& list);
 // barrier and queue-lock requests, in tests_sync.cpp
 void add_sync_tests(std::vector<TestCase>& list);
+// line reductions, in tests_reduce.cpp
+void add_reduce_tests(std::vector<TestCase>& list);
 // victim engine and broadcast sets, in tests_victim.cpp
 std::vector<TestCase> victim_tests();
 // suites of the other builds, each in a file of its own

@@ -246,7 +246,7 @@ void test_counters_same_cycle(Env& env) {
     expect_registers(env, "after one more header error");
     reg_write(env, REG_REQ_ERR_LOG, LOG_VALID);
     expect_reg(env, REG_REQ_ERR_LOG, "log cleared");
-    env.agent(35).issue_dropped(10, lines.fresh(), false);
+    env.agent(35).issue_dropped(11, lines.fresh(), false);
     env.run(30);
     expect_registers(env, "a reserved opcode re-arms the log");
 }
