@@ -2151,8 +2151,9 @@ A reduction joins the line cache's operation queue, in line order, once its last
 operand beat is in its line buffer. Operations behind it on the line wait in the
 line's chain until then. When it leaves the queue, the whole line is read from the
 cache and the operand beats from the line buffer, and four lanes of 64 bits (each also
-two 32-bit integer lanes) apply it one beat per cycle. Integer operations and FP min
-and max take one stage, and FP add three. A line of FP64 adds issues in two cycles and
+two 32-bit integer lanes) apply it one beat per cycle. The lanes register each beat
+on entry, then integer operations and FP min and max take one stage, and FP add
+three. A line of FP64 adds issues in two cycles and
 a line of FP32 adds in four, because the lanes take half a beat of FP32 elements per
 cycle. The whole line is written back in one cycle after its last beat, and the Comp
 leaves with the line's other answers in queue order. The tracker retires when its Comp

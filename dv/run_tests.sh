@@ -21,7 +21,7 @@ shift $((OPTIND - 1))
 # their model builds and long tests set the length of the run. The unit suites fill
 # the cores that are left.
 suites=(test-top-cov test-top-cov-lhn128 test-top-xinit test-top-layout test-common
-  test-dir test-ingress test-hazard test-amo-alu test-sync test-fp-cov coverage-check)
+  test-dir test-ingress test-hazard test-amo-alu test-amo-lanes test-sync test-fp-cov coverage-check)
 [ $# -gt 0 ] && suites=("$@")
 
 log_dir=build/test_logs

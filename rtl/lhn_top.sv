@@ -149,8 +149,6 @@ module lhn_top
   trk_vec_t trk_alc_reduce_void;
   logic trk_lb_clear_valid;
   owner_t trk_lb_clear_line;
-  logic trk_ras_reduce_err_valid;
-  reduce_err_t trk_ras_reduce_err;
 
   // atomic line cache and ALU
   alc_tag_t [ALC_TAGS-1:0] alc_haz_tags;
@@ -977,9 +975,7 @@ module lhn_top
       };
 
   // Temporary tie-offs of the reduction strobes, to be removed at the merge with the
-  // tracker and the line cache, which drive them.
-  assign trk_ras_reduce_err_valid = 1'b0;
-  assign trk_ras_reduce_err       = '0;
+  // line cache, which drives them.
   assign alc_ras_reduce_err_valid = 1'b0;
   assign alc_ras_reduce_err       = '0;
   assign alc_ras_reduce_done      = 1'b0;
@@ -1035,7 +1031,7 @@ module lhn_top
   // verilator lint_off UNUSEDSIGNAL
   logic unused_reduce_ends;
   assign unused_reduce_ends = ^{haz_alc_slot_pinned, trk_alc_reduce_void, trk_lb_clear_valid,
-                                trk_lb_clear_line, trk_ras_reduce_err_valid, trk_ras_reduce_err};
+                                trk_lb_clear_line};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -122,7 +122,7 @@ test-fp-cov:
 # that reads the results of another waits for it. The coverage table needs the unit
 # benches built with counters, which are built and run while the top-level suites run.
 TEST_LOGS ?= build/test_logs
-TEST_SUITE_NAMES := test-common test-dir test-ingress test-hazard test-amo-alu test-sync test-top-cov \
+TEST_SUITE_NAMES := test-common test-dir test-ingress test-hazard test-amo-alu test-amo-lanes test-sync test-top-cov \
   test-top-xinit test-top-cov-lhn128 test-top-layout test-fp-cov coverage-check
 
 test-suite-test-top-cov: $(TB_BUILD)/cov_obj/Vlhn_top
