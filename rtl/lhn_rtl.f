@@ -49,6 +49,7 @@ rtl/axi/lhn_axi_read.sv
 rtl/axi/lhn_axi_write.sv
 rtl/axi/lhn_axi.sv
 rtl/ras/lhn_ras_events.sv
+rtl/ras/lhn_ras_reduce.sv
 rtl/ras/lhn_ras.sv
 rtl/egress/lhn_egress_channel.sv
 rtl/egress/lhn_egress.sv
@@ -57,6 +58,9 @@ rtl/amo/lhn_amo_int.sv
 rtl/amo/lhn_amo_fminmax.sv
 rtl/amo/lhn_amo_fadd.sv
 rtl/amo/lhn_amo_alu.sv
+rtl/amo/lhn_amo_lanes_word.sv
+rtl/amo/lhn_amo_lanes_fadd.sv
+rtl/amo/lhn_amo_lanes.sv
 rtl/sync/lhn_sync_table.sv
 rtl/sync/lhn_sync_head.sv
 rtl/sync/lhn_sync_lookup.sv

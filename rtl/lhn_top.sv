@@ -149,8 +149,6 @@ module lhn_top
   trk_vec_t trk_alc_reduce_void;
   logic trk_lb_clear_valid;
   owner_t trk_lb_clear_line;
-  logic trk_ras_reduce_err_valid;
-  reduce_err_t trk_ras_reduce_err;
 
   // atomic line cache and ALU
   alc_tag_t [ALC_TAGS-1:0] alc_haz_tags;
@@ -232,6 +230,13 @@ module lhn_top
   logic [SYNC_OCCUPANCY_W-1:0] sync_ras_occupancy;
   logic [SYNC_OCCUPANCY_W-1:0] sync_ras_high_water;
   release_count_t trk_ras_release_count;
+
+  // line reduction errors and done strobe toward the RAS unit
+  logic trk_ras_reduce_err_valid;
+  reduce_err_t trk_ras_reduce_err;
+  logic alc_ras_reduce_err_valid;
+  reduce_err_t alc_ras_reduce_err;
+  logic alc_ras_reduce_done;
 
   // directory
   logic dir_init_done;
@@ -969,6 +974,12 @@ module lhn_top
           count: vic_ras_evt_count
       };
 
+  // Temporary tie-offs of the reduction strobes, to be removed at the merge with the
+  // line cache, which drives them.
+  assign alc_ras_reduce_err_valid = 1'b0;
+  assign alc_ras_reduce_err       = '0;
+  assign alc_ras_reduce_done      = 1'b0;
+
   lhn_ras u_ras (
       .clk                      (clk),
       .rst_n                    (rst_n_sync),
@@ -1007,7 +1018,12 @@ module lhn_top
       .sync_ras_err_valid       (sync_ras_err_valid),
       .sync_ras_err             (sync_ras_err),
       .sync_ras_occupancy       (sync_ras_occupancy),
-      .sync_ras_high_water      (sync_ras_high_water)
+      .sync_ras_high_water      (sync_ras_high_water),
+      .trk_ras_reduce_err_valid (trk_ras_reduce_err_valid),
+      .trk_ras_reduce_err       (trk_ras_reduce_err),
+      .alc_ras_reduce_err_valid (alc_ras_reduce_err_valid),
+      .alc_ras_reduce_err       (alc_ras_reduce_err),
+      .alc_ras_reduce_done      (alc_ras_reduce_done)
   );
 
   // Temporary sinks for the reduction signals whose line cache, line buffer and RAS
@@ -1015,7 +1031,7 @@ module lhn_top
   // verilator lint_off UNUSEDSIGNAL
   logic unused_reduce_ends;
   assign unused_reduce_ends = ^{haz_alc_slot_pinned, trk_alc_reduce_void, trk_lb_clear_valid,
-                                trk_lb_clear_line, trk_ras_reduce_err_valid, trk_ras_reduce_err};
+                                trk_lb_clear_line};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
