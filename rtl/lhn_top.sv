@@ -202,29 +202,6 @@ module lhn_top
   evt_t alc_ras_evt;
   evt_count_t alc_ras_evt_count;
   beat_mask_t [BEATS-1:0] lb_alc_read_mask;
-
-  // line reductions
-  logic [ALC_LINES-1:0] haz_alc_slot_pinned;
-  trk_vec_t trk_alc_reduce_void;
-  logic trk_lb_clear_valid;
-  owner_t trk_lb_clear_line;
-  logic alc_ras_reduce_err_valid;
-  reduce_err_t alc_ras_reduce_err;
-  logic alc_ras_reduce_done;
-
-  // Temporary ties until the hazard unit and the trackers drive the reduction signals.
-  // Remove them with the tracker side's merge.
-  assign haz_alc_slot_pinned = '0;
-  assign trk_alc_reduce_void = '0;
-  assign trk_lb_clear_valid = 1'b0;
-  assign trk_lb_clear_line = '0;
-
-  // Temporary sink until the RAS unit takes the reduction events. Remove it with the RAS
-  // side's merge.
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_reduce_ras;
-  assign unused_reduce_ras = ^{alc_ras_reduce_err_valid, alc_ras_reduce_err, alc_ras_reduce_done};
-  // verilator lint_on UNUSEDSIGNAL
   evt_count_t trk_ras_evt_count;
 
   // barrier and queue-lock unit
@@ -1007,12 +984,6 @@ module lhn_top
           count: vic_ras_evt_count
       };
 
-  // Temporary tie-offs of the reduction strobes, to be removed at the merge with the
-  // line cache, which drives them.
-  assign alc_ras_reduce_err_valid = 1'b0;
-  assign alc_ras_reduce_err       = '0;
-  assign alc_ras_reduce_done      = 1'b0;
-
   lhn_ras u_ras (
       .clk                      (clk),
       .rst_n                    (rst_n_sync),
@@ -1058,13 +1029,5 @@ module lhn_top
       .alc_ras_reduce_err       (alc_ras_reduce_err),
       .alc_ras_reduce_done      (alc_ras_reduce_done)
   );
-
-  // Temporary sinks for the reduction signals whose line cache, line buffer and RAS
-  // ends are not yet connected. To be removed when those units take them.
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_reduce_ends;
-  assign unused_reduce_ends = ^{haz_alc_slot_pinned, trk_alc_reduce_void, trk_lb_clear_valid,
-                                trk_lb_clear_line};
-  // verilator lint_on UNUSEDSIGNAL
 
 endmodule
