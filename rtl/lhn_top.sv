@@ -479,6 +479,7 @@ module lhn_top
       .trk_axi_rd            (trk_axi_rd),
       .axi_trk_rd_done_valid (axi_trk_rd_done_valid),
       .axi_trk_rd_done_owner (axi_trk_rd_done_owner),
+      .axi_trk_rd_done_error (axi_trk_rd_done_error),
       .trk_axi_wr_valid      (trk_axi_wr_valid),
       .axi_trk_wr_ready      (vic_trk_wr_ready),
       .trk_axi_wr            (trk_axi_wr),

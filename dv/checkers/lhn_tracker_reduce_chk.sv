@@ -6,6 +6,7 @@ module lhn_tracker_reduce_chk
     input logic             clk,
     input logic             rst_n,
     input logic             retire,
+    input logic             active,
     input logic             head_q,
     input logic             installed_q,
     input logic             writeback_q,
@@ -40,9 +41,10 @@ module lhn_tracker_reduce_chk
   assert property (@(posedge clk) disable iff (!rst_n) install_req && head_q |-> !lost_q)
   else $error("tracker: head reduction installs a lost line");
 
+  // the accept strobe reaches every entry's flow, so only a running reduction is checked
   beat_while_awaited :
   assert property (@(posedge clk) disable iff (!rst_n)
-    beat_accept |-> data_wait && !beats_q[beat_index])
+    beat_accept && active |-> data_wait && !beats_q[beat_index])
   else $error("tracker: operand beat %0d taken twice or while not awaited", beat_index);
 
   ready_after_operand :

@@ -4,6 +4,7 @@ bind lhn_tracker_reduce_fsm lhn_tracker_reduce_chk u_lhn_tracker_reduce_chk (
     .clk        (clk),
     .rst_n      (rst_n),
     .retire     (retire),
+    .active     (state_q != REDUCE_IDLE),
     .head_q     (head_q),
     .installed_q(installed_q),
     .writeback_q(writeback_q),

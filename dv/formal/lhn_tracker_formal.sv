@@ -173,6 +173,7 @@ module lhn_tracker_formal
       .beat_partial       (1'b0),
       .beat_poison        (1'b0),
       .line_poison        ('0),
+      .rd_error           (1'b0),
       .err_grant          (1'b0),
       .reduce_granted     (reduce_granted),
       .reduce_ready       (reduce_ready),

@@ -79,6 +79,7 @@ module lhn_tracker_entry
     input  logic             beat_partial,
     input  logic             beat_poison,
     input  logic [BEATS-1:0] line_poison,
+    input  logic             rd_error,
     input  logic             err_grant,
     output logic             reduce_granted,
     output logic             reduce_ready,
@@ -179,6 +180,8 @@ module lhn_tracker_entry
   logic          hold_q;
   logic          read_spoil;
   logic          write_data_wait;
+  logic          write_gaps;
+  logic          reduce_gaps;
   logic [BEATS-1:0] reduce_beats_open;
   reduce_cause_e reduce_cause;
   logic          write_spoil;
@@ -417,7 +420,7 @@ module lhn_tracker_entry
       .wr_req        (write_wr_req),
       .data_wait     (write_data_wait),
       .spoil         (write_spoil),
-      .poison_gaps   (poison_gaps),
+      .poison_gaps   (write_gaps),
       .finished      (write_finished)
   );
 
@@ -461,9 +464,9 @@ module lhn_tracker_entry
       .retire             (retire_grant),
       .snoop_done         (snoop_done),
       .snoop_lost         (snoop_lost),
-      .snoop_got_data     (snoop_got_data),
       .rd_grant           (rd_grant),
       .rd_done            (rd_done),
+      .rd_error           (rd_error),
       .line_poison        (line_poison),
       .install_grant      (install_grant),
       .installed          (installed),
@@ -485,6 +488,7 @@ module lhn_tracker_entry
       .install_req        (reduce_install_req),
       .wr_req             (reduce_wr_req),
       .spoil              (reduce_spoil),
+      .poison_gaps        (reduce_gaps),
       .rsp_req            (reduce_rsp_req),
       .response           (reduce_response),
       .data_wait          (reduce_data_wait),
@@ -517,6 +521,7 @@ module lhn_tracker_entry
   assign err_req = reduce_err_req || reject_err_q;
   assign err_cause = reject_err_q ? REDUCE_CAUSE_MALFORMED : reduce_cause;
   assign install_req = atomic_install_req || reduce_install_req;
+  assign poison_gaps = write_gaps || reduce_gaps;
   assign data_wait = write_data_wait || reduce_data_wait;
   assign data_beats_open = flow == FLOW_REDUCE ? reduce_beats_open : '1;
 

@@ -24,9 +24,9 @@ module lhn_tracker_reduce_fsm
     // head gather
     input logic             snoop_done,
     input logic             snoop_lost,
-    input logic             snoop_got_data,
     input logic             rd_grant,
     input logic             rd_done,
+    input logic             rd_error,
     input logic [BEATS-1:0] line_poison,
 
     // install and victim write
@@ -57,6 +57,7 @@ module lhn_tracker_reduce_fsm
     output logic             install_req,
     output logic             wr_req,
     output logic             spoil,
+    output logic             poison_gaps,
     output logic             rsp_req,
     output trk_response_t    response,
     output logic             data_wait,
@@ -92,7 +93,7 @@ module lhn_tracker_reduce_fsm
   logic                        head_q;
   logic                        snoop_wait_q;
   logic                        recall_q;
-  logic                        got_data_q;
+  logic                        rd_error_q;
   logic                        lost_answer;
   logic                        lost_q;
   logic                        rd_req_q;
@@ -117,7 +118,6 @@ module lhn_tracker_reduce_fsm
   logic                        err_req_q;
   logic                        queued_q;
   logic                        done_q;
-  logic                        write_home;
   logic                        wr_req_q;
   logic                        wr_wait_q;
   logic                        rsp_req_q;
@@ -205,11 +205,18 @@ module lhn_tracker_reduce_fsm
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lost_q     <= 1'b0;
-      got_data_q <= 1'b0;
-    end else if (start || lost_answer || (snoop_done && snoop_wait_q)) begin
-      lost_q     <= start ? result.lost_line : (lost_q || lost_answer);
-      got_data_q <= !start && (got_data_q || snoop_got_data);
+      lost_q <= 1'b0;
+    end else if (start || lost_answer) begin
+      lost_q <= !start || result.lost_line;
+    end
+  end
+
+  // Only the newest read's error counts, as in the line buffer
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_error_q <= 1'b0;
+    end else if (read_open || rd_done) begin
+      rd_error_q <= !read_open && rd_error;
     end
   end
 
@@ -293,17 +300,15 @@ module lhn_tracker_reduce_fsm
   end
 
   // Poisoned merged line
-  // The line is never installed. Dirty data from the recall and a lost copy must still
-  // reach memory, so such a line is written home, given up whole when it was lost.
-  assign write_home = lost_q || got_data_q;
-
+  // The line is never installed, so it is written home whole instead. A lost line or
+  // recall is given up with both beats poisoned. After a read error every beat that
+  // the recall did not fill is poisoned, and otherwise each beat keeps its own poison.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_req_q  <= 1'b0;
       wr_wait_q <= 1'b0;
     end else begin
-      if ((state_q == REDUCE_SETTLE && state_next == REDUCE_POISONED && write_home) ||
-          wr_grant || retire) begin
+      if ((state_q == REDUCE_SETTLE && state_next == REDUCE_POISONED) || wr_grant || retire) begin
         wr_req_q <= !wr_grant && !retire;
       end
       if ((wr_req_q && wr_grant) || wr_taken || retire) begin
@@ -341,6 +346,7 @@ module lhn_tracker_reduce_fsm
   assign install_req = state_q == REDUCE_INSTALL;
   assign wr_req      = wr_req_q;
   assign spoil       = state_q == REDUCE_SETTLE && state_next == REDUCE_POISONED && lost_q;
+  assign poison_gaps = state_q == REDUCE_POISONED && rd_error_q && !lost_q;
   assign rsp_req     = rsp_req_q;
   assign data_wait   = state_q == REDUCE_OPERAND;
   assign beats_open  = ~beats_q;
