@@ -233,9 +233,7 @@ module lhn_top
   logic [SYNC_OCCUPANCY_W-1:0] sync_ras_high_water;
   release_count_t trk_ras_release_count;
 
-  // line reduction errors and done strobe toward the RAS unit
-  logic trk_ras_reduce_err_valid;
-  reduce_err_t trk_ras_reduce_err;
+  // line cache reduction errors and done strobe toward the RAS unit
   logic alc_ras_reduce_err_valid;
   reduce_err_t alc_ras_reduce_err;
   logic alc_ras_reduce_done;
@@ -976,10 +974,8 @@ module lhn_top
           count: vic_ras_evt_count
       };
 
-  // Temporary tie-offs of the reduction strobes, to be removed at the merge with the
-  // tracker and the line cache, which drive them.
-  assign trk_ras_reduce_err_valid = 1'b0;
-  assign trk_ras_reduce_err       = '0;
+  // Temporary tie-offs of the line cache's reduction strobes, to be removed at the
+  // merge with the line cache, which drives them.
   assign alc_ras_reduce_err_valid = 1'b0;
   assign alc_ras_reduce_err       = '0;
   assign alc_ras_reduce_done      = 1'b0;
