@@ -299,10 +299,11 @@ void test_reduce_malformed(Env& env) {
     };
     // once on a line that is not cached, then on one in the line cache
     const uint64_t cold = lines.fresh(), cached = lines.fresh();
-    expect_reduce(env, reduce_now(env, 1, cached, reduce(AMO_CODE_ADD, true,
-                                                         operand_of(true, {1, 2, 3}))),
-                  STATUS_OK, true, "reduction that brings the line in");
     for (uint64_t line : {cold, cached}) {
+        if (line == cached)
+            expect_reduce(env, reduce_now(env, 1, cached, reduce(AMO_CODE_ADD, true,
+                                                                 operand_of(true, {1, 2, 3}))),
+                          STATUS_OK, true, "reduction that brings the line in");
         const LineData before = env.model.expected_line(line);
         for (const Case& c : cases) {
             IssueOptions options = reduce(c.op, true, operand_of(true, {5, 6, 7, 8}));
