@@ -357,8 +357,7 @@ specification (see the protocol models document).
      - high
      - The DBID leaves only once the install is done and the memory port has taken
        the victim's write, and the buffer's masks and poison are cleared with the DBID.
-     - ``reduce_rd1_victim_w_held`` and the message model's reduction runs. The
-       test and the model run are not yet written, and the reduction flow is not in the RTL
+     - ``reduce_rd1_victim_w_held`` and the message model's reduction runs
    * - RD-2
      - Scalar atomic A1 is queued on X, reduction R2 behind it has its DBID and pins
        X, A1 finds an uncorrectable word, X is written out poisoned and dropped, and
@@ -368,8 +367,7 @@ specification (see the protocol models document).
      - A pinned line stays in its slot marked poisoned until its last pin ends, every
        operation on it completes as on a poisoned word and writes nothing, and only
        then is it written out and dropped.
-     - ``reduce_rd2_pinned_double_flip`` and the model's poisoned-line run. Not yet
-       written, and the reduction flow is not in the RTL
+     - ``reduce_rd2_pinned_double_flip`` and the model's poisoned-line run
    * - RD-3
      - Word 0 holds 5, a scalar add of 1 is followed by a reduction adding 1 to every
        element, and the reduction reads the line before the scalar result is written,
@@ -378,9 +376,9 @@ specification (see the protocol models document).
      - high
      - An operation that reads a word that the other kind is still computing takes it
        forwarded or waits until it is written.
-     - ``reduce_rd3_scalar_then_reduce_int``, ``_fp64``,
-       ``reduce_rd3_reduce_then_scalar_int``, ``_fp64`` and
-       ``reduce_rd3_sync_after_reduce``. Not yet written, and the reduction flow is not in the RTL
+     - ``reduce_rd3_scalar_then_reduce_int``, ``_fp64`` and ``_fp32``,
+       ``reduce_rd3_reduce_then_scalar_int``, ``_fp64`` and ``_fp32``, and
+       ``reduce_rd3_sync_after_reduce``
    * - RD-4
      - An install picks X as its victim in cycle t, and in t+1 a reduction on X hits
        the still-valid tag with nothing ahead, gets its DBID, and pins a line that is
@@ -391,7 +389,7 @@ specification (see the protocol models document).
        not in the cache.
      - ``reduce_rd4_after_victim_choice`` and the model's variant that counts a victim
        as present. The checker assertion that no pinned line leaves comes with the
-       line cache's reduction logic. Not yet written, and the reduction flow is not in the RTL
+       line cache's reduction logic
    * - RD-5
      - After a plain load flushes the result line, 32 reductions chain on it, and each
        gets its DBID only when the one ahead joins the operation queue, so the line runs
@@ -400,8 +398,9 @@ specification (see the protocol models document).
      - The DBID rule is applied at acceptance, at every wake-up and at install, so the
        reductions chained behind an install get their DBIDs one per cycle in chain
        order.
-     - ``reduce_rd5_after_flush``, which gives the figure for the first 32 reductions
-       after a flush. Not yet written, and the reduction flow is not in the RTL
+     - ``reduce_rd5_after_flush``, which prints the figure for the first 32 reductions
+       after a flush and fails when two DBIDs of the chain leave more than four cycles
+       apart
 
 The 28-cycle home time of a reduction was recomputed at about 27 cycles with a free
 line-cache slot: 9 to the recall, about 7 from the last recall beat to the DBID, and

@@ -946,6 +946,153 @@ workload that leaves the outcome open stops with a testbench error. The lock row
 a quarantined holder, a poisoned or malformed word and a plain store that frees a lock
 are not exercised by these workloads, and neither are cancels.
 
+Reduction workloads and review cases
+------------------------------------
+
+The tests in ``tests_reduce_load.cpp`` and ``tests_reduce_rd.cpp`` send ReduceLine
+requests from the agents, each with its operand line and byte masks as write data after
+the DBID. Every test keeps a ledger of the reductions it sent, with the cycle in which
+the request port last took each one (a retried request counts from its resend). That
+cycle gives the line order, so the expected line follows from the operands alone,
+applied element by element with the scalar rules of ``amo_ref``. FP sums are applied in
+the same order, so an FP64 or FP32 sum is compared bit for bit. Each test reads its lines
+back with plain loads and compares them with its ledger, beside the home model's own
+checks of every answer and memory write. A line starts from a WriteNoSnp of the whole
+line, and is put in the line cache by a reduction that ORs zero into every element.
+
+The reduction registers are read directly. ``REDUCE_COUNT`` and ``REDUCE_ERROR_COUNT``
+are cleared by a write at the start of a test that checks them, and ``REDUCE_ERR_LOG``
+must hold the cause, agent and transaction ID of the first error after a clear, with its
+line address, and overflow when a second error followed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Stimulus and checks
+   * - ``reduce_mixed`` (seeds 1 and 2)
+     - Every agent reduces into 24 lines, more than the line cache holds, at random,
+       beside random traffic of all agents with atomics on other lines. Each line has its
+       own operation and size (integer add, xor, or, unsigned max, signed min, FP64 and
+       FP32 add), and a fifth of the reductions select random elements. Non-coherent
+       reads of the reduction lines flush them now and then, and each must return exactly
+       the reductions taken before it.
+   * - ``reduce_all_reduce``
+     - All 36 agents add a vector of four lines (64-bit and 32-bit integers, FP64 and
+       FP32) into shared lines, meet at a BarrierArrive with N of 36, read every line
+       with ReadShared (non-coherent agents with ReadNoSnp) and meet again, for four
+       rounds. Every read must equal the sum of every vector so far in line order, and
+       the barrier answers are checked by the lock and barrier workloads' reference.
+   * - ``reduce_rd1_victim_w_held``
+     - Review case RD-1. Sixteen lines that reductions left in the line cache fill it,
+       and a head reduction on a line owned dirty elsewhere must evict one. AXI W is held
+       for 0 to 250 cycles. No DBID may leave while W is held, the DBID must follow the
+       cycle in which the memory port took both beats of the victim, exactly one filled
+       line is written, and it must reach memory as its own reductions left it. The
+       operand selects only some elements, so masks left from the merge would show.
+   * - ``reduce_rd2_pinned_double_flip``
+     - Review case RD-2. A two-bit flip in one word of a cached line is read by a scalar
+       add while a reduction 1 to 5 cycles behind it decides its DBID, or by a reduction
+       held back by its operand while an add and a pinned reduction wait behind it. The
+       adds on the broken beat complete with status error, every reduction with Comp
+       status poisoned (with or without its DBID), the line is written with that beat
+       poisoned and the other as it was, not before the pinned operand came, and reads
+       back so. ``REDUCE_ERR_LOG`` holds cause 3.
+   * - ``reduce_rd3_scalar_then_reduce_int``, ``_fp64``, ``_fp32``,
+       ``reduce_rd3_reduce_then_scalar_int``, ``_fp64``, ``_fp32``
+     - Review case RD-3. A value-returning scalar atomic and a reduction of the same
+       operation and size on one word of a cached line, 1 to 5 cycles apart in either
+       order, and a second reduction right behind. The scalar must return the word as
+       the order leaves it, and the line must read back with all three applied.
+   * - ``reduce_rd3_sync_after_reduce``
+     - Review case RD-3 for sync words. A reduction raises a barrier count to N - 1 and a
+       BarrierArrive 1 to 4 cycles behind it completes the barrier. A reduction makes
+       agent 3 the holder of a free lock, and a LockAcquire right behind parks until
+       agent 3 releases. A reduction moves a held lock to agent 4, whose LockRelease right
+       behind succeeds. A reduction right behind a LockRelease leaves the lock free.
+   * - ``reduce_rd4_after_victim_choice``
+     - Review case RD-4. Fifteen cached lines are pinned by reductions whose operands
+       come 400 cycles after their DBIDs, so a head atomic on a new line must evict the
+       sixteenth. A reduction on that line is sent 0 to 14 cycles after the atomic's
+       memory read ends. It must complete, the eviction must write the line as it was
+       before or after the reduction, and every line reads back as its ledger gives it.
+   * - ``reduce_rd5_after_flush``
+     - Review case RD-5, see below.
+   * - ``reduce_directory_eviction``
+     - A head reduction follows, by one to four cycles, the miss that evicts its line
+       from the directory, with every other way held busy. It waits for the victim entry,
+       looks up again and adds into the owner's dirty data.
+   * - ``reduce_flush_while_waiting``
+     - A plain read (ReadNoSnp or ReadShared) behind a pinned reduction must get its data
+       after the operand and with the reduction applied, and a reduction behind the read
+       installs the line again and invalidates the reader. A reduction one to four cycles
+       behind a flush waits for it and installs the line again.
+   * - ``reduce_all_slots_pinned``
+     - Every slot of the line cache is pinned, and a head reduction and a head atomic on
+       new lines must wait. The reduction's DBID must come after the first pinning
+       operand.
+   * - ``reduce_quarantine_requester``
+     - Agent 4 loses the operand of a reduction and is quarantined on another line. The
+       reduction ends with Comp status error after the quarantine and within the settle
+       bound of 46 cycles from its timeout, a reduction behind it executes, and
+       ``REDUCE_ERR_LOG`` holds cause 4.
+   * - ``reduce_quarantine_owner``
+     - A head reduction recalls a line whose dirty owner loses every attempt. It gets Comp
+       status poisoned without a DBID, no earlier than four timeouts, and the line is
+       written once, whole and poisoned, and reads back poisoned (cause 3).
+   * - ``reduce_watchdog_operand``
+     - With ``WATCHDOG`` at 1,000 the operand of a reduction never comes. It ends with
+       Comp status error one to two periods after its DBID, counted once in
+       ``WATCHDOG_COUNT`` with a write-data recovery and once as a failed reduction of
+       cause 4, and the reduction behind it executes.
+   * - ``reduce_ram_flips``
+     - One-bit flips in the line cache's word RAMs, one about every 40 cycles, while 16
+       agents reduce into four cached lines. Every reduction completes with status OK,
+       every line reads back as the ledger gives it, ``ALC_CE_COUNT`` rises by at least
+       the number of flips, and ``ALC_UE_COUNT`` stays.
+
+The reduction targets are checked by these tests, which print their figures under their
+own name:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 30
+
+   * - Test
+     - Measurement
+     - Target
+   * - ``reduce_hot_int``
+     - 32 requesters on one line in the line cache with 64-bit integer add, each sending
+       its next reduction as soon as the last is answered. Cycles per Comp over 1,000
+       Comps after a 600-cycle warm-up
+     - at most 3 cycles per reduction
+   * - ``reduce_hot_fp64``, ``reduce_hot_fp32``
+     - the same with FP64 and FP32 adds
+     - at most 4 cycles per reduction
+   * - ``reduce_home_time``
+     - FP64 add reductions on a line owned dirty elsewhere, the line cache emptied by a
+       read after each round so that a slot is free, the recall answered before and after
+       the memory data
+     - at most 28 cycles
+   * - ``reduce_rd5_after_flush``
+     - 32 reductions, one from each agent, right behind a plain load that flushes their
+       line. The figure is the time from the first acceptance to the last Comp and from
+       the head's DBID to the last DBID
+     - DBIDs in chain order, at most four cycles apart
+
+Home time is measured from port timestamps. It runs from the cycle the request port
+takes the reduction to the cycle its Comp is on the response port. From this we take
+away the cycles covered by the recall (from the snoop on the snoop port to the owner's
+last answer beat on the data-in port) or by the memory read (from AR taken to the last R
+beat), each cycle once, and the operand's DBID round trip (from the DBID on the response
+port to the last operand beat taken on the data-in port). For example, a reduction taken
+at cycle 0 whose recall runs from 3 to 20 and whose memory read runs from 2 to 44, with
+its DBID at 51, its last operand beat at 56 and its Comp at 66, has a home time of
+66 - 42 - 5 = 19 cycles. The four-cycle limit of ``reduce_rd5_after_flush`` is one turn of
+the round robin over the four sources of the response channel, since the DBIDs of the
+chain are decided one per cycle.
+
 Builds
 ------
 
@@ -1031,6 +1178,15 @@ by Evicts, so it stays S until such a request.
      - All 128 agents arrive at a barrier with N of 128, for two generations, with the
        checks of the barrier workloads. The time from the last arrival to the last
        answer is printed and has no target.
+   * - ``lhn128_reduce_coarse``
+     - A head reduction on a coarse entry of five groups, from a non-coherent agent and
+       from an agent inside a set group, invalidates every agent of the set groups, and
+       the line reads back as memory plus the operand.
+   * - ``lhn128_reduce_all_agents``, ``lhn128_reduce_upper_agents``
+     - All 128 agents, or agents 36 to 119, send one reduction each into one line in the
+       same cycle, for three or four rounds, with every other round selecting half of the
+       elements. Most are retried and resent with their credit, and the line must read
+       back as the ledger gives it after every round.
    * - ``lhn128_quarantine_in_group``
      - An agent inside a coarse group, which holds no copy, loses every attempt of
        the invalidation and is quarantined with a 200-cycle ``SNOOP_TIMEOUT``. The
@@ -1058,6 +1214,15 @@ the first lock. ``layout_sync_lock_handover`` is ``sync_lock_handover_time`` wit
 agents, against the same 8-cycle target, and ``layout_sync_lock_counter_16`` and
 ``layout_sync_barrier_phases_16`` are ``sync_lock_counter_32`` and
 ``sync_barrier_phases_32`` with 16 agents.
+
+Six reduction tests that keep within the eight read-class trackers rerun under the
+``layout_`` prefix: ``reduce_rd1_victim_w_held``, ``reduce_rd2_pinned_double_flip``,
+``reduce_rd3_scalar_then_reduce_int``, ``reduce_rd3_reduce_then_scalar_fp64``,
+``reduce_rd3_sync_after_reduce`` and ``reduce_flush_while_waiting``. Tests that pin 15
+or more lines, and the targets, need more trackers. ``layout_reduce_retried`` sends 16
+reductions into one line at once, so most are retried and resent with their credit, and
+``layout_reduce_all_reduce_16`` is ``reduce_all_reduce`` with 16 agents, which fits the
+waiter table of 16.
 ``random_errors`` ends by reading every register and comparing it with the register
 model, which has counted the memory errors and retries the run caused.
 
