@@ -1032,16 +1032,16 @@ line address, and overflow when a second error followed.
      - Every slot of the line cache is pinned, and a head reduction and a head atomic on
        new lines must wait. The reduction's DBID must come after the first pinning
        operand.
-   * - ``reduce_quarantine_requester``
+   * - ``reduce_requester_quarantined_in_chain``
      - Agent 4 loses the operand of a reduction and is quarantined on another line. The
        reduction ends with Comp status error after the quarantine and within the settle
        bound of 46 cycles from its timeout, a reduction behind it executes, and
        ``REDUCE_ERR_LOG`` holds cause 4.
-   * - ``reduce_quarantine_owner``
+   * - ``reduce_owner_quarantined_head``
      - A head reduction recalls a line whose dirty owner loses every attempt. It gets Comp
        status poisoned without a DBID, no earlier than four timeouts, and the line is
        written once, whole and poisoned, and reads back poisoned (cause 3).
-   * - ``reduce_watchdog_operand``
+   * - ``reduce_watchdog_in_chain``
      - With ``WATCHDOG`` at 1,000 the operand of a reduction never comes. It ends with
        Comp status error one to two periods after its DBID, counted once in
        ``WATCHDOG_COUNT`` with a write-data recovery and once as a failed reduction of

@@ -20,9 +20,6 @@ void set_element(LineData& line, int index, bool size64, uint64_t value);
 // byte masks that select the elements whose bits are set in `selected`
 LineMask select(bool size64, uint32_t selected);
 
-// a reduction request with its operand line and byte masks
-IssueOptions operand(int op, bool size64, const LineData& data, const LineMask& mask);
-
 // One reduction applied to a line by the scalar rules, element by element. An element
 // with every byte masked off is left as it is. Returns false, and leaves the line alone,
 // when an element is partly masked.
@@ -51,8 +48,11 @@ public:
 
     explicit Ledger(Env& env) : env_(env) {}
 
+    // the operand follows the DBID after `operand_delay` cycles, and only its first
+    // `operand_beats` beats are sent
     int issue(int agent, uint64_t line, int op, bool size64, const LineData& data,
-              const LineMask& mask, uint64_t not_before = 0);
+              const LineMask& mask, uint64_t not_before = 0, uint64_t operand_delay = 0,
+              int operand_beats = BEATS);
     // called once a cycle from the test's on_cycle
     void poll();
     bool done(int index) const;
@@ -72,9 +72,12 @@ private:
     std::vector<int> pending_;
 };
 
-// whole-line plain accesses from a non-coherent agent
-LineData read_line(Env& env, int agent, uint64_t line);
+// a WriteNoSnp of the whole line
 void write_line(Env& env, int agent, uint64_t line, const LineData& value);
+
+// the model's record of a reduction the agent has had its Comp for, or null
+const HomeModel::ReduceRecord* record_of(const Env& env, int agent,
+                                         const Agent::Request& request);
 
 // every reduction of the ledger on the line must have left it as read back
 void expect_line(Env& env, const Ledger& ledger, uint64_t line, const LineData& start,

@@ -47,4 +47,9 @@ std::vector<TestCase> coverage_tests();
 // lock and barrier workloads and the sync targets, in tests_sync_load.cpp
 std::vector<TestCase> sync_load_tests();
 
+// line reduction workloads and targets, in tests_reduce_load.cpp
+std::vector<TestCase> reduce_load_tests();
+// line reductions against the design review cases and recovery, in tests_reduce_rd.cpp
+std::vector<TestCase> reduce_rd_tests();
+
 }  // namespace lhn

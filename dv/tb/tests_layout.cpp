@@ -1,6 +1,7 @@
 // Top-level suite of the layout build
 #include <algorithm>
 
+#include "reduce_load.h"
 #include "sync_load.h"
 #include "test_steps.h"
 
@@ -16,6 +17,10 @@ const char* const shared_tests[] = {
     "rows_writeback",  "rows_noncoherent",   "order_same_line",       "order_same_set",
     "dr07_reserve",    "credit_grant_order", "random_mix.1",          "random_mix.2",
     "random_hot.1",    "random_backpressure.1",
+    // reductions that fit eight read-class trackers
+    "reduce_rd1_victim_w_held", "reduce_rd2_pinned_double_flip",
+    "reduce_rd3_scalar_then_reduce_int", "reduce_rd3_reduce_then_scalar_fp64",
+    "reduce_rd3_sync_after_reduce", "reduce_flush_while_waiting",
 };
 
 // Eight reads fill the share of the 16 trackers that the writeback reserve leaves to the
@@ -91,6 +96,13 @@ std::vector<TestCase> layout_tests(const std::vector<TestCase>& lhn36) {
                     [](Env& env) { syncload::lock_counter(env, 16, 4, false); }});
     list.push_back({"layout_sync_barrier_phases_16", 1, 100000,
                     [](Env& env) { syncload::barrier_phases(env, 16, 12, false); }});
+
+    // 16 reductions at once on eight read-class trackers, so most are retried and resent
+    // with their credit
+    list.push_back({"layout_reduce_retried", 1, 60000,
+                    [](Env& env) { reduce::many_requesters(env, 0, 15, 3, 100); }});
+    list.push_back({"layout_reduce_all_reduce_16", 1, 200000,
+                    [](Env& env) { reduce::all_reduce(env, 16, 3); }});
     return list;
 }
 

@@ -1,6 +1,7 @@
 // Top-level suite of the lhn128 build
 #include <algorithm>
 
+#include "reduce_load.h"
 #include "sync_load.h"
 #include "test_steps.h"
 
@@ -569,6 +570,33 @@ void test_quarantine_in_group(Env& env) {
     expect_reg(env, REG_QUARANTINE0, "after the release");
 }
 
+// A head reduction on a coarse entry invalidates every agent of the set groups, its own
+// group included, and the line then holds the memory value plus the operand.
+void test_reduce_coarse(Env& env) {
+    Lines lines;
+    for (int round = 0; round < 2; ++round) {
+        const uint64_t line = lines.fresh();
+        make_coarse(env, line, {2, 26, 50, 74, 98});
+        const int requester = round ? 27 : NONCOHERENT + 1;
+        const bool size64 = round == 1;
+        const LineData data = reduce::random_operand(env.rng, AMO_CODE_ADD, size64);
+        LineData expected = env.golden.get(line);
+        reduce::apply(AMO_CODE_ADD, size64, expected, data, full_mask());
+        SnoopMarks marks(env);
+        const int h = complete(env, requester, REQ_REDUCE, line,
+                               steps::reduce(AMO_CODE_ADD, size64, data), 3000);
+        const auto& request = env.agent(requester).request(h);
+        check(env, request.last_rsp == RSP_COMP && request.status == STATUS_OK,
+              "reduction completed with %s status %d", rsp_op_name(request.last_rsp),
+              request.status);
+        expect_targets(env, marks, line, SNP_INVALIDATE, groups_of({2, 26, 50, 74, 98}),
+                       "reduction on a coarse entry");
+        const LineData seen = read_line(env, line, NONCOHERENT);
+        check(env, seen.bytes == expected.bytes, "the line reads %s after the reduction, "
+              "expected %s", hex_line(seen).c_str(), hex_line(expected).c_str());
+    }
+}
+
 // random
 
 struct Shape {
@@ -633,6 +661,11 @@ std::vector<TestCase> lhn128_tests() {
         {"lhn128_atomic_coarse", 1, 20000, test_atomic_coarse},
         {"lhn128_victim_coarse", 1, 30000, test_victim_coarse},
         {"lhn128_quarantine_in_group", 1, 20000, test_quarantine_in_group},
+        {"lhn128_reduce_coarse", 1, 20000, test_reduce_coarse},
+        {"lhn128_reduce_all_agents", 1, 100000,
+         [](Env& env) { reduce::many_requesters(env, 0, AGENTS - 1, 3, 300); }},
+        {"lhn128_reduce_upper_agents", 1, 100000,
+         [](Env& env) { reduce::many_requesters(env, 36, COHERENT_AGENTS - 1, 4, 340); }},
         {"lhn128_sync_table_full", 1, 100000, syncload::table_full},
         {"lhn128_sync_barrier_128", 1, 60000,
          [](Env& env) {

@@ -26,7 +26,7 @@ constexpr int READER = AGENTS - 1;
 
 int element_bytes(bool size64) { return size64 ? 8 : 4; }
 
-bool element_selected(const LineMask& mask, int index, bool size64, bool& partial) {
+bool selected_whole(const LineMask& mask, int index, bool size64, bool& partial) {
     const int size = element_bytes(size64);
     int set = 0;
     for (int byte = size * index; byte < size * (index + 1); ++byte)
@@ -70,23 +70,15 @@ LineMask select(bool size64, uint32_t selected) {
     return mask;
 }
 
-IssueOptions operand(int op, bool size64, const LineData& data, const LineMask& mask) {
-    IssueOptions options = amo(op, size64, true, 0, 0);
-    options.given_data = true;
-    options.data = data;
-    options.mask = mask;
-    return options;
-}
-
 bool apply(int op, bool size64, LineData& line, const LineData& data, const LineMask& mask) {
     for (int index = 0; index < elements(size64); ++index) {
         bool partial = false;
-        element_selected(mask, index, size64, partial);
+        selected_whole(mask, index, size64, partial);
         if (partial) return false;
     }
     for (int index = 0; index < elements(size64); ++index) {
         bool partial = false;
-        if (!element_selected(mask, index, size64, partial)) continue;
+        if (!selected_whole(mask, index, size64, partial)) continue;
         const AmoOutcome outcome = amo_execute(op, size64, element(line, index, size64),
                                                element(data, index, size64), 0);
         if (outcome.writes) set_element(line, index, size64, outcome.value);
@@ -112,9 +104,12 @@ LineData random_operand(Rng& rng, int op, bool size64) {
 // ledger
 
 int Ledger::issue(int agent, uint64_t line, int op, bool size64, const LineData& data,
-                  const LineMask& mask, uint64_t not_before) {
-    IssueOptions options = operand(op, size64, data, mask);
+                  const LineMask& mask, uint64_t not_before, uint64_t operand_delay,
+                  int operand_beats) {
+    IssueOptions options = steps::reduce(op, size64, data, mask);
     options.not_before = not_before;
+    options.operand_delay = operand_delay;
+    options.operand_beats = operand_beats;
     Entry entry;
     entry.agent = agent;
     entry.line = line;
@@ -189,17 +184,20 @@ int Ledger::failed() const {
     return count;
 }
 
-LineData read_line(Env& env, int agent, uint64_t line) {
-    const int handle = complete(env, agent, REQ_READ_NOSNP, line, {}, WAIT);
-    return env.agent(agent).request(handle).received;
-}
-
 void write_line(Env& env, int agent, uint64_t line, const LineData& value) {
     IssueOptions options;
     options.given_data = true;
     options.data = value;
     options.mask = full_mask();
     complete(env, agent, REQ_WRITE_NOSNP, line, options, WAIT);
+}
+
+const HomeModel::ReduceRecord* record_of(const Env& env, int agent,
+                                         const Agent::Request& request) {
+    for (auto it = env.model.reductions.rbegin(); it != env.model.reductions.rend(); ++it)
+        if (it->agent == agent && it->txn == request.txn && it->comp_cycle == request.done_cycle)
+            return &*it;
+    return nullptr;
 }
 
 void expect_line(Env& env, const Ledger& ledger, uint64_t line, const LineData& start,
@@ -273,7 +271,7 @@ void hot_line(Env& env, const char* name, int op, bool size64, uint64_t target_c
           "line, the target is at most %llu", per, hex(target_cycles));
     check(env, ledger.failed() == 0, "%d of %zu reductions failed", ledger.failed(),
           ledger.size());
-    expect_line(env, ledger, line, start, read_line(env, READER, line), name);
+    expect_line(env, ledger, line, start, read_line(env, line, READER, WAIT), name);
     flush_atomic_lines(env);
 }
 
@@ -378,7 +376,7 @@ void test_home_time(Env& env) {
         waits.arm();
         env.on_cycle = [&waits] { waits.poll(); };
         const int handle = complete(env, requester, REQ_REDUCE, line,
-                                    operand(AMO_CODE_FADD, true, data, mask), WAIT);
+                                    steps::reduce(AMO_CODE_FADD, true, data, mask), WAIT);
         env.run(4);
         env.on_cycle = nullptr;
         const Agent::Request& request = env.agent(requester).request(handle);
@@ -386,7 +384,10 @@ void test_home_time(Env& env) {
               "round %d: the reduction completed with %s status %d", round,
               rsp_op_name(request.last_rsp), request.status);
         const uint64_t accepted = request.accept_cycle, answered = request.done_cycle;
-        const uint64_t dbid = request.dbid_cycle, data_in = request.operand_cycle;
+        const HomeModel::ReduceRecord* record = record_of(env, requester, request);
+        check(env, record != nullptr, "round %d: the model has no record of the reduction",
+              round);
+        const uint64_t dbid = request.dbid_cycle, data_in = record ? record->operand_cycle : 0;
         const uint64_t snoop = waits.snoop(accepted);
         check(env, snoop && waits.answer() > snoop, "round %d: no recall of the dirty owner "
               "was seen with its answer", round);
@@ -409,7 +410,7 @@ void test_home_time(Env& env) {
                         at(data_in), at(answered), static_cast<long long>(home));
         worst = std::max(worst, home);
 
-        const LineData seen = read_line(env, READER, line);
+        const LineData seen = read_line(env, line, READER, WAIT);
         check(env, seen.bytes == expected.bytes, "round %d: the line reads back %s, expected "
               "%s", round, hex_line(seen).c_str(), hex_line(expected).c_str());
     }
@@ -555,7 +556,7 @@ void mixed(Env& env, uint64_t cycles) {
         ++checked;
     }
     for (uint64_t line : targets)
-        expect_line(env, ledger, line, start_of[line], read_line(env, READER, line),
+        expect_line(env, ledger, line, start_of[line], read_line(env, line, READER, WAIT),
                     "reduction line at the end");
     env.report.info("%zu reductions (%d with element masks), %d reads of reduction lines "
                     "checked", ledger.size(), masked, checked);
@@ -695,7 +696,7 @@ void all_reduce(Env& env, int participants, int rounds) {
           "%d reads checked", reads_checked);
     for (size_t k = 0; k < vector_lines.size(); ++k)
         expect_line(env, ledger, vector_lines[k], starts[k],
-                    read_line(env, READER, vector_lines[k]), "all-reduce line at the end");
+                    read_line(env, vector_lines[k], READER, WAIT), "all-reduce line at the end");
     load.settle();
     check(env, load.barrier_times.size() == static_cast<size_t>(2 * rounds),
           "%zu of %d barrier generations completed", load.barrier_times.size(), 2 * rounds);
@@ -727,7 +728,7 @@ void many_requesters(Env& env, int first_agent, int last_agent, int rounds, int 
                                          round % 2 ? select(true, 0xa5) : full_mask(), at));
         }
         env.run_until([&] { return ledger.all_done(); }, WAIT, "a round of reductions");
-        expect_line(env, ledger, line, start, read_line(env, READER, line),
+        expect_line(env, ledger, line, start, read_line(env, line, READER, WAIT),
                     "the line after a round");
     }
     env.on_cycle = nullptr;
@@ -746,15 +747,17 @@ std::vector<TestCase> reduce_load_tests() {
         {"reduce_hot_int", 1, 100000,
          [](Env& env) { hot_line(env, "reduce_hot_int", AMO_CODE_ADD, true, HOT_INT_TARGET); }},
         {"reduce_hot_fp64", 1, 100000,
-         [](Env& env) { hot_line(env, "reduce_hot_fp64", AMO_CODE_FADD, true, HOT_FP_TARGET); }},
+         [](Env& env) { hot_line(env, "reduce_hot_fp64", AMO_CODE_FADD, true, HOT_FP_TARGET); },
+         true},
         {"reduce_hot_fp32", 1, 100000,
-         [](Env& env) { hot_line(env, "reduce_hot_fp32", AMO_CODE_FADD, false, HOT_FP_TARGET); }},
-        {"reduce_home_time", 1, 100000, test_home_time},
-        {"reduce_all_reduce", 1, 200000, [](Env& env) { all_reduce(env, AGENTS, 4); }},
+         [](Env& env) { hot_line(env, "reduce_hot_fp32", AMO_CODE_FADD, false, HOT_FP_TARGET); },
+         true},
+        {"reduce_home_time", 1, 100000, test_home_time, true},
+        {"reduce_all_reduce", 1, 200000, [](Env& env) { all_reduce(env, AGENTS, 4); }, true},
     };
     for (uint64_t seed : {1, 2})
         list.push_back({"reduce_mixed." + std::to_string(seed), seed, 400000,
-                        [](Env& env) { mixed(env, 30000); }});
+                        [](Env& env) { mixed(env, 30000); }, true});
     return list;
 }
 

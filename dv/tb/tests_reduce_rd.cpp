@@ -30,13 +30,13 @@ constexpr int RESPONSE_SOURCES = 4;
 constexpr int RAM_ALC_WORD0 = 8;
 
 // reduction registers
+// reduction registers, at the offsets of the specification
 constexpr int REDUCE_ERR_LOG = 0x0ec;
 constexpr int REDUCE_ERR_ADDR_LO = 0x0f0;
 constexpr int REDUCE_ERR_ADDR_HI = 0x0f4;
-constexpr int REDUCE_COUNT = 0x18c;
-constexpr int REDUCE_ERROR_COUNT = 0x190;
-enum ReduceCause { CAUSE_MALFORMED = 0, CAUSE_PARTIAL = 1, CAUSE_OPERAND_POISON = 2,
-                   CAUSE_LINE_POISON = 3, CAUSE_ABANDONED = 4 };
+constexpr int REDUCE_COUNT = 0x100 + 4 * 35;
+constexpr int REDUCE_ERROR_COUNT = 0x100 + 4 * 36;
+enum ReduceCause { CAUSE_LINE_POISON = 3, CAUSE_ABANDONED = 4 };
 
 uint64_t word_of(const LineData& data, int word) { return element(data, word, true); }
 
@@ -58,11 +58,16 @@ void install(Env& env, Ledger& ledger, uint64_t line, int agent = READER) {
 }
 
 // a reduction whose operand the agent sends `delay` cycles after the DBID
-int pinned(Env& env, Ledger& ledger, int agent, uint64_t line, int delay, int op = AMO_CODE_ADD,
-           bool size64 = true) {
-    env.agent(agent).faults.write[line] = {false, delay, BEATS};
-    return ledger.issue(agent, line, op, size64, random_operand(env.rng, op, size64),
-                        full_mask());
+int pinned(Env& env, Ledger& ledger, int agent, uint64_t line, uint64_t delay) {
+    return ledger.issue(agent, line, AMO_CODE_ADD, true,
+                        random_operand(env.rng, AMO_CODE_ADD, true), full_mask(), 0, delay);
+}
+
+// the cycle the last operand beat of a reduction was taken, as the model saw it
+uint64_t operand_in(const Env& env, const Ledger& ledger, int call) {
+    const HomeModel::ReduceRecord* record =
+        record_of(env, ledger.entry(call).agent, ledger.request(call));
+    return record ? record->operand_cycle : 0;
 }
 
 bool has_dbid(const Ledger& ledger, int call) { return ledger.request(call).dbid_cycle != 0; }
@@ -170,7 +175,7 @@ void expect_counts(Env& env, uint32_t executed, uint32_t failed, const char* whe
 void read_back(Env& env, const Ledger& ledger, const std::map<uint64_t, LineData>& starts,
                const char* what) {
     for (const auto& [line, initial] : starts)
-        expect_line(env, ledger, line, initial, read_line(env, READER, line), what);
+        expect_line(env, ledger, line, initial, read_line(env, line, READER, WAIT), what);
 }
 
 // RD-1
@@ -347,9 +352,9 @@ void test_rd2_pinned_double_flip(Env& env) {
         const auto written = writes.of(line);
         check(env, !written.empty(), "round %d: the poisoned line was never written", round);
         if (!written.empty() && has_dbid(ledger, behind))
-            check(env, written.front()->cycle > reduction.operand_cycle, "round %d: the line "
+            check(env, written.front()->cycle > operand_in(env, ledger, behind), "round %d: the line "
                   "left at cycle %llu, before the pinned reduction's operand came at %llu",
-                  round, hex(written.front()->cycle), hex(reduction.operand_cycle));
+                  round, hex(written.front()->cycle), hex(operand_in(env, ledger, behind)));
         for (const MemWrite* write : written) {
             check(env, write->data.poison[bad_beat] && !write->data.poison[1 - bad_beat] &&
                            write->strb == full_mask(),
@@ -362,7 +367,7 @@ void test_rd2_pinned_double_flip(Env& env) {
                           "word %d written as 0x%llx, expected 0x%llx", round, word,
                           hex(word_of(write->data, word)), hex(word_of(initial, word)));
         }
-        const LineData seen = read_line(env, READER, line);
+        const LineData seen = read_line(env, line, READER, WAIT);
         check(env, seen.poison[bad_beat] && !seen.poison[1 - bad_beat], "round %d: the line "
               "reads back with poison %d/%d, expected beat %d only", round, seen.poison[0],
               seen.poison[1], bad_beat);
@@ -458,7 +463,7 @@ void rd3(Env& env, int op, bool size64, bool scalar_first) {
                   "0x%llx, expected 0x%llx", scalar_first ? "scalar first" : "reduction first",
                   gap, word, amo_op_name(op), hex(answer.result), hex(old));
             check(env, ledger.failed() == 0, "gap %d: a reduction failed", gap);
-            const LineData seen = read_line(env, READER, line);
+            const LineData seen = read_line(env, line, READER, WAIT);
             check(env, seen.bytes == expected.bytes, "%s, gap %d, word %d: the line reads %s, "
                   "expected %s", scalar_first ? "scalar first" : "reduction first", gap, word,
                   hex_line(seen).c_str(), hex_line(expected).c_str());
@@ -500,7 +505,7 @@ void test_rd3_sync_after_reduce(Env& env) {
             LineData expected = initial;
             apply(AMO_CODE_ADD, true, expected, data, full_mask());
             set_element(expected, 0, true, GENERATION);
-            const LineData seen = read_line(env, READER, line);
+            const LineData seen = read_line(env, line, READER, WAIT);
             check(env, seen.bytes == expected.bytes, "barrier, gap %d: the line reads %s, "
                   "expected %s", gap, hex_line(seen).c_str(), hex_line(expected).c_str());
         }
@@ -537,7 +542,7 @@ void test_rd3_sync_after_reduce(Env& env) {
                                       WAIT);
             expect_sync(env, env.agent(14).request(mine), STATUS_OK, true, 15,
                         "LockRelease by the new holder");
-            const LineData seen = read_line(env, READER, line);
+            const LineData seen = read_line(env, line, READER, WAIT);
             check(env, word_of(seen, 0) == 0, "lock, gap %d: the lock word ends as 0x%llx",
                   gap, hex(word_of(seen, 0)));
         }
@@ -589,7 +594,7 @@ void test_rd3_sync_after_reduce(Env& env) {
             complete(env, 15, REQ_SYNC, line, sync_op(SYNC_LOCK_RELEASE, 0), WAIT);
             LineData expected = initial;
             apply(AMO_CODE_ADD, true, expected, others, full_mask());
-            const LineData seen = read_line(env, READER, line);
+            const LineData seen = read_line(env, line, READER, WAIT);
             check(env, seen.bytes == expected.bytes, "release, gap %d: the line reads %s, "
                   "expected %s", gap, hex_line(seen).c_str(), hex_line(expected).c_str());
         }
@@ -728,7 +733,7 @@ void test_rd5_after_flush(Env& env) {
         env.report.info("round %d: first acceptance to last Comp %llu cycles, head DBID to the "
                         "last DBID %llu cycles, at most %llu between DBIDs", round,
                         hex(last_comp - first_accept), hex(chain), hex(gap));
-        expect_line(env, ledger, line, initial, read_line(env, READER, line),
+        expect_line(env, ledger, line, initial, read_line(env, line, READER, WAIT),
                     "after 32 reductions");
     }
     std::printf("reduce_rd5_after_flush: 32 reductions after a flush completed within %llu "
@@ -801,7 +806,7 @@ void test_directory_eviction(Env& env) {
               round, env.model.victims - victims);
         for (uint64_t way : ways) release(env, way);
         env.quiesce();
-        const LineData seen = read_line(env, 34, target);
+        const LineData seen = read_line(env, target, 34, WAIT);
         check(env, seen.bytes == expected.bytes, "round %d: the line reads %s, expected %s",
               round, hex_line(seen).c_str(), hex_line(expected).c_str());
     }
@@ -835,9 +840,9 @@ void test_flush_while_waiting(Env& env) {
         const Agent::Request& load = env.agent(reader).request(read);
         expect_comp(env, pin, STATUS_OK, "pinned reduction ahead of a plain read");
         expect_comp(env, ledger.request(behind), STATUS_OK, "reduction behind the read");
-        check(env, load.data_cycle > pin.operand_cycle, "round %d: the read got its data at "
+        check(env, load.data_cycle > operand_in(env, ledger, held), "round %d: the read got its data at "
               "cycle %llu, before the reduction ahead of it had its operand at %llu", round,
-              hex(load.data_cycle), hex(pin.operand_cycle));
+              hex(load.data_cycle), hex(operand_in(env, ledger, held)));
         LineData after_pin = initial;
         apply(AMO_CODE_ADD, true, after_pin, ledger.entry(held).data, full_mask());
         check(env, load.received.bytes == after_pin.bytes, "round %d: the read behind the pinned "
@@ -857,7 +862,7 @@ void test_flush_while_waiting(Env& env) {
         wait_done(env, 35, flusher, WAIT);
         env.run_until([&] { return ledger.done(late); }, WAIT, "the reduction behind a flush");
         expect_comp(env, ledger.request(late), STATUS_OK, "reduction behind a flush");
-        expect_line(env, ledger, line, initial, read_line(env, READER, line), "after the flushes");
+        expect_line(env, ledger, line, initial, read_line(env, line, READER, WAIT), "after the flushes");
     }
     flush_atomic_lines(env);
 }
@@ -893,7 +898,7 @@ void test_all_slots_pinned(Env& env) {
         env.run_until([&] { return ledger.all_done() && env.agent(21).done(atomic); }, WAIT,
                       "every reduction and the atomic");
         uint64_t first_operand = ~0ull;
-        for (int call : pins) first_operand = std::min(first_operand, ledger.request(call).operand_cycle);
+        for (int call : pins) first_operand = std::min(first_operand, operand_in(env, ledger, call));
         const Agent::Request& request = ledger.request(head);
         expect_comp(env, request, STATUS_OK, "head reduction while every slot is pinned");
         check(env, request.dbid_cycle > first_operand, "round %d: the head reduction had its "
@@ -928,9 +933,9 @@ void test_quarantine_requester(Env& env) {
     install(env, ledger, line);
     share(env, {silent, 9}, shared, WAIT);
 
-    env.agent(silent).faults.write[line] = {true, 0, 0};
     const int lost = ledger.issue(silent, line, AMO_CODE_ADD, true,
-                                  random_operand(env.rng, AMO_CODE_ADD, true), full_mask());
+                                  random_operand(env.rng, AMO_CODE_ADD, true), full_mask(), 0,
+                                  0, 0);
     wait_dbid(env, ledger, lost, "the reduction whose operand is lost");
     const int behind = ledger.issue(6, line, AMO_CODE_ADD, true,
                                     random_operand(env.rng, AMO_CODE_ADD, true), full_mask());
@@ -956,7 +961,7 @@ void test_quarantine_requester(Env& env) {
 
     expect_reduce_log(env, CAUSE_ABANDONED, silent, request.txn, line, "after the quarantine");
     expect_counts(env, 2, 1, "after the quarantine");
-    expect_line(env, ledger, line, initial, read_line(env, READER, line),
+    expect_line(env, ledger, line, initial, read_line(env, line, READER, WAIT),
                 "the line after the quarantine");
     release_agent(env, silent);
     flush_atomic_lines(env);
@@ -997,7 +1002,7 @@ void test_quarantine_owner(Env& env) {
                    written.front()->data.poison[1] && written.front()->strb == full_mask(),
           "the lost line was written %zu times, expected once whole with WUSER on both beats",
           written.size());
-    const LineData seen = read_line(env, READER, line);
+    const LineData seen = read_line(env, line, READER, WAIT);
     check(env, seen.poison[0] && seen.poison[1], "the line reads back with poison %d/%d",
           seen.poison[0], seen.poison[1]);
     expect_reduce_log(env, CAUSE_LINE_POISON, 12, request.txn, line, "after the lost recall");
@@ -1021,9 +1026,9 @@ void test_watchdog_operand(Env& env) {
     install(env, ledger, line);
     const uint32_t watchdogs = reg_read(env, counter_offset(CNT_WATCHDOG));
 
-    env.agent(8).faults.write[line] = {true, 0, 0};
     const int lost = ledger.issue(8, line, AMO_CODE_ADD, true,
-                                  random_operand(env.rng, AMO_CODE_ADD, true), full_mask());
+                                  random_operand(env.rng, AMO_CODE_ADD, true), full_mask(), 0,
+                                  0, 0);
     wait_dbid(env, ledger, lost, "the reduction whose operand is lost");
     env.model.write_data_withheld(line);
     const int behind = ledger.issue(9, line, AMO_CODE_ADD, true,
@@ -1045,7 +1050,7 @@ void test_watchdog_operand(Env& env) {
           "for the reduction's write data", log, recovery);
     expect_reduce_log(env, CAUSE_ABANDONED, 8, request.txn, line, "after the watchdog");
     expect_counts(env, 2, 1, "after the watchdog");
-    expect_line(env, ledger, line, initial, read_line(env, READER, line), "after the watchdog");
+    expect_line(env, ledger, line, initial, read_line(env, line, READER, WAIT), "after the watchdog");
 }
 
 // One-bit flips in the line cache's word RAMs while 16 agents reduce into four cached
@@ -1121,24 +1126,24 @@ std::vector<TestCase> reduce_rd_tests() {
         {"reduce_rd3_scalar_then_reduce_int", 1, 60000,
          [](Env& env) { rd3(env, AMO_CODE_ADD, true, true); }},
         {"reduce_rd3_scalar_then_reduce_fp64", 1, 60000,
-         [](Env& env) { rd3(env, AMO_CODE_FADD, true, true); }},
+         [](Env& env) { rd3(env, AMO_CODE_FADD, true, true); }, true},
         {"reduce_rd3_scalar_then_reduce_fp32", 1, 60000,
-         [](Env& env) { rd3(env, AMO_CODE_FADD, false, true); }},
+         [](Env& env) { rd3(env, AMO_CODE_FADD, false, true); }, true},
         {"reduce_rd3_reduce_then_scalar_int", 1, 60000,
          [](Env& env) { rd3(env, AMO_CODE_ADD, true, false); }},
         {"reduce_rd3_reduce_then_scalar_fp64", 1, 60000,
-         [](Env& env) { rd3(env, AMO_CODE_FADD, true, false); }},
+         [](Env& env) { rd3(env, AMO_CODE_FADD, true, false); }, true},
         {"reduce_rd3_reduce_then_scalar_fp32", 1, 60000,
-         [](Env& env) { rd3(env, AMO_CODE_FADD, false, false); }},
+         [](Env& env) { rd3(env, AMO_CODE_FADD, false, false); }, true},
         {"reduce_rd3_sync_after_reduce", 1, 60000, test_rd3_sync_after_reduce},
         {"reduce_rd4_after_victim_choice", 1, 150000, test_rd4_after_victim_choice},
         {"reduce_rd5_after_flush", 1, 60000, test_rd5_after_flush},
         {"reduce_directory_eviction", 1, 100000, test_directory_eviction},
         {"reduce_flush_while_waiting", 1, 60000, test_flush_while_waiting},
         {"reduce_all_slots_pinned", 1, 60000, test_all_slots_pinned},
-        {"reduce_quarantine_requester", 1, 60000, test_quarantine_requester},
-        {"reduce_quarantine_owner", 1, 60000, test_quarantine_owner},
-        {"reduce_watchdog_operand", 1, 60000, test_watchdog_operand},
+        {"reduce_requester_quarantined_in_chain", 1, 60000, test_quarantine_requester},
+        {"reduce_owner_quarantined_head", 1, 60000, test_quarantine_owner},
+        {"reduce_watchdog_in_chain", 1, 60000, test_watchdog_operand},
         {"reduce_ram_flips", 1, 60000, test_ram_flips},
     };
 }
