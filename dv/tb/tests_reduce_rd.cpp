@@ -1030,17 +1030,17 @@ void test_watchdog_operand(Env& env) {
                                   random_operand(env.rng, AMO_CODE_ADD, true), full_mask(), 0,
                                   0, 0);
     wait_dbid(env, ledger, lost, "the reduction whose operand is lost");
-    env.model.write_data_withheld(line);
     const int behind = ledger.issue(9, line, AMO_CODE_ADD, true,
                                     random_operand(env.rng, AMO_CODE_ADD, true), full_mask());
     env.run_until([&] { return ledger.all_done(); }, 4 * period, "the watchdog's end");
     const Agent::Request& request = ledger.request(lost);
     expect_comp(env, request, STATUS_ERROR, "reduction whose operand never came");
-    // The Comp follows the recovery through the operation queue, which is given 16
-    // cycles here on top of the watchdog's window.
+    // The wait starts when the DBID is handed to the output arbitration, a few cycles
+    // before it reaches the port, and the Comp follows the recovery through the operation
+    // queue. Each is given 16 cycles here around the watchdog's window.
     const uint64_t waited = request.done_cycle - request.dbid_cycle;
-    check(env, waited >= period && waited <= 2 * period + 16 + 16, "the watchdog ended the "
-          "reduction %llu cycles after its DBID, with a period of %u", hex(waited), period);
+    check(env, waited + 16 >= period && waited <= 2 * period + 16 + 16, "the watchdog ended "
+          "the reduction %llu cycles after its DBID, with a period of %u", hex(waited), period);
     expect_comp(env, ledger.request(behind), STATUS_OK, "reduction behind the abandoned one");
     const uint32_t recovered = reg_read(env, counter_offset(CNT_WATCHDOG)) - watchdogs;
     check(env, recovered == 1, "WATCHDOG_COUNT rose by %u, expected one", recovered);
