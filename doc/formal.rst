@@ -1,12 +1,14 @@
 Formal proofs
 =============
 
-Three coherence properties, and the waiter table of the barrier and queue-lock unit,
-are proved with SymbiYosys. Each one is proved on the unit that owns it, inside a
+Three coherence properties, the order of line reduction DBIDs, and the waiter table
+of the barrier and queue-lock unit are proved with SymbiYosys. Each one is proved on the unit that owns it, inside a
 harness that plays the rest of the block, and the harness keeps to stated
 assumptions about what the other units do at that unit's ports. The proofs are
 unbounded (k-induction or PDR), so a pass holds for every reachable state of the
-harness and not only for a number of cycles. ``make formal``
+harness and not only for a number of cycles. The one exception is the bounded run of
+the reduction grant harness with victim entries and line blocks, which is stated as
+such below. ``make formal``
 runs them all, two at a time, and fails unless every proof ends with PASS. A
 failed, undecided or timed-out proof, or one that does not run, fails the target.
 
@@ -81,6 +83,21 @@ Results
      - abc pdr
      - PDR
      - PASS, 2 min 21 s to 3 min 14 s
+   * - Reduction grant order, chains alone (``hazard_grant_chains``)
+     - ``lhn_hazard``
+     - smtbmc, bitwuzla
+     - k-induction, depth 1
+     - PASS, 3 s
+   * - Reduction grant order with victim entries and line blocks (``hazard_grant``)
+     - ``lhn_hazard``
+     - smtbmc, bitwuzla
+     - BMC, 10 cycles from reset
+     - PASS, 2 min 47 s to 3 min 21 s
+   * - Reduction grants reachable (``hazard_grant_cover``)
+     - ``lhn_hazard``
+     - smtbmc, bitwuzla
+     - cover, 16 steps
+     - PASS, 11 s, every cover reached by step 6
    * - Waiter table (``sync_table``)
      - ``lhn_sync``
      - smtbmc, bitwuzla
@@ -359,6 +376,91 @@ the same formula, the same line block rule, and larger limits (H 64, G 32, L 16,
 bound of 536 cycles). It checks only allocations whose waits all kept within these
 limits and that avoided the cases listed above. The formula is proved only at the
 values of the table.
+
+Reduction grant order
+---------------------
+
+A line reduction gets its DBID (a grant) only when nothing ahead of it on its line can
+take the line out of the line cache, and the DBIDs of one line leave in chain order.
+We prove three assertions on the hazard unit:
+
+* ``grant_not_past_plain``: a reduction is never granted while a plain request is
+  ahead of it on its line, or a line block passed by one.
+* ``grant_in_chain_order``: a reduction is never granted while a reduction ahead of it
+  on its line has no DBID yet.
+* ``grant_once``: the unit grants only reductions, and each one once.
+
+A request is ahead of a tracker when it was allocated earlier on the same line and
+has not yet left its chain by retiring, moving into the op queue or installing its
+line. Plain means anything but a well-formed atomic, sync request or reduction, so a
+malformed reduction counts as plain. A head reduction's own DBID decision
+(``trk_haz_reduce_granted``) counts as a grant of the order. The unit reports a grant
+on ``haz_trk_reduce_grant`` in the cycle after it decides it, so the report is checked
+against the order of the cycle before. A request that leaves in the cycle of the
+decision is no longer ahead, because the unit wakes its successor in that same cycle.
+For example, with ReadUnique, ReduceLine A and ReduceLine B on one line, A may be
+granted in the cycle the ReadUnique retires, and B one cycle after A at the earliest.
+
+The order is kept by ``lhn_hazard_grant_order`` in ``dv/checkers``, from the unit's
+ports only. Both the proof harness (``dv/formal/lhn_hazard_grant_formal.sv``) and the
+checker read it. The harness uses the hazard proof's configuration package (4
+trackers, 2 victim entries, 2 line blocks), two lines, and three line cache tags (two
+slots and the evict tag). Every other input is free in every cycle, within the
+assumptions below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Assumption
+     - Reason
+     - Checker assertion
+   * - The ingress allocates only a free tracker, never with a reserved opcode.
+     - Reserved opcodes are dropped at the ingress.
+     -
+   * - A tracker retires only after its head pulse or its move into the op queue. A
+       reduction retires only after its move, or as a head without a DBID (poisoned
+       merged line).
+     - A reduction with a DBID always passes through the op queue.
+     -
+   * - Only a head atomic that is no reduction installs its line and leaves its chain.
+     - A head reduction installs without leaving its chain.
+     -
+   * - A head reduction decides its own DBID once, while it heads its line.
+     - Its install and victim write come first.
+     - ``head_grant_alone``
+   * - ``trk_haz_reduce_ready`` is raised only for a reduction that holds its DBID.
+     - Its operand is asked for with the DBID.
+     - ``ready_after_grant``
+   * - Only a plain request that heads its line passes it to a line block.
+     - A line block holds a CompAck wait, and reductions and atomics have no CompAck.
+     - ``pass_from_plain``
+   * - Victim entries, line blocks and tags keep the rules of the head proof.
+     - See One head per line.
+     - ``lhn_hazard_head_chk``
+
+The proof runs twice. ``hazard_grant_chains`` keeps victim entries and line blocks
+idle, so every waiting tracker waits for a tracker, and is closed by k-induction at
+depth 1 with these invariants: the unit and the order agree on the line and kind of
+every tracker in a chain, head pulses, checks, line cache waits and queue moves sit at
+the front of a chain, what is ahead of a tracker is a strict order on its line, a
+waiting tracker's predecessor is the last tracker ahead of it, the tail of a line has
+every other tracker of the line ahead of it, and a granted tracker has only granted
+reductions and atomics ahead of it. ``hazard_grant`` adds victim entries and line
+blocks and is a bounded check of 10 cycles from reset, which is enough for four
+requests on one line and three grants down the chain (the cover run grants three
+reductions of one line by step 6). A 12-cycle run was stopped after 12 minutes in its
+twelfth step, so 10 is the depth kept in ``make formal``.
+
+Two planted faults in a copy of the unit were found. A grant step that also passes a
+plain request fails ``grant_not_past_plain`` at step 5 of the bounded run, and a step
+behind an ungranted reduction fails ``grant_in_chain_order`` at step 4. Neither copy
+closes the induction. The copies are not part of the project.
+
+The proof leaves out the lhn36 pick of eight groups of eight trackers, victim entries
+and line blocks beyond 10 cycles, and whether a grant is ever given. Checker:
+``lhn_hazard_grant_chk`` is bound to the hazard unit in every top-level test and checks
+the three assertions with the same order, together with the assumptions marked above.
 
 Waiter table
 ------------

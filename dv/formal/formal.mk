@@ -3,7 +3,8 @@
 FORMAL_BUILD  := $(BUILD_DIR)/formal
 FORMAL_SBY    ?= sby
 FORMAL_JOBS   ?= 2
-FORMAL_PROOFS := tracker_retire dir_exclusive hazard_head sync_table
+FORMAL_PROOFS := tracker_retire dir_exclusive hazard_head sync_table hazard_grant_chains \
+  hazard_grant
 
 .PHONY: formal
 
