@@ -6,9 +6,7 @@ of the barrier and queue-lock unit are proved with SymbiYosys. Each one is prove
 harness that plays the rest of the block, and the harness keeps to stated
 assumptions about what the other units do at that unit's ports. The proofs are
 unbounded (k-induction or PDR), so a pass holds for every reachable state of the
-harness and not only for a number of cycles. The one exception is the bounded run of
-the reduction grant harness with victim entries and line blocks, which is stated as
-such below. ``make formal``
+harness and not only for a number of cycles. ``make formal``
 runs them all, two at a time, and fails unless every proof ends with PASS. A
 failed, undecided or timed-out proof, or one that does not run, fails the target.
 
@@ -31,7 +29,7 @@ shipped builds, unchanged.
 
    * - Parameter
      - Ownership and retirement
-     - Hazard head
+     - Hazard head and grant order
    * - Requester agents
      - 3, presence as a 3-bit vector
      - 3
@@ -83,21 +81,16 @@ Results
      - abc pdr
      - PDR
      - PASS, 2 min 21 s to 3 min 14 s
-   * - Reduction grant order, chains alone (``hazard_grant_chains``)
+   * - Reduction grant order (``hazard_grant``)
      - ``lhn_hazard``
      - smtbmc, bitwuzla
      - k-induction, depth 1
-     - PASS, 3 s
-   * - Reduction grant order with victim entries and line blocks (``hazard_grant``)
-     - ``lhn_hazard``
-     - smtbmc, bitwuzla
-     - BMC, 10 cycles from reset
-     - PASS, 2 min 47 s to 3 min 21 s
+     - PASS, 16 s to 20 s
    * - Reduction grants reachable (``hazard_grant_cover``)
      - ``lhn_hazard``
      - smtbmc, bitwuzla
      - cover, 16 steps
-     - PASS, 11 s, every cover reached by step 6
+     - PASS, 29 s, every cover reached by step 6
    * - Waiter table (``sync_table``)
      - ``lhn_sync``
      - smtbmc, bitwuzla
@@ -404,9 +397,8 @@ granted in the cycle the ReadUnique retires, and B one cycle after A at the earl
 The order is kept by ``lhn_hazard_grant_order`` in ``dv/checkers``, from the unit's
 ports only. Both the proof harness (``dv/formal/lhn_hazard_grant_formal.sv``) and the
 checker read it. The harness uses the hazard proof's configuration package (4
-trackers, 2 victim entries, 2 line blocks), two lines, and three line cache tags (two
-slots and the evict tag). Every other input is free in every cycle, within the
-assumptions below.
+trackers, 2 victim entries, 2 line blocks) at the full 42-bit line width. Every input
+is free in every cycle, within the assumptions below.
 
 .. list-table::
    :header-rows: 1
@@ -435,32 +427,46 @@ assumptions below.
    * - Only a plain request that heads its line passes it to a line block.
      - A line block holds a CompAck wait, and reductions and atomics have no CompAck.
      - ``pass_from_plain``
-   * - Victim entries, line blocks and tags keep the rules of the head proof.
+   * - Victim entries, line blocks and line cache tags keep the rules of the head
+       proof.
      - See One head per line.
      - ``lhn_hazard_head_chk``
 
-The proof runs twice. ``hazard_grant_chains`` keeps victim entries and line blocks
-idle, so every waiting tracker waits for a tracker, and is closed by k-induction at
-depth 1 with these invariants: the unit and the order agree on the line and kind of
-every tracker in a chain, head pulses, checks, line cache waits and queue moves sit at
-the front of a chain, what is ahead of a tracker is a strict order on its line, a
-waiting tracker's predecessor is the last tracker ahead of it, the tail of a line has
-every other tracker of the line ahead of it, and a granted tracker has only granted
-reductions and atomics ahead of it. ``hazard_grant`` adds victim entries and line
-blocks and is a bounded check of 10 cycles from reset, which is enough for four
-requests on one line and three grants down the chain (the cover run grants three
-reductions of one line by step 6). A 12-cycle run was stopped after 12 minutes in its
-twelfth step, so 10 is the depth kept in ``make formal``.
+The proof is closed by k-induction at depth 1 with seven invariants, checked on the
+current state like those of the head proof:
 
-Two planted faults in a copy of the unit were found. A grant step that also passes a
-plain request fails ``grant_not_past_plain`` at step 5 of the bounded run, and a step
-behind an ungranted reduction fails ``grant_in_chain_order`` at step 4. Neither copy
-closes the induction. The copies are not part of the project.
+* ``others_kept_in_step``: the unit's victim entries and line blocks are the ones the
+  harness moved in, with their lines, and a line has at most one line block and never
+  a victim entry and a line block together.
+* ``kinds_kept_in_step``: the unit and the order agree on the line and kind of every
+  tracker in a chain.
+* ``flags_placed_in_step``: head pulses, checks, line cache waits and queue moves sit
+  at the front of a chain, and a granted reduction neither checks nor waits for a drop.
+* ``ahead_ordered_in_step``: what is ahead of a tracker is a strict order on its line,
+  and nothing is ahead of a tracker at the front.
+* ``links_kept_in_step``: a tracker waiting for a tracker has that tracker, and what
+  is ahead of it, ahead of it. One waiting for a victim entry or line block of its line
+  has nothing else ahead.
+* ``tails_kept_in_step``: the tail of a line has every other tracker and the line block
+  of the line ahead of it, and a line block that is not a tail has a tracker on its
+  line.
+* ``grants_kept_in_step``: the unit's grant flag of a reduction matches the order, and
+  a granted tracker has only granted reductions and atomics ahead of it.
 
-The proof leaves out the lhn36 pick of eight groups of eight trackers, victim entries
-and line blocks beyond 10 cycles, and whether a grant is ever given. Checker:
-``lhn_hazard_grant_chk`` is bound to the hazard unit in every top-level test and checks
-the three assertions with the same order, together with the assumptions marked above.
+The cover run (``hazard_grant_cover``) grants a reduction behind a granted reduction,
+after a plain request, after a line block and after a victim entry, and three
+reductions of one line, all by step 6. Like the other cover runs it is kept out of
+``make formal``.
+
+Two planted faults in a copy of the unit were tried. A grant step that also passes a
+plain request, and a grant step behind a reduction without its DBID, each fail the
+induction, and a bounded run from reset fails ``grants_kept_in_step`` at step 4 for
+both. The copies are not part of the project.
+
+The proof leaves out the lhn36 pick of eight groups of eight trackers, which rests on
+the checker, and whether a grant is ever given. Checker: ``lhn_hazard_grant_chk`` is
+bound to the hazard unit in every top-level test and checks the three assertions with
+the same order, together with the assumptions marked above.
 
 Waiter table
 ------------

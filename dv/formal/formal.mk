@@ -3,8 +3,7 @@
 FORMAL_BUILD  := $(BUILD_DIR)/formal
 FORMAL_SBY    ?= sby
 FORMAL_JOBS   ?= 2
-FORMAL_PROOFS := tracker_retire dir_exclusive hazard_head sync_table hazard_grant_chains \
-  hazard_grant
+FORMAL_PROOFS := tracker_retire dir_exclusive hazard_head sync_table hazard_grant
 
 .PHONY: formal
 

@@ -5,7 +5,7 @@ module lhn_hazard_grant_formal
   import lhn_pkg::*;
 #(
     // Requests use the lines 0 to 2**LINE_BITS-1 of the slice
-    parameter int LINE_BITS = 1
+    parameter int LINE_BITS = LINE_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -288,13 +288,8 @@ module lhn_hazard_grant_formal
     end
   end
 
-  // A line sits in at most one line cache tag. Two slots and the evict tag are used,
-  // one for each line and one for a line on its way out, to keep the search small.
-  localparam alc_tag_vec_t TAGS_USED = alc_tag_vec_t'(3) | (alc_tag_vec_t'(1) << ALC_EVICT_TAG);
-
+  // A line sits in at most one line cache tag
   always_comb begin
-    assume ((tag_valid & ~TAGS_USED) == '0);
-    assume ((alc_drop & ~TAGS_USED) == '0);
     for (int first = 0; first < ALC_TAGS; first++) begin
       for (int second = first + 1; second < ALC_TAGS; second++) begin
         assume (!(tag_valid[first] && tag_valid[second] && tag_line[first] == tag_line[second]));
@@ -326,21 +321,15 @@ module lhn_hazard_grant_formal
     end
   end
 
-`ifdef LHN_GRANT_CHAINS
-  // Chains alone, for the unbounded proof
-  // Victim entries and line blocks stay idle, so every waiting tracker waits for a
-  // tracker. The invariants below tie the unit's chains to the order kept by
+  // Invariants
+  // They tie the unit's chains, victim entries and line blocks to the order kept by
   // lhn_hazard_grant_order, and make the grant properties inductive at depth 1.
-  always_comb begin
-    assume (!vic_alloc_valid && vic_retire == '0 && !pass_valid && block_release == '0);
-  end
-
   trk_vec_t        active;
   trk_vec_t        front;
-  logic            others_idle;
+  logic            others_kept;
   logic            kinds_kept;
   logic            flags_placed;
-  logic     [11:0] flags_ok;
+  logic     [12:0] flags_ok;
   logic            ahead_ordered;
   logic            links_kept;
   logic            tails_kept;
@@ -350,11 +339,33 @@ module lhn_hazard_grant_formal
   assign front  = u_hazard.active_q & ~u_hazard.waiting_q;
 
   always_comb begin
-    others_idle = u_hazard.victim_active_q == '0 && u_hazard.victim_tail_q == '0 &&
-        u_hazard.block_active_q == '0 && u_hazard.block_tail_q == '0 &&
-        u_order.block_active_q == '0;
-    for (int entry = 0; entry < TRACKERS; entry++) begin
-      if (u_order.blocks_ahead_q[entry] != '0) others_idle = 1'b0;
+    // victim entries and line blocks as the harness moved them, one of each per line
+    others_kept = u_hazard.victim_active_q == vic_busy_q &&
+        (u_hazard.victim_tail_q & ~vic_busy_q) == '0 &&
+        u_hazard.block_active_q == block_busy_q && u_order.block_active_q == block_busy_q &&
+        (u_hazard.block_tail_q & ~block_busy_q) == '0;
+    for (int victim = 0; victim < VICTIMS; victim++) begin
+      if (vic_busy_q[victim] && u_hazard.victim_line_q[victim] != line_t'(vic_line_q[victim])) begin
+        others_kept = 1'b0;
+      end
+      for (int block = 0; block < LINE_BLOCKS; block++) begin
+        if (vic_busy_q[victim] && block_busy_q[block] &&
+            vic_line_q[victim] == block_line_q[block]) begin
+          others_kept = 1'b0;
+        end
+      end
+    end
+    for (int block = 0; block < LINE_BLOCKS; block++) begin
+      if (block_busy_q[block] && (u_hazard.block_line_q[block] != line_t'(block_line_q[block]) ||
+                                  u_order.block_line_q[block] != line_t'(block_line_q[block]))) begin
+        others_kept = 1'b0;
+      end
+      for (int other = block + 1; other < LINE_BLOCKS; other++) begin
+        if (block_busy_q[block] && block_busy_q[other] &&
+            block_line_q[block] == block_line_q[other]) begin
+          others_kept = 1'b0;
+        end
+      end
     end
 
     // the unit and the order agree on every request in a chain
@@ -370,7 +381,7 @@ module lhn_hazard_grant_formal
       end
     end
 
-    // heads, checks and queue moves sit at the front of a chain
+    // heads, checks, line cache waits and queue moves sit at the front of a chain
     flags_ok = {
       (headed_q & ~(front & ~u_hazard.check_q & ~u_hazard.alc_wait_q)) == '0,
       (u_hazard.head_q & ~(front & ~u_hazard.check_q & ~u_hazard.alc_wait_q)) == '0,
@@ -384,7 +395,8 @@ module lhn_hazard_grant_formal
       (headed_q & ~busy_q) == '0,
       (u_hazard.tail_q & ~active) == '0,
       (u_hazard.waiting_q & ~active) == '0,
-      ((u_hazard.check_q | u_hazard.alc_wait_q) & reduce_q & u_hazard.granted_q) == '0
+      ((u_hazard.check_q | u_hazard.alc_wait_q) & reduce_q & u_hazard.granted_q) == '0,
+      (u_hazard.waiting_q & u_hazard.behind_victim_q & u_hazard.behind_block_q) == '0
     };
     flags_placed = &flags_ok;
 
@@ -394,12 +406,15 @@ module lhn_hazard_grant_formal
     tails_kept = 1'b1;
     for (int entry = 0; entry < TRACKERS; entry++) begin
       if (active[entry]) begin
-        trk_vec_t ahead;
-        logic     tail_seen;
+        trk_vec_t   ahead;
+        block_vec_t blocks;
+        block_vec_t line_blocks;
+        logic       tail_seen;
 
-        ahead = u_order.ahead_q[entry];
+        ahead  = u_order.ahead_q[entry];
+        blocks = u_order.blocks_ahead_q[entry];
         if (ahead[entry] || (ahead & ~active) != '0) ahead_ordered = 1'b0;
-        if (front[entry] && ahead != '0) ahead_ordered = 1'b0;
+        if (front[entry] && (ahead != '0 || blocks != '0)) ahead_ordered = 1'b0;
         for (int other = 0; other < TRACKERS; other++) begin
           if (ahead[other] && (u_order.line_q[other] != u_order.line_q[entry] ||
                                u_order.ahead_q[other][entry] ||
@@ -407,32 +422,67 @@ module lhn_hazard_grant_formal
             ahead_ordered = 1'b0;
           end
         end
+        line_blocks = '0;
+        for (int block = 0; block < LINE_BLOCKS; block++) begin
+          line_blocks[block] = block_busy_q[block] &&
+              line_t'(block_line_q[block]) == u_order.line_q[entry];
+        end
+        if ((blocks & ~line_blocks) != '0) ahead_ordered = 1'b0;
 
-        // a waiting tracker waits for the last tracker ahead of it
+        // a waiting tracker waits for the last tracker ahead of it, or for the victim
+        // entry or line block of its line with nothing else ahead
         if (u_hazard.waiting_q[entry]) begin
           trk_vec_t prev;
 
           prev = u_hazard.prev_onehot_q[entry];
-          if (u_hazard.behind_victim_q[entry] || u_hazard.behind_block_q[entry] ||
-              prev == '0 || (prev & (prev - 1)) != '0 || (prev & ~ahead) != '0) begin
-            links_kept = 1'b0;
-          end
-          for (int other = 0; other < TRACKERS; other++) begin
-            if (prev[other] && ahead != (u_order.ahead_q[other] | prev)) links_kept = 1'b0;
+          if (u_hazard.behind_victim_q[entry]) begin
+            if (ahead != '0 || blocks != '0 ||
+                !vic_busy_q[victim_t'(u_hazard.prev_q[entry])] ||
+                line_t'(vic_line_q[victim_t'(u_hazard.prev_q[entry])]) != u_order.line_q[entry]) begin
+              links_kept = 1'b0;
+            end
+          end else if (u_hazard.behind_block_q[entry]) begin
+            if (ahead != '0 || blocks != block_vec_t'(1) << block_t'(u_hazard.prev_q[entry]) ||
+                !line_blocks[block_t'(u_hazard.prev_q[entry])]) begin
+              links_kept = 1'b0;
+            end
+          end else begin
+            if (prev == '0 || (prev & (prev - 1)) != '0 || (prev & ~ahead) != '0) begin
+              links_kept = 1'b0;
+            end
+            for (int other = 0; other < TRACKERS; other++) begin
+              if (prev[other] && (ahead != (u_order.ahead_q[other] | prev) ||
+                                  blocks != u_order.blocks_ahead_q[other])) begin
+                links_kept = 1'b0;
+              end
+            end
           end
         end
 
-        // the tail of a line has every other tracker of the line ahead of it
+        // the tail of a line has every other tracker and the line block of the line
+        // ahead of it
         tail_seen = 1'b0;
         for (int other = 0; other < TRACKERS; other++) begin
           if (active[other] && u_hazard.tail_q[other] &&
               u_order.line_q[other] == u_order.line_q[entry]) begin
             tail_seen = 1'b1;
             if (other != entry && !u_order.ahead_q[other][entry]) tails_kept = 1'b0;
+            if (u_order.blocks_ahead_q[other] != line_blocks) tails_kept = 1'b0;
           end
         end
-        if (!tail_seen) tails_kept = 1'b0;
+        if (!tail_seen || (line_blocks & u_hazard.block_tail_q) != '0) tails_kept = 1'b0;
       end
+    end
+
+    // a line block that is not a tail has a tracker waiting on its line
+    for (int block = 0; block < LINE_BLOCKS; block++) begin
+      logic behind;
+
+      behind = 1'b0;
+      for (int entry = 0; entry < TRACKERS; entry++) begin
+        behind |= active[entry] && u_order.line_q[entry] == line_t'(block_line_q[block]);
+      end
+      if (block_busy_q[block] && !u_hazard.block_tail_q[block] && !behind) tails_kept = 1'b0;
     end
 
     // a granted tracker has nothing but granted reductions and atomics ahead of it
@@ -444,7 +494,7 @@ module lhn_hazard_grant_formal
         grants_kept = 1'b0;
       end
       if (u_hazard.granted_q[entry] && (!u_hazard.atomic_q[entry] ||
-          (u_order.ahead_q[entry] & plain_q) != '0 ||
+          (u_order.ahead_q[entry] & plain_q) != '0 || u_order.blocks_ahead_q[entry] != '0 ||
           (u_order.ahead_q[entry] & reduce_q & ~granted_q & ~u_hazard.grant_report_q) != '0)) begin
         grants_kept = 1'b0;
       end
@@ -453,29 +503,42 @@ module lhn_hazard_grant_formal
 
   always_comb begin
     if (rst_n) begin
-      chains_others_idle : assert (others_idle);
-      chains_kinds_kept : assert (kinds_kept);
-      chains_flags_placed : assert (flags_placed);
-      chains_ahead_ordered : assert (ahead_ordered);
-      chains_links_kept : assert (links_kept);
-      chains_tails_kept : assert (tails_kept);
-      chains_grants_kept : assert (grants_kept);
+      others_kept_in_step : assert (others_kept);
+      kinds_kept_in_step : assert (kinds_kept);
+      flags_placed_in_step : assert (flags_placed);
+      ahead_ordered_in_step : assert (ahead_ordered);
+      links_kept_in_step : assert (links_kept);
+      tails_kept_in_step : assert (tails_kept);
+      grants_kept_in_step : assert (grants_kept);
     end
   end
-`endif
 
   // Reachable grants, for the cover run: a grant behind a granted reduction of its
-  // line, a grant to a reduction that had a plain request ahead, and three DBIDs held
-  // at once on one line
+  // line, grants to reductions that waited for a plain request, a line block and a
+  // victim entry, and three DBIDs given on one line
   trk_vec_t plain_ahead_seen_q;
+  trk_vec_t block_ahead_seen_q;
+  trk_vec_t victim_ahead_seen_q;
+  trk_vec_t block_ahead;
   trk_vec_t granted_on_line;
   logic     three_granted;
 
+  always_comb begin
+    for (int entry = 0; entry < TRACKERS; entry++) begin
+      block_ahead[entry] = u_order.blocks_ahead_q[entry] != '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      plain_ahead_seen_q <= '0;
+      plain_ahead_seen_q  <= '0;
+      block_ahead_seen_q  <= '0;
+      victim_ahead_seen_q <= '0;
     end else begin
       plain_ahead_seen_q <= (plain_ahead_seen_q | plain_ahead) & ~alloc_onehot;
+      block_ahead_seen_q <= (block_ahead_seen_q | block_ahead) & ~alloc_onehot;
+      victim_ahead_seen_q <= (victim_ahead_seen_q |
+                              (u_hazard.waiting_q & u_hazard.behind_victim_q)) & ~alloc_onehot;
     end
   end
 
@@ -499,6 +562,8 @@ module lhn_hazard_grant_formal
     if (rst_n) begin
       cover_grant_behind_grant : cover ((reduce_grant & granted_on_line) != '0);
       cover_grant_after_plain : cover ((reduce_grant & plain_ahead_seen_q) != '0);
+      cover_grant_after_block : cover ((reduce_grant & block_ahead_seen_q) != '0);
+      cover_grant_after_victim : cover ((reduce_grant & victim_ahead_seen_q) != '0);
       cover_three_granted : cover (three_granted);
     end
   end
