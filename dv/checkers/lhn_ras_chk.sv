@@ -270,13 +270,14 @@ module lhn_ras_chk
                 value, value_prev_q);
 
     reduce_counter_monotonic :
-    assert property (@(posedge clk) disable iff (!rst_n) !clear |=> value >= $past(value))
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(!rst_n) && !clear_prev_q |-> value >= value_prev_q)
     else $error("ras: reduction counter %0d went down without a clear",
                 REDUCE_COUNTER_FIRST + counter);
 
     reduce_counter_saturates :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !clear && value == SATURATED |=> value == SATURATED)
+      !$past(!rst_n) && !clear_prev_q && value_prev_q == SATURATED |-> value == SATURATED)
     else $error("ras: reduction counter %0d wrapped", REDUCE_COUNTER_FIRST + counter);
   end
 
