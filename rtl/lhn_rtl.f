@@ -22,6 +22,7 @@ rtl/tracker/lhn_tracker_reduce_fsm.sv
 rtl/tracker/lhn_tracker_entry.sv
 rtl/tracker/lhn_tracker_issue.sv
 rtl/tracker/lhn_tracker_block.sv
+rtl/tracker/lhn_tracker_events.sv
 rtl/tracker/lhn_tracker.sv
 rtl/dir/lhn_dir_pkg.sv
 rtl/dir/lhn_dir_presence.sv

@@ -293,12 +293,6 @@ module lhn_tracker
 
   way_vec_t                                        busy_ways_next;
 
-  logic                                            lost_line_evt;
-  logic                                            din_parity_evt;
-  logic                                            din_unexpected_evt;
-  logic                                            compack_unexpected_evt;
-  logic                                            evt_any;
-  evt_t                                            evt_next;
   line_t                                           result_line;
 
   // watchdog and quarantined writers
@@ -322,8 +316,6 @@ module lhn_tracker
   trk_vec_t               tracker_release;
   logic                   watchdog_evt;
   logic                   watchdog_ack;
-  logic                   din_quarantine_evt;
-  evt_count_t             evt_count_next;
 
   // line reductions
   trk_vec_t                                        beat_partial;
@@ -334,8 +326,6 @@ module lhn_tracker
   logic          [       BEATS-1:0]                entry_beats_open       [    TRACKERS];
   logic          [       BEATS-1:0]                entry_line_poison      [    TRACKERS];
   trk_vec_t                                        err_grant;
-  trk_t                                            err_index;
-  logic                                            err_valid;
   trk_t                                            lb_clear_index;
   logic                                            lb_clear_found;
   trk_vec_t                                        lb_clear_onehot;
@@ -1027,39 +1017,6 @@ module lhn_tracker
     end
   end
 
-  // Reduction errors
-  // Each entry holds its error until it is taken, one per cycle in round robin.
-  lhn_rr_arb #(
-      .N(TRACKERS)
-  ) u_err_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (entry_err_req),
-      .advance    (err_valid),
-      .grant      (err_grant),
-      .grant_index(err_index),
-      .grant_valid(err_valid)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_ras_reduce_err_valid <= 1'b0;
-    end else if (err_valid || trk_ras_reduce_err_valid) begin
-      trk_ras_reduce_err_valid <= err_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (err_valid) begin
-      trk_ras_reduce_err <= '{
-          cause: entry_err_cause[err_index],
-          agent: entry_request[err_index].src,
-          txn: entry_request[err_index].txn,
-          line: entry_request[err_index].line
-      };
-    end
-  end
-
   // Operand buffer clear, in the cycle the DBID wins the response port
   lhn_ffs #(
       .N(TRACKERS)
@@ -1073,30 +1030,7 @@ module lhn_tracker
   assign trk_lb_clear_valid = lb_clear_found;
   assign trk_lb_clear_line  = OWNER_W'(lb_clear_index);
 
-  // Error events
-  // The record keeps the more severe event: a lost line first, then write-data
-  // header parity, a beat from a quarantined agent, unexpected write data and an
-  // unexpected CompAck. The strobes count all of them.
-  assign lost_line_evt = dir_trk_result_valid && !dir_trk_result.replay && dir_trk_result.lost_line;
-  assign din_parity_evt = din_write && !din_q.parity_ok;
-  assign din_quarantine_evt = din_write && din_q.parity_ok && din_q.quarantined;
-  assign din_unexpected_evt = din_write && din_q.parity_ok && !din_q.quarantined &&
-      !trk_lb_din_accept;
-  assign compack_unexpected_evt = snp_trk_compack_valid && !(|compack_accept) &&
-      !block_compack_accept;
-  assign evt_any = lost_line_evt || din_parity_evt || din_quarantine_evt || din_unexpected_evt ||
-      compack_unexpected_evt || watchdog_evt || block_recover_fire;
-
-  always_comb begin
-    evt_count_next                         = '0;
-    evt_count_next[EVT_LOST_LINE]          = lost_line_evt;
-    evt_count_next[EVT_DIN_HEADER_PARITY]  = din_parity_evt;
-    evt_count_next[EVT_QUARANTINE_DROP]    = din_quarantine_evt;
-    evt_count_next[EVT_DIN_UNEXPECTED]     = din_unexpected_evt;
-    evt_count_next[EVT_COMPACK_UNEXPECTED] = compack_unexpected_evt;
-    evt_count_next[EVT_WATCHDOG]           = watchdog_evt || block_recover_fire;
-  end
-
+  // Error events and reduction errors
   always_comb begin
     result_line = '0;
     for (int index = 0; index < TRACKERS; index++) begin
@@ -1106,54 +1040,45 @@ module lhn_tracker
     end
   end
 
-  always_comb begin
-    evt_next = '0;
-    if (lost_line_evt) begin
-      evt_next.kind  = EVT_LOST_LINE;
-      evt_next.agent = dir_trk_result.owner_agent;
-      evt_next.owner = dir_trk_result.owner;
-      evt_next.set   = dir_trk_result.set;
-      evt_next.way   = dir_trk_result.way;
-      evt_next.line  = result_line;
-    end else if (din_parity_evt || din_quarantine_evt || din_unexpected_evt) begin
-      evt_next.kind = din_parity_evt ? EVT_DIN_HEADER_PARITY :
-          din_quarantine_evt ? EVT_QUARANTINE_DROP : EVT_DIN_UNEXPECTED;
-      evt_next.agent = din_q.src;
-      evt_next.owner = din_q.owner;
-      evt_next.detail = din_q.kind;
-      evt_next.syndrome = 8'({1'b1, din_q.attempt});
-    end else if (watchdog_evt) begin
-      evt_next.kind   = EVT_WATCHDOG;
-      evt_next.agent  = entry_request[abort_index].src;
-      evt_next.owner  = OWNER_W'(abort_index);
-      evt_next.detail = {1'b0, watchdog_ack};
-    end else if (block_recover_fire) begin
-      evt_next.kind   = EVT_WATCHDOG;
-      evt_next.agent  = block_recover_agent;
-      evt_next.owner  = OWNER_W'(BLOCK_BASE) + OWNER_W'(block_recover_index);
-      evt_next.detail = {1'b0, 1'b1};
-    end else begin
-      evt_next.kind  = EVT_COMPACK_UNEXPECTED;
-      evt_next.agent = snp_trk_compack_agent;
-      evt_next.owner = snp_trk_compack_owner;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      trk_ras_evt_valid <= 1'b0;
-      trk_ras_evt_count <= '0;
-    end else begin
-      trk_ras_evt_valid <= evt_any;
-      trk_ras_evt_count <= evt_count_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (evt_any) begin
-      trk_ras_evt <= evt_next;
-    end
-  end
+  lhn_tracker_events u_events (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lost_valid         (dir_trk_result_valid && !dir_trk_result.replay &&
+                           dir_trk_result.lost_line),
+      .lost_agent         (dir_trk_result.owner_agent),
+      .lost_owner         (dir_trk_result.owner),
+      .lost_set           (dir_trk_result.set),
+      .lost_way           (dir_trk_result.way),
+      .lost_line          (result_line),
+      .din_write          (din_write),
+      .din_parity_ok      (din_q.parity_ok),
+      .din_quarantined    (din_q.quarantined),
+      .din_accepted       (trk_lb_din_accept),
+      .din_kind           (din_q.kind),
+      .din_src            (din_q.src),
+      .din_owner          (din_q.owner),
+      .din_attempt        (din_q.attempt),
+      .compack_valid      (snp_trk_compack_valid),
+      .compack_taken      ((|compack_accept) || block_compack_accept),
+      .compack_owner      (snp_trk_compack_owner),
+      .compack_agent      (snp_trk_compack_agent),
+      .watchdog_valid     (watchdog_evt),
+      .watchdog_agent     (entry_request[abort_index].src),
+      .watchdog_trk       (abort_index),
+      .watchdog_ack       (watchdog_ack),
+      .block_recover_valid(block_recover_fire),
+      .block_recover_agent(block_recover_agent),
+      .block_recover_index(block_recover_index),
+      .evt_valid          (trk_ras_evt_valid),
+      .evt                (trk_ras_evt),
+      .evt_count          (trk_ras_evt_count),
+      .err_req            (entry_err_req),
+      .err_cause          (entry_err_cause),
+      .err_request        (entry_request),
+      .err_grant          (err_grant),
+      .reduce_err_valid   (trk_ras_reduce_err_valid),
+      .reduce_err         (trk_ras_reduce_err)
+  );
 
   // The result fields below are informational, and an unfinished forward is handled the
   // same way whether or not the owner reported no copy.
