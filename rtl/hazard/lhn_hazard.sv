@@ -118,6 +118,8 @@ module lhn_hazard
   alc_tag_index_t cache_tag           [TRACKERS];
   alc_tag_vec_t   cache_tag_hit       [TRACKERS];
   trk_vec_t       front;
+  trk_vec_t       step_kind;
+  trk_vec_t       stepping;
   trk_vec_t       want_enqueue;
   trk_vec_t       want_grant;
   trk_vec_t       want_flush;
@@ -368,16 +370,27 @@ module lhn_hazard
   // An atomic or sync request also joins the queue of a poisoned line, because waiting
   // for the drop would deadlock against a pinned reduction behind it. A granted
   // reduction is no candidate: it stays at the front until its operand is in.
+  // A waiting tracker whose predecessor holds its grant is granted by the step below,
+  // also when it reaches the front in this cycle, so the pick leaves it alone then.
+  // Every term but the wake comes from flops and the tag compare, so the wake only
+  // gates the finished wants on their way into the pick.
+  for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_step_kind
+    assign step_kind[entry] = active_q[entry] && waiting_q[entry] && atomic_q[entry] &&
+        !granted_q[entry] && !behind_victim_q[entry] && !behind_block_q[entry] &&
+        |(prev_onehot_q[entry] & granted_q);
+  end
+
   assign cache_open = cache_hit & ~cache_flushing & ~cache_poisoned;
   assign front = active_q & ~waiting_q;
   assign enqueue_kind = (atomic_q & ~reduce_q) | (reduce_q & granted_q);
   assign grant_kind = reduce_q & ~granted_q;
-  assign want_enqueue = candidate & cache_hit & ~cache_flushing & atomic_q & ~reduce_q;
-  assign want_grant = candidate & cache_open & grant_kind;
-  assign want_flush = candidate & cache_open & ~atomic_q;
+  assign stepping = step_kind & cache_open;
+  assign want_enqueue = cache_hit & ~cache_flushing & atomic_q & ~reduce_q;
+  assign want_grant = cache_open & grant_kind & ~stepping;
+  assign want_flush = cache_open & ~atomic_q;
   assign reduce_enqueue_want = front & reduce_q & granted_q & trk_haz_reduce_ready &
       cache_hit & ~queued_q;
-  assign candidate_want = want_enqueue | want_grant | want_flush;
+  assign candidate_want = candidate & (want_enqueue | want_grant | want_flush);
 
   // One line cache action per cycle, the others try again next cycle
   assign cache_want = candidate_want | reduce_enqueue_want;
@@ -437,7 +450,8 @@ module lhn_hazard
   // this very cycle, the waiter would miss it, so it checks again in the next cycle.
   // A reduction without its DBID and a plain request also wait for a poisoned line to
   // be dropped.
-  assign cache_closed = candidate & ~(reduce_q & granted_q) & cache_hit & ~candidate_want;
+  assign cache_closed = candidate & ~(reduce_q & granted_q) & cache_hit & ~candidate_want &
+      ~stepping;
   assign picked = alc_haz_ready ? pick_onehot : '0;
   assign head_next = (candidate & ~(reduce_q & granted_q) & ~cache_hit) | alloc_head;
   assign check_next = (candidate_want & ~picked) | (cache_closed & cache_dropping) | drop_wake |
@@ -512,13 +526,8 @@ module lhn_hazard
   // DBID grants
   // A waiting atomic, sync request or reduction is granted one cycle after its tracker
   // predecessor, from the registered one-hot link and grant flags, so the step stays
-  // off the pick. A tracker that reaches the front in this cycle is left to the pick,
-  // which keeps a reduction from being granted twice.
-  for (genvar entry = 0; entry < TRACKERS; entry++) begin : gen_grant
-    assign grant_step[entry] = active_q[entry] && waiting_q[entry] && !wake[entry] &&
-        atomic_q[entry] && !granted_q[entry] && !behind_victim_q[entry] &&
-        !behind_block_q[entry] && |(prev_onehot_q[entry] & granted_q) && cache_open[entry];
-  end
+  // off the pick.
+  assign grant_step = stepping;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -539,18 +548,25 @@ module lhn_hazard
   // A reduction pins its slot from the cycle its DBID is decided, and a head reduction
   // from its install, which is when its line first hits a tag. Same-cycle grants are
   // included so that the victim choice never takes a slot that is being pinned.
-  trk_vec_t pin_entry;
+  // The pick's grant is the late term, so it is ORed in last.
+  trk_vec_t             pin_entry;
+  logic [ALC_LINES-1:0] pin_held;
+  logic [ALC_LINES-1:0] pin_picked;
 
-  assign pin_entry = active_q & reduce_q & (granted_q | head_run_q | grant_pick | grant_step);
+  assign pin_entry = active_q & reduce_q & (granted_q | head_run_q | grant_step);
 
   always_comb begin
-    haz_alc_slot_pinned = '0;
+    pin_held   = '0;
+    pin_picked = '0;
     for (int slot = 0; slot < ALC_LINES; slot++) begin
       for (int entry = 0; entry < TRACKERS; entry++) begin
-        haz_alc_slot_pinned[slot] |= pin_entry[entry] && cache_tag_hit[entry][slot];
+        pin_held[slot] |= pin_entry[entry] && cache_tag_hit[entry][slot];
+        pin_picked[slot] |= pick_onehot[entry] && grant_kind[entry] && cache_tag_hit[entry][slot];
       end
     end
   end
+
+  assign haz_alc_slot_pinned = pin_held | (alc_haz_ready ? pin_picked : '0);
 
   // Head pulses and queue moves
   always_ff @(posedge clk or negedge rst_n) begin

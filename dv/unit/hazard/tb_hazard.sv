@@ -744,6 +744,7 @@ module tb_hazard;
     int           queued_at       [TRACKERS];
     int           alloc_at        [TRACKERS];
     bit           expect_step     [TRACKERS];
+    bit           woken_granted   [TRACKERS];
     int           chain           [LINES_MAX] [$];
     bit           cached          [LINES_MAX];
     bit           flushing        [LINES_MAX];
@@ -764,7 +765,9 @@ module tb_hazard;
     bit           draining;
 
     for (int entry = 0; entry < TRACKERS; entry++) begin
-      state[entry]     = CACHE_IDLE;
+      state[entry]         = CACHE_IDLE;
+      woken_granted[entry] = 1'b0;
+      expect_step[entry]   = 1'b0;
       granted[entry]   = 1'b0;
       installed[entry] = 1'b0;
       ready[entry]     = 1'b0;
@@ -861,6 +864,14 @@ module tb_hazard;
       // Grant steps the unit must take in this cycle, from its chains, grants and tags
       for (int index = 0; index < TRACKERS; index++) expect_step[index] = 1'b0;
       for (int index = 0; index < LINES_MAX; index++) begin
+        // the front tracker, woken in this cycle behind a granted tracker that leaves
+        if (chain[index].size() != 0) begin
+          int current;
+          current = chain[index][0];
+          expect_step[current] = woken_granted[current] && alloc_at[current] < model.cycle - 1 &&
+              kind[current] inside {RKIND_ATOMIC, RKIND_REDUCE} && !granted[current] &&
+              open_prev[index];
+        end
         for (int position = 1; position < chain[index].size(); position++) begin
           int current;
           int ahead;
@@ -872,6 +883,7 @@ module tb_hazard;
               open_prev[index];
         end
       end
+      for (int index = 0; index < TRACKERS; index++) woken_granted[index] = 1'b0;
 
 
       // Actions of the cycle that ends at this edge
@@ -895,7 +907,13 @@ module tb_hazard;
           end else if (kind[action_trk] != RKIND_ATOMIC) begin
             model.fail("queue move of a plain request");
           end
-          void'(chain[line].pop_front());
+          begin
+            int gone;
+            gone = chain[line].pop_front();
+            if (chain[line].size() != 0 && (granted[gone] || expect_step[gone])) begin
+              woken_granted[chain[line][0]] = 1'b1;
+            end
+          end
           state[action_trk]     = CACHE_QUEUED;
           timer[action_trk]     = 2 + int'($urandom_range(6));
           queued_at[action_trk] = model.cycle;
@@ -962,7 +980,13 @@ module tb_hazard;
       if (install_next >= 0) begin
         alc_haz_queued_valid <= 1'b1;
         alc_haz_queued_trk   <= trk_t'(install_next);
-        void'(chain[line_of[install_next]].pop_front());
+        begin
+          int gone;
+          gone = chain[line_of[install_next]].pop_front();
+          if (chain[line_of[install_next]].size() != 0 && (granted[gone] || expect_step[gone])) begin
+            woken_granted[chain[line_of[install_next]][0]] = 1'b1;
+          end
+        end
         state[install_next]     = CACHE_QUEUED;
         timer[install_next]     = 2 + int'($urandom_range(6));
         queued_at[install_next] = model.cycle;
@@ -1032,7 +1056,13 @@ module tb_hazard;
               install_next = index;
             end else if (state[index] != CACHE_HEAD || install_next != index) begin
               retire[index] = 1'b1;
-              if (state[index] == CACHE_HEAD) void'(chain[line].pop_front());
+              if (state[index] == CACHE_HEAD) begin
+                int gone;
+                gone = chain[line].pop_front();
+                if (chain[line].size() != 0 && (granted[gone] || expect_step[gone])) begin
+                  woken_granted[chain[line][0]] = 1'b1;
+                end
+              end
               state[index]     = CACHE_IDLE;
               granted[index]   = 1'b0;
               installed[index] = 1'b0;
