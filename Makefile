@@ -68,6 +68,7 @@ include model/model.mk
 include syn/synth.mk
 include tools/synth_sync.mk
 include tools/synth_lanes.mk
+include tools/synth_hazard.mk
 include tools/layout.mk
 include tools/netlist_sim.mk
 
