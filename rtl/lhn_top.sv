@@ -232,7 +232,9 @@ module lhn_top
   logic [SYNC_OCCUPANCY_W-1:0] sync_ras_high_water;
   release_count_t trk_ras_release_count;
 
-  // line cache reduction errors and done strobe toward the RAS unit
+  // reduction errors and done strobe toward the RAS unit
+  logic trk_ras_reduce_err_valid;
+  reduce_err_t trk_ras_reduce_err;
   logic alc_ras_reduce_err_valid;
   reduce_err_t alc_ras_reduce_err;
   logic alc_ras_reduce_done;
