@@ -2106,8 +2106,10 @@ the home never needs a second line of storage for it. The DBID is sent only once
 line is in the line cache and nothing ahead of the reduction on the line can take it
 out, that is, when the line is in the cache and every request ahead of the reduction
 on the line is an atomic, a sync request or a reduction that already has its DBID.
-The DBIDs of one line therefore go out in chain order, which keeps a later reduction
-from pinning a line that an earlier one is still waiting to see dropped. The home applies this rule
+The DBIDs of one line are therefore decided in chain order, which keeps a later
+reduction from pinning a line that an earlier one is still waiting to see dropped.
+DBIDs decided in consecutive cycles share the response channel with the other
+answers, so their order at the response port is free. The home applies this rule
 when it accepts the reduction, at every wake-up of the reduction's tracker, and when
 the line is installed, so the reductions chained behind an install get their DBIDs one
 per cycle in chain order. A line that has been chosen as a victim, or that is being
