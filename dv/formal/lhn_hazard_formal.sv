@@ -621,6 +621,13 @@ module lhn_hazard_formal
     end
   end
 
+  // No reduction is accepted here, so no tracker holds a reduction or a grant. Said as
+  // an assertion, it keeps the induction from starting in such a state.
+  logic reduce_state;
+
+  assign reduce_state = (u_hazard.reduce_q & u_hazard.active_q) != '0 ||
+      u_hazard.granted_q != '0;
+
   // The assertions check the current state rather than the state at the last clock
   // edge, so induction at depth 1 already assumes them in the step it starts from.
   // PDR proves each assertion alone, without the others, so its run joins them into one.
@@ -628,7 +635,8 @@ module lhn_hazard_formal
   always_comb begin
     if (rst_n) begin
       one_head_chain_intact : assert (!two_heads && !victim_overtaken && !chain_broken &&
-                                      !block_clash && !root_broken && !victim_broken);
+                                      !block_clash && !root_broken && !victim_broken &&
+                                      !reduce_state);
     end
   end
 `else
@@ -640,6 +648,7 @@ module lhn_hazard_formal
       block_heads_line : assert (!block_clash);
       chain_rooted : assert (!root_broken);
       victims_kept : assert (!victim_broken);
+      no_reduce_state : assert (!reduce_state);
     end
   end
 `endif
