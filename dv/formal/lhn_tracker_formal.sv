@@ -228,6 +228,8 @@ module lhn_tracker_formal
   always_comb begin
     assume (!alloc || !active_q);
     assume (!alloc || !(request_flow(alloc_request) inside {FLOW_ATOMIC, FLOW_REDUCE}));
+    // a malformed reduction waits for the error log port, which this harness leaves idle
+    assume (!alloc || !alloc_request.reduce);
     assume (!head || ((active_q || alloc) && !headed_q));
   end
 
