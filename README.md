@@ -78,13 +78,27 @@ that measured it.
   command, occupancy, counters and error log. It is specified in the "Sync operations"
   section of the interface specification and runs at the top level of the three
   builds, with its own unit benches, a proof and two Murphi model runs.
+- Line reductions at home, the second piece of later work. A ReduceLine request
+  (opcode 10) adds, ands, ors, xors, or takes the signed, unsigned or FP minimum or
+  maximum, or the FP sum, of a whole 64-byte operand line into a line at home, in 8
+  64-bit or 16 32-bit elements selected by the operand's byte mask. It takes the line
+  order, recall and line cache path of an atomic. The hazard unit decides a
+  reduction's DBID once everything ahead of it on its cached line is an atomic, a sync
+  request or a reduction with its DBID, one per cycle down the chain, and the reduction
+  pins its slot until it executes. A reduction whose line is not cached first brings
+  the line in without executing. Its operand lands in the tracker's own line buffer, and
+  the line cache's reduction engine runs it through four 64-bit lanes (`lhn_amo_lanes`,
+  built on the scalar ALU's lane modules) and writes the line back whole. The RAS unit
+  holds `REDUCE_ERR_LOG`, its address registers and counters 35 and 36. It is specified
+  in the "Line reductions" section of the interface specification, model-checked by the
+  `reduce_lines` run of `make model`, and runs at the top level of the three builds.
 
 ## Building and testing
 
 | command | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on lhn36, lhn128 and the layout build, one job per build and tool, and on the sync unit alone |
-| `make elab` | elaboration check for latches, loops, undriven and multiply driven nets, on the three builds and on the sync unit alone |
+| `make lint` | Verilator `-Wall` and slang on lhn36, lhn128 and the layout build, one job per build and tool, and on the sync unit and the reduction lanes alone |
+| `make elab` | elaboration check for latches, loops, undriven and multiply driven nets, on the three builds and on the sync unit and the reduction lanes alone |
 | `make test` | unit tests (the sync unit's two benches among them), the lhn36 and lhn128 top-level suites on their coverage builds, a rerun of a short lhn36 selection from two more random start states on the same build, the layout build's suite, the FP check and the coverage check per unit, as one parallel run over `nproc` in which each testbench model is built once (`dv/run_tests.sh -j N` sets the job count); ends with `N passed, N failed` |
 | `make coverage` | line and branch coverage of the RTL over the unit benches and the lhn36 and lhn128 suites, with a table per unit ([dv/coverage](dv/coverage)) |
 | `make mutants` | the planted faults of the units listed in `dv/mutants/units.txt`, every unit today |
@@ -92,6 +106,7 @@ that measured it.
 | `make model` | Murphi models of the message protocol, the directory pipeline and the barrier and queue-lock unit, each run checked once with its covers and once without them for liveness ([doc/protocol_models.rst](doc/protocol_models.rst)) |
 | `make synth` | synthesis of lhn36 at full size at 360 MHz, slow corner |
 | `make synth-sync` | synthesis of the sync unit alone at the lhn36 and lhn128 sizes, at 360 MHz, slow corner |
+| `make synth-lanes`, `make synth-hazard` | synthesis of the reduction lanes or of the hazard unit alone, at the lhn36 size, at 360 MHz, slow corner, with every port given 30% of the cycle |
 | `make pnr` | the layout build through synthesis and the OpenROAD flow on ASAP7 ([doc/layout.rst](doc/layout.rst)) |
 | `make eqcheck` | equivalence of the layout build's synthesized netlist with its RTL, as two proofs: the block with the reset synchronizer's module as a box, and that module alone; `make eqcheck-routed` does the same for the routed netlist |
 | `make netlist-sim` | the layout build's synthesized netlist in the four-state simulator with the platform's cell models and our RAM macro models: reset from x with every control output checked, then one top-level test checked against the specification ([dv/netlist](dv/netlist)); `make netlist-sim-routed` runs the routed netlist, and `make netlist-sim-rtl` the RTL, the same way |
