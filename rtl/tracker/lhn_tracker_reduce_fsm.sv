@@ -83,11 +83,6 @@ module lhn_tracker_reduce_fsm
     REDUCE_POISONED  = 4'd8
   } reduce_state_e;
 
-  // A poisoned beat reaches the line buffer's flags up to two cycles after its answer or
-  // read is reported done. The merged line is judged three cycles after the last report.
-  localparam int SETTLE_CYCLES = 1;
-  localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
-
   reduce_state_e               state_q;
   reduce_state_e               state_next;
   logic                        head_q;
@@ -102,13 +97,13 @@ module lhn_tracker_reduce_fsm
   logic                        reread;
   logic                        read_open;
   logic                        gathered;
-  logic        [SETTLE_W-1:0] settle_q;
   logic                        settled;
   logic                        line_bad;
   logic                        installed_q;
   logic                        writeback_q;
   logic                        flushed_q;
   logic                        victim_clear;
+  logic                        install_now;
   logic        [   BEATS-1:0] beats_q;
   logic        [   BEATS-1:0] beats_next;
   logic                        operand_in;
@@ -125,9 +120,11 @@ module lhn_tracker_reduce_fsm
 
   // State
   assign gathered = !snoop_wait_q && !rd_wait_q && !rd_stale_q;
-  assign settled = settle_q == SETTLE_W'(SETTLE_CYCLES);
+  assign settled = state_q == REDUCE_SETTLE;
   assign line_bad = lost_q || (|line_poison);
-  assign victim_clear = installed_q && (!writeback_q || flushed_q);
+  assign install_now = settled && !line_bad;
+  assign victim_clear = (installed_q && (!writeback_q || flushed_q)) ||
+      (installed && !installed_writeback);
   assign beats_next = beats_q | (beat_accept ? BEATS'(1) << beat_index : '0);
   assign operand_in = &beats_next;
 
@@ -137,7 +134,11 @@ module lhn_tracker_reduce_fsm
       REDUCE_IDLE:      if (grant) state_next = REDUCE_DBID;
       REDUCE_GATHER:    if (gathered) state_next = REDUCE_SETTLE;
       REDUCE_SETTLE: begin
-        if (settled) state_next = line_bad ? REDUCE_POISONED : REDUCE_INSTALL;
+        if (line_bad) begin
+          state_next = REDUCE_POISONED;
+        end else begin
+          state_next = install_grant ? REDUCE_INSTALLED : REDUCE_INSTALL;
+        end
       end
       REDUCE_INSTALL:   if (install_grant) state_next = REDUCE_INSTALLED;
       REDUCE_INSTALLED: if (victim_clear) state_next = REDUCE_DBID;
@@ -217,16 +218,6 @@ module lhn_tracker_reduce_fsm
       rd_error_q <= 1'b0;
     end else if (read_open || rd_done) begin
       rd_error_q <= !read_open && rd_error;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_q <= '0;
-    end else if (state_q == REDUCE_SETTLE) begin
-      settle_q <= settle_q + SETTLE_W'(!settled);
-    end else if (settle_q != '0) begin
-      settle_q <= '0;
     end
   end
 
@@ -343,7 +334,7 @@ module lhn_tracker_reduce_fsm
 
   // Outputs
   assign rd_req      = rd_req_q || head_start;
-  assign install_req = state_q == REDUCE_INSTALL;
+  assign install_req = state_q == REDUCE_INSTALL || install_now;
   assign wr_req      = wr_req_q;
   assign spoil       = state_q == REDUCE_SETTLE && state_next == REDUCE_POISONED && lost_q;
   assign poison_gaps = state_q == REDUCE_POISONED && rd_error_q && !lost_q;
