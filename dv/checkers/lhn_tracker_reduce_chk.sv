@@ -9,6 +9,8 @@ module lhn_tracker_reduce_chk
     input logic             active,
     input logic             head_q,
     input logic             installed_q,
+    input logic             installed,
+    input logic             installed_writeback,
     input logic             writeback_q,
     input logic             flushed_q,
     input logic             lost_q,
@@ -30,7 +32,8 @@ module lhn_tracker_reduce_chk
 
   dbid_after_install_and_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lb_clear && head_q |-> installed_q && (!writeback_q || flushed_q))
+    lb_clear && head_q |-> (installed_q && (!writeback_q || flushed_q)) ||
+                           (installed && !installed_writeback))
   else $error("tracker: head reduction DBID before its install and victim write");
 
   clear_with_dbid :

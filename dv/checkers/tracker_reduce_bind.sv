@@ -7,6 +7,8 @@ bind lhn_tracker_reduce_fsm lhn_tracker_reduce_chk u_lhn_tracker_reduce_chk (
     .active     (state_q != REDUCE_IDLE),
     .head_q     (head_q),
     .installed_q(installed_q),
+    .installed  (installed),
+    .installed_writeback(installed_writeback),
     .writeback_q(writeback_q),
     .flushed_q  (flushed_q),
     .lost_q     (lost_q),

@@ -104,6 +104,7 @@ module lhn_tracker_reduce_fsm
   logic                        flushed_q;
   logic                        victim_clear;
   logic                        install_now;
+  logic                        dbid_now;
   logic        [   BEATS-1:0] beats_q;
   logic        [   BEATS-1:0] beats_next;
   logic                        operand_in;
@@ -125,6 +126,7 @@ module lhn_tracker_reduce_fsm
   assign install_now = settled && !line_bad;
   assign victim_clear = (installed_q && (!writeback_q || flushed_q)) ||
       (installed && !installed_writeback);
+  assign dbid_now = state_q == REDUCE_INSTALLED && victim_clear;
   assign beats_next = beats_q | (beat_accept ? BEATS'(1) << beat_index : '0);
   assign operand_in = &beats_next;
 
@@ -141,7 +143,9 @@ module lhn_tracker_reduce_fsm
         end
       end
       REDUCE_INSTALL:   if (install_grant) state_next = REDUCE_INSTALLED;
-      REDUCE_INSTALLED: if (victim_clear) state_next = REDUCE_DBID;
+      REDUCE_INSTALLED: begin
+        if (victim_clear) state_next = rsp_grant ? REDUCE_OPERAND : REDUCE_DBID;
+      end
       REDUCE_DBID:      if (rsp_grant) state_next = REDUCE_OPERAND;
       REDUCE_OPERAND:   if (abandon || operand_in) state_next = REDUCE_READY;
       default:          ;
@@ -309,6 +313,8 @@ module lhn_tracker_reduce_fsm
   end
 
   // DBID, or the Comp of a poisoned line
+  // A head reduction asks for the response port in the cycle its DBID is decided. Only
+  // if that request loses does the DBID wait in DBID with a registered request.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_req_q   <= 1'b0;
@@ -338,11 +344,11 @@ module lhn_tracker_reduce_fsm
   assign wr_req      = wr_req_q;
   assign spoil       = state_q == REDUCE_SETTLE && state_next == REDUCE_POISONED && lost_q;
   assign poison_gaps = state_q == REDUCE_POISONED && rd_error_q && !lost_q;
-  assign rsp_req     = rsp_req_q;
+  assign rsp_req     = rsp_req_q || dbid_now;
   assign data_wait   = state_q == REDUCE_OPERAND;
   assign beats_open  = ~beats_q;
-  assign lb_clear    = state_q == REDUCE_DBID && rsp_grant;
-  assign granted     = state_q == REDUCE_INSTALLED && victim_clear;
+  assign lb_clear    = (state_q == REDUCE_DBID || dbid_now) && rsp_grant;
+  assign granted     = dbid_now;
   assign ready       = state_q == REDUCE_READY;
   assign void_out    = state_q == REDUCE_READY && void_q;
   assign err_req     = err_req_q;
