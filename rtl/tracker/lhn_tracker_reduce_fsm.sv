@@ -83,11 +83,6 @@ module lhn_tracker_reduce_fsm
     REDUCE_POISONED  = 4'd8
   } reduce_state_e;
 
-  // A poisoned beat reaches the line buffer's flags up to two cycles after its answer or
-  // read is reported done. The merged line is judged three cycles after the last report.
-  localparam int SETTLE_CYCLES = 1;
-  localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
-
   reduce_state_e               state_q;
   reduce_state_e               state_next;
   logic                        head_q;
@@ -102,13 +97,14 @@ module lhn_tracker_reduce_fsm
   logic                        reread;
   logic                        read_open;
   logic                        gathered;
-  logic        [SETTLE_W-1:0] settle_q;
   logic                        settled;
   logic                        line_bad;
   logic                        installed_q;
   logic                        writeback_q;
   logic                        flushed_q;
   logic                        victim_clear;
+  logic                        install_now;
+  logic                        dbid_now;
   logic        [   BEATS-1:0] beats_q;
   logic        [   BEATS-1:0] beats_next;
   logic                        operand_in;
@@ -125,9 +121,12 @@ module lhn_tracker_reduce_fsm
 
   // State
   assign gathered = !snoop_wait_q && !rd_wait_q && !rd_stale_q;
-  assign settled = settle_q == SETTLE_W'(SETTLE_CYCLES);
+  assign settled = state_q == REDUCE_SETTLE;
   assign line_bad = lost_q || (|line_poison);
-  assign victim_clear = installed_q && (!writeback_q || flushed_q);
+  assign install_now = settled && !line_bad;
+  assign victim_clear = (installed_q && (!writeback_q || flushed_q)) ||
+      (installed && !installed_writeback);
+  assign dbid_now = state_q == REDUCE_INSTALLED && victim_clear;
   assign beats_next = beats_q | (beat_accept ? BEATS'(1) << beat_index : '0);
   assign operand_in = &beats_next;
 
@@ -137,10 +136,16 @@ module lhn_tracker_reduce_fsm
       REDUCE_IDLE:      if (grant) state_next = REDUCE_DBID;
       REDUCE_GATHER:    if (gathered) state_next = REDUCE_SETTLE;
       REDUCE_SETTLE: begin
-        if (settled) state_next = line_bad ? REDUCE_POISONED : REDUCE_INSTALL;
+        if (line_bad) begin
+          state_next = REDUCE_POISONED;
+        end else begin
+          state_next = install_grant ? REDUCE_INSTALLED : REDUCE_INSTALL;
+        end
       end
       REDUCE_INSTALL:   if (install_grant) state_next = REDUCE_INSTALLED;
-      REDUCE_INSTALLED: if (victim_clear) state_next = REDUCE_DBID;
+      REDUCE_INSTALLED: begin
+        if (victim_clear) state_next = rsp_grant ? REDUCE_OPERAND : REDUCE_DBID;
+      end
       REDUCE_DBID:      if (rsp_grant) state_next = REDUCE_OPERAND;
       REDUCE_OPERAND:   if (abandon || operand_in) state_next = REDUCE_READY;
       default:          ;
@@ -217,16 +222,6 @@ module lhn_tracker_reduce_fsm
       rd_error_q <= 1'b0;
     end else if (read_open || rd_done) begin
       rd_error_q <= !read_open && rd_error;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      settle_q <= '0;
-    end else if (state_q == REDUCE_SETTLE) begin
-      settle_q <= settle_q + SETTLE_W'(!settled);
-    end else if (settle_q != '0) begin
-      settle_q <= '0;
     end
   end
 
@@ -318,6 +313,8 @@ module lhn_tracker_reduce_fsm
   end
 
   // DBID, or the Comp of a poisoned line
+  // A head reduction asks for the response port in the cycle its DBID is decided. Only
+  // if that request loses does the DBID wait in DBID with a registered request.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rsp_req_q   <= 1'b0;
@@ -343,15 +340,15 @@ module lhn_tracker_reduce_fsm
 
   // Outputs
   assign rd_req      = rd_req_q || head_start;
-  assign install_req = state_q == REDUCE_INSTALL;
+  assign install_req = state_q == REDUCE_INSTALL || install_now;
   assign wr_req      = wr_req_q;
   assign spoil       = state_q == REDUCE_SETTLE && state_next == REDUCE_POISONED && lost_q;
   assign poison_gaps = state_q == REDUCE_POISONED && rd_error_q && !lost_q;
-  assign rsp_req     = rsp_req_q;
+  assign rsp_req     = rsp_req_q || dbid_now;
   assign data_wait   = state_q == REDUCE_OPERAND;
   assign beats_open  = ~beats_q;
-  assign lb_clear    = state_q == REDUCE_DBID && rsp_grant;
-  assign granted     = state_q == REDUCE_INSTALLED && victim_clear;
+  assign lb_clear    = (state_q == REDUCE_DBID || dbid_now) && rsp_grant;
+  assign granted     = dbid_now;
   assign ready       = state_q == REDUCE_READY;
   assign void_out    = state_q == REDUCE_READY && void_q;
   assign err_req     = err_req_q;
