@@ -267,7 +267,9 @@ module lhn_alc
   assign push_row      = ROW_W'(haz_alc_slot);
 
   // Line buffer reads: the install goes first, and the operand read of a reduction takes
-  // the port when the install does not want it. Both are answered two cycles later.
+  // the port when the install does not want it. A read the line buffer refused keeps the
+  // port until it is taken, so the request never changes under a waiting valid. Both
+  // are answered two cycles later.
   logic   install_lb_read_valid;
   owner_t install_lb_read_line;
   logic   install_lb_return;
@@ -277,16 +279,24 @@ module lhn_alc
   logic   reduce_lb_return;
   logic   reduce_lb_r1_q;
   logic   reduce_lb_r2_q;
+  logic   reduce_lb_waiting_q;
+  logic   reduce_lb_first;
+  logic   install_lb_ready;
 
+  assign reduce_lb_first = reduce_lb_waiting_q || !install_lb_read_valid;
   assign alc_lb_read_valid = install_lb_read_valid || reduce_lb_read_valid;
-  assign alc_lb_read_line = install_lb_read_valid ? install_lb_read_line : reduce_lb_read_line;
-  assign reduce_lb_read_ready = lb_alc_read_ready && !install_lb_read_valid;
+  assign alc_lb_read_line = reduce_lb_first && reduce_lb_read_valid ? reduce_lb_read_line :
+      install_lb_read_line;
+  assign reduce_lb_read_ready = lb_alc_read_ready && reduce_lb_first;
+  assign install_lb_ready = lb_alc_read_ready && !(reduce_lb_waiting_q && reduce_lb_read_valid);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reduce_lb_r1_q <= 1'b0;
-      reduce_lb_r2_q <= 1'b0;
+      reduce_lb_r1_q      <= 1'b0;
+      reduce_lb_r2_q      <= 1'b0;
+      reduce_lb_waiting_q <= 1'b0;
     end else begin
+      reduce_lb_waiting_q <= reduce_lb_read_valid && reduce_lb_first && !lb_alc_read_ready;
       reduce_lb_r1_q <= reduce_lb_read_valid && reduce_lb_read_ready;
       reduce_lb_r2_q <= reduce_lb_r1_q;
     end
@@ -312,7 +322,7 @@ module lhn_alc
       .alc_trk_installed_trk      (alc_trk_installed_trk),
       .alc_trk_installed_writeback(alc_trk_installed_writeback),
       .alc_lb_read_valid          (install_lb_read_valid),
-      .lb_alc_read_ready          (lb_alc_read_ready),
+      .lb_alc_read_ready          (install_lb_ready),
       .alc_lb_read_line           (install_lb_read_line),
       .lb_alc_read_valid          (install_lb_return),
       .lb_alc_read_data           (lb_alc_read_data),
