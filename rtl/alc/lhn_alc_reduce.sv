@@ -485,8 +485,56 @@ module lhn_alc_reduce
 
   // Whole-line write, and the answer, in the cycle after the last result. At most one
   // line register writes in a cycle, because the lanes give one result per cycle.
-  logic                write_valid;
-  logic [ACC_W-1:0]    write_acc;
+  // The written line is merged into its own register with the last result, so the
+  // store's check bits are encoded from a flop and not behind the line register select.
+  logic                                 write_valid;
+  logic     [ACC_W-1:0]                 write_acc;
+  logic                                 last_valid;
+  logic     [ACC_W-1:0]                 last_acc;
+  word_t    [LINE_WORDS-1:0]            last_line;
+  logic                                 store_valid_q;
+  logic     [ROW_W-1:0]                 store_row_q;
+  word_t    [LINE_WORDS-1:0]            store_line_q;
+
+  always_comb begin
+    last_valid = 1'b0;
+    last_acc   = '0;
+    for (int acc = 0; acc < ACCS; acc++) begin
+      if (result_hit[acc] && lanes_alc_result.last) begin
+        last_valid = 1'b1;
+        last_acc   = ACC_W'(acc);
+      end
+    end
+  end
+
+  always_comb begin
+    last_line = '0;
+    for (int acc = 0; acc < ACCS; acc++) begin
+      if (last_acc == ACC_W'(acc)) begin
+        last_line = acc_line_q[acc];
+      end
+    end
+    for (int word = 0; word < BEAT_WORDS; word++) begin
+      if (lanes_alc_result.word_valid[word]) begin
+        last_line[int'(lanes_alc_result.beat)*BEAT_WORDS+word] = lanes_alc_result.word[word];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_valid_q <= 1'b0;
+    end else begin
+      store_valid_q <= last_valid && !acc_poison_q[last_acc];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (last_valid) begin
+      store_row_q  <= acc_ctl_q[last_acc].row;
+      store_line_q <= last_line;
+    end
+  end
 
   always_comb begin
     write_valid = 1'b0;
@@ -499,9 +547,9 @@ module lhn_alc_reduce
     end
   end
 
-  assign line_wr_valid = write_valid && !acc_poison_q[write_acc];
-  assign line_wr_row   = acc_ctl_q[write_acc].row;
-  assign line_wr_data  = acc_line_q[write_acc];
+  assign line_wr_valid = store_valid_q;
+  assign line_wr_row   = store_row_q;
+  assign line_wr_data  = store_line_q;
 
   // Answers
   // A void reduction answers error and logs nothing, the tracker has logged it. A line
@@ -516,10 +564,10 @@ module lhn_alc_reduce
   logic        answer_push_ready;
 
   always_comb begin
-    if (write_valid) begin
-      end_ctl    = acc_ctl_q[write_acc];
-      end_status = acc_poison_q[write_acc] ? STATUS_POISON : STATUS_OK;
-      end_log    = acc_poison_q[write_acc];
+    if (last_valid) begin
+      end_ctl    = acc_ctl_q[last_acc];
+      end_status = acc_poison_q[last_acc] ? STATUS_POISON : STATUS_OK;
+      end_log    = acc_poison_q[last_acc];
       end_cause  = REDUCE_CAUSE_LINE_POISON;
     end else begin
       end_ctl    = head_ctl;
@@ -530,7 +578,10 @@ module lhn_alc_reduce
     end
   end
 
-  assign answer_push = write_valid || start_skip;
+  // The Comp is queued with the last result, as the line write in the next cycle can
+  // no longer be refused. The row is released only with the write, so a flush or a
+  // drop of the line reads it after the store has it.
+  assign answer_push = last_valid || start_skip;
 
   assign answer_in = '{
           op: RSP_COMP,
@@ -558,9 +609,9 @@ module lhn_alc_reduce
       .count     (answer_count)
   );
 
-  assign finish_valid = answer_push;
-  assign finish_row   = end_ctl.row;
-  assign finish_trk   = end_ctl.trk;
+  assign finish_valid = write_valid || start_skip;
+  assign finish_row   = write_valid ? acc_ctl_q[write_acc].row : head_ctl.row;
+  assign finish_trk   = write_valid ? acc_ctl_q[write_acc].trk : head_ctl.trk;
 
   // The engine holds the queue's scalar operations until every answer is out
   assign busy = buf_valid_q != '0 || exec_state_q != EXEC_IDLE ||
