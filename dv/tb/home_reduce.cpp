@@ -53,6 +53,10 @@ void HomeModel::reduce_dbid(Txn& txn, const Rsp& rsp) {
                       name(*held->second).c_str());
     reduce_by_home_id_[rsp.home_id] = &txn;
 
+    // The DBIDs of a line are decided in chain order, but the response channel may send
+    // them in another order. A reduction ahead without its DBID is therefore checked only
+    // when it ends without one. A plain request ahead must have finished all but its
+    // completion, which may still be queued.
     const LineRec& line = rec(txn.line);
     for (const Txn* ahead : line.order) {
         if (ahead == &txn) break;
@@ -60,13 +64,11 @@ void HomeModel::reduce_dbid(Txn& txn, const Rsp& rsp) {
             report_.error("DBID for %s while %s heads the line", name(txn).c_str(),
                           name(*ahead).c_str());
         } else if (!executes_at_home(ahead->req.op)) {
-            if (ahead->decided && !ahead->presumed_retried)
+            const bool finished = only_completion_missing(*ahead) ||
+                                  (ahead->completed && (!ahead->needs_compack || ahead->compack_seen));
+            if (ahead->decided && !ahead->presumed_retried && !finished)
                 report_.error("DBID for %s while %s is ahead of it on the line",
                               name(txn).c_str(), name(*ahead).c_str());
-        } else if (ahead->req.op == REQ_REDUCE && !ahead->dbid_seen &&
-                   !rejected_at_home(ahead->req) && !ahead->completed) {
-            report_.error("DBID for %s before %s, which is ahead of it on the line, got its own",
-                          name(txn).c_str(), name(*ahead).c_str());
         }
     }
     report_.debug("model: DBID %d for %s", rsp.home_id, name(txn).c_str());
@@ -127,6 +129,31 @@ void HomeModel::execute_reduce(LineRec& line, Txn& txn, uint64_t end_cycle) {
 
     LineData value = golden_.get(txn.line);
 
+    // A reduction without its DBID on a line held poisoned waits for the drop and is then
+    // served from memory as a head reduction, shown by its own read after the drop.
+    if (txn.amo_cached && line.closing && !txn.dbid_seen) {
+        uint64_t own_read = 0;
+        for (const MemRead& read : line.reads)
+            if (read.issue >= txn.accept_cycle && read.issue > line.last_served_read &&
+                read.issue <= end_cycle) {
+                own_read = read.issue;
+                break;
+            }
+        if (own_read) {
+            txn.amo_cached = false;
+            txn.read_floor = own_read;
+            line.last_served_read = own_read;
+            line.cached = false;
+            ++atomics_after_drop;
+            --rows[txn.row];
+            txn.row = "ReduceLine/I";
+            ++rows[txn.row];
+            report_.debug("model: %s reached line 0x%llx after the RAM error dropped it, read "
+                          "from memory at cycle %llu", name(txn).c_str(), hex(txn.line),
+                          hex(own_read));
+        }
+    }
+
     // A reduction that arrives after its line was chosen as a victim waits for the
     // eviction write and becomes a head reduction. Its own read of the line after that
     // write shows it.
@@ -167,6 +194,11 @@ void HomeModel::execute_reduce(LineRec& line, Txn& txn, uint64_t end_cycle) {
         if (txn.dbid_seen)
             report_.error("%s got a DBID although its merged line is poisoned",
                           name(txn).c_str());
+        for (const Txn* behind : line.order)
+            if (behind != &txn && behind->serial > txn.serial && behind->req.op == REQ_REDUCE &&
+                behind->dbid_seen)
+                report_.error("%s got a DBID although %s ahead of it ended without one",
+                              name(*behind).c_str(), name(txn).c_str());
         expect_merged_write(line, txn, value, poison, read);
         fail(STATUS_POISON, REDUCE_ERR_LINE_POISON, "merged line poisoned");
         return;

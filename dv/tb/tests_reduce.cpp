@@ -958,13 +958,13 @@ void test_reduce_model_selfcheck(Env& env) {
          [&](Bench& b) {
              return b.regs.counter(CNT_REDUCE) == 1 && b.regs.counter(CNT_REDUCE_ERROR) == 1;
          }},
-        {"DBIDs in chain order, operands in reverse", true,
+        {"DBIDs and operands in reverse chain order", true,
          [&](Bench& b) {
              b.reduce(1, 1, line, AMO_CODE_ADD);
              b.reduce(2, 1, line, AMO_CODE_ADD);
              b.memory_read(line);
-             b.rsp(RSP_DBID, 1, 1, 3);
              b.rsp(RSP_DBID, 2, 1, 4);
+             b.rsp(RSP_DBID, 1, 1, 3);
              b.operand(2, 4, line, other);
              b.operand(1, 3, line, one);
              b.rsp(RSP_COMP, 1, 1, 3);
@@ -1008,13 +1008,13 @@ void test_reduce_model_selfcheck(Env& env) {
              b.rsp(RSP_COMP, 1, 1, 3);
          },
          nullptr},
-        {"DBID out of chain order", false,
+        {"DBID behind a head reduction that ends poisoned without one", false,
          [&](Bench& b) {
              b.reduce(1, 1, line, AMO_CODE_ADD);
              b.reduce(2, 1, line, AMO_CODE_ADD);
-             b.memory_read(line);
+             b.memory_read(line, true);
              b.rsp(RSP_DBID, 2, 1, 4);
-             b.rsp(RSP_DBID, 1, 1, 3);
+             b.rsp(RSP_COMP, 1, 1, 3, STATUS_POISON);
          },
          nullptr},
         {"DBID with a plain request ahead", false,
