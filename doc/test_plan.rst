@@ -1013,10 +1013,10 @@ line address, and overflow when a second error followed.
        behind succeeds. A reduction right behind a LockRelease leaves the lock free.
    * - ``reduce_rd4_after_victim_choice``
      - Review case RD-4. Fifteen cached lines are pinned by reductions whose operands
-       come 400 cycles after their DBIDs, so a head atomic on a new line must evict the
-       sixteenth. A reduction on that line is sent 0 to 14 cycles after the atomic's
-       memory read ends. It must complete, the eviction must write the line as it was
-       before or after the reduction, and every line reads back as its ledger gives it.
+       come 400 cycles after their DBIDs, so a head reduction on a new line must evict
+       the sixteenth. A reduction on that line is sent 0 to 14 cycles after the head's
+       memory read ends. It must complete, the line must be evicted, as it was before or
+       after the reduction, and every line reads back as its ledger gives it.
    * - ``reduce_rd5_after_flush``
      - Review case RD-5, see below.
    * - ``reduce_directory_eviction``

@@ -233,6 +233,12 @@ void test_rd1_victim_w_held(Env& env) {
         env.run_until([&] { return ledger.done(call); }, WAIT, "the head reduction");
         const Agent::Request& request = ledger.request(call);
         expect_comp(env, request, STATUS_OK, "head reduction that evicts a line");
+        auto victim_written = [&] {
+            for (uint64_t fill : fills)
+                if (!writes.of(fill, from).empty()) return true;
+            return false;
+        };
+        env.run_until(victim_written, WAIT, "the victim's write");
 
         // exactly one filled line went to memory, before the DBID, as it was
         int victims = 0;
@@ -276,8 +282,8 @@ void test_rd2_pinned_double_flip(Env& env) {
     flip_plans.clock = &env.now;
     Lines lines;
     lines.base_set = 430;
-    const RoundTwo rounds[] = {{1, false}, {2, false}, {3, false}, {1, true}, {5, false},
-                               {2, true}};
+    const RoundTwo rounds[] = {{1, false}, {1, true}, {2, false}, {2, true}, {3, false},
+                               {5, false}};
     int with_dbid = 0;
     uint32_t failed_total = 0, executed_total = 0;
     clear_counts(env);
@@ -605,11 +611,11 @@ void test_rd3_sync_after_reduce(Env& env) {
 // RD-4
 
 // Fifteen of the sixteen cached lines are pinned by reductions whose operands are held
-// back, so the install of a head atomic on a new line must pick the sixteenth as its
-// victim. A reduction on that line arrives 0 to 14 cycles after the atomic's memory read
+// back, so the install of a head reduction on a new line must pick the sixteenth as its
+// victim. A reduction on that line arrives 0 to 14 cycles after the head's memory read
 // ends, so in one of the rounds it comes in the cycle after the victim choice. It must
-// either run before the eviction or wait and install the line again, and nothing may be
-// lost.
+// either run before the eviction (its pin then holds the install back until it has
+// executed) or wait and install the line again, and nothing may be lost.
 void test_rd4_after_victim_choice(Env& env) {
     env.random_arbitration = false;
     Lines lines;
@@ -633,6 +639,7 @@ void test_rd4_after_victim_choice(Env& env) {
         for (int call : pin_calls) wait_dbid(env, ledger, call, "a pinning reduction");
 
         const uint64_t fresh = lines.fresh();
+        starts[fresh] = fresh_value(env, fresh, AMO_CODE_ADD, true);
         Writes writes(env);
         uint64_t read_done = 0;
         auto previous = env.ddr.on_read_done;
@@ -647,20 +654,19 @@ void test_rd4_after_victim_choice(Env& env) {
                                          random_operand(env.rng, AMO_CODE_ADD, true),
                                          full_mask());
         };
-        const int atomic = start(env, 21, REQ_ATOMIC, fresh, amo(AMO_CODE_ADD, true, false, 8, 1));
-        wait_done(env, 21, atomic, WAIT);
-        env.run_until([&] { return reduction >= 0 && ledger.done(reduction); }, WAIT,
-                      "the reduction on the victim line");
+        const int head = ledger.issue(21, fresh, AMO_CODE_ADD, true,
+                                      random_operand(env.rng, AMO_CODE_ADD, true), full_mask());
+        env.run_until([&] { return ledger.done(head) && reduction >= 0 && ledger.done(reduction); },
+                      WAIT, "the head reduction and the reduction on the victim line");
+        env.run_until([&] { return !writes.of(victim).empty(); }, WAIT, "the victim's write");
         env.ddr.on_read_done = previous;
         polling.also = nullptr;
-        expect_ok(env, env.agent(21).request(atomic), "head atomic whose install evicts");
+        expect_comp(env, ledger.request(head), STATUS_OK, "head reduction whose install evicts");
         const Agent::Request& request = ledger.request(reduction);
         expect_comp(env, request, STATUS_OK, "reduction on the victim line");
 
         const auto evicted = writes.of(victim);
-        check(env, !evicted.empty(), "offset %d: the only unpinned line was not evicted",
-              offset);
-        if (!evicted.empty() && evicted.front()->cycle < request.dbid_cycle) ++behind_eviction;
+        if (evicted.front()->cycle < request.dbid_cycle) ++behind_eviction;
         for (const MemWrite* write : evicted) {
             const LineData before = starts[victim];
             const LineData after = ledger.expected(victim, starts[victim]);
@@ -673,7 +679,6 @@ void test_rd4_after_victim_choice(Env& env) {
         check(env, ledger.failed() == 0, "offset %d: %d reductions failed", offset,
               ledger.failed());
         read_back(env, ledger, starts, "after the victim choice");
-        complete(env, READER, REQ_READ_NOSNP, fresh, {}, WAIT);
     }
     env.report.info("%d of 15 reductions got their DBID after the victim's write", behind_eviction);
     flush_atomic_lines(env);
