@@ -1078,8 +1078,8 @@ own name:
    * - ``reduce_rd5_after_flush``
      - 32 reductions, one from each agent, right behind a plain load that flushes their
        line. The figure is the time from the first acceptance to the last Comp and from
-       the head's DBID to the last DBID
-     - DBIDs in chain order, at most four cycles apart
+       the first DBID to the last
+     - consecutive DBIDs at most four cycles apart at the response port
 
 Home time is measured from port timestamps. It runs from the cycle the request port
 takes the reduction to the cycle its Comp is on the response port. From this we take
@@ -1091,7 +1091,8 @@ at cycle 0 whose recall runs from 3 to 20 and whose memory read runs from 2 to 4
 its DBID at 51, its last operand beat at 56 and its Comp at 66, has a home time of
 66 - 42 - 5 = 19 cycles. The four-cycle limit of ``reduce_rd5_after_flush`` is one turn of
 the round robin over the four sources of the response channel, since the DBIDs of the
-chain are decided one per cycle.
+chain are decided one per cycle. Their order at the port is free, so the gaps are taken
+between the DBIDs sorted by the cycle they left.
 
 Builds
 ------

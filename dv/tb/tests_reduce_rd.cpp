@@ -688,8 +688,8 @@ void test_rd4_after_victim_choice(Env& env) {
 
 // A plain load flushes a line, and 32 reductions, one from each agent, queue behind it.
 // The first installs the line again and the others get their DBIDs one per cycle in
-// chain order, so each DBID is at most one turn of the response arbitration behind the
-// one before.
+// chain order. Their order at the response port is free, but with a DBID decided every
+// cycle the port must carry one at least every turn of the response arbitration.
 void test_rd5_after_flush(Env& env) {
     env.random_arbitration = false;
     Lines lines;
@@ -718,35 +718,32 @@ void test_rd5_after_flush(Env& env) {
             return ledger.entry(a).handshake < ledger.entry(b).handshake;
         });
         uint64_t first_accept = ~0ull, last_comp = 0, gap = 0;
-        bool ordered = true;
-        for (size_t i = 0; i < calls.size(); ++i) {
-            const Agent::Request& request = ledger.request(calls[i]);
+        std::vector<uint64_t> dbids;
+        for (int call : calls) {
+            const Agent::Request& request = ledger.request(call);
             expect_comp(env, request, STATUS_OK, "reduction after a flush");
             first_accept = std::min(first_accept, request.accept_cycle);
             last_comp = std::max(last_comp, request.done_cycle);
-            if (i == 0) continue;
-            const uint64_t before = ledger.request(calls[i - 1]).dbid_cycle;
-            if (request.dbid_cycle <= before) ordered = false;
-            else gap = std::max(gap, request.dbid_cycle - before);
+            dbids.push_back(request.dbid_cycle);
         }
-        check(env, ordered, "round %d: the DBIDs did not leave in chain order", round);
-        const uint64_t head_dbid = ledger.request(calls.front()).dbid_cycle;
-        const uint64_t chain = ledger.request(calls.back()).dbid_cycle - head_dbid;
+        std::sort(dbids.begin(), dbids.end());
+        for (size_t i = 1; i < dbids.size(); ++i) gap = std::max(gap, dbids[i] - dbids[i - 1]);
+        const uint64_t chain = dbids.back() - dbids.front();
         worst_span = std::max(worst_span, last_comp - first_accept);
         worst_chain = std::max(worst_chain, chain);
         worst_gap = std::max(worst_gap, gap);
-        env.report.info("round %d: first acceptance to last Comp %llu cycles, head DBID to the "
-                        "last DBID %llu cycles, at most %llu between DBIDs", round,
+        env.report.info("round %d: first acceptance to last Comp %llu cycles, first DBID to the "
+                        "last %llu cycles, at most %llu between DBIDs", round,
                         hex(last_comp - first_accept), hex(chain), hex(gap));
         expect_line(env, ledger, line, initial, read_line(env, line, READER, WAIT),
                     "after 32 reductions");
     }
     std::printf("reduce_rd5_after_flush: 32 reductions after a flush completed within %llu "
-                "cycles of the first acceptance, the 31 DBIDs behind the head within %llu "
-                "cycles of its DBID, at most %llu cycles apart (limit %d)\n",
+                "cycles of the first acceptance, their 32 DBIDs within %llu cycles, at most "
+                "%llu cycles apart (limit %d)\n",
                 hex(worst_span), hex(worst_chain), hex(worst_gap), RESPONSE_SOURCES);
-    check(env, worst_gap <= static_cast<uint64_t>(RESPONSE_SOURCES), "DBIDs of the chain left up to "
-          "%llu cycles apart, more than one turn of the %d response sources", hex(worst_gap),
+    check(env, worst_gap <= static_cast<uint64_t>(RESPONSE_SOURCES), "DBIDs of the chain left up "
+          "to %llu cycles apart, more than one turn of the %d response sources", hex(worst_gap),
           RESPONSE_SOURCES);
     flush_atomic_lines(env);
 }
