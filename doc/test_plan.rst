@@ -1013,10 +1013,10 @@ line address, and overflow when a second error followed.
        behind succeeds. A reduction right behind a LockRelease leaves the lock free.
    * - ``reduce_rd4_after_victim_choice``
      - Review case RD-4. Fifteen cached lines are pinned by reductions whose operands
-       come 400 cycles after their DBIDs, so a head atomic on a new line must evict the
-       sixteenth. A reduction on that line is sent 0 to 14 cycles after the atomic's
-       memory read ends. It must complete, the eviction must write the line as it was
-       before or after the reduction, and every line reads back as its ledger gives it.
+       come 400 cycles after their DBIDs, so a head reduction on a new line must evict
+       the sixteenth. A reduction on that line is sent 0 to 14 cycles after the head's
+       memory read ends. It must complete, the line must be evicted, as it was before or
+       after the reduction, and every line reads back as its ledger gives it.
    * - ``reduce_rd5_after_flush``
      - Review case RD-5, see below.
    * - ``reduce_directory_eviction``
@@ -1078,8 +1078,8 @@ own name:
    * - ``reduce_rd5_after_flush``
      - 32 reductions, one from each agent, right behind a plain load that flushes their
        line. The figure is the time from the first acceptance to the last Comp and from
-       the head's DBID to the last DBID
-     - DBIDs in chain order, at most four cycles apart
+       the first DBID to the last
+     - consecutive DBIDs at most four cycles apart at the response port
 
 Home time is measured from port timestamps. It runs from the cycle the request port
 takes the reduction to the cycle its Comp is on the response port. From this we take
@@ -1091,7 +1091,8 @@ at cycle 0 whose recall runs from 3 to 20 and whose memory read runs from 2 to 4
 its DBID at 51, its last operand beat at 56 and its Comp at 66, has a home time of
 66 - 42 - 5 = 19 cycles. The four-cycle limit of ``reduce_rd5_after_flush`` is one turn of
 the round robin over the four sources of the response channel, since the DBIDs of the
-chain are decided one per cycle.
+chain are decided one per cycle. Their order at the port is free, so the gaps are taken
+between the DBIDs sorted by the cycle they left.
 
 Builds
 ------

@@ -233,6 +233,12 @@ void test_rd1_victim_w_held(Env& env) {
         env.run_until([&] { return ledger.done(call); }, WAIT, "the head reduction");
         const Agent::Request& request = ledger.request(call);
         expect_comp(env, request, STATUS_OK, "head reduction that evicts a line");
+        auto victim_written = [&] {
+            for (uint64_t fill : fills)
+                if (!writes.of(fill, from).empty()) return true;
+            return false;
+        };
+        env.run_until(victim_written, WAIT, "the victim's write");
 
         // exactly one filled line went to memory, before the DBID, as it was
         int victims = 0;
@@ -276,8 +282,8 @@ void test_rd2_pinned_double_flip(Env& env) {
     flip_plans.clock = &env.now;
     Lines lines;
     lines.base_set = 430;
-    const RoundTwo rounds[] = {{1, false}, {2, false}, {3, false}, {1, true}, {5, false},
-                               {2, true}};
+    const RoundTwo rounds[] = {{1, false}, {1, true}, {2, false}, {2, true}, {3, false},
+                               {5, false}};
     int with_dbid = 0;
     uint32_t failed_total = 0, executed_total = 0;
     clear_counts(env);
@@ -605,11 +611,11 @@ void test_rd3_sync_after_reduce(Env& env) {
 // RD-4
 
 // Fifteen of the sixteen cached lines are pinned by reductions whose operands are held
-// back, so the install of a head atomic on a new line must pick the sixteenth as its
-// victim. A reduction on that line arrives 0 to 14 cycles after the atomic's memory read
+// back, so the install of a head reduction on a new line must pick the sixteenth as its
+// victim. A reduction on that line arrives 0 to 14 cycles after the head's memory read
 // ends, so in one of the rounds it comes in the cycle after the victim choice. It must
-// either run before the eviction or wait and install the line again, and nothing may be
-// lost.
+// either run before the eviction (its pin then holds the install back until it has
+// executed) or wait and install the line again, and nothing may be lost.
 void test_rd4_after_victim_choice(Env& env) {
     env.random_arbitration = false;
     Lines lines;
@@ -633,6 +639,7 @@ void test_rd4_after_victim_choice(Env& env) {
         for (int call : pin_calls) wait_dbid(env, ledger, call, "a pinning reduction");
 
         const uint64_t fresh = lines.fresh();
+        starts[fresh] = fresh_value(env, fresh, AMO_CODE_ADD, true);
         Writes writes(env);
         uint64_t read_done = 0;
         auto previous = env.ddr.on_read_done;
@@ -647,20 +654,19 @@ void test_rd4_after_victim_choice(Env& env) {
                                          random_operand(env.rng, AMO_CODE_ADD, true),
                                          full_mask());
         };
-        const int atomic = start(env, 21, REQ_ATOMIC, fresh, amo(AMO_CODE_ADD, true, false, 8, 1));
-        wait_done(env, 21, atomic, WAIT);
-        env.run_until([&] { return reduction >= 0 && ledger.done(reduction); }, WAIT,
-                      "the reduction on the victim line");
+        const int head = ledger.issue(21, fresh, AMO_CODE_ADD, true,
+                                      random_operand(env.rng, AMO_CODE_ADD, true), full_mask());
+        env.run_until([&] { return ledger.done(head) && reduction >= 0 && ledger.done(reduction); },
+                      WAIT, "the head reduction and the reduction on the victim line");
+        env.run_until([&] { return !writes.of(victim).empty(); }, WAIT, "the victim's write");
         env.ddr.on_read_done = previous;
         polling.also = nullptr;
-        expect_ok(env, env.agent(21).request(atomic), "head atomic whose install evicts");
+        expect_comp(env, ledger.request(head), STATUS_OK, "head reduction whose install evicts");
         const Agent::Request& request = ledger.request(reduction);
         expect_comp(env, request, STATUS_OK, "reduction on the victim line");
 
         const auto evicted = writes.of(victim);
-        check(env, !evicted.empty(), "offset %d: the only unpinned line was not evicted",
-              offset);
-        if (!evicted.empty() && evicted.front()->cycle < request.dbid_cycle) ++behind_eviction;
+        if (evicted.front()->cycle < request.dbid_cycle) ++behind_eviction;
         for (const MemWrite* write : evicted) {
             const LineData before = starts[victim];
             const LineData after = ledger.expected(victim, starts[victim]);
@@ -673,7 +679,6 @@ void test_rd4_after_victim_choice(Env& env) {
         check(env, ledger.failed() == 0, "offset %d: %d reductions failed", offset,
               ledger.failed());
         read_back(env, ledger, starts, "after the victim choice");
-        complete(env, READER, REQ_READ_NOSNP, fresh, {}, WAIT);
     }
     env.report.info("%d of 15 reductions got their DBID after the victim's write", behind_eviction);
     flush_atomic_lines(env);
@@ -683,8 +688,8 @@ void test_rd4_after_victim_choice(Env& env) {
 
 // A plain load flushes a line, and 32 reductions, one from each agent, queue behind it.
 // The first installs the line again and the others get their DBIDs one per cycle in
-// chain order, so each DBID is at most one turn of the response arbitration behind the
-// one before.
+// chain order. Their order at the response port is free, but with a DBID decided every
+// cycle the port must carry one at least every turn of the response arbitration.
 void test_rd5_after_flush(Env& env) {
     env.random_arbitration = false;
     Lines lines;
@@ -713,35 +718,32 @@ void test_rd5_after_flush(Env& env) {
             return ledger.entry(a).handshake < ledger.entry(b).handshake;
         });
         uint64_t first_accept = ~0ull, last_comp = 0, gap = 0;
-        bool ordered = true;
-        for (size_t i = 0; i < calls.size(); ++i) {
-            const Agent::Request& request = ledger.request(calls[i]);
+        std::vector<uint64_t> dbids;
+        for (int call : calls) {
+            const Agent::Request& request = ledger.request(call);
             expect_comp(env, request, STATUS_OK, "reduction after a flush");
             first_accept = std::min(first_accept, request.accept_cycle);
             last_comp = std::max(last_comp, request.done_cycle);
-            if (i == 0) continue;
-            const uint64_t before = ledger.request(calls[i - 1]).dbid_cycle;
-            if (request.dbid_cycle <= before) ordered = false;
-            else gap = std::max(gap, request.dbid_cycle - before);
+            dbids.push_back(request.dbid_cycle);
         }
-        check(env, ordered, "round %d: the DBIDs did not leave in chain order", round);
-        const uint64_t head_dbid = ledger.request(calls.front()).dbid_cycle;
-        const uint64_t chain = ledger.request(calls.back()).dbid_cycle - head_dbid;
+        std::sort(dbids.begin(), dbids.end());
+        for (size_t i = 1; i < dbids.size(); ++i) gap = std::max(gap, dbids[i] - dbids[i - 1]);
+        const uint64_t chain = dbids.back() - dbids.front();
         worst_span = std::max(worst_span, last_comp - first_accept);
         worst_chain = std::max(worst_chain, chain);
         worst_gap = std::max(worst_gap, gap);
-        env.report.info("round %d: first acceptance to last Comp %llu cycles, head DBID to the "
-                        "last DBID %llu cycles, at most %llu between DBIDs", round,
+        env.report.info("round %d: first acceptance to last Comp %llu cycles, first DBID to the "
+                        "last %llu cycles, at most %llu between DBIDs", round,
                         hex(last_comp - first_accept), hex(chain), hex(gap));
         expect_line(env, ledger, line, initial, read_line(env, line, READER, WAIT),
                     "after 32 reductions");
     }
     std::printf("reduce_rd5_after_flush: 32 reductions after a flush completed within %llu "
-                "cycles of the first acceptance, the 31 DBIDs behind the head within %llu "
-                "cycles of its DBID, at most %llu cycles apart (limit %d)\n",
+                "cycles of the first acceptance, their 32 DBIDs within %llu cycles, at most "
+                "%llu cycles apart (limit %d)\n",
                 hex(worst_span), hex(worst_chain), hex(worst_gap), RESPONSE_SOURCES);
-    check(env, worst_gap <= static_cast<uint64_t>(RESPONSE_SOURCES), "DBIDs of the chain left up to "
-          "%llu cycles apart, more than one turn of the %d response sources", hex(worst_gap),
+    check(env, worst_gap <= static_cast<uint64_t>(RESPONSE_SOURCES), "DBIDs of the chain left up "
+          "to %llu cycles apart, more than one turn of the %d response sources", hex(worst_gap),
           RESPONSE_SOURCES);
     flush_atomic_lines(env);
 }
