@@ -147,9 +147,22 @@ module lhn_alc_reduce
     return index == BUFFER_W'(BUFFERS - 1) ? '0 : index + BUFFER_W'(1);
   endfunction
 
-  assign lb_read_valid = take_valid && !buf_valid_q[take_ptr_q] && !take_void;
+  // The pointers are two bits wide over three entries, so every read by pointer is a
+  // select that gives zero past the end.
+  logic take_buffer_busy;
+
+  always_comb begin
+    take_buffer_busy = 1'b0;
+    for (int index = 0; index < BUFFERS; index++) begin
+      if (take_ptr_q == BUFFER_W'(index)) begin
+        take_buffer_busy = buf_valid_q[index];
+      end
+    end
+  end
+
+  assign lb_read_valid = take_valid && !take_buffer_busy && !take_void;
   assign lb_read_line = OWNER_W'(take_trk);
-  assign take_ready = !buf_valid_q[take_ptr_q] && (take_void || lb_read_ready);
+  assign take_ready = !take_buffer_busy && (take_void || lb_read_ready);
   assign take_fire = take_valid && take_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -261,9 +274,30 @@ module lhn_alc_reduce
 
   assign acc_any_busy = |acc_busy_q;
 
-  assign head_ctl = buf_ctl_q[exec_ptr_q];
-  assign head_ready = buf_valid_q[exec_ptr_q] && buf_ready_q[exec_ptr_q];
-  assign head_operand_bad = buf_poison_q[exec_ptr_q];
+  always_comb begin
+    head_ctl         = '0;
+    head_ready       = 1'b0;
+    head_operand_bad = 1'b0;
+    for (int index = 0; index < BUFFERS; index++) begin
+      if (exec_ptr_q == BUFFER_W'(index)) begin
+        head_ctl         = buf_ctl_q[index];
+        head_ready       = buf_valid_q[index] && buf_ready_q[index];
+        head_operand_bad = buf_poison_q[index];
+      end
+    end
+  end
+
+  // Line register of the next execution
+  logic next_acc_open;
+
+  always_comb begin
+    next_acc_open = 1'b0;
+    for (int acc = 0; acc < ACCS; acc++) begin
+      if (acc_next_q == ACC_W'(acc)) begin
+        next_acc_open = !acc_busy_q[acc] || acc_write_q[acc];
+      end
+    end
+  end
 
   // The row index type reaches past the scratch row, which never holds a reduction
   always_comb begin
@@ -288,7 +322,7 @@ module lhn_alc_reduce
   assign start_skip = head_ready && head_skip && exec_free && scalar_idle && !acc_any_busy &&
       answer_room;
   assign start_exec = head_ready && !head_skip && exec_free && scalar_idle && answer_room &&
-      !line_rd_blocked && (!acc_busy_q[acc_next_q] || acc_write_q[acc_next_q]) &&
+      !line_rd_blocked && next_acc_open &&
       (head_chained || acc_row_busy == '0);
   assign start = start_skip || start_exec;
 
@@ -347,8 +381,16 @@ module lhn_alc_reduce
   beat_data_t [BEATS-1:0] exec_operand;
   select_t    [BEATS-1:0] exec_select;
 
-  assign exec_operand = buf_operand_q[exec_buf_q];
-  assign exec_select  = buf_select_q[exec_buf_q];
+  always_comb begin
+    exec_operand = '0;
+    exec_select  = '0;
+    for (int index = 0; index < BUFFERS; index++) begin
+      if (exec_buf_q == BUFFER_W'(index)) begin
+        exec_operand = buf_operand_q[index];
+        exec_select  = buf_select_q[index];
+      end
+    end
+  end
 
   // Issue into the lanes
   // An FP32 add takes half a beat per step, anything else a beat. No op may read a word
@@ -415,10 +457,17 @@ module lhn_alc_reduce
     end
   end
 
+  word_t [LINE_WORDS-1:0] chain_line;
+
   always_comb begin
+    chain_line = '0;
+    for (int acc = 0; acc < ACCS; acc++) begin
+      if (exec_chain_acc_q == ACC_W'(acc)) begin
+        chain_line = acc_line_q[acc];
+      end
+    end
     for (int word = 0; word < BEAT_WORDS; word++) begin
-      old_beat[word] = exec_chained_q ?
-          acc_line_q[exec_chain_acc_q][int'(step_beat)*BEAT_WORDS+word] :
+      old_beat[word] = exec_chained_q ? chain_line[int'(step_beat)*BEAT_WORDS+word] :
           old_line_q[int'(step_beat)*BEAT_WORDS+word];
     end
   end
@@ -488,7 +537,6 @@ module lhn_alc_reduce
   // The written line is merged into its own register with the last result, so the
   // store's check bits are encoded from a flop and not behind the line register select.
   logic                                 write_valid;
-  logic     [ACC_W-1:0]                 write_acc;
   logic                                 last_valid;
   logic     [ACC_W-1:0]                 last_acc;
   word_t    [LINE_WORDS-1:0]            last_line;
@@ -507,11 +555,18 @@ module lhn_alc_reduce
     end
   end
 
+  red_ctl_t last_ctl;
+  logic     last_poison;
+
   always_comb begin
-    last_line = '0;
+    last_line   = '0;
+    last_ctl    = '0;
+    last_poison = 1'b0;
     for (int acc = 0; acc < ACCS; acc++) begin
       if (last_acc == ACC_W'(acc)) begin
-        last_line = acc_line_q[acc];
+        last_line   = acc_line_q[acc];
+        last_ctl    = acc_ctl_q[acc];
+        last_poison = acc_poison_q[acc];
       end
     end
     for (int word = 0; word < BEAT_WORDS; word++) begin
@@ -525,24 +580,26 @@ module lhn_alc_reduce
     if (!rst_n) begin
       store_valid_q <= 1'b0;
     end else begin
-      store_valid_q <= last_valid && !acc_poison_q[last_acc];
+      store_valid_q <= last_valid && !last_poison;
     end
   end
 
   always_ff @(posedge clk) begin
     if (last_valid) begin
-      store_row_q  <= acc_ctl_q[last_acc].row;
+      store_row_q  <= last_ctl.row;
       store_line_q <= last_line;
     end
   end
 
+  red_ctl_t write_ctl;
+
   always_comb begin
     write_valid = 1'b0;
-    write_acc   = '0;
+    write_ctl   = '0;
     for (int acc = 0; acc < ACCS; acc++) begin
       if (acc_write_q[acc]) begin
         write_valid = 1'b1;
-        write_acc   = ACC_W'(acc);
+        write_ctl   = acc_ctl_q[acc];
       end
     end
   end
@@ -565,9 +622,9 @@ module lhn_alc_reduce
 
   always_comb begin
     if (last_valid) begin
-      end_ctl    = acc_ctl_q[last_acc];
-      end_status = acc_poison_q[last_acc] ? STATUS_POISON : STATUS_OK;
-      end_log    = acc_poison_q[last_acc];
+      end_ctl    = last_ctl;
+      end_status = last_poison ? STATUS_POISON : STATUS_OK;
+      end_log    = last_poison;
       end_cause  = REDUCE_CAUSE_LINE_POISON;
     end else begin
       end_ctl    = head_ctl;
@@ -610,8 +667,8 @@ module lhn_alc_reduce
   );
 
   assign finish_valid = write_valid || start_skip;
-  assign finish_row   = write_valid ? acc_ctl_q[write_acc].row : head_ctl.row;
-  assign finish_trk   = write_valid ? acc_ctl_q[write_acc].trk : head_ctl.trk;
+  assign finish_row   = write_valid ? write_ctl.row : head_ctl.row;
+  assign finish_trk   = write_valid ? write_ctl.trk : head_ctl.trk;
 
   // The engine holds the queue's scalar operations until every answer is out
   assign busy = buf_valid_q != '0 || exec_state_q != EXEC_IDLE ||
@@ -644,7 +701,8 @@ module lhn_alc_reduce
   logic unused_reduce;
   assign unused_reduce = ^{answer_push_ready, lanes_alc_result.slot, lanes_alc_result.half,
                            exec_ctl_q.src, exec_ctl_q.txn, exec_ctl_q.void_end, end_ctl.op,
-                           end_ctl.size64, end_ctl.void_end};
+                           end_ctl.size64, end_ctl.void_end, write_ctl.op, write_ctl.size64,
+                           write_ctl.src, write_ctl.txn, write_ctl.void_end};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
