@@ -151,7 +151,7 @@ says otherwise, on the final tree.
 | protocol models | every run ends with no error within 60 minutes | 15 runs of 0.2 to 5.6 million states each pass both the cover pass and the liveness pass. 14 of them ran as the whole `make model` in 47 minutes (2,421 s of checking) with 3 checker threads on a machine shared at a load average of 7 to 18, the longest (`msg_lines_clean`) in 134 s and 240 s. The quarantine window run `sync_window` was added after that and run on its own (2.1 million states, 61 s and 131 s on 2 threads). The variants fail as recorded, the sync ones rerun with that run | `make model`, `make model-variants` |
 | mutants of every unit | every mutant killed or proved equivalent, at most two waived | 98 rows: 91 killed, 5 proved equivalent (rows 54, 59, 65, 101 and 107), rows 35 and 36 survive and are waived; 96 passed, 0 failed. The 67 top-level rows that are not proved equivalent run on one shared model, each fault behind a run-time choice ([dv/mutants/README.rst](dv/mutants/README.rst)). On four cores (`taskset -c 4-7`) the run took 10 min 49 s and gave every row the verdict that the earlier six-core run, which built each top-level row alone, gave it (row 59 aside, whose proof failed there to read a package). Alone on eight cores, after `schemata.py` learned to build alone a row whose choice would sit inside another's, it took 5 min 37 s (shared model 138 s, rows 198 s), with the same counts | `make mutants` |
 | the three top-level suites in the simulator | run on the final tree, with pass and fail counts | not run on this tree. On Verilator, outside `make test`, lhn36 passed 187 of 188 (the listed `sync_barrier_32_time`), lhn128 20 of 20 and the layout build 19 of 19 | `make test-top`, `make test-top-lhn128`, `make test-top-layout`; in the simulator `make test-top-sim` and its lhn128 and layout forms |
-| CI time | under 35 minutes on this machine, and under 120 on two cores | two cores (`taskset -c 2,3`): 4,938 s (82.3 min), exit 0, with `make test` 526 passed and 1 listed failure (`sync_barrier_32_time`) and the mutants 96 passed, 0 failed. Eight cores: 1,341 s (22.4 min), exit 0, same counts; the mutants (shared model 170 s, rows 382 s) ended long before `make test` (1,080 s of suites) | `bash .ci/run` on a clean clone, see below |
+| CI time | under 35 minutes on this machine, and under 120 on two cores | eight cores, clean clone of 3dc29ca (env -i, empty HOME): 1,763 s (29.4 min), exit 1. Lint, elaboration and the five proofs passed, `make test` 619 passed and 6 listed failures (coverage per unit passed), the mutants 108 passed and 3 failed (rows 117, 118, 120). Two cores were not measured on this tree; the previous tree took 4,938 s | `bash .ci/run` on a clean clone |
 
 The ten worst endpoints of `make synth` on the final tree are below. Depth counts the
 cells of the path, its launching register included, and no path of the snoop unit is
@@ -218,6 +218,6 @@ eight cores and 3,972 s on two.
 | Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model predicts a head atomic whose recall is lost to a quarantine (status poisoned, nothing executed, one whole-line poisoned write), and checks that every job lost to a quarantine ends within the specification's 46-cycle settle bound. The bound check assumes that the output channels have credits and the memory port accepts, which holds in every test that quarantines an agent, and it does not cover requests that find a lost line at lookup after the quarantine. An atomic whose lost snoop was only an invalidation is reported by the model as not modelled, and no test runs one. In the snoop unit the earliest a new job can reach a settled home ID is held only by the owner's done handshake, which the checkers assert in every test but no proof covers. The home model measures a snoop's timeout from the port, where the specification starts it when the snoop leaves the snoop unit, so the settled-resend tests keep their snoop credit holds shorter than a timeout. The sync model executes a parking request later than the design, so its `SYNC_OCCUPANCY` high-water mark can read low under overlapping traffic, and registers are compared only at quiet points. `layout_sync_barrier_phases_16` could take all 16 entries if a completer arrives again while the 15 old answers are still queued, and the workload then stops with a testbench error instead of guessing; its seed peaks at 15. At the sync unit's own ports a request that executes in the first cycle after a reset finds no free entry and is answered not queued, because the free-entry registers start empty. At the block's ports no request can execute then, since none is accepted before the directory's initialization ends, and that is the assumption of mutant row 101's proof. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. The top-level mutant rows run on one shared model with each fault behind a run-time choice. That model keeps logic that a one-line mutant would fold away and draws its random start state over other variables, so a row's verdict could differ from its one-line mutant's where a test passes only from some start states; on this tree every row gave the same verdict in both forms. |
 | Line reductions are not finished | The feature runs at the top level of the three builds and 41 of its 45 lhn36 tests pass, with the hot-line rates met. Open: the home time of a reduction on a dirty line is 34 cycles against 28 (the DBID could leave about 4 cycles earlier if the install started from the read-done pulse, and the line cache takes 15 cycles from the last operand beat to the Comp, where the review budgets about 11); `reduce_rd2_pinned_double_flip` shows that a reduction that finds an uncorrectable line cache error while another reduction pins the line trips the line cache checker and the held line is never written out, so a later plain read of the line hangs; a reduction served from memory after such a drop wrote its line with no strobes on an earlier tree and has not been rechecked; `reduce_rd1_victim_w_held` waits for the victim's AXI W handshake, where the design sends the DBID once the memory port has copied both victim beats out of the line buffer, which the specification allows, so the test's check and the specification's wording are to be reconciled; `reduce_all_reduce` stops on the home model's 32-cycle Retry window for Sync requests; an install of a head atomic that finds no evictable slot takes the scratch row, while the specification says it waits; the full lhn36 misses 360 MHz (below). A head reduction judges its merged line's poison one cycle after its last answer or read, which no test has shown too early |
 | `make synth` misses 360 MHz with the reduction lanes | `make synth` on the final tree gives -157.7 ps before layout and +10.9 ps by the layout estimate (731,696 cells). Every failing path runs from the last stage of a lane's FP64 adder into the lanes' result register (`u_alc.u_lanes.u_fadd.gen_fp64[*].u_fadd64.magnitude_s2` to `u_alc.u_lanes.lanes_alc_result`). The lanes alone meet the clock by +202.4 ps with 30% port budgets (`make synth-lanes`). The first full run, before the line cache's store line was registered, gave -74.9 ps on the line cache's data store write, which that change removed. Two more paths were seen near zero on intermediate trees: the line cache's operand read request into the line buffer read select (-49.7 ps) and the install row into a line buffer bank's rank flags (-19.5 ps). The tree before reductions gave +17.6 ps and +0.9 ps |
-| Mutant rows of the reduction lines | Rows 113 to 129 were drawn for the new and changed reduction lines. In the first `make mutants` of this tree (107 passed, 6 failed) rows 44 and 108 failed because their lines are gone, and they left the table. Rows 117 and 120 survived: 117 fills the upper half of the upper 32-bit integer lane's operand with ones, which the lane never reads in a 32-bit operation, and 120 changes the default of a line register select whose index never passes the end. Both are equivalent by that reasoning, and an eqy proof of row 117 on the lane module failed after 5 minutes, so neither is proved. Rows 118 and 128 survived their reduction tests and got atomic and mixed tests added to their rows, which has not been rerun |
+| Mutant rows of the reduction lines | Rows 113 to 129 were drawn for the new and changed reduction lines. In the first `make mutants` of this tree (107 passed, 6 failed) rows 44 and 108 failed because their lines are gone, and they left the table. Rows 117 and 120 survived: 117 fills the upper half of the upper 32-bit integer lane's operand with ones, which the lane never reads in a 32-bit operation, and 120 changes the default of a line register select whose index never passes the end. Both are equivalent by that reasoning, and an eqy proof of row 117 on the lane module failed after 5 minutes, so neither is proved. Rows 118 and 128 survived their reduction tests and got atomic and mixed tests added to their rows. In the eight-core `.ci/run` of 3dc29ca (108 passed, 3 failed) row 128 was killed and rows 117, 118 and 120 survived, so `make mutants`, and with it CI, fails on them |
 | lhn128 and the layout build run shorter suites | lhn128 runs 20 tests and the layout build 19. |
 | Sync unit limits | A lock handover takes 7 cycles in lhn36 and 8 in the layout build. The mixed lock workloads spend most of a critical section (about 540 cycles on average) queued behind the disturbing traffic's plain requests on the lock line, which flush it from the line cache as specified (profile in the test plan, `+profile`), so their wait limit is 5,000 cycles a section, over twice the worst section of 2,260 cycles seen over both seeds. The releaser's AtomicResult and the new holder's answer reach egress in the same cycle and either may leave first, as the specification allows. A head sync request fires two cycles after it is ready, because it looks up its word first. A staged sync request that finds every lookup slot taken holds the hazard unit's line cache picks until one frees, and a waiting cancel holds lookups for a cycle. A cancel or quarantine removes its waiters two cycles after the unit takes the cancel or sees the mask change, and `SYNC_CANCEL` reads start until then. A LockRelease by another agent in the cycle after a holder's quarantine can hand the lock to the head waiter before the quarantine poisons the others, which the specification's quarantine window allows and no test drives. The unit's table holds about 16,100 flops in lhn36 and 48,500 in lhn128, most of them in the two park-order matrices. The lhn128 build with the unit connected has not been synthesized; the unit alone meets the clock at that size (`make synth-sync`). |
