@@ -490,6 +490,12 @@ memory beat 0 meet, the recall beat is written first and the memory beat one cyc
 later, and no ready drops. ``random_throughput`` prints how often a memory beat
 waits, and the line buffer checker asserts that no read is done while its beat waits.
 
+The memory port has taken a write once it has copied both beats out of the line buffer
+into its own W buffer. The writer's line buffer is free from that cycle, even while the
+W channel is still held by memory, and memory order is kept by the W buffer and the
+memory ID rule. Every rule below that waits for the memory port to take a write means
+this copy, never the W handshake.
+
 Register port
 ^^^^^^^^^^^^^
 
@@ -2122,8 +2128,10 @@ line in its own line buffer and, once the last invalidation ack is in, installs 
 whole line in the cache, so a cached line never has a copy elsewhere. An install that
 evicts a line moves the victim through the same line buffer to memory. The head
 reduction sends its DBID only once the install is done and the memory port has taken
-the victim's write, both beats, and the buffer's byte masks and poison are cleared when
-the DBID is sent, so the operand starts from an empty buffer.
+the victim's write, both beats (see Memory port), and the buffer's byte masks and poison
+are cleared when the DBID is sent, so the operand starts from an empty buffer. With the
+W channel held, the DBID can therefore leave and the operand arrive before the victim's
+W handshake, and the victim still reaches memory as it was.
 
 A reduction pins its line from the cycle its DBID is decided (for a head reduction,
 from its install) until it executes or ends without executing. The victim choice of an
