@@ -1602,9 +1602,10 @@ state I. A writeback that meets a cached line is therefore stale and gets Comp w
 DBID.
 
 A line is evicted by pseudo-LRU among lines with no queued operation when a new line
-is installed, and written to memory the same way. When every line has operations
-queued, the new line is not installed, and its atomic writes the merged line to
-memory before it retires. A line whose merged data has a poisoned beat is never
+is installed, and written to memory the same way. When no line can be evicted, because
+every line has operations queued or is pinned, flushing or held poisoned (see Line
+reductions), the new line of an atomic or sync request is not installed, and its
+atomic writes the merged line to memory before it retires. A line whose merged data has a poisoned beat is never
 installed. A line that is not installed is written whole, with all strobes and its
 beat poison, whether or not its atomic succeeded.
 
@@ -2137,9 +2138,11 @@ A reduction pins its line from the cycle its DBID is decided (for a head reducti
 from its install) until it executes or ends without executing. The victim choice of an
 install sees the pins set in the same cycle and never picks a pinned line, nor a line
 that is flushing, held poisoned or has queued operations, and a line chosen as a
-victim takes no new operation. An install that finds no such line waits until one is
-available, and meanwhile no new atomic, sync request or reduction is installed ahead
-of it. A pin ends only on the reduction's own data, a quarantine or the watchdog, so
+victim takes no new operation. A head reduction whose install finds no such line
+waits until one is available, because it can execute only in the cache, and meanwhile
+no new atomic, sync request or reduction is installed ahead of it. A head atomic or
+sync request in that case is not installed and writes its merged line to memory (see
+Atomic line cache). A pin ends only on the reduction's own data, a quarantine or the watchdog, so
 the wait is bounded.
 
 An uncorrectable line-cache error on a pinned line marks the line poisoned and leaves
