@@ -25,6 +25,7 @@ module lhn_amo_fadd #(
   localparam int SUM_W = MANT_W + 4;
   localparam int SHIFT_W = $clog2(ALIGN_W);
   localparam int ZEROS_W = $clog2(ALIGN_W);
+  localparam int PADDED_W = 1 << ZEROS_W;
   localparam int ALIGN_FULL_W = MANT_W + (1 << SHIFT_W);
   localparam int STICKY_W = ALIGN_FULL_W - ALIGN_W + 1;
   localparam logic [ALIGN_FULL_W-1:0] ALIGNED_BITS = {
@@ -404,48 +405,106 @@ module lhn_amo_fadd #(
 
   // Cancellation path, exact
   // Two or more leading zeros only follow a subtract with exponents at most one
-  // apart, so nothing below the guard bit is set and no rounding is needed.
-  logic [ALIGN_W-1:0] reversed_s2;
-  logic               leading_found_s2;
-  logic [ALIGN_W-1:0] leading_onehot_s2;
-  logic [ZEROS_W-1:0] cancel_shift_s2;
-  logic [  SUM_W-1:0] cancel_shifted_s2;
-  logic [ MANT_W-1:0] cancel_mant_s2;
-  logic [  EXP_W-1:0] cancel_exp_s2;
+  // apart, so nothing below the guard bit is set and no rounding is needed. The
+  // leading zero count is a tree that settles its high bits first, and the shift
+  // takes them first, so the shifter runs beside the count. The result is normal when
+  // its leading bit is the magnitude's own and not the limit mark, which we find from
+  // the mark alone, beside the count.
+  logic [PADDED_W-1:0] leading_s2;
+  logic [ ZEROS_W-1:0] cancel_shift_s2;
+  logic [   SUM_W-1:0] cancel_shifted_s2;
+  logic [ ALIGN_W-1:0] limit_reach_s2;
+  logic                cancel_normal_s2;
+  logic [   EXP_W-1:0] cancel_difference_s2;
+  logic                cancel_difference_carry_s2;
+  logic [   EXP_W-1:0] cancel_exp_s2;
+  logic [  FRAC_W-1:0] cancel_frac_s2;
 
-  assign reversed_s2 = {<<{magnitude_s2[ALIGN_W-1:0] | limit_mark_s2}};
+  assign leading_s2 = {magnitude_s2[ALIGN_W-1:0] | limit_mark_s2, {(PADDED_W - ALIGN_W) {1'b0}}};
+  assign cancel_shift_s2 = leading_zeros(leading_s2);
 
-  lhn_ffs #(
-      .N(ALIGN_W)
-  ) u_leading_one (
-      .in    (reversed_s2),
-      .found (leading_found_s2),
-      .onehot(leading_onehot_s2),
-      .index (cancel_shift_s2)
+  always_comb begin
+    cancel_shifted_s2 = magnitude_s2;
+    for (int level = ZEROS_W - 1; level >= 0; level--) begin
+      if (cancel_shift_s2[level]) begin
+        cancel_shifted_s2 = cancel_shifted_s2 << (1 << level);
+      end
+    end
+  end
+
+  // A bit reaches the top if no mark bit is above it. The suffix ORs are a
+  // Kogge-Stone tree as in lhn_ffs.
+  always_comb begin
+    logic [ALIGN_W-1:0] blocked;
+    blocked = {1'b0, limit_mark_s2[ALIGN_W-1:1]};
+    for (int distance = 1; distance < ALIGN_W; distance = distance * 2) begin
+      for (int position = 0; position < ALIGN_W - distance; position++) begin
+        blocked[position] = blocked[position] || blocked[position+distance];
+      end
+    end
+    limit_reach_s2 = ~blocked;
+  end
+
+  assign cancel_normal_s2 = |(magnitude_s2[ALIGN_W-1:0] & limit_reach_s2);
+
+  lhn_amo_add #(
+      .WIDTH(EXP_W)
+  ) u_cancel_exp (
+      .a        (big_exp_s2),
+      .b        (~EXP_W'(cancel_shift_s2)),
+      .carry_in (1'b1),
+      .sum      (cancel_difference_s2),
+      .carry_out(cancel_difference_carry_s2)
   );
 
-  assign cancel_shifted_s2 = magnitude_s2 << cancel_shift_s2;
-  assign cancel_mant_s2 = cancel_shifted_s2[SUM_W-2-:MANT_W];
-  assign cancel_exp_s2 = cancel_mant_s2[MANT_W-1] ? (big_exp_s2 - EXP_W'(cancel_shift_s2)) : '0;
+  assign cancel_exp_s2  = cancel_normal_s2 ? cancel_difference_s2 : '0;
+  assign cancel_frac_s2 = cancel_shifted_s2[SUM_W-3-:FRAC_W];
 
   // Result
+  // An exact zero takes the cancellation path, whose exponent and fraction are then
+  // zero, so the zero flag only picks the sign.
+  logic             result_sign_s2;
+  logic [WIDTH-2:0] rounded_s2;
+
+  always_comb begin
+    if (carry_s2) begin
+      rounded_s2 = carry_overflow_s2 ? {EXP_ONES, {FRAC_W{1'b0}}} : carry_rounded_s2;
+    end else if (normal_s2) begin
+      rounded_s2 = normal_overflow_s2 ? {EXP_ONES, {FRAC_W{1'b0}}} : normal_rounded_s2;
+    end else begin
+      rounded_s2 = low_rounded_s2;
+    end
+  end
+
+  assign result_sign_s2 = zero_s2 ? zero_sign_s2 : sign_s2;
+
   always_comb begin
     if (special_s2) begin
       sum_s2 = special_value_s2;
-    end else if (zero_s2) begin
-      sum_s2 = {zero_sign_s2, {(WIDTH - 1) {1'b0}}};
     end else if (cancel_s2) begin
-      sum_s2 = {sign_s2, cancel_exp_s2, cancel_mant_s2[FRAC_W-1:0]};
-    end else if (carry_s2) begin
-      sum_s2 = carry_overflow_s2 ? {sign_s2, EXP_ONES, {FRAC_W{1'b0}}} :
-          {sign_s2, carry_rounded_s2};
-    end else if (normal_s2) begin
-      sum_s2 = normal_overflow_s2 ? {sign_s2, EXP_ONES, {FRAC_W{1'b0}}} :
-          {sign_s2, normal_rounded_s2};
+      sum_s2 = {result_sign_s2, cancel_exp_s2, cancel_frac_s2};
     end else begin
-      sum_s2 = {sign_s2, low_rounded_s2};
+      sum_s2 = {result_sign_s2, rounded_s2};
     end
   end
+
+  // Leading zeros as a tree of blocks, each with an all-zero flag and its count. A
+  // block whose upper half is zero counts its lower half's zeros on top of the half.
+  function automatic logic [ZEROS_W-1:0] leading_zeros(logic [PADDED_W-1:0] value);
+    logic [PADDED_W-1:0] zero;
+    logic [ ZEROS_W-1:0] count[PADDED_W];
+    for (int block = 0; block < PADDED_W; block++) begin
+      zero[block]  = !value[block];
+      count[block] = '0;
+    end
+    for (int level = 0; level < ZEROS_W; level++) begin
+      for (int block = 0; block < (PADDED_W >> (level + 1)); block++) begin
+        count[block] = zero[2*block+1] ? (count[2*block] | ZEROS_W'(1 << level)) : count[2*block+1];
+        zero[block] = zero[2*block+1] && zero[2*block];
+      end
+    end
+    return count[0];
+  endfunction
 
   // Right shift in levels, lowest amount bit first
 
@@ -463,8 +522,8 @@ module lhn_amo_fadd #(
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
-  assign unused_bits = ^{operand_minus_old_s0[EXP_W], leading_found_s2, leading_onehot_s2,
-                         cancel_shifted_s2[SUM_W-1], cancel_shifted_s2[2:0], low_exp_s2[EXP_W],
+  assign unused_bits = ^{operand_minus_old_s0[EXP_W], cancel_difference_carry_s2,
+                         cancel_shifted_s2[SUM_W-1-:2], cancel_shifted_s2[2:0], low_exp_s2[EXP_W],
                          old_forward_carry_s1, operand_forward_carry_s1, reverse_carry_s1, carry_round_out_s2, normal_round_out_s2,
                          low_round_out_s2, old_minus_carry_s0, operand_minus_carry_s0,
                          mant_difference_s0};

@@ -1,5 +1,4 @@
 ../../../rtl/pkg/lhn_pkg.sv
-../../../rtl/common/lhn_ffs.sv
 ../../../rtl/amo/lhn_amo_add.sv
 ../../../rtl/amo/lhn_amo_int.sv
 ../../../rtl/amo/lhn_amo_fminmax.sv

@@ -24,7 +24,7 @@ amo_lanes_verilator_config := lhn36
 amo_lanes_lint_configs := lhn36 lhn128 lhn_layout
 
 # the unit's sources below the root, in compile order
-amo_lanes_rtl := rtl/pkg/lhn_pkg.sv rtl/common/lhn_ffs.sv rtl/amo/lhn_amo_add.sv \
+amo_lanes_rtl := rtl/pkg/lhn_pkg.sv rtl/amo/lhn_amo_add.sv \
   rtl/amo/lhn_amo_int.sv rtl/amo/lhn_amo_fminmax.sv rtl/amo/lhn_amo_fadd.sv \
   rtl/amo/lhn_amo_lanes_word.sv rtl/amo/lhn_amo_lanes_fadd.sv rtl/amo/lhn_amo_lanes.sv
 
