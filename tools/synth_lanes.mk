@@ -7,7 +7,7 @@ SYNTH_LANES_SIZES   ?= lhn36
 SYNTH_LANES_THREADS ?= 3
 SYNTH_LANES_BUILD   ?= $(SYNTH_LANES_ROOT)/build/syn
 SYNTH_LANES_SDC     ?= $(SYNTH_LANES_ROOT)/syn/lhn_lanes.sdc
-SYNTH_LANES_SOURCES := rtl/pkg/lhn_pkg.sv rtl/common/lhn_ffs.sv rtl/amo/lhn_amo_add.sv \
+SYNTH_LANES_SOURCES := rtl/pkg/lhn_pkg.sv rtl/amo/lhn_amo_add.sv \
   rtl/amo/lhn_amo_int.sv rtl/amo/lhn_amo_fminmax.sv rtl/amo/lhn_amo_fadd.sv \
   rtl/amo/lhn_amo_lanes_word.sv rtl/amo/lhn_amo_lanes_fadd.sv rtl/amo/lhn_amo_lanes.sv
 
