@@ -149,7 +149,6 @@ module lhn_amo_lanes
   // One-stage operations
   logic              is_fadd_s0;
   word_t [LANES-1:0] one_stage_word_s0;
-  word_t [LANES-1:0] one_stage_selected_s0;
 
   assign is_fadd_s0 = op_s0.op == AMO_FADD;
 
@@ -160,10 +159,6 @@ module lhn_amo_lanes
         .old_word(old_s0[lane]),
         .operand (op_s0.operand[lane]),
         .new_word(one_stage_word_s0[lane])
-    );
-
-    assign one_stage_selected_s0[lane] = merge_select(
-        old_s0[lane], one_stage_word_s0[lane], op_s0.select[2*lane+:2]
     );
   end
 
@@ -233,21 +228,46 @@ module lhn_amo_lanes
   );
 
   // An FP32 add writes only the words of its half
-  logic  [LANES-1:0] fadd_word_valid_s2;
-  word_t [LANES-1:0] fadd_word_s2;
+  logic [LANES-1:0] fadd_word_valid_s2;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : gen_fadd_result
+  for (genvar lane = 0; lane < LANES; lane++) begin : gen_fadd_valid
     localparam int HALF = lane / HALF_WORDS;
-    localparam int ELEMENT = 2 * (lane % HALF_WORDS);
 
-    word_t sum_s2;
-
-    assign sum_s2 = fadd_side_s2.size64 ? fp64_sum_s2[lane] :
-        {fp32_sum_s2[ELEMENT+1], fp32_sum_s2[ELEMENT]};
     assign fadd_word_valid_s2[lane] = fadd_side_s2.size64 || (fadd_side_s2.half == 1'(HALF));
-    assign fadd_word_s2[lane] = fadd_word_valid_s2[lane] ? merge_select(
-        fadd_side_s2.old[lane], sum_s2, fadd_side_s2.select[2*lane+:2]
-    ) : fadd_side_s2.old[lane];
+  end
+
+  // Result words
+  // Each 32-bit element takes the FP64 sum, an FP32 sum, a one-stage result or its old
+  // value. The choice comes from flops alone, so the sums and the one-stage results
+  // meet a single AND-OR ahead of the result register. An element that is not
+  // selected keeps its old value.
+  logic  [LANE_ELEMS-1:0] take_fp64_s2;
+  logic  [LANE_ELEMS-1:0] take_fp32_s2;
+  logic  [LANE_ELEMS-1:0] keep_fadd_old_s2;
+  logic  [LANE_ELEMS-1:0] take_one_stage_s0;
+  logic  [LANE_ELEMS-1:0] keep_old_s0;
+  word_t [     LANES-1:0] result_word_d;
+
+  for (genvar element = 0; element < LANE_ELEMS; element++) begin : gen_result_word
+    localparam int LANE = element / 2;
+    localparam int SIDE = element % 2;
+    localparam int FP32_ELEMENT = 2 * (LANE % HALF_WORDS) + SIDE;
+
+    logic fadd_write_s2;
+
+    assign fadd_write_s2 = fadd_word_valid_s2[LANE] && fadd_side_s2.select[element];
+    assign take_fp64_s2[element] = fadd_valid_s2 && fadd_side_s2.size64 && fadd_write_s2;
+    assign take_fp32_s2[element] = fadd_valid_s2 && !fadd_side_s2.size64 && fadd_write_s2;
+    assign keep_fadd_old_s2[element] = fadd_valid_s2 && !fadd_write_s2;
+    assign take_one_stage_s0[element] = !fadd_valid_s2 && op_s0.select[element];
+    assign keep_old_s0[element] = !fadd_valid_s2 && !op_s0.select[element];
+
+    assign result_word_d[LANE][SIDE*HALF_W+:HALF_W] =
+        (fp64_sum_s2[LANE][SIDE*HALF_W+:HALF_W] & {HALF_W{take_fp64_s2[element]}}) |
+        (fp32_sum_s2[FP32_ELEMENT] & {HALF_W{take_fp32_s2[element]}}) |
+        (fadd_side_s2.old[LANE][SIDE*HALF_W+:HALF_W] & {HALF_W{keep_fadd_old_s2[element]}}) |
+        (one_stage_word_s0[LANE][SIDE*HALF_W+:HALF_W] & {HALF_W{take_one_stage_s0[element]}}) |
+        (old_s0[LANE][SIDE*HALF_W+:HALF_W] & {HALF_W{keep_old_s0[element]}});
   end
 
   // Result register
@@ -263,7 +283,6 @@ module lhn_amo_lanes
       result_d.half       = fadd_side_s2.half;
       result_d.last       = fadd_side_s2.last;
       result_d.word_valid = fadd_word_valid_s2;
-      result_d.word       = fadd_word_s2;
     end else begin
       result_d.trk        = op_s0.trk;
       result_d.slot       = op_s0.slot;
@@ -271,8 +290,8 @@ module lhn_amo_lanes
       result_d.half       = op_s0.half;
       result_d.last       = op_s0.last;
       result_d.word_valid = '1;
-      result_d.word       = one_stage_selected_s0;
     end
+    result_d.word = result_word_d;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -292,13 +311,5 @@ module lhn_amo_lanes
   // A one-stage op issued now would reach the result register with the FP add that
   // is in stage 1
   assign lanes_alc_short_block = fadd_valid_s1;
-
-  // Each 32-bit element not selected keeps its old value
-  function automatic word_t merge_select(word_t old_word, word_t new_word, logic [1:0] select);
-    return {
-      select[1] ? new_word[63:HALF_W] : old_word[63:HALF_W],
-      select[0] ? new_word[HALF_W-1:0] : old_word[HALF_W-1:0]
-    };
-  endfunction
 
 endmodule
