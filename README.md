@@ -140,7 +140,7 @@ says otherwise, on the final tree.
 | the same with FP64 add, and with FP32 add | one reduction every 4 cycles | FP64 one every 3.00 cycles, FP32 one every 4.00 | `make test` (`reduce_hot_fp64`, `reduce_hot_fp32`) |
 | FP64 add reduction on a line owned dirty elsewhere, with a free line cache slot | at most 28 cycles of home time | 34 cycles (missed, listed below): 11 from the last memory beat to the DBID at the port, 15 from the last operand beat to the Comp | `make test` (`reduce_home_time`) |
 | first 32 reductions on a line just flushed by a plain load | DBIDs one per cycle in chain order (design review RD-5) | 32 reductions in 256 cycles, DBIDs at most 2 cycles apart at the port | `make test` (`reduce_rd5_after_flush`) |
-| clock, full lhn36 | 360 MHz at the slow corner | missed: -157.7 ps before layout and +10.9 ps by the layout estimate (731,696 cells) with the reduction lanes, on the lanes' FP64 adder into their result register (see the known issues). The tree before reductions gave +17.6 ps and +0.9 ps (650,901 cells). `make pnr`, `make eqcheck-routed` and `make netlist-sim-routed` were not rerun on this tree | `make synth` |
+| clock, full lhn36 | 360 MHz at the slow corner | missed: -58.2 ps before layout and +5.1 ps by the layout estimate (740,538 cells), on the scalar ALU's one-stage forwarding path, which did not change (see the known issues). Every path of the reduction lanes has +146.5 ps or more. The tree before reductions gave +17.6 ps and +0.9 ps (650,901 cells). `make pnr`, `make eqcheck-routed` and `make netlist-sim-routed` were not rerun on this tree | `make synth` |
 | layout build after detailed route (256 sets, 16 trackers, 16 waiters) | setup met at WC, hold met at BC, no DRC | setup +541.0 ps at WC, hold +12.6 ps at BC, 0 DRCs, 388,479 instances and 38 macros, 43% utilization, 91.3 mW at WC, after a synthesis of 317,829 cells at +63.6 ps before layout and +1.1 ps by the layout estimate; the flow took 678 s on 4 cores | `make pnr` |
 | equivalence of the layout build's netlists with its RTL | proved (exit 0) | routed netlist proved, exit 0 for both jobs: the block with the reset synchronizer's module as a box in 170 s, the module alone in 2 s. The synthesized netlist of this tree was not checked on its own | `make eqcheck-routed` (`make eqcheck` not run on this tree) |
 | the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the routed netlist: reset (149 cycles) and traffic (890 cycles), 2 and 4 s. The synthesized netlist of this tree was not run on its own | `make netlist-sim-routed` |
@@ -217,7 +217,7 @@ eight cores and 3,972 s on two.
 | Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. Rows 81 to 95 were drawn for the changed tracker, line cache, ALU and snoop lines and for the sync unit. Row 87 left the table when the snoop unit's send flags replaced the victim queue turn it changed, and the count of 85 rows above was measured before that. Rows 33 and 57 left the table when the sync unit's connection changed their lines. Rows 97 to 112 were drawn for the changed snoop, sync, line cache, ALU, tracker and register lines. Rows 101 and 107 change reset values and survived their tests. They are proved equivalent by SymbiYosys miters (`dv/mutants/equiv/sync_unit.sby` at two entries and two lookup slots, with no execution in the cycle after a reset, and `tracker_atomic_fsm.sby`). Row 108 survived its first tests and is killed by `sync_malformed_requests`, which joined its row. Row 85 (the line cache's RAM error report) first survived its row's tests, and `alc_ram_correctable_logged`, which kills it, joined its row with `alc_ram_error_slot_logged`. |
 | Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model predicts a head atomic whose recall is lost to a quarantine (status poisoned, nothing executed, one whole-line poisoned write), and checks that every job lost to a quarantine ends within the specification's 46-cycle settle bound. The bound check assumes that the output channels have credits and the memory port accepts, which holds in every test that quarantines an agent, and it does not cover requests that find a lost line at lookup after the quarantine. An atomic whose lost snoop was only an invalidation is reported by the model as not modelled, and no test runs one. In the snoop unit the earliest a new job can reach a settled home ID is held only by the owner's done handshake, which the checkers assert in every test but no proof covers. The home model measures a snoop's timeout from the port, where the specification starts it when the snoop leaves the snoop unit, so the settled-resend tests keep their snoop credit holds shorter than a timeout. The sync model executes a parking request later than the design, so its `SYNC_OCCUPANCY` high-water mark can read low under overlapping traffic, and registers are compared only at quiet points. `layout_sync_barrier_phases_16` could take all 16 entries if a completer arrives again while the 15 old answers are still queued, and the workload then stops with a testbench error instead of guessing; its seed peaks at 15. At the sync unit's own ports a request that executes in the first cycle after a reset finds no free entry and is answered not queued, because the free-entry registers start empty. At the block's ports no request can execute then, since none is accepted before the directory's initialization ends, and that is the assumption of mutant row 101's proof. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. The top-level mutant rows run on one shared model with each fault behind a run-time choice. That model keeps logic that a one-line mutant would fold away and draws its random start state over other variables, so a row's verdict could differ from its one-line mutant's where a test passes only from some start states; on this tree every row gave the same verdict in both forms. |
 | Line reductions are not finished | The feature runs at the top level of the three builds and 41 of its 45 lhn36 tests pass, with the hot-line rates met. Open: the home time of a reduction on a dirty line is 34 cycles against 28 (the DBID could leave about 4 cycles earlier if the install started from the read-done pulse, and the line cache takes 15 cycles from the last operand beat to the Comp, where the review budgets about 11); `reduce_rd2_pinned_double_flip` shows that a reduction that finds an uncorrectable line cache error while another reduction pins the line trips the line cache checker and the held line is never written out, so a later plain read of the line hangs; a reduction served from memory after such a drop wrote its line with no strobes on an earlier tree and has not been rechecked; `reduce_rd1_victim_w_held` waits for the victim's AXI W handshake, where the design sends the DBID once the memory port has copied both victim beats out of the line buffer, which the specification allows, so the test's check and the specification's wording are to be reconciled; `reduce_all_reduce` stops on the home model's 32-cycle Retry window for Sync requests; an install of a head atomic that finds no evictable slot takes the scratch row, while the specification says it waits; the full lhn36 misses 360 MHz (below). A head reduction judges its merged line's poison one cycle after its last answer or read, which no test has shown too early |
-| `make synth` misses 360 MHz with the reduction lanes | `make synth` on the final tree gives -157.7 ps before layout and +10.9 ps by the layout estimate (731,696 cells). Every failing path runs from the last stage of a lane's FP64 adder into the lanes' result register (`u_alc.u_lanes.u_fadd.gen_fp64[*].u_fadd64.magnitude_s2` to `u_alc.u_lanes.lanes_alc_result`). The lanes alone meet the clock by +202.4 ps with 30% port budgets (`make synth-lanes`). The first full run, before the line cache's store line was registered, gave -74.9 ps on the line cache's data store write, which that change removed. Two more paths were seen near zero on intermediate trees: the line cache's operand read request into the line buffer read select (-49.7 ps) and the install row into a line buffer bank's rank flags (-19.5 ps). The tree before reductions gave +17.6 ps and +0.9 ps |
-| Mutant rows of the reduction lines | Rows 113 to 129 were drawn for the new and changed reduction lines. In the first `make mutants` of this tree (107 passed, 6 failed) rows 44 and 108 failed because their lines are gone, and they left the table. Rows 117 and 120 survived: 117 fills the upper half of the upper 32-bit integer lane's operand with ones, which the lane never reads in a 32-bit operation, and 120 changes the default of a line register select whose index never passes the end. Both are equivalent by that reasoning, and an eqy proof of row 117 on the lane module failed after 5 minutes, so neither is proved. Rows 118 and 128 survived their reduction tests and got atomic and mixed tests added to their rows. In the eight-core `.ci/run` of 3dc29ca (108 passed, 3 failed) row 128 was killed and rows 117, 118 and 120 survived, so `make mutants`, and with it CI, fails on them |
+| `make synth` misses 360 MHz before layout | `make synth` on the final tree gives -58.2 ps before layout and +5.1 ps by the layout estimate (740,538 cells). The failing paths start at the scalar ALU's result register and run through the forwarded old word and the 64-bit integer add, back into the result register (`u_amo_alu.result_q`) or into the line cache's data store. Neither module changed, and in a run of the tree before this change those paths were above +140 ps, so we take this for the synthesis draw of the first row. The other failing paths of this run are in the line cache (its queue's read pointer and its install register into the line buffer banks, -43.6 and -36.2 ps, and the eviction line into the slot valid flags, -16.5 ps) and in the tracker (retire ready into the line block's sources, -20.5 ps). The reduction lanes' worst path is the FP64 adder's second stage at +146.5 ps, their one-stage results reach the result register with +276.9 ps and the FP64 sums with +277.8 ps. Before, every failing path ran from the last stage of a lane's FP64 adder into the lanes' result register (-157.7 ps, and -122.2 ps in a rerun of the same tree). That stage found the leading one with the first-set-bit module, then encoded, shifted and subtracted in series. It now counts the leading zeros in a tree whose high count bits settle first, shifts by them first, and tells a normal result from the limit mark beside the count. The scalar ALU's adders take the same form. The adder keeps its registers and its results, which an eqy run against the earlier adder proved for both formats. The lanes merge a sum or a one-stage result with the old word in one AND-OR whose selects come from flops. An intermediate tree with the new adder and the earlier merge gave -153.4 ps on the line cache's slot line compare into its install row and eviction line registers, and -62.0 ps on the lanes' one-stage path, whose forward select register drives 65 pins that the report leaves unbuffered. The lanes alone give +181.7 ps with 30% port budgets (`make synth-lanes`). Two more paths were seen near zero on intermediate trees: the line cache's operand read request into the line buffer read select (-49.7 ps) and the install row into a line buffer bank's rank flags (-19.5 ps). The tree before reductions gave +17.6 ps and +0.9 ps |
+| Mutant rows of the reduction lines | Rows 113 to 129 were drawn for the new and changed reduction lines. In the first `make mutants` of this tree (107 passed, 6 failed) rows 44 and 108 failed because their lines are gone, and they left the table. Rows 117 and 120 survived: 117 fills the upper half of the upper 32-bit integer lane's operand with ones, which the lane never reads in a 32-bit operation, and 120 changes the default of a line register select whose index never passes the end. Both are equivalent by that reasoning. An eqy proof of row 117 on the whole lanes unit failed after 5 minutes, and a SymbiYosys miter of the lane word against its copy (`dv/mutants/equiv/lanes_word.sby`) now proves it in a few seconds, so row 120 is the one that is not proved. Rows 118 and 128 survived their reduction tests and got atomic and mixed tests added to their rows. In the eight-core `.ci/run` of 3dc29ca (108 passed, 3 failed) row 128 was killed and rows 117, 118 and 120 survived, so `make mutants`, and with it CI, failed on them. Row 117 now passes as proved equivalent |
 | lhn128 and the layout build run shorter suites | lhn128 runs 20 tests and the layout build 19. |
 | Sync unit limits | A lock handover takes 7 cycles in lhn36 and 8 in the layout build. The mixed lock workloads spend most of a critical section (about 540 cycles on average) queued behind the disturbing traffic's plain requests on the lock line, which flush it from the line cache as specified (profile in the test plan, `+profile`), so their wait limit is 5,000 cycles a section, over twice the worst section of 2,260 cycles seen over both seeds. The releaser's AtomicResult and the new holder's answer reach egress in the same cycle and either may leave first, as the specification allows. A head sync request fires two cycles after it is ready, because it looks up its word first. A staged sync request that finds every lookup slot taken holds the hazard unit's line cache picks until one frees, and a waiting cancel holds lookups for a cycle. A cancel or quarantine removes its waiters two cycles after the unit takes the cancel or sees the mask change, and `SYNC_CANCEL` reads start until then. A LockRelease by another agent in the cycle after a holder's quarantine can hand the lock to the head waiter before the quarantine poisons the others, which the specification's quarantine window allows and no test drives. The unit's table holds about 16,100 flops in lhn36 and 48,500 in lhn128, most of them in the two park-order matrices. The lhn128 build with the unit connected has not been synthesized; the unit alone meets the clock at that size (`make synth-sync`). |
