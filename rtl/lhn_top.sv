@@ -136,6 +136,7 @@ module lhn_top
   lb_send_t trk_lb_send;
   logic [OWNERS-1:0] trk_lb_poison;
   logic [OWNERS-1:0] trk_lb_gaps;
+  logic [OWNERS-1:0] trk_lb_whole;
   logic trk_egr_rsp_valid;
   rsp_t trk_egr_rsp;
   logic trk_ras_evt_valid;
@@ -491,6 +492,7 @@ module lhn_top
       .trk_lb_send           (trk_lb_send),
       .trk_lb_poison         (trk_lb_poison),
       .trk_lb_gaps           (trk_lb_gaps),
+      .trk_lb_whole          (trk_lb_whole),
       .lb_trk_send_done_valid(lb_trk_send_done_valid),
       .lb_trk_send_done_owner(lb_trk_send_done_owner),
       .trk_egr_rsp_valid     (trk_egr_rsp_valid),
@@ -620,6 +622,7 @@ module lhn_top
       .trk_lb_clear_line     (trk_lb_clear_line),
       .trk_lb_poison         (lb_spoil),
       .trk_lb_gaps           (trk_lb_gaps),
+      .trk_lb_whole          (trk_lb_whole),
       .din_fire              (din_fire),
       .din_msg               (din_msg),
       .snp_lb_din_accept     (snp_lb_din_accept),

@@ -13,6 +13,7 @@ module lhn_tracker_reduce_chk
     input logic             installed_writeback,
     input logic             writeback_q,
     input logic             flushed_q,
+    input logic             flushed,
     input logic             lost_q,
     input logic             install_req,
     input logic             lb_clear,
@@ -32,7 +33,7 @@ module lhn_tracker_reduce_chk
 
   dbid_after_install_and_victim :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lb_clear && head_q |-> (installed_q && (!writeback_q || flushed_q)) ||
+    lb_clear && head_q |-> (installed_q && (!writeback_q || flushed_q || flushed)) ||
                            (installed && !installed_writeback))
   else $error("tracker: head reduction DBID before its install and victim write");
 

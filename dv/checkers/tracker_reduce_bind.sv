@@ -11,6 +11,7 @@ bind lhn_tracker_reduce_fsm lhn_tracker_reduce_chk u_lhn_tracker_reduce_chk (
     .installed_writeback(installed_writeback),
     .writeback_q(writeback_q),
     .flushed_q  (flushed_q),
+    .flushed    (flushed),
     .lost_q     (lost_q),
     .install_req(install_req),
     .lb_clear   (lb_clear),

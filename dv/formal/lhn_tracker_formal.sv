@@ -89,6 +89,7 @@ module lhn_tracker_formal
   logic          ack_release;
   logic          spoil;
   logic          poison_gaps;
+  logic          write_whole;
   logic          record_valid;
   set_t          record_set;
   way_t          record_way;
@@ -200,6 +201,7 @@ module lhn_tracker_formal
       .block              (block),
       .spoil              (spoil),
       .poison_gaps        (poison_gaps),
+      .write_whole        (write_whole),
       .retire_ready       (retire_ready),
       .record_valid       (record_valid),
       .record_set         (record_set),

@@ -28,6 +28,8 @@ module lhn_linebuf
     input logic [OWNERS-1:0] trk_lb_poison,
     // lines written with every byte, poisoned in each beat that data-in did not fill
     input logic [OWNERS-1:0] trk_lb_gaps,
+    // lines written with every byte, each beat with its own poison
+    input logic [OWNERS-1:0] trk_lb_whole,
 
     // data-in
     input logic     din_fire,
@@ -317,6 +319,7 @@ module lhn_linebuf
         .operand_clear_line  (trk_lb_clear_line),
         .spoil               (trk_lb_poison),
         .gaps                (trk_lb_gaps),
+        .whole               (trk_lb_whole),
         .read_error_valid    (axi_lb_rd_done_valid && axi_lb_rd_done_error),
         .read_error_line     (axi_lb_rd_done_owner),
         .apply_valid         (apply_valid),

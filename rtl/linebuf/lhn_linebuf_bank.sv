@@ -29,6 +29,8 @@ module lhn_linebuf_bank
     input logic [OWNERS-1:0] spoil,
     // lines written with every byte, poisoned unless every byte of the beat is dirty
     input logic [OWNERS-1:0] gaps,
+    // lines written with every byte, each beat with its own poison
+    input logic [OWNERS-1:0] whole,
 
     // memory read that ended in an error
     input logic   read_error_valid,
@@ -420,7 +422,7 @@ module lhn_linebuf_bank
 
   assign rank_r0 = beat_rank_t'(rank_read_bits);
 
-  assign gap_r0  = |(gaps & read_hit);
+  assign gap_r0  = |((gaps | whole) & read_hit);
   assign hole_r0 = |(gaps & ~dirty_full & read_hit);
 
   for (genvar i = 0; i < BEAT_BYTES; i++) begin : gen_byte_r0
@@ -506,7 +508,7 @@ module lhn_linebuf_bank
 
   always_ff @(posedge clk) begin
     if (read_valid) begin
-      written_poison_r1_q <= |(poison_q & read_hit) || hole_r0;
+      written_poison_r1_q <= |((poison_q | (line_poison & whole)) & read_hit) || hole_r0;
     end
     if (valid_r1_q) begin
       written_poison_r2_q <= written_poison_r1_q;

@@ -76,9 +76,11 @@ module lhn_tracker
     input  logic     lb_trk_send_done_valid,
     input  owner_t   lb_trk_send_done_owner,
 
-    // lines given up, poisoned whole, and lines whose unfilled beats are poisoned
+    // lines given up, poisoned whole, lines whose unfilled beats are poisoned, and
+    // lines written whole with the poison of each beat
     output logic [OWNERS-1:0] trk_lb_poison,
     output logic [OWNERS-1:0] trk_lb_gaps,
+    output logic [OWNERS-1:0] trk_lb_whole,
 
     // responses
     output logic trk_egr_rsp_valid,
@@ -303,6 +305,7 @@ module lhn_tracker
   trk_vec_t               entry_ack_alone;
   trk_vec_t               entry_spoil;
   trk_vec_t               entry_gaps;
+  trk_vec_t               entry_whole;
   trk_vec_t               writer_quarantined_q;
   trk_vec_t               overdue;
   trk_vec_t               abort_request;
@@ -550,6 +553,7 @@ module lhn_tracker
         .block         (entry_block[index]),
         .spoil         (entry_spoil[index]),
         .poison_gaps   (entry_gaps[index]),
+        .write_whole   (entry_whole[index]),
         .retire_ready  (entry_retire_ready[index]),
         .record_valid  (entry_record_valid[index]),
         .record_set    (entry_record_set[index]),
@@ -616,6 +620,7 @@ module lhn_tracker
 
   assign trk_lb_poison = OWNERS'(entry_spoil);
   assign trk_lb_gaps = OWNERS'(entry_gaps);
+  assign trk_lb_whole = OWNERS'(entry_whole);
   assign trk_alc_line_poison = entry_install_poison;
 
   // Watchdog

@@ -58,6 +58,7 @@ module lhn_tracker_reduce_fsm
     output logic             wr_req,
     output logic             spoil,
     output logic             poison_gaps,
+    output logic             write_whole,
     output logic             rsp_req,
     output trk_response_t    response,
     output logic             data_wait,
@@ -71,16 +72,15 @@ module lhn_tracker_reduce_fsm
     output logic             finished
 );
 
-  typedef enum logic [3:0] {
-    REDUCE_IDLE      = 4'd0,
-    REDUCE_GATHER    = 4'd1,
-    REDUCE_SETTLE    = 4'd2,
-    REDUCE_INSTALL   = 4'd3,
-    REDUCE_INSTALLED = 4'd4,
-    REDUCE_DBID      = 4'd5,
-    REDUCE_OPERAND   = 4'd6,
-    REDUCE_READY     = 4'd7,
-    REDUCE_POISONED  = 4'd8
+  typedef enum logic [2:0] {
+    REDUCE_IDLE      = 3'd0,
+    REDUCE_GATHER    = 3'd1,
+    REDUCE_INSTALL   = 3'd2,
+    REDUCE_INSTALLED = 3'd3,
+    REDUCE_DBID      = 3'd4,
+    REDUCE_OPERAND   = 3'd5,
+    REDUCE_READY     = 3'd6,
+    REDUCE_POISONED  = 3'd7
   } reduce_state_e;
 
   reduce_state_e               state_q;
@@ -97,8 +97,8 @@ module lhn_tracker_reduce_fsm
   logic                        reread;
   logic                        read_open;
   logic                        gathered;
-  logic                        settled;
   logic                        line_bad;
+  logic                        poisoned_now;
   logic                        installed_q;
   logic                        writeback_q;
   logic                        flushed_q;
@@ -120,11 +120,16 @@ module lhn_tracker_reduce_fsm
   logic                        comp_sent_q;
 
   // State
-  assign gathered = !snoop_wait_q && !rd_wait_q && !rd_stale_q;
-  assign settled = state_q == REDUCE_SETTLE;
-  assign line_bad = lost_q || (|line_poison);
-  assign install_now = settled && !line_bad;
-  assign victim_clear = (installed_q && (!writeback_q || flushed_q)) ||
+  // The gather ends in the cycle of the last answer or read done, and the install is
+  // asked for at once. The line buffer has written the last memory or recall beat and
+  // its poison by then, but a read error reaches its poison a cycle later, so the
+  // error and a lost recall of this cycle are taken from the events themselves.
+  assign gathered = state_q == REDUCE_GATHER && (!snoop_wait_q || snoop_done) &&
+      (!rd_wait_q || rd_done) && !rd_stale_q;
+  assign line_bad = lost_q || lost_answer || (rd_done && rd_error) || (|line_poison);
+  assign install_now = gathered && !line_bad;
+  assign poisoned_now = gathered && line_bad;
+  assign victim_clear = (installed_q && (!writeback_q || flushed_q || flushed)) ||
       (installed && !installed_writeback);
   assign dbid_now = state_q == REDUCE_INSTALLED && victim_clear;
   assign beats_next = beats_q | (beat_accept ? BEATS'(1) << beat_index : '0);
@@ -134,11 +139,10 @@ module lhn_tracker_reduce_fsm
     state_next = state_q;
     case (state_q)
       REDUCE_IDLE:      if (grant) state_next = REDUCE_DBID;
-      REDUCE_GATHER:    if (gathered) state_next = REDUCE_SETTLE;
-      REDUCE_SETTLE: begin
-        if (line_bad) begin
+      REDUCE_GATHER: begin
+        if (poisoned_now) begin
           state_next = REDUCE_POISONED;
-        end else begin
+        end else if (install_now) begin
           state_next = install_grant ? REDUCE_INSTALLED : REDUCE_INSTALL;
         end
       end
@@ -262,7 +266,7 @@ module lhn_tracker_reduce_fsm
       cause_q <= beat_partial ? REDUCE_CAUSE_PARTIAL_MASK : REDUCE_CAUSE_OPERAND_POISON;
     end else if (state_q == REDUCE_OPERAND && abandon && !fault_q) begin
       cause_q <= REDUCE_CAUSE_ABANDONED;
-    end else if (state_q == REDUCE_SETTLE && settled) begin
+    end else if (poisoned_now) begin
       cause_q <= REDUCE_CAUSE_LINE_POISON;
     end
   end
@@ -275,7 +279,7 @@ module lhn_tracker_reduce_fsm
       err_req_q <= 1'b0;
     end else if ((state_q == REDUCE_OPERAND && state_next == REDUCE_READY &&
                   (abandon || fault_q || (beat_accept && (beat_partial || beat_poison)))) ||
-                 (state_q == REDUCE_SETTLE && state_next == REDUCE_POISONED)) begin
+                 poisoned_now) begin
       err_req_q <= 1'b1;
     end
   end
@@ -303,7 +307,7 @@ module lhn_tracker_reduce_fsm
       wr_req_q  <= 1'b0;
       wr_wait_q <= 1'b0;
     end else begin
-      if ((state_q == REDUCE_SETTLE && state_next == REDUCE_POISONED) || wr_grant || retire) begin
+      if (poisoned_now || wr_grant || retire) begin
         wr_req_q <= !wr_grant && !retire;
       end
       if ((wr_req_q && wr_grant) || wr_taken || retire) begin
@@ -321,7 +325,7 @@ module lhn_tracker_reduce_fsm
       comp_sent_q <= 1'b0;
     end else begin
       if (rsp_grant || retire || (state_q != REDUCE_DBID && state_next == REDUCE_DBID) ||
-          (state_q == REDUCE_SETTLE && state_next == REDUCE_POISONED)) begin
+          poisoned_now) begin
         rsp_req_q <= !rsp_grant && !retire;
       end
       if ((state_q == REDUCE_POISONED && rsp_grant) || retire) begin
@@ -342,8 +346,9 @@ module lhn_tracker_reduce_fsm
   assign rd_req      = rd_req_q || head_start;
   assign install_req = state_q == REDUCE_INSTALL || install_now;
   assign wr_req      = wr_req_q;
-  assign spoil       = state_q == REDUCE_SETTLE && state_next == REDUCE_POISONED && lost_q;
+  assign spoil       = poisoned_now && (lost_q || lost_answer);
   assign poison_gaps = state_q == REDUCE_POISONED && rd_error_q && !lost_q;
+  assign write_whole = state_q == REDUCE_POISONED && !rd_error_q && !lost_q;
   assign rsp_req     = rsp_req_q || dbid_now;
   assign data_wait   = state_q == REDUCE_OPERAND;
   assign beats_open  = ~beats_q;
