@@ -17,6 +17,7 @@ rtl/hazard/lhn_hazard.sv
 rtl/tracker/lhn_tracker_pkg.sv
 rtl/tracker/lhn_tracker_read_fsm.sv
 rtl/tracker/lhn_tracker_write_fsm.sv
+rtl/tracker/lhn_tracker_gather.sv
 rtl/tracker/lhn_tracker_atomic_fsm.sv
 rtl/tracker/lhn_tracker_reduce_fsm.sv
 rtl/tracker/lhn_tracker_entry.sv

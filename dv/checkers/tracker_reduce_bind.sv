@@ -12,7 +12,7 @@ bind lhn_tracker_reduce_fsm lhn_tracker_reduce_chk u_lhn_tracker_reduce_chk (
     .writeback_q(writeback_q),
     .flushed_q  (flushed_q),
     .flushed    (flushed),
-    .lost_q     (lost_q),
+    .lost_q     (lost),
     .install_req(install_req),
     .lb_clear   (lb_clear),
     .rsp_grant  (rsp_grant),

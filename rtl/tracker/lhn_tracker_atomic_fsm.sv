@@ -5,10 +5,8 @@
 // line cache fires the operation. INSTALL then asks the line cache to take the line,
 // which it does once the result is in, and EXEC waits until the answer has left and
 // any line the cache handed back has been written to memory.
-// A lookup that replays may have let a victim write of our line pass the early read,
-// so after a replay the line is read again once the first read is done. A recall lost
-// to a quarantine poisons the whole line as a lost line does, and the line cache then
-// answers with status poisoned.
+// A recall lost to a quarantine poisons the whole line as a lost line does, and the
+// line cache then answers with status poisoned.
 module lhn_tracker_atomic_fsm
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -20,10 +18,7 @@ module lhn_tracker_atomic_fsm
     input logic         head_start,
     input logic         replay,
     input logic         start,
-    // Only the snoop and lost-line fields matter here.
-    // verilator lint_off UNUSEDSIGNAL
     input trk_outcome_t result,
-    // verilator lint_on UNUSEDSIGNAL
     input logic         retire,
 
     input logic snoop_done,
@@ -58,20 +53,21 @@ module lhn_tracker_atomic_fsm
 
   atomic_state_e state_q;
   atomic_state_e state_next;
-  logic          snoop_wait_q;
-  logic          recall_q;
-  logic          lost_answer;
-  logic          recall_lost_q;
-  logic          rd_req_q;
-  logic          rd_wait_q;
-  logic          rd_stale_q;
-  logic          lost_q;
-  logic          reread;
-  logic          read_open;
+  logic          read_queued;
+  logic          rd_wait;
+  logic          rd_stale;
+  logic          lost;
+  logic          gather_recall_lost;
   logic          installed_q;
   logic          writeback_q;
   logic          done_q;
   logic          flushed_q;
+
+  // The line buffers keep the poison of a memory error, so its flag is not needed here.
+  // verilator lint_off UNUSEDSIGNAL
+  logic          read_error;
+  logic          lost_answer;
+  // verilator lint_on UNUSEDSIGNAL
 
   // State
   always_comb begin
@@ -97,54 +93,30 @@ module lhn_tracker_atomic_fsm
     end
   end
 
-  // Memory read
-  // A read whose lookup replayed is stale. Its data is overwritten by the second
-  // read, which is issued only after the first is done so the two cannot land out
-  // of order.
-  assign read_open = head_start || reread;
-  assign reread = state_q == ATOMIC_GATHER && rd_stale_q && !rd_wait_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_req_q   <= 1'b0;
-      rd_wait_q  <= 1'b0;
-      rd_stale_q <= 1'b0;
-    end else begin
-      if (read_open || rd_grant) rd_req_q <= read_open && !rd_grant;
-      if (read_open || rd_done) rd_wait_q <= read_open;
-      if (read_open || replay) rd_stale_q <= replay;
-    end
-  end
-
-  // Recall or invalidation answers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snoop_wait_q <= 1'b0;
-    end else if (start || snoop_done) begin
-      snoop_wait_q <= start && result.snoop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      recall_q <= result.snoop && result.snoop_op == SNP_RECALL;
-    end
-  end
-
-  // A lost line or a lost recall poisons the whole line, because the owner's dirty
-  // copy may be gone. A memory error poisons only the beats that memory still
-  // supplies a byte of, which the line buffers keep. A lost invalidation took no data.
-  assign lost_answer = snoop_done && snoop_wait_q && snoop_lost && recall_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_q        <= 1'b0;
-      recall_lost_q <= 1'b0;
-    end else if (start || lost_answer) begin
-      lost_q        <= !start || result.lost_line;
-      recall_lost_q <= !start;
-    end
-  end
+  // Memory read and answers
+  lhn_tracker_gather u_gather (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .head_start (head_start),
+      .replay     (replay),
+      .start      (start),
+      .result     (result),
+      .gathering  (state_q == ATOMIC_GATHER),
+      .snoop_done (snoop_done),
+      .snoop_lost (snoop_lost),
+      .rd_grant   (rd_grant),
+      .rd_done    (rd_done),
+      .rd_error   (1'b0),
+      .rd_req     (rd_req),
+      .read_queued(read_queued),
+      .read_wait  (rd_wait),
+      .read_stale (rd_stale),
+      .read_error (read_error),
+      .snoop_wait (snoop_wait),
+      .lost       (lost),
+      .lost_answer(lost_answer),
+      .recall_lost(gather_recall_lost)
+  );
 
   // Line cache progress
   always_ff @(posedge clk or negedge rst_n) begin
@@ -161,17 +133,14 @@ module lhn_tracker_atomic_fsm
     end
   end
 
-  // The head pulse asks for the read at once
-  assign rd_req = rd_req_q || head_start;
   assign install_req = state_q == ATOMIC_INSTALL;
-  assign line_poison = lost_q;
+  assign line_poison = lost;
   assign gather = state_q == ATOMIC_GATHER;
-  assign snoop_wait = snoop_wait_q;
-  assign read_wait = rd_wait_q || rd_stale_q;
-  assign read_last = rd_wait_q && !rd_req_q && !rd_stale_q;
-  assign exec_req = state_q == ATOMIC_GATHER && !snoop_wait_q && !rd_wait_q && !rd_stale_q;
+  assign read_wait = rd_wait || rd_stale;
+  assign read_last = rd_wait && !read_queued && !rd_stale;
+  assign exec_req = state_q == ATOMIC_GATHER && !snoop_wait && !rd_wait && !rd_stale;
   // only in the head flow, because the line cache answers queued atomics as well
-  assign recall_lost = recall_lost_q && state_q != ATOMIC_IDLE;
+  assign recall_lost = gather_recall_lost && state_q != ATOMIC_IDLE;
   assign finished = state_q == ATOMIC_EXEC && installed_q && done_q && (!writeback_q || flushed_q);
 
 endmodule

@@ -15,10 +15,7 @@ module lhn_tracker_reduce_fsm
     input logic         head_start,
     input logic         replay,
     input logic         start,
-    // Only the snoop and lost-line fields matter here.
-    // verilator lint_off UNUSEDSIGNAL
     input trk_outcome_t result,
-    // verilator lint_on UNUSEDSIGNAL
     input logic         retire,
 
     // head gather
@@ -86,16 +83,12 @@ module lhn_tracker_reduce_fsm
   reduce_state_e               state_q;
   reduce_state_e               state_next;
   logic                        head_q;
-  logic                        snoop_wait_q;
-  logic                        recall_q;
-  logic                        rd_error_q;
+  logic                        snoop_wait;
+  logic                        rd_wait;
+  logic                        rd_stale;
+  logic                        read_error;
+  logic                        lost;
   logic                        lost_answer;
-  logic                        lost_q;
-  logic                        rd_req_q;
-  logic                        rd_wait_q;
-  logic                        rd_stale_q;
-  logic                        reread;
-  logic                        read_open;
   logic                        gathered;
   logic                        line_bad;
   logic                        poisoned_now;
@@ -124,9 +117,9 @@ module lhn_tracker_reduce_fsm
   // asked for at once. The line buffer has written the last memory or recall beat and
   // its poison by then, but a read error reaches its poison a cycle later, so the
   // error and a lost recall of this cycle are taken from the events themselves.
-  assign gathered = state_q == REDUCE_GATHER && (!snoop_wait_q || snoop_done) &&
-      (!rd_wait_q || rd_done) && !rd_stale_q;
-  assign line_bad = lost_q || lost_answer || (rd_done && rd_error) || (|line_poison);
+  assign gathered = state_q == REDUCE_GATHER && (!snoop_wait || snoop_done) &&
+      (!rd_wait || rd_done) && !rd_stale;
+  assign line_bad = lost || lost_answer || (rd_done && rd_error) || (|line_poison);
   assign install_now = gathered && !line_bad;
   assign poisoned_now = gathered && line_bad;
   assign victim_clear = (installed_q && (!writeback_q || flushed_q || flushed)) ||
@@ -178,56 +171,36 @@ module lhn_tracker_reduce_fsm
     end
   end
 
-  // Memory read, as in the atomic flow
-  // A read whose lookup replayed is stale, and is read again once it is done.
-  assign read_open = head_start || reread;
-  assign reread = state_q == REDUCE_GATHER && rd_stale_q && !rd_wait_q;
+  // Memory read and answers, as in the atomic flow
+  // The read queue flag and the recall loss are the atomic flow's.
+  // verilator lint_off UNUSEDSIGNAL
+  logic read_queued;
+  logic recall_lost;
+  // verilator lint_on UNUSEDSIGNAL
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_req_q   <= 1'b0;
-      rd_wait_q  <= 1'b0;
-      rd_stale_q <= 1'b0;
-    end else begin
-      if (read_open || rd_grant) rd_req_q <= read_open && !rd_grant;
-      if (read_open || rd_done) rd_wait_q <= read_open;
-      if (read_open || replay) rd_stale_q <= replay;
-    end
-  end
-
-  // Recall or invalidation answers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      snoop_wait_q <= 1'b0;
-    end else if (start || snoop_done) begin
-      snoop_wait_q <= start && result.snoop;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      recall_q <= result.snoop && result.snoop_op == SNP_RECALL;
-    end
-  end
-
-  assign lost_answer = snoop_done && snoop_wait_q && snoop_lost && recall_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_q <= 1'b0;
-    end else if (start || lost_answer) begin
-      lost_q <= !start || result.lost_line;
-    end
-  end
-
-  // Only the newest read's error counts, as in the line buffer
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_error_q <= 1'b0;
-    end else if (read_open || rd_done) begin
-      rd_error_q <= !read_open && rd_error;
-    end
-  end
+  lhn_tracker_gather u_gather (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .head_start (head_start),
+      .replay     (replay),
+      .start      (start),
+      .result     (result),
+      .gathering  (state_q == REDUCE_GATHER),
+      .snoop_done (snoop_done),
+      .snoop_lost (snoop_lost),
+      .rd_grant   (rd_grant),
+      .rd_done    (rd_done),
+      .rd_error   (rd_error),
+      .rd_req     (rd_req),
+      .read_queued(read_queued),
+      .read_wait  (rd_wait),
+      .read_stale (rd_stale),
+      .read_error (read_error),
+      .snoop_wait (snoop_wait),
+      .lost       (lost),
+      .lost_answer(lost_answer),
+      .recall_lost(recall_lost)
+  );
 
   // Install and victim write
   always_ff @(posedge clk or negedge rst_n) begin
@@ -343,12 +316,11 @@ module lhn_tracker_reduce_fsm
   end
 
   // Outputs
-  assign rd_req      = rd_req_q || head_start;
   assign install_req = state_q == REDUCE_INSTALL || install_now;
   assign wr_req      = wr_req_q;
-  assign spoil       = poisoned_now && (lost_q || lost_answer);
-  assign poison_gaps = state_q == REDUCE_POISONED && rd_error_q && !lost_q;
-  assign write_whole = state_q == REDUCE_POISONED && !rd_error_q && !lost_q;
+  assign spoil       = poisoned_now && (lost || lost_answer);
+  assign poison_gaps = state_q == REDUCE_POISONED && read_error && !lost;
+  assign write_whole = state_q == REDUCE_POISONED && !read_error && !lost;
   assign rsp_req     = rsp_req_q || dbid_now;
   assign data_wait   = state_q == REDUCE_OPERAND;
   assign beats_open  = ~beats_q;
