@@ -22,6 +22,10 @@ rtl/tracker/lhn_tracker_atomic_fsm.sv
 rtl/tracker/lhn_tracker_reduce_fsm.sv
 rtl/tracker/lhn_tracker_entry.sv
 rtl/tracker/lhn_tracker_issue.sv
+rtl/tracker/lhn_tracker_ports.sv
+rtl/tracker/lhn_tracker_lookup.sv
+rtl/tracker/lhn_tracker_din.sv
+rtl/tracker/lhn_tracker_watchdog.sv
 rtl/tracker/lhn_tracker_block.sv
 rtl/tracker/lhn_tracker_events.sv
 rtl/tracker/lhn_tracker.sv

@@ -3,7 +3,6 @@
 // raise requests toward the directory, memory reads and writes, line sends and
 // responses, and one round-robin arbiter per destination picks among them.
 // Events coming back carry the owner ID and are decoded to the entry here.
-// Line reductions check their operand beats here, and their errors leave one a cycle.
 module lhn_tracker
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -136,202 +135,133 @@ module lhn_tracker
     output lhn_ras_pkg::release_count_t trk_ras_release_count
 );
 
-  localparam int AXI_REQ_W = $bits(axi_req_t);
-  localparam int SEND_W = $bits(lb_send_t);
-  localparam int RSP_W = $bits(rsp_t);
-  localparam int INSTALL_W = $bits(alc_install_t);
-  // A lookup taken at D0 writes its bank at D4, so the lookup we load now meets
-  // the one taken three cycles ago.
-  localparam int LOOKUP_AHEAD = 3;
-
-  typedef struct packed {
-    din_kind_e kind;
-    agent_t    src;
-    owner_t    owner;
-    attempt_t  attempt;
-    logic      beat;
-    logic      parity_ok;
-    logic      quarantined;
-    logic      poison;
-    logic      payload_ok;
-    logic      whole_words;
-    logic      whole_doubles;
-  } din_header_t;
-
-  trk_request_t                                    alloc_request;
-  trk_outcome_t                                    outcome;
+  trk_request_t                  alloc_request;
+  trk_outcome_t                  outcome;
 
   // entry outputs
-  trk_request_t                                    entry_request          [    TRACKERS];
-  trk_response_t                                   entry_response         [    TRACKERS];
-  grant_e                                          entry_send_state       [    TRACKERS];
-  set_t                                            entry_record_set       [    TRACKERS];
-  way_t                                            entry_record_way       [    TRACKERS];
-  trk_vec_t                                        entry_lookup_req;
-  trk_vec_t                                        entry_rd_req;
-  trk_vec_t                                        entry_wr_req;
-  trk_vec_t                                        entry_send_req;
-  trk_vec_t                                        entry_rsp_req;
-  trk_vec_t                                        entry_send_poison;
-  trk_vec_t                                        entry_data_wait;
-  trk_vec_t                                        entry_ack_wait;
-  trk_vec_t                                        entry_retire_ready;
-  trk_vec_t                                        entry_record_valid;
-  trk_vec_t                                        entry_install_req;
-  trk_vec_t                                        entry_install_poison;
-  trk_vec_t                                        entry_flushed;
-  line_t                                           entry_write_line       [    TRACKERS];
+  trk_request_t                  entry_request     [TRACKERS];
+  trk_response_t                 entry_response    [TRACKERS];
+  grant_e                        entry_send_state  [TRACKERS];
+  set_t                          entry_record_set  [TRACKERS];
+  way_t                          entry_record_way  [TRACKERS];
+  agent_t                        entry_src         [TRACKERS];
+  trk_vec_t                      entry_lookup_req;
+  trk_vec_t                      entry_rd_req;
+  trk_vec_t                      entry_wr_req;
+  trk_vec_t                      entry_send_req;
+  trk_vec_t                      entry_rsp_req;
+  trk_vec_t                      entry_send_poison;
+  trk_vec_t                      entry_data_wait;
+  trk_vec_t                      entry_ack_wait;
+  trk_vec_t                      entry_retire_ready;
+  trk_vec_t                      entry_record_valid;
+  trk_vec_t                      entry_install_req;
+  trk_vec_t                      entry_install_poison;
+  trk_vec_t                      entry_flushed;
+  line_t                         entry_write_line  [TRACKERS];
+  trk_vec_t                      entry_ack_alone;
+  trk_vec_t                      entry_spoil;
+  trk_vec_t                      entry_gaps;
+  trk_vec_t                      entry_whole;
+  trk_vec_t                      entry_quarantined;
+  trk_vec_t                      entry_ack_release;
 
   // line cache events decoded per entry
-  trk_vec_t                                        install_grant;
-  trk_vec_t                                        installed_hit;
-  trk_vec_t                                        alc_flush_hit;
-  trk_vec_t                                        alc_done_hit;
-  trk_vec_t                                        exec_hit;
-  trk_vec_t                                        hold_hit;
-  logic          [    TRACKERS-1:0][INSTALL_W-1:0] install_payload;
-  logic          [   INSTALL_W-1:0]                install_out;
-  logic                                            flushed_found;
-  trk_vec_t                                        flushed_onehot;
+  trk_vec_t                      install_grant;
+  trk_vec_t                      installed_hit;
+  trk_vec_t                      alc_flush_hit;
+  trk_vec_t                      alc_done_hit;
+  trk_vec_t                      exec_hit;
+  trk_vec_t                      hold_hit;
+  logic                          flushed_found;
+  trk_vec_t                      flushed_onehot;
 
   // events decoded per entry
-  trk_vec_t                                        alloc_hit;
-  trk_vec_t                                        result_hit;
-  trk_vec_t                                        snoop_done_hit;
-  trk_vec_t                                        compack_hit;
-  trk_vec_t                                        compack_accept;
-  trk_vec_t                                        rd_done_hit;
-  trk_vec_t                                        wr_taken_hit;
-  trk_vec_t                                        send_done_hit;
-  trk_vec_t                                        rsp_taken;
-  trk_vec_t                                        din_owner_hit;
-  trk_vec_t                                        din_accept;
-  trk_vec_t                                        data_done;
+  trk_vec_t                      alloc_hit;
+  trk_vec_t                      result_hit;
+  trk_vec_t                      snoop_done_hit;
+  trk_vec_t                      compack_hit;
+  trk_vec_t                      compack_accept;
+  trk_vec_t                      rd_done_hit;
+  trk_vec_t                      wr_taken_hit;
+  trk_vec_t                      send_done_hit;
+  trk_vec_t                      rsp_taken;
+  trk_vec_t                      din_accept;
+  trk_vec_t                      data_done;
+  logic                          din_write;
+  // The operand flags of the header are used by the write data checks alone.
+  // verilator lint_off UNUSEDSIGNAL
+  din_header_t                   din_header;
+  // verilator lint_on UNUSEDSIGNAL
 
   // grants
-  trk_vec_t                                        lookup_candidate;
-  trk_vec_t                                        lookup_arb_grant;
-  logic                                            lookup_arb_valid;
-  trk_t                                            lookup_arb_index;
-  logic                                            lookup_advance;
-  dir_lookup_t                                     lookup_payload         [    TRACKERS];
-  dir_lookup_t                                     lookup_selected;
-  logic                                            lookup_valid_q;
-  dir_lookup_t                                     lookup_q;
-  trk_vec_t                                        lookup_held_q;
-  logic                                            lookup_taken;
-  logic                                            lookup_load;
-  logic          [LOOKUP_AHEAD-2:0]                taken_valid_q;
-  set_t                                            taken_set_q            [LOOKUP_AHEAD-1];
-  logic                                            oldest_superseded;
-  logic          [       BANKS-1:0]                bank_soon_busy_next;
-  trk_vec_t                                        entry_bank_busy_q;
-  trk_vec_t                                        lookup_grant;
-  trk_vec_t                                        rd_grant;
-  trk_vec_t                                        wr_grant;
-  trk_vec_t                                        send_grant;
-  trk_vec_t                                        rsp_grant;
-  trk_vec_t                                        retire_grant;
-  trk_t                                            retire_index;
-  logic                                            retire_valid;
-
-  logic          [    TRACKERS-1:0][AXI_REQ_W-1:0] rd_payload;
-  logic          [    TRACKERS-1:0][AXI_REQ_W-1:0] wr_payload;
-  logic          [    TRACKERS-1:0][   SEND_W-1:0] send_payload;
-  logic          [    TRACKERS-1:0][    RSP_W-1:0] rsp_payload;
-  logic          [   AXI_REQ_W-1:0]                rd_out;
-  logic          [   AXI_REQ_W-1:0]                wr_out;
-  logic          [      SEND_W-1:0]                send_out;
-  logic          [       RSP_W-1:0]                rsp_out;
+  trk_vec_t                      lookup_grant;
+  // read by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic                          lookup_valid_q;
+  // verilator lint_on UNUSEDSIGNAL
+  trk_vec_t                      rd_grant;
+  trk_vec_t                      wr_grant;
+  trk_vec_t                      send_grant;
+  trk_vec_t                      rsp_grant;
+  trk_t                          rsp_out_index;
+  trk_vec_t                      retire_grant;
+  trk_t                          retire_index;
+  logic                          retire_valid;
 
   // retire broadcast for replay wake-up
-  logic                                            wake_valid_q;
-  set_t                                            wake_set_q;
-
-  // indices of the issue ports that no one needs
-  trk_t                                            rd_grant_index;
-  trk_t                                            rd_out_index;
-  trk_t                                            wr_grant_index;
-  trk_t                                            wr_out_index;
-  trk_t                                            install_grant_index;
-  trk_t                                            install_out_index;
+  logic                          wake_valid_q;
+  set_t                          wake_set_q;
 
   // line blocks
-  trk_vec_t                                        entry_block_want;
-  trk_vec_t                                        entry_block_held;
-  block_t                                          entry_block            [    TRACKERS];
-  trk_vec_t                                        block_compack_hit;
-  trk_vec_t                                        send_take;
-  trk_vec_t                                        rsp_take;
-  logic          [                 1:0]            block_offer_valid;
-  block_t                                          block_offer            [           2];
-  logic          [                 1:0]            block_take;
-  trk_t                                            block_take_trk         [           2];
-  trk_t                                            send_grant_index;
-  trk_t                                            rsp_grant_index;
-  trk_t                                            send_out_index;
-  trk_t                                            rsp_out_index;
-  logic                                            send_block_valid_q;
-  block_t                                          send_block_q;
-  logic                                            rsp_block_valid_q;
-  block_t                                          rsp_block_q;
-  logic                                            retire_pass;
-  logic                                            owner_is_block;
-  block_t                                          owner_block;
-  logic                                            block_compack_accept;
-  logic                                            block_recover_allowed;
-  logic                                            block_recover_fire;
-  block_t                                          block_recover_index;
-  agent_t                                          block_recover_agent;
-  block_vec_t                                      block_busy;
-  set_t                                            block_busy_set         [ LINE_BLOCKS];
-  way_t                                            block_busy_way         [ LINE_BLOCKS];
-  logic                                            block_wake_valid_q;
-  set_t                                            block_wake_set_q;
+  trk_vec_t                      entry_block_want;
+  trk_vec_t                      entry_block_held;
+  block_t                        entry_block       [TRACKERS];
+  trk_vec_t                      block_compack_hit;
+  trk_vec_t                      send_take;
+  trk_vec_t                      rsp_take;
+  logic          [          1:0] block_offer_valid;
+  block_t                        block_offer       [2];
+  logic          [          1:0] block_take;
+  trk_t                          block_take_trk    [2];
+  logic                          retire_pass;
+  logic                          owner_is_block;
+  block_t                        owner_block;
+  logic                          block_compack_accept;
+  logic                          block_recover_allowed;
+  logic                          block_recover_fire;
+  block_t                        block_recover_index;
+  agent_t                        block_recover_agent;
+  block_vec_t                    block_busy;
+  set_t                          block_busy_set    [LINE_BLOCKS];
+  way_t                          block_busy_way    [LINE_BLOCKS];
+  logic                          block_wake_valid_q;
+  set_t                          block_wake_set_q;
 
-  logic                                            din_valid_q;
-  din_header_t                                     din_q;
-  logic                                            din_write;
-
-  way_vec_t                                        busy_ways_next;
-
-  line_t                                           result_line;
+  way_vec_t                      busy_ways_next;
+  line_t                         result_line;
 
   // watchdog and quarantined writers
-  localparam int AGE_W = 2;
-  localparam logic [AGE_W-1:0] AGE_OVERDUE = 2'd2;
-
-  logic       [AGE_W-1:0] age_q                [TRACKERS];
-  trk_vec_t               entry_ack_alone;
-  trk_vec_t               entry_spoil;
-  trk_vec_t               entry_gaps;
-  trk_vec_t               entry_whole;
-  trk_vec_t               writer_quarantined_q;
-  trk_vec_t               overdue;
-  trk_vec_t               abort_request;
-  trk_vec_t               abort_grant;
-  trk_t                   abort_index;
-  logic                   abort_valid;
-  trk_vec_t               data_abort;
-  trk_vec_t               ack_abort;
-  trk_vec_t               entry_quarantined;
-  trk_vec_t               entry_ack_release;
-  trk_vec_t               tracker_release;
-  logic                   watchdog_evt;
-  logic                   watchdog_ack;
+  trk_vec_t                      data_abort;
+  trk_vec_t                      ack_abort;
+  trk_t                          abort_index;
+  logic                          abort_valid;
+  trk_vec_t                      tracker_release;
+  logic                          watchdog_evt;
+  logic                          watchdog_ack;
 
   // line reductions
-  trk_vec_t                                        beat_partial;
-  trk_vec_t                                        beat_poison;
-  trk_vec_t                                        entry_lb_clear;
-  trk_vec_t                                        entry_err_req;
-  reduce_cause_e                                   entry_err_cause        [    TRACKERS];
-  logic          [       BEATS-1:0]                entry_beats_open       [    TRACKERS];
-  logic          [       BEATS-1:0]                entry_line_poison      [    TRACKERS];
-  trk_vec_t                                        err_grant;
-  trk_t                                            lb_clear_index;
-  logic                                            lb_clear_found;
-  trk_vec_t                                        lb_clear_onehot;
+  trk_vec_t                      beat_partial;
+  trk_vec_t                      beat_poison;
+  trk_vec_t                      entry_lb_clear;
+  trk_vec_t                      entry_err_req;
+  reduce_cause_e                 entry_err_cause   [TRACKERS];
+  logic          [    BEATS-1:0] entry_beats_open  [TRACKERS];
+  logic          [    BEATS-1:0] entry_line_poison [TRACKERS];
+  trk_vec_t                      err_grant;
+  trk_t                          lb_clear_index;
+  logic                          lb_clear_found;
+  trk_vec_t                      lb_clear_onehot;
 
   // Shared buses toward the entries
   // A Sync runs the atomic flow, so the entries and the directory see it as an atomic.
@@ -387,68 +317,28 @@ module lhn_tracker
   assign exec_hit = alc_trk_exec_valid ? owner_tracker(OWNER_W'(alc_trk_exec_trk)) : '0;
   assign hold_hit = alc_trk_hold_valid ? owner_tracker(OWNER_W'(alc_trk_hold_trk)) : '0;
 
-  // Write data header, checked one cycle after the beat
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      din_valid_q <= 1'b0;
-    end else begin
-      din_valid_q <= din_fire;
-    end
-  end
+  // Write data
+  lhn_tracker_din u_din (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .din_fire    (din_fire),
+      .din_msg     (din_msg),
+      .quarantine  (ras_trk_quarantine),
+      .request     (entry_request),
+      .data_wait   (entry_data_wait),
+      .beats_open  (entry_beats_open),
+      .write       (din_write),
+      .header      (din_header),
+      .accept      (din_accept),
+      .data_done   (data_done),
+      .beat_partial(beat_partial),
+      .beat_poison (beat_poison)
+  );
 
-  always_ff @(posedge clk) begin
-    if (din_fire) begin
-      din_q.kind      <= din_msg.din.kind;
-      din_q.src       <= din_msg.din.src;
-      din_q.owner     <= din_msg.din.owner;
-      din_q.beat      <= din_msg.din.beat;
-      din_q.parity_ok <= din_msg.header_parity == din_header_parity(din_msg.din);
-    end
-  end
-
-  // Beats of quarantined agents are dropped and counted.
-  always_ff @(posedge clk) begin
-    if (din_fire) begin
-      din_q.attempt     <= din_msg.din.attempt;
-      din_q.quarantined <= agent_in(ras_trk_quarantine, din_msg.din.src);
-    end
-  end
-
-  // Reduction operand checks, taken at the port so that only flags are kept. A beat
-  // with bad payload parity is poisoned by the line buffer, so it counts as poisoned
-  // here too, whatever its mask says.
-  logic [BEAT_BYTES/4-1:0] word_whole;
-  logic [BEAT_BYTES/8-1:0] double_whole;
-
-  for (genvar word = 0; word < BEAT_BYTES / 4; word++) begin : gen_word_mask
-    assign word_whole[word] = din_msg.din.mask[4*word+:4] inside {4'h0, 4'hf};
-  end
-
-  for (genvar double = 0; double < BEAT_BYTES / 8; double++) begin : gen_double_mask
-    assign double_whole[double] = din_msg.din.mask[8*double+:8] inside {8'h00, 8'hff};
-  end
-
-  always_ff @(posedge clk) begin
-    if (din_fire) begin
-      din_q.poison        <= din_msg.din.poison;
-      din_q.payload_ok    <= din_msg.payload_parity == din_payload_parity(din_msg.din);
-      din_q.whole_words   <= &word_whole;
-      din_q.whole_doubles <= &double_whole;
-    end
-  end
-
-  assign din_write     = din_valid_q && din_q.kind == DIN_WRITE;
-  assign din_owner_hit = owner_tracker(din_q.owner);
+  assign trk_lb_din_accept = |din_accept;
 
   for (genvar index = 0; index < TRACKERS; index++) begin : gen_check
-    assign din_accept[index] = din_write && din_q.parity_ok && !din_q.quarantined &&
-        din_owner_hit[index] &&
-        entry_data_wait[index] && entry_request[index].src == din_q.src &&
-        entry_beats_open[index][din_q.beat];
-    assign data_done[index] = din_accept[index] && din_q.beat;
-    assign beat_partial[index] = din_q.payload_ok &&
-        !(entry_request[index].size64 ? din_q.whole_doubles : din_q.whole_words);
-    assign beat_poison[index] = din_q.poison || !din_q.payload_ok;
+    assign entry_src[index] = entry_request[index].src;
     for (genvar beat = 0; beat < BEATS; beat++) begin : gen_line_poison
       assign entry_line_poison[index][beat] = lb_trk_poison[beat][index];
     end
@@ -459,8 +349,6 @@ module lhn_tracker
         compack_hit[index]) && entry_ack_wait[index] &&
         entry_request[index].src == snp_trk_compack_agent;
   end
-
-  assign trk_lb_din_accept = |din_accept;
 
   // Entries
   for (genvar index = 0; index < TRACKERS; index++) begin : gen_entry
@@ -522,7 +410,7 @@ module lhn_tracker
         .write_line    (entry_write_line[index]),
         .reduce_grant  (haz_trk_reduce_grant[index]),
         .data_accept   (din_accept[index]),
-        .data_beat     (din_q.beat),
+        .data_beat     (din_header.beat),
         .beat_partial  (beat_partial[index]),
         .beat_poison   (beat_poison[index]),
         .line_poison   (entry_line_poison[index]),
@@ -559,63 +447,6 @@ module lhn_tracker
         .record_set    (entry_record_set[index]),
         .record_way    (entry_record_way[index])
     );
-
-    // Bank hint, registered per entry from the mask's next value and the line the
-    // entry will hold, so the shared mask stays off the arbiter's inputs
-    line_t entry_line_next;
-
-    assign entry_line_next = alloc_hit[index] ? alloc_request.line : entry_request[index].line;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        entry_bank_busy_q[index] <= 1'b0;
-      end else begin
-        entry_bank_busy_q[index] <= bank_soon_busy_next[set_bank(line_set(entry_line_next))];
-      end
-    end
-
-    assign lookup_candidate[index] = entry_lookup_req[index] && !lookup_held_q[index] &&
-        !entry_bank_busy_q[index];
-
-    assign lookup_payload[index] = dir_lookup_t'{
-            owner: OWNER_W'(index),
-            op: entry_request[index].op,
-            src: entry_request[index].src,
-            txn: entry_request[index].txn,
-            line: entry_request[index].line
-        };
-    assign rd_payload[index] = axi_req_t'{
-            owner: OWNER_W'(index),
-            line: entry_request[index].line
-        };
-    assign wr_payload[index] = axi_req_t'{
-            owner: OWNER_W'(index),
-            line: entry_write_line[index]
-        };
-    assign install_payload[index] = alc_install_t'{
-            trk: TRK_W'(index),
-            line: entry_request[index].line,
-            poison: entry_install_poison[index] && !entry_request[index].reduce,
-            reduce: entry_request[index].reduce
-        };
-    assign send_payload[index] = lb_send_t'{
-            line_index: OWNER_W'(index),
-            dest: entry_request[index].src,
-            txn: entry_request[index].txn,
-            home_id: OWNER_W'(index),
-            grant: entry_send_state[index],
-            poison: entry_send_poison[index]
-        };
-    assign rsp_payload[index] = rsp_t'{
-            op: entry_response[index].op,
-            dest: entry_request[index].src,
-            txn: entry_request[index].txn,
-            home_id: OWNER_W'(index),
-            status: entry_response[index].status,
-            credit_class: CLASS_READ,
-            grant: entry_response[index].grant,
-            result: '0
-        };
   end
 
   assign trk_lb_poison = OWNERS'(entry_spoil);
@@ -624,228 +455,83 @@ module lhn_tracker
   assign trk_alc_line_poison = entry_install_poison;
 
   // Watchdog
-  // Each entry that waits for write data or only for its CompAck ages by one at
-  // every watchdog period, and at two periods it is overdue. A writer found in the
-  // quarantine mask is given up at once. One entry is acted on per cycle.
-  for (genvar index = 0; index < TRACKERS; index++) begin : gen_watchdog
-    logic watched;
-
-    assign watched = entry_data_wait[index] || entry_ack_alone[index];
-    assign entry_quarantined[index] = agent_in(ras_trk_quarantine, entry_request[index].src);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        age_q[index] <= '0;
-      end else if (!watched || abort_grant[index]) begin
-        age_q[index] <= '0;
-      end else if (ras_watchdog_tick && age_q[index] != AGE_OVERDUE) begin
-        age_q[index] <= age_q[index] + AGE_W'(1);
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        writer_quarantined_q[index] <= 1'b0;
-      end else begin
-        writer_quarantined_q[index] <= entry_data_wait[index] && entry_quarantined[index];
-      end
-    end
-
-    assign overdue[index] = watched && age_q[index] == AGE_OVERDUE;
-    assign abort_request[index] = overdue[index] ||
-        (writer_quarantined_q[index] && entry_data_wait[index]);
-  end
-
-  lhn_rr_arb #(
-      .N(TRACKERS)
-  ) u_abort_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (abort_request),
-      .advance    (abort_valid),
-      .grant      (abort_grant),
-      .grant_index(abort_index),
-      .grant_valid(abort_valid)
+  lhn_tracker_watchdog u_watchdog (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tick         (ras_watchdog_tick),
+      .quarantine   (ras_trk_quarantine),
+      .src          (entry_src),
+      .data_wait    (entry_data_wait),
+      .ack_alone    (entry_ack_alone),
+      .quarantined  (entry_quarantined),
+      .data_abort   (data_abort),
+      .ack_abort    (ack_abort),
+      .abort_valid  (abort_valid),
+      .abort_index  (abort_index),
+      .overdue_abort(watchdog_evt),
+      .ack_abort_any(watchdog_ack)
   );
-
-  assign data_abort   = abort_grant & entry_data_wait;
-  assign ack_abort    = abort_grant & entry_ack_alone;
-  assign watchdog_evt = |(abort_grant & overdue);
-  assign watchdog_ack = |(abort_grant & entry_ack_alone);
 
   // Directory lookups
-  // The lookup is offered from a register so that the arbiter and its 64-to-1
-  // mux stay off the directory's D0 path. The register holds its lookup until
-  // the directory takes it and is offered only while its bank is free. A bank
-  // is busy only for the D4 writes of lookups we already handed over, so a
-  // held lookup waits at most four cycles.
-  // The arbiter's priority moves only when the register loads, so a pick that
-  // waits for a full register keeps its turn.
-  assign lookup_advance = !lookup_valid_q || lookup_taken;
-
-  lhn_rr_arb #(
-      .N(TRACKERS)
-  ) u_lookup_arb (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (lookup_candidate),
-      .advance    (lookup_advance),
-      .grant      (lookup_arb_grant),
-      .grant_index(lookup_arb_index),
-      .grant_valid(lookup_arb_valid)
+  lhn_tracker_lookup u_lookup (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .lookup_req          (entry_lookup_req),
+      .request             (entry_request),
+      .alloc_hit           (alloc_hit),
+      .alloc_line          (alloc_request.line),
+      .trk_dir_lookup_valid(trk_dir_lookup_valid),
+      .dir_trk_lookup_ready(dir_trk_lookup_ready),
+      .trk_dir_lookup      (trk_dir_lookup),
+      .dir_trk_bank_free   (dir_trk_bank_free),
+      .grant               (lookup_grant),
+      .valid_q             (lookup_valid_q)
   );
 
-  // Payload mux
-  always_comb begin
-    lookup_selected = '0;
-    for (int index = 0; index < TRACKERS; index++) begin
-      lookup_selected |= lookup_arb_grant[index] ? lookup_payload[index] : '0;
-    end
-  end
-
-  assign trk_dir_lookup_valid = lookup_valid_q && dir_trk_bank_free[set_bank(
-      line_set(lookup_q.line)
-  )];
-  assign trk_dir_lookup = lookup_q;
-  assign lookup_taken = trk_dir_lookup_valid && dir_trk_lookup_ready;
-  assign lookup_load = lookup_arb_valid && lookup_advance;
-  assign lookup_grant = lookup_taken ? lookup_held_q : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_valid_q <= 1'b0;
-      lookup_held_q  <= '0;
-    end else if (lookup_load || lookup_taken) begin
-      lookup_valid_q <= lookup_load;
-      lookup_held_q  <= lookup_load ? lookup_arb_grant : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (lookup_load) begin
-      lookup_q <= lookup_selected;
-    end
-  end
-
-  // Banks written next cycle by our own earlier lookups
-  // Entries of that bank sit out one round, so the register rarely loads a
-  // lookup that will find its bank busy. A later lookup of the same set
-  // supersedes the write, which keeps same-set bursts at one per cycle. The
-  // directory's own bank_free still decides the offer.
-  // The mask is registered in each entry, so it is built a cycle ahead from the
-  // lookups taken two cycles ago, in the last cycle and in this one.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      taken_valid_q <= '0;
-    end else begin
-      taken_valid_q <= {taken_valid_q[LOOKUP_AHEAD-3:0], lookup_taken};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    taken_set_q[0] <= line_set(lookup_q.line);
-    for (int stage = 1; stage < LOOKUP_AHEAD - 1; stage++) begin
-      taken_set_q[stage] <= taken_set_q[stage-1];
-    end
-  end
-
-  always_comb begin
-    oldest_superseded = lookup_taken && line_set(lookup_q.line) == taken_set_q[LOOKUP_AHEAD-2];
-    for (int stage = 0; stage < LOOKUP_AHEAD - 2; stage++) begin
-      oldest_superseded |= taken_valid_q[stage] &&
-          taken_set_q[stage] == taken_set_q[LOOKUP_AHEAD-2];
-    end
-  end
-
-  always_comb begin
-    bank_soon_busy_next = '0;
-    if (taken_valid_q[LOOKUP_AHEAD-2] && !oldest_superseded) begin
-      bank_soon_busy_next[set_bank(taken_set_q[LOOKUP_AHEAD-2])] = 1'b1;
-    end
-  end
-
-  // Memory, line-buffer and response ports
-  lhn_tracker_issue #(
-      .N    (TRACKERS),
-      .WIDTH(AXI_REQ_W)
-  ) u_rd_issue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (entry_rd_req),
-      .payload    (rd_payload),
-      .grant      (rd_grant),
-      .grant_index(rd_grant_index),
-      .out_index  (rd_out_index),
-      .out_valid  (trk_axi_rd_valid),
-      .out_ready  (axi_trk_rd_ready),
-      .out_payload(rd_out)
+  // Memory, line-buffer, response and install ports
+  lhn_tracker_ports u_ports (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .request              (entry_request),
+      .write_line           (entry_write_line),
+      .send_state           (entry_send_state),
+      .send_poison          (entry_send_poison),
+      .response             (entry_response),
+      .install_poison       (entry_install_poison),
+      .rd_req               (entry_rd_req),
+      .wr_req               (entry_wr_req),
+      .send_req             (entry_send_req),
+      .rsp_req              (entry_rsp_req),
+      .install_req          (entry_install_req),
+      .block_want           (entry_block_want),
+      .rd_grant             (rd_grant),
+      .wr_grant             (wr_grant),
+      .send_grant           (send_grant),
+      .rsp_grant            (rsp_grant),
+      .install_grant        (install_grant),
+      .rsp_out_index        (rsp_out_index),
+      .block_offer_valid    (block_offer_valid),
+      .block_offer          (block_offer),
+      .send_take            (send_take),
+      .rsp_take             (rsp_take),
+      .block_take           (block_take),
+      .block_take_trk       (block_take_trk),
+      .trk_axi_rd_valid     (trk_axi_rd_valid),
+      .axi_trk_rd_ready     (axi_trk_rd_ready),
+      .trk_axi_rd           (trk_axi_rd),
+      .trk_axi_wr_valid     (trk_axi_wr_valid),
+      .axi_trk_wr_ready     (axi_trk_wr_ready),
+      .trk_axi_wr           (trk_axi_wr),
+      .trk_lb_send_valid    (trk_lb_send_valid),
+      .lb_trk_send_ready    (lb_trk_send_ready),
+      .trk_lb_send          (trk_lb_send),
+      .trk_egr_rsp_valid    (trk_egr_rsp_valid),
+      .egr_trk_rsp_ready    (egr_trk_rsp_ready),
+      .trk_egr_rsp          (trk_egr_rsp),
+      .trk_alc_install_valid(trk_alc_install_valid),
+      .alc_trk_install_ready(alc_trk_install_ready),
+      .trk_alc_install      (trk_alc_install)
   );
-
-  lhn_tracker_issue #(
-      .N    (TRACKERS),
-      .WIDTH(AXI_REQ_W)
-  ) u_wr_issue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (entry_wr_req),
-      .payload    (wr_payload),
-      .grant      (wr_grant),
-      .grant_index(wr_grant_index),
-      .out_index  (wr_out_index),
-      .out_valid  (trk_axi_wr_valid),
-      .out_ready  (axi_trk_wr_ready),
-      .out_payload(wr_out)
-  );
-
-  lhn_tracker_issue #(
-      .N    (TRACKERS),
-      .WIDTH(SEND_W)
-  ) u_send_issue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (entry_send_req),
-      .payload    (send_payload),
-      .grant      (send_grant),
-      .grant_index(send_grant_index),
-      .out_index  (send_out_index),
-      .out_valid  (trk_lb_send_valid),
-      .out_ready  (lb_trk_send_ready),
-      .out_payload(send_out)
-  );
-
-  lhn_tracker_issue #(
-      .N    (TRACKERS),
-      .WIDTH(RSP_W)
-  ) u_rsp_issue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (entry_rsp_req),
-      .payload    (rsp_payload),
-      .grant      (rsp_grant),
-      .grant_index(rsp_grant_index),
-      .out_index  (rsp_out_index),
-      .out_valid  (trk_egr_rsp_valid),
-      .out_ready  (egr_trk_rsp_ready),
-      .out_payload(rsp_out)
-  );
-
-  lhn_tracker_issue #(
-      .N    (TRACKERS),
-      .WIDTH(INSTALL_W)
-  ) u_install_issue (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .req        (entry_install_req),
-      .payload    (install_payload),
-      .grant      (install_grant),
-      .grant_index(install_grant_index),
-      .out_index  (install_out_index),
-      .out_valid  (trk_alc_install_valid),
-      .out_ready  (alc_trk_install_ready),
-      .out_payload(install_out)
-  );
-
-  assign trk_alc_install = alc_install_t'(install_out);
 
   // Line cache writebacks taken by the memory port, one a cycle at most
   lhn_ffs #(
@@ -859,45 +545,7 @@ module lhn_tracker
 
   assign trk_alc_flushed_valid = flushed_found;
 
-  assign trk_axi_rd  = axi_req_t'(rd_out);
-  assign trk_axi_wr  = axi_req_t'(wr_out);
-  // A message that took a line block carries the block's home ID.
-  always_comb begin
-    trk_lb_send = lb_send_t'(send_out);
-    if (send_block_valid_q) begin
-      trk_lb_send.home_id = OWNER_W'(BLOCK_BASE) + OWNER_W'(send_block_q);
-    end
-    trk_egr_rsp = rsp_t'(rsp_out);
-    if (rsp_block_valid_q) begin
-      trk_egr_rsp.home_id = OWNER_W'(BLOCK_BASE) + OWNER_W'(rsp_block_q);
-    end
-  end
-
   // Line blocks
-  // The send port takes offer 0 and the response port offer 1, for an entry whose
-  // message needs a CompAck that a block may wait for. The block's home ID rides with
-  // the message in the port's output register.
-  assign send_take = (block_offer_valid[0] ? send_grant : '0) & entry_block_want;
-  assign rsp_take = (block_offer_valid[1] ? rsp_grant : '0) & entry_block_want;
-  assign block_take = {|rsp_take, |send_take};
-  assign block_take_trk[0] = send_grant_index;
-  assign block_take_trk[1] = rsp_grant_index;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      send_block_valid_q <= 1'b0;
-      rsp_block_valid_q  <= 1'b0;
-    end else begin
-      if (|send_grant) send_block_valid_q <= block_take[0];
-      if (|rsp_grant) rsp_block_valid_q <= block_take[1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (block_take[0]) send_block_q <= block_offer[0];
-    if (block_take[1]) rsp_block_q <= block_offer[1];
-  end
-
   assign owner_is_block = snp_trk_compack_owner >= OWNER_W'(BLOCK_BASE) &&
       int'(snp_trk_compack_owner) < BLOCK_BASE + LINE_BLOCKS;
   assign owner_block = block_t'(snp_trk_compack_owner - OWNER_W'(BLOCK_BASE));
@@ -1056,13 +704,13 @@ module lhn_tracker
       .lost_way           (dir_trk_result.way),
       .lost_line          (result_line),
       .din_write          (din_write),
-      .din_parity_ok      (din_q.parity_ok),
-      .din_quarantined    (din_q.quarantined),
+      .din_parity_ok      (din_header.parity_ok),
+      .din_quarantined    (din_header.quarantined),
       .din_accepted       (trk_lb_din_accept),
-      .din_kind           (din_q.kind),
-      .din_src            (din_q.src),
-      .din_owner          (din_q.owner),
-      .din_attempt        (din_q.attempt),
+      .din_kind           (din_header.kind),
+      .din_src            (din_header.src),
+      .din_owner          (din_header.owner),
+      .din_attempt        (din_header.attempt),
       .compack_valid      (snp_trk_compack_valid),
       .compack_taken      ((|compack_accept) || block_compack_accept),
       .compack_owner      (snp_trk_compack_owner),
@@ -1094,9 +742,7 @@ module lhn_tracker
                            ing_alloc_req.amo_op, ing_alloc_req.amo_posted,
                            ing_alloc_req.amo_operand, ing_alloc_req.credit_used,
                            ing_alloc_req.addr[LINE_OFFSET_W-1:0], snp_trk_done.no_copy,
-                           snp_trk_done.lost, flushed_onehot, rd_grant_index, rd_out_index,
-                           wr_grant_index, wr_out_index, install_grant_index, lookup_arb_index,
-                           install_out_index, send_out_index, lb_clear_onehot};
+                           snp_trk_done.lost, flushed_onehot, lb_clear_onehot};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

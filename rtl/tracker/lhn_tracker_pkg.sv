@@ -40,6 +40,21 @@ package lhn_tracker_pkg;
     grant_e  grant;
   } trk_response_t;
 
+  // header of a data-in beat, checked a cycle after the port took it
+  typedef struct packed {
+    din_kind_e kind;
+    agent_t    src;
+    owner_t    owner;
+    attempt_t  attempt;
+    logic      beat;
+    logic      parity_ok;
+    logic      quarantined;
+    logic      poison;
+    logic      payload_ok;
+    logic      whole_words;
+    logic      whole_doubles;
+  } din_header_t;
+
   typedef enum logic [2:0] {
     FLOW_READ   = 3'd0,
     FLOW_WRITE  = 3'd1,
