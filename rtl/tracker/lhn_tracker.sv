@@ -208,6 +208,12 @@ module lhn_tracker
   trk_vec_t                      retire_grant;
   trk_t                          retire_index;
   logic                          retire_valid;
+  line_t                         retire_line;
+  agent_t                        retire_src;
+  block_t                        retire_block;
+  logic                          retire_way_valid;
+  set_t                          retire_set;
+  way_t                          retire_way;
 
   // retire broadcast for replay wake-up
   logic                          wake_valid_q;
@@ -568,10 +574,10 @@ module lhn_tracker
       .retire_valid    (retire_valid),
       .retire_index    (retire_index),
       .retire_pass     (retire_pass),
-      .retire_src      (entry_request[retire_index].src),
-      .retire_way_valid(entry_record_valid[retire_index]),
-      .retire_set      (entry_record_set[retire_index]),
-      .retire_way      (entry_record_way[retire_index]),
+      .retire_src      (retire_src),
+      .retire_way_valid(retire_way_valid),
+      .retire_set      (retire_set),
+      .retire_way      (retire_way),
       .compack_valid   (snp_trk_compack_valid),
       .compack_owner   (snp_trk_compack_owner),
       .compack_agent   (snp_trk_compack_agent),
@@ -604,8 +610,8 @@ module lhn_tracker
 
   always_ff @(posedge clk) begin
     if (retire_pass) begin
-      trk_haz_pass_block <= entry_block[retire_index];
-      trk_haz_pass_line  <= entry_request[retire_index].line;
+      trk_haz_pass_block <= retire_block;
+      trk_haz_pass_line  <= retire_line;
     end
   end
 
@@ -624,6 +630,25 @@ module lhn_tracker
       .grant_valid(retire_valid)
   );
 
+  // The retiring entry's fields are picked by the one-hot grant, which arrives ahead
+  // of the index.
+  always_comb begin
+    retire_line      = '0;
+    retire_src       = '0;
+    retire_block     = '0;
+    retire_way_valid = 1'b0;
+    retire_set       = '0;
+    retire_way       = '0;
+    for (int index = 0; index < TRACKERS; index++) begin
+      retire_line      |= retire_grant[index] ? entry_request[index].line : '0;
+      retire_src       |= retire_grant[index] ? entry_request[index].src : '0;
+      retire_block     |= retire_grant[index] ? entry_block[index] : '0;
+      retire_way_valid |= retire_grant[index] && entry_record_valid[index];
+      retire_set       |= retire_grant[index] ? entry_record_set[index] : '0;
+      retire_way       |= retire_grant[index] ? entry_record_way[index] : '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       trk_retire   <= '0;
@@ -636,7 +661,7 @@ module lhn_tracker
 
   always_ff @(posedge clk) begin
     if (retire_valid) begin
-      wake_set_q <= line_set(entry_request[retire_index].line);
+      wake_set_q <= line_set(retire_line);
     end
   end
 

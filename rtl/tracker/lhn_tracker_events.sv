@@ -136,8 +136,11 @@ module lhn_tracker_events
   end
 
   // Reduction errors
-  trk_t err_index;
   logic err_valid;
+
+  // verilator lint_off UNUSEDSIGNAL
+  trk_t err_index;
+  // verilator lint_on UNUSEDSIGNAL
 
   lhn_rr_arb #(
       .N(TRACKERS)
@@ -159,14 +162,24 @@ module lhn_tracker_events
     end
   end
 
+  // The report is picked by the one-hot grant, which arrives ahead of the index.
+  reduce_err_t err_selected;
+
+  always_comb begin
+    err_selected = '0;
+    for (int index = 0; index < TRACKERS; index++) begin
+      err_selected |= err_grant[index] ? reduce_err_t'{
+          cause: err_cause[index],
+          agent: err_request[index].src,
+          txn: err_request[index].txn,
+          line: err_request[index].line
+      } : '0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (err_valid) begin
-      reduce_err <= '{
-          cause: err_cause[err_index],
-          agent: err_request[err_index].src,
-          txn: err_request[err_index].txn,
-          line: err_request[err_index].line
-      };
+      reduce_err <= err_selected;
     end
   end
 
