@@ -17,10 +17,15 @@ rtl/hazard/lhn_hazard.sv
 rtl/tracker/lhn_tracker_pkg.sv
 rtl/tracker/lhn_tracker_read_fsm.sv
 rtl/tracker/lhn_tracker_write_fsm.sv
+rtl/tracker/lhn_tracker_gather.sv
 rtl/tracker/lhn_tracker_atomic_fsm.sv
 rtl/tracker/lhn_tracker_reduce_fsm.sv
 rtl/tracker/lhn_tracker_entry.sv
 rtl/tracker/lhn_tracker_issue.sv
+rtl/tracker/lhn_tracker_ports.sv
+rtl/tracker/lhn_tracker_lookup.sv
+rtl/tracker/lhn_tracker_din.sv
+rtl/tracker/lhn_tracker_watchdog.sv
 rtl/tracker/lhn_tracker_block.sv
 rtl/tracker/lhn_tracker_events.sv
 rtl/tracker/lhn_tracker.sv
