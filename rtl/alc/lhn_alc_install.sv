@@ -254,11 +254,10 @@ module lhn_alc_install
         install_poison_q[beat] <= lb_alc_read_poison[beat] || install_q.poison;
       end
     end
-    // The atomic's new word takes its place in the line, with the read or once the
-    // result is in.
-    if (((install_state_q == INSTALL_WAIT && lb_alc_read_valid) ||
-         install_state_q == INSTALL_RESULT) && result_ready && !install_q.reduce &&
-        install_result_write) begin
+    // The atomic's new word takes its place in the line. The head unit keeps a result
+    // until its tracker is allocated again, which is after the install, so the word is
+    // put in whatever the state. A read that replaces the line is followed by the word.
+    if (install_result_ready && install_result_write && !install_q.reduce) begin
       install_data_q[install_result_index] <= install_result_word;
     end
     if (install_state_q == INSTALL_PLACE) begin
