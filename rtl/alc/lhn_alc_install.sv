@@ -100,6 +100,7 @@ module lhn_alc_install
   logic               [     ROW_W-1:0] install_row_q;
   logic               [LINE_WORDS-1:0] install_left_q;
   logic                                victim_taken_q;
+  logic                                early_free_q;
   logic                                scratch_taken_q;
   lhn_dir_pkg::plru_t                  plru_q;
 
@@ -166,6 +167,26 @@ module lhn_alc_install
 
   assign result_ready = install_q.reduce || install_result_ready;
 
+  // Line as read, with the atomic's new word in its place
+  // The head unit keeps a result until its tracker is allocated again, which is after
+  // the install, so the word is put into the held line in any state. Only the read
+  // replaces the line, and it takes the word as well.
+  logic                   result_put;
+  word_t [LINE_WORDS-1:0] read_line;
+
+  assign result_put = install_result_ready && install_result_write && !install_q.reduce;
+
+  always_comb begin
+    for (int beat = 0; beat < BEATS; beat++) begin
+      for (int word = 0; word < BEAT_WORDS; word++) begin
+        read_line[beat*BEAT_WORDS+word] = lb_alc_read_data[beat][word*64+:64];
+      end
+    end
+    if (result_put) begin
+      read_line[install_result_index] = install_result_word;
+    end
+  end
+
   // Install sequence
   // A clean reduction line that finds no slot waits in HUNT, where the hazard unit is
   // not held, so the reductions that pin every slot can still reach the queue and end
@@ -181,13 +202,25 @@ module lhn_alc_install
   assign place_free = !install_poisoned && free_found;
   assign place_evict = !install_poisoned && !free_found && victim_found && engine_idle;
 
-  // A clean line with its result in takes a free slot as its read arrives. Nothing but
-  // this engine makes a slot valid, so a free slot needs no hold of the hazard unit.
+  // A clean line with its result in is written into a free slot as its read arrives.
+  // Nothing but this engine makes a slot valid, and nothing takes a free slot away, so
+  // the slot is picked while the read is in flight and needs no hold of the hazard unit.
   logic read_clean;
   logic place_early;
+  logic early_written;
 
   assign read_clean  = lb_alc_read_poison == '0 && !install_q.poison;
-  assign place_early = lb_alc_read_valid && result_ready && read_clean && free_found;
+  assign place_early = lb_alc_read_valid && result_ready && read_clean && early_free_q &&
+      install_state_q == INSTALL_WAIT;
+  assign early_written = line_wr_done == '1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_free_q <= 1'b0;
+    end else begin
+      early_free_q <= free_found;
+    end
+  end
 
   // Eviction claim
   // The victim chosen in PLACE is registered and handed to the writeback engine in
@@ -217,7 +250,7 @@ module lhn_alc_install
         INSTALL_READ: if (lb_alc_read_ready) install_state_q <= INSTALL_WAIT;
         INSTALL_WAIT: begin
           if (place_early) begin
-            install_state_q <= INSTALL_WRITE;
+            install_state_q <= early_written ? INSTALL_DONE : INSTALL_WRITE;
           end else if (lb_alc_read_valid) begin
             install_state_q <= result_ready ? INSTALL_PLACE : INSTALL_RESULT;
           end
@@ -247,23 +280,18 @@ module lhn_alc_install
       install_q <= trk_alc_install;
     end
     if (install_state_q == INSTALL_WAIT && lb_alc_read_valid) begin
+      install_data_q <= read_line;
       for (int beat = 0; beat < BEATS; beat++) begin
-        for (int word = 0; word < BEAT_WORDS; word++) begin
-          install_data_q[beat*BEAT_WORDS+word] <= lb_alc_read_data[beat][word*64+:64];
-        end
         install_poison_q[beat] <= lb_alc_read_poison[beat] || install_q.poison;
       end
-    end
-    // The atomic's new word takes its place in the line. The head unit keeps a result
-    // until its tracker is allocated again, which is after the install, so the word is
-    // put in whatever the state. A read that replaces the line is followed by the word.
-    if (install_result_ready && install_result_write && !install_q.reduce) begin
+    end else if (result_put) begin
       install_data_q[install_result_index] <= install_result_word;
     end
     if (install_state_q == INSTALL_PLACE) begin
       install_row_q <= place_free ? ROW_W'(free_index) : place_evict ? ROW_W'(victim_index) :
           SCRATCH_ROW;
-    end else if (install_state_q == INSTALL_WAIT && place_early) begin
+    end else if (install_state_q == INSTALL_IDLE || install_state_q == INSTALL_READ ||
+                 (install_state_q == INSTALL_WAIT && !lb_alc_read_valid)) begin
       install_row_q <= ROW_W'(free_index);
     end
   end
@@ -271,9 +299,9 @@ module lhn_alc_install
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       install_left_q <= '0;
-    end else if (install_state_q == INSTALL_WRITE) begin
-      install_left_q <= install_left_q & ~line_wr_done;
-    end else if (install_state_q == INSTALL_PLACE || install_state_q == INSTALL_WAIT) begin
+    end else if (install_state_q == INSTALL_WRITE || install_state_q == INSTALL_WAIT) begin
+      install_left_q <= (install_state_q == INSTALL_WAIT ? '1 : install_left_q) & ~line_wr_done;
+    end else if (install_state_q == INSTALL_PLACE) begin
       install_left_q <= '1;
     end
   end
@@ -334,8 +362,9 @@ module lhn_alc_install
   assign install_row     = install_row_q;
   assign install_poison  = install_poison_q;
   assign scratch_install = install_push && install_row_q == SCRATCH_ROW;
-  assign line_wr_mask    = install_state_q == INSTALL_WRITE ? install_left_q : '0;
-  assign line_wr_data    = install_data_q;
+  assign line_wr_mask    = install_state_q == INSTALL_WRITE ? install_left_q :
+      place_early ? '1 : '0;
+  assign line_wr_data    = install_state_q == INSTALL_WAIT ? read_line : install_data_q;
 
   // The one-hot form of the pick is not needed
   // verilator lint_off UNUSEDSIGNAL
