@@ -99,7 +99,7 @@ module lhn_alc_install
   logic               [     BEATS-1:0] install_poison_q;
   logic               [     ROW_W-1:0] install_row_q;
   logic               [LINE_WORDS-1:0] install_left_q;
-  logic                                victim_taken_q;
+  logic                                install_writeback_q;
   logic                                early_free_q;
   logic                                scratch_taken_q;
   lhn_dir_pkg::plru_t                  plru_q;
@@ -331,13 +331,16 @@ module lhn_alc_install
   end
   assign alc_trk_installed_valid = install_push;
   assign alc_trk_installed_trk = install_q.trk;
-  assign alc_trk_installed_writeback = install_row_q == SCRATCH_ROW || victim_taken_q;
+  assign alc_trk_installed_writeback = install_writeback_q;
 
+  // A line placed anywhere but a free slot is written to memory, the scratch line or the
+  // victim. The flag is kept in a register of its own because the tracker decides the
+  // DBID from it in the same cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      victim_taken_q <= 1'b0;
+      install_writeback_q <= 1'b0;
     end else if (install_state_q == INSTALL_PLACE || install_state_q == INSTALL_WAIT) begin
-      victim_taken_q <= install_state_q == INSTALL_PLACE && place_evict;
+      install_writeback_q <= install_state_q == INSTALL_PLACE && !place_free;
     end
   end
 
