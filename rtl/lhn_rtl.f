@@ -42,6 +42,9 @@ rtl/linebuf/lhn_linebuf_bank.sv
 rtl/linebuf/lhn_linebuf.sv
 rtl/alc/lhn_alc_data.sv
 rtl/alc/lhn_alc_head.sv
+rtl/alc/lhn_alc_issue_pkg.sv
+rtl/alc/lhn_alc_alu_input.sv
+rtl/alc/lhn_alc_result.sv
 rtl/alc/lhn_alc_issue.sv
 rtl/alc/lhn_alc_install.sv
 rtl/alc/lhn_alc_writeback.sv

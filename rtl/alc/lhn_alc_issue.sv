@@ -2,9 +2,8 @@
 // Operations wait in one queue in the order they were queued, which keeps the order of
 // every line. The head issues when the ALU rules allow it (I0) and its word is read
 // from the data store. The word is corrected and registered in I1, while the operand
-// table is read, and the operation enters the ALU in I2. The result is written back
-// as it leaves the ALU, and the answer to the requester goes out from a small queue of
-// its own, or straight to egress when that queue is empty.
+// table is read, and the operation enters the ALU in I2 (lhn_alc_alu_input). Results
+// and answers are taken from the ALU by lhn_alc_result.
 // A head atomic's operation comes from the candidate register and enters the ALU
 // directly, in a cycle with no queue operation. It takes the ALU to itself, so no
 // result is forwarded between it and the queue, and its new word is kept for the
@@ -24,6 +23,7 @@ module lhn_alc_issue
   import lhn_pkg::*;
   import lhn_cfg_pkg::*;
   import lhn_sync_pkg::*;
+  import lhn_alc_issue_pkg::*;
 #(
     parameter int ROWS = ALC_LINES + 1
 ) (
@@ -140,18 +140,6 @@ module lhn_alc_issue
   // A head operation keeps the ALU to itself, and the operations after it wait
   // until its result has left the forwarding window.
   localparam int HEAD_GAP = 2;
-
-  typedef struct packed {
-    agent_t  src;
-    txn_t    txn;
-    logic    posted;
-    logic    sync;
-    logic    reduce;
-    amo_op_e op;
-    logic    size64;
-    logic [LINE_WORD_W-1:0] word;
-    logic    upper;
-  } amo_ctl_t;
 
   typedef struct packed {
     trk_t                   trk;
@@ -438,7 +426,7 @@ module lhn_alc_issue
   assign op_rd_row   = issue_entry.row;
   assign op_rd_word  = issue_entry.word;
 
-  // I1: correction
+  // I1 registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_i1_q <= 1'b0;
@@ -459,141 +447,50 @@ module lhn_alc_issue
     end
   end
 
-  word_t             old_word_i1;
-  logic              old_poison_i1;
-  logic  [BEATS-1:0] row_poison_i1;
-  logic              row_held_i1;
-
-  // The row index type reaches past the scratch row, so the read is bounded. A line
-  // held poisoned for its pins poisons every word.
-  always_comb begin
-    row_poison_i1 = '0;
-    row_held_i1 = 1'b0;
-    if ({1'b0, entry_i1_q.row} <= ($clog2(ROWS) + 1)'(ROWS - 1)) begin
-      row_poison_i1 = row_poison[entry_i1_q.row];
-    end
-    if ({1'b0, entry_i1_q.row} < ($clog2(ROWS) + 1)'(ALC_LINES)) begin
-      row_held_i1 = slot_poisoned[alc_slot_t'(entry_i1_q.row)];
-    end
-  end
-
-  assign old_word_i1 = rd_data[entry_i1_q.word];
-  assign old_poison_i1 = rd_uncorrectable[entry_i1_q.word] || row_held_i1 ||
-      row_poison_i1[entry_i1_q.word[LINE_WORD_W-1]];
-
-  assign ecc_valid = valid_i1_q &&
-      (rd_correctable[entry_i1_q.word] || rd_uncorrectable[entry_i1_q.word]);
-  assign ecc_uncorrectable = rd_uncorrectable[entry_i1_q.word];
-  assign ecc_row = entry_i1_q.row;
-  assign ecc_word = entry_i1_q.word;
-  assign ecc_syndrome = rd_syndrome[entry_i1_q.word];
-  assign ecc_trk = entry_i1_q.trk;
-
-  // The corrected word is registered before the ALU, because SECDED and the ALU
-  // together do not fit in one cycle.
-  logic  valid_i2_q;
-  trk_t  trk_i2_q;
-  word_t old_word_i2_q;
-  logic  old_poison_i2_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_i2_q <= 1'b0;
-    end else begin
-      valid_i2_q <= valid_i1_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (valid_i1_q) begin
-      trk_i2_q        <= entry_i1_q.trk;
-      old_word_i2_q   <= old_word_i1;
-      old_poison_i2_q <= old_poison_i1;
-    end
-  end
-
-  // I2: into the ALU
-  // The ALU input is picked with the I2 valid, a flop, so the late fire decision only
-  // reaches the valid. The fields that steer the ALU's own selects (opcode, lane and
-  // tag) and the operand source are picked a cycle early into registers of their own,
-  // because the I2 valid fans out to every field. The candidate never loads while an
-  // operation is in I1, so these registers follow the candidate whenever I1 is empty.
-  logic                         op_table_i2_q;
-  logic                         op_sync_i2_q;
-  agent_t                       op_src_i2_q;
-  txn_t                         op_txn_i2_q;
-  amo_ctl_t                     ctl_i1;
-  amo_op_e                      op_code_i2_q;
-  logic                         op_size64_i2_q;
-  logic                         op_upper_i2_q;
-  alu_tag_t                     op_tag_i2_q;
-  logic     [AMO_OPERAND_W-1:0] alu_operand_i2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      op_table_i2_q <= 1'b0;
-    end else begin
-      op_table_i2_q <= valid_i1_q || cand_load;
-    end
-  end
+  // I1 and I2
+  amo_ctl_t ctl_i1;
 
   assign ctl_i1 = ctl_q[entry_i1_q.trk];
 
-  always_ff @(posedge clk) begin
-    if (valid_i1_q) begin
-      op_code_i2_q   <= entry_i1_q.op;
-      op_size64_i2_q <= entry_i1_q.size64;
-      op_upper_i2_q  <= entry_i1_q.upper;
-      op_tag_i2_q    <= {entry_i1_q.row[ALC_SLOT_W-1:0], entry_i1_q.word};
-      op_sync_i2_q   <= ctl_i1.sync;
-      op_src_i2_q    <= ctl_i1.src;
-      op_txn_i2_q    <= ctl_i1.txn;
-    end else if (cand_load) begin
-      op_code_i2_q   <= cand_load_ctl.op;
-      op_size64_i2_q <= cand_load_ctl.size64;
-      op_upper_i2_q  <= cand_load_ctl.upper;
-      op_tag_i2_q    <= '0;
-      op_sync_i2_q   <= cand_load_ctl.sync;
-      op_src_i2_q    <= cand_load_ctl.src;
-      op_txn_i2_q    <= cand_load_ctl.txn;
-    end else begin
-      op_code_i2_q   <= cand_ctl.op;
-      op_size64_i2_q <= cand_ctl.size64;
-      op_upper_i2_q  <= cand_ctl.upper;
-      op_tag_i2_q    <= '0;
-      op_sync_i2_q   <= cand_ctl.sync;
-      op_src_i2_q    <= cand_ctl.src;
-      op_txn_i2_q    <= cand_ctl.txn;
-    end
-  end
-
-  assign alu_operand_i2 = op_table_i2_q ? operand_i2 : head_operand_q;
-  assign alc_alu_valid  = valid_i2_q || head_fire;
-
-  always_comb begin
-    alc_alu_op = '{
-        owner: valid_i2_q ? OWNER_W'(trk_i2_q) : OWNER_W'(cand_trk),
-        tag: op_tag_i2_q,
-        sync: op_sync_i2_q,
-        op: op_code_i2_q,
-        size64: op_size64_i2_q,
-        upper: op_upper_i2_q,
-        operand: alu_operand_i2[63:0],
-        compare: alu_operand_i2[127:64],
-        old: valid_i2_q ? old_word_i2_q : cand_word,
-        old_poison: valid_i2_q ? old_poison_i2_q : cand_poison
-    };
-  end
-
-  // The sync unit decides a sync request's outcome beside the ALU
-  assign alc_sync_exec_valid = alc_alu_valid && op_sync_i2_q;
-  assign alc_sync_exec = '{
-          trk: trk_t'(alc_alu_op.owner),
-          op: sync_op_e'(op_code_i2_q[1:0]),
-          src: op_src_i2_q,
-          txn: op_txn_i2_q,
-          participants: alu_operand_i2[BARRIER_COUNT_W-1:0]
-      };
+  lhn_alc_alu_input #(
+      .ROWS(ROWS)
+  ) u_alu_input (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .valid_i1           (valid_i1_q),
+      .trk_i1             (entry_i1_q.trk),
+      .row_i1             (entry_i1_q.row),
+      .op_i1              (entry_i1_q.op),
+      .size64_i1          (entry_i1_q.size64),
+      .word_i1            (entry_i1_q.word),
+      .upper_i1           (entry_i1_q.upper),
+      .ctl_i1             (ctl_i1),
+      .cand_load          (cand_load),
+      .cand_load_ctl      (cand_load_ctl),
+      .cand_ctl           (cand_ctl),
+      .cand_trk           (cand_trk),
+      .cand_word          (cand_word),
+      .cand_poison        (cand_poison),
+      .head_fire          (head_fire),
+      .head_operand       (head_operand_q),
+      .operand_i2         (operand_i2),
+      .rd_data            (rd_data),
+      .rd_correctable     (rd_correctable),
+      .rd_uncorrectable   (rd_uncorrectable),
+      .rd_syndrome        (rd_syndrome),
+      .row_poison         (row_poison),
+      .slot_poisoned      (slot_poisoned),
+      .ecc_valid          (ecc_valid),
+      .ecc_uncorrectable  (ecc_uncorrectable),
+      .ecc_row            (ecc_row),
+      .ecc_word           (ecc_word),
+      .ecc_syndrome       (ecc_syndrome),
+      .ecc_trk            (ecc_trk),
+      .alc_alu_valid      (alc_alu_valid),
+      .alc_alu_op         (alc_alu_op),
+      .alc_sync_exec_valid(alc_sync_exec_valid),
+      .alc_sync_exec      (alc_sync_exec)
+  );
 
   // Operations in the ALU, and the head operation's turn
   always_ff @(posedge clk or negedge rst_n) begin
@@ -619,123 +516,60 @@ module lhn_alc_issue
     end
   end
 
-  // Write back
-  // The new word goes to the data store from the result register. Reads from the next
-  // cycle on find it there, and the ALU forwards it to the operations that read the
-  // store in this cycle or the two before.
-  logic             head_result;
-  logic [ROW_W-1:0] result_row;
-  logic             finish_q;
-  logic [ROW_W-1:0] row_q;
-
-  assign head_result = head_busy_q && alu_alc_result_valid;
-  assign result_row  = ROW_W'(alu_alc_result.tag[ALU_TAG_W-1-:ALC_SLOT_W]);
-
-  assign op_wr_valid = alu_alc_result_valid && !head_result && alu_alc_result.write;
-  assign op_wr_row   = result_row;
-  assign op_wr_word  = alu_alc_result.tag[LINE_WORD_W-1:0];
-  assign op_wr_data  = alu_alc_result.word;
-
-  // The row count steps one cycle after the write
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      finish_q <= 1'b0;
-    end else begin
-      finish_q <= alu_alc_result_valid && !head_result;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (alu_alc_result_valid) begin
-      row_q <= result_row;
-    end
-  end
-
-  assign finish_valid = finish_q;
-  assign finish_row = row_q;
-
-  // Head results go to the candidate logic, which keeps them for the install
-  assign head_result_valid = head_result;
-  assign head_result_trk = trk_t'(alu_alc_result.owner);
-  assign head_result_write = alu_alc_result.write;
-  assign head_result_word = alu_alc_result.word;
-
-  // Answers
-  trk_t     result_trk;
-  amo_ctl_t result_ctl;
-  rsp_t     rsp_push;
+  // Write back and answers
+  logic     head_result;
   logic     rsp_push_ready;
+  amo_ctl_t result_ctl;
 
-  assign result_trk = trk_t'(alu_alc_result.owner);
-  assign result_ctl = ctl_q[result_trk];
-  // A head atomic whose recall was lost ran on a poisoned line and wrote nothing, but
-  // it waited on a quarantined owner, so it is answered with poison and not an error.
-  assign rsp_push = '{
-          op: result_ctl.posted ? RSP_COMP : RSP_AMO_RESULT,
-          dest: result_ctl.src,
-          txn: result_ctl.txn,
-          home_id: alu_alc_result.owner,
-          status: recall_lost[result_trk] ? STATUS_POISON : alu_alc_result.status,
-          credit_class: CLASS_READ,
-          grant: GRANT_I,
-          result: result_ctl.posted ? '0 : alu_alc_result.result
-      };
+  assign result_ctl = ctl_q[trk_t'(alu_alc_result.owner)];
 
-  // A result goes straight to egress when no answer waits, and into the queue when
-  // egress does not take it.
-  logic rsp_queued;
-  rsp_t rsp_head;
-  logic rsp_direct;
-
-  // A parked sync request is answered later by the sync unit's wake queue. A reduction's
-  // Comp takes a cycle without an ALU result, and space not reserved by the ALU.
-  logic rsp_new;
-  logic rsp_any;
-  rsp_t rsp_in;
-
-  assign rsp_new = alu_alc_result_valid && !alu_alc_result.parked;
-  assign reduce_answer_ready = !alu_alc_result_valid &&
-      int'(rsp_count) + int'(pending_q) < RSP_DEPTH;
-  assign rsp_any = rsp_new || (reduce_answer_valid && reduce_answer_ready);
-  assign rsp_in = rsp_new ? rsp_push : reduce_answer;
-  assign rsp_direct = rsp_any && !rsp_queued;
-
-  lhn_fifo #(
-      .WIDTH($bits(rsp_t)),
-      .DEPTH(RSP_DEPTH)
-  ) u_rsp_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(rsp_any && !(rsp_direct && egr_alc_rsp_ready)),
-      .push_ready(rsp_push_ready),
-      .push_data (rsp_in),
-      .pop_valid (rsp_queued),
-      .pop_ready (egr_alc_rsp_ready),
-      .pop_data  (rsp_head),
-      .count     (rsp_count)
+  lhn_alc_result #(
+      .ROWS     (ROWS),
+      .RSP_DEPTH(RSP_DEPTH),
+      .PENDING_W(PENDING_W)
+  ) u_result (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .alu_alc_result_valid(alu_alc_result_valid),
+      .alu_alc_result      (alu_alc_result),
+      .head_busy           (head_busy_q),
+      .result_ctl          (result_ctl),
+      .recall_lost         (recall_lost),
+      .op_wr_valid         (op_wr_valid),
+      .op_wr_row           (op_wr_row),
+      .op_wr_word          (op_wr_word),
+      .op_wr_data          (op_wr_data),
+      .finish_valid        (finish_valid),
+      .finish_row          (finish_row),
+      .head_result         (head_result),
+      .head_result_trk     (head_result_trk),
+      .head_result_write   (head_result_write),
+      .head_result_word    (head_result_word),
+      .reduce_answer_valid (reduce_answer_valid),
+      .reduce_answer_ready (reduce_answer_ready),
+      .reduce_answer       (reduce_answer),
+      .pending             (pending_q),
+      .alc_egr_rsp_valid   (alc_egr_rsp_valid),
+      .egr_alc_rsp_ready   (egr_alc_rsp_ready),
+      .alc_egr_rsp         (alc_egr_rsp),
+      .rsp_count           (rsp_count),
+      .rsp_push_ready      (rsp_push_ready),
+      .done_valid          (done_valid),
+      .done_trk            (done_trk),
+      .parked_valid        (parked_valid),
+      .parked_trk          (parked_trk)
   );
 
-  assign alc_egr_rsp_valid = rsp_queued || rsp_any;
-  assign alc_egr_rsp = rsp_queued ? rsp_head : rsp_in;
-
-  assign done_valid = alc_egr_rsp_valid && egr_alc_rsp_ready;
-  assign done_trk = trk_t'(alc_egr_rsp.home_id);
-  assign parked_valid = alu_alc_result_valid && alu_alc_result.parked;
-  assign parked_trk = trk_t'(alu_alc_result.owner);
+  assign head_result_valid = head_result;
 
   // Space is reserved at issue, so the bound checker watches these readies
   // verilator lint_off UNUSEDSIGNAL
   logic unused_ready;
-  assign unused_ready = ^{queue_push_ready, rsp_push_ready, queue_count,
-                          result_ctl.op, result_ctl.size64, result_ctl.word, result_ctl.upper,
-                          result_ctl.sync, result_ctl.reduce, take_ctl.posted, take_ctl.sync,
-                          take_ctl.reduce, take_ctl.op, take_ctl.size64, take_ctl.word,
-                          take_ctl.upper, cand_ctl.reduce, ctl_i1.reduce, entry_i1_q.reduce,
-                          push_ctl.src, push_ctl.txn, push_ctl.posted,
-                          cand_ctl.posted, cand_ctl.word, ctl_i1.posted, ctl_i1.op,
-                          ctl_i1.size64, ctl_i1.word, ctl_i1.upper, ing_alloc_req.credit_used,
-                          head_operand_q[AMO_OPERAND_W-1:COMPARE_LSB+WORD_ADDR_W],
-                          op_code_i2_q[3:2], alu_alc_result.sync};
+  assign unused_ready = ^{queue_push_ready, rsp_push_ready, queue_count, take_ctl.posted,
+                          take_ctl.sync, take_ctl.reduce, take_ctl.op, take_ctl.size64,
+                          take_ctl.word, take_ctl.upper, entry_i1_q.reduce, push_ctl.src,
+                          push_ctl.txn, push_ctl.posted, ing_alloc_req.credit_used,
+                          head_operand_q[AMO_OPERAND_W-1:COMPARE_LSB+WORD_ADDR_W]};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
