@@ -1,10 +1,10 @@
 // Install engine of the atomic line cache. It reads the merged line of an executed
 // head atomic from the line buffer, puts the atomic's new word in its place and picks
 // a row: a free slot, the pseudo-LRU idle slot once the writeback engine has taken
-// its line, or the scratch row for a poisoned line or when no slot can be had. The
-// line is then written into the data store word by word, retrying words that lost the
-// RAM write port to an operation. A head reduction installs its merged line as it is,
-// and waits for a slot instead of taking the scratch row.
+// its line, or the scratch row for a poisoned line or when no slot can be had. A clean
+// line goes into a free slot in the cycle its read returns, and other lines are written
+// later. Words that lost the RAM write port to an operation are retried. A head
+// reduction installs its line as it is, and waits for a slot instead of the scratch row.
 
 module lhn_alc_install
   import lhn_pkg::*;
