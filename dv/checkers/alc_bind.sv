@@ -28,6 +28,9 @@ bind lhn_alc lhn_alc_chk alc_chk (
     .alc_haz_drop         (alc_haz_drop),
     .error_flush          (error_flush),
     .last_pin_flush       (last_pin_flush),
+    .slot_poisoned_q      (slot_poisoned_q),
+    .ops_idle             (!u_issue.stage_valid_q && !u_issue.queue_valid &&
+                           u_issue.pending_q == '0 && !finish_valid && !reduce_busy),
     .trk_alc_install_valid(trk_alc_install_valid),
     .alc_trk_install_ready(alc_trk_install_ready),
     .trk_alc_install      (trk_alc_install),

@@ -38,6 +38,8 @@ module lhn_alc_chk
     input alc_tag_vec_t                       alc_haz_drop,
     input logic                               error_flush,
     input logic                               last_pin_flush,
+    input logic      [         ALC_LINES-1:0] slot_poisoned_q,
+    input logic                               ops_idle,
 
     input logic         trk_alc_install_valid,
     input logic         alc_trk_install_ready,
@@ -249,6 +251,32 @@ module lhn_alc_chk
       alc_haz_drop[slot] |-> !slot_pinned[slot])
     else $error("alc: slot %0d dropped while pinned", slot);
   end
+
+  // A held line leaves once its pins are gone
+  // The last pin's end asks for the flush in its own cycle, so a line held poisoned is
+  // never left in place without a pin.
+  for (genvar slot = 0; slot < ALC_LINES; slot++) begin : gen_held
+    held_line_flushed_when_unpinned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      slot_valid_q[slot] && slot_poisoned_q[slot] && !slot_flushing_q[slot] |->
+        slot_pinned[slot])
+    else $error("alc: slot %0d held poisoned with no pin and no flush", slot);
+  end
+
+  // With nothing staged, queued, in the ALU or in the reduction engine, no row may count
+  // a queued operation. A lost count step keeps a flush or a drop waiting for good.
+  logic rows_counted;
+
+  always_comb begin
+    rows_counted = 1'b0;
+    for (int row = 0; row < ROWS; row++) begin
+      rows_counted |= row_count_q[row] != '0;
+    end
+  end
+
+  row_counts_drain :
+  assert property (@(posedge clk) disable iff (!rst_n) ops_idle |-> !rows_counted)
+  else $error("alc: a row counts queued operations while the queue and engines are empty");
 
   one_hold_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(error_flush && last_pin_flush))

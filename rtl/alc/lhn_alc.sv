@@ -764,6 +764,7 @@ module lhn_alc
       .trk_alc_reduce_void     (trk_alc_reduce_void),
       .busy                    (reduce_busy),
       .scalar_idle             (scalar_idle),
+      .scalar_finish           (finish_valid),
       .chain_break             (op_rd_valid || install_push),
       .slot_line               (slot_line_q),
       .row_poison              (row_poison_q),

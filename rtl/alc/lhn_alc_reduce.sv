@@ -29,6 +29,7 @@ module lhn_alc_reduce
     input  trk_vec_t                trk_alc_reduce_void,
     output logic                    busy,
     input  logic                    scalar_idle,
+    input  logic                    scalar_finish,
     input  logic                    chain_break,
 
     // slot state
@@ -318,9 +319,10 @@ module lhn_alc_reduce
 
   // A reduction that ends without executing answers once the ones ahead have, and one
   // that executes waits for a free line register. Without a chain, the store read must
-  // come after the last write of the row.
-  assign start_skip = head_ready && head_skip && exec_free && scalar_idle && !acc_any_busy &&
-      answer_room;
+  // come after the last write of the row. A skip also waits out the row count step of
+  // the last scalar operation, because the count takes one finish per cycle.
+  assign start_skip = head_ready && head_skip && exec_free && scalar_idle && !scalar_finish &&
+      !acc_any_busy && answer_room;
   assign start_exec = head_ready && !head_skip && exec_free && scalar_idle && answer_room &&
       !line_rd_blocked && next_acc_open &&
       (head_chained || acc_row_busy == '0);
