@@ -539,37 +539,27 @@ module lhn_alc_reduce
   // The written line is merged into its own register with the last result, so the
   // store's check bits are encoded from a flop and not behind the line register select.
   logic                                 write_valid;
+  logic     [ACCS-1:0]                  last_hit;
   logic                                 last_valid;
-  logic     [ACC_W-1:0]                 last_acc;
   word_t    [LINE_WORDS-1:0]            last_line;
+  red_ctl_t                             last_ctl;
+  logic                                 last_poison;
   logic                                 store_valid_q;
   logic     [ROW_W-1:0]                 store_row_q;
   word_t    [LINE_WORDS-1:0]            store_line_q;
 
-  always_comb begin
-    last_valid = 1'b0;
-    last_acc   = '0;
-    for (int acc = 0; acc < ACCS; acc++) begin
-      if (result_hit[acc] && lanes_alc_result.last) begin
-        last_valid = 1'b1;
-        last_acc   = ACC_W'(acc);
-      end
-    end
-  end
-
-  red_ctl_t last_ctl;
-  logic     last_poison;
+  // The last result hits exactly one line register, so its fields are ORed from the
+  // registers it hits.
+  assign last_hit    = result_hit & {ACCS{lanes_alc_result.last}};
+  assign last_valid  = |last_hit;
+  assign last_poison = |(last_hit & acc_poison_q);
 
   always_comb begin
-    last_line   = '0;
-    last_ctl    = '0;
-    last_poison = 1'b0;
+    last_line = '0;
+    last_ctl  = '0;
     for (int acc = 0; acc < ACCS; acc++) begin
-      if (last_acc == ACC_W'(acc)) begin
-        last_line   = acc_line_q[acc];
-        last_ctl    = acc_ctl_q[acc];
-        last_poison = acc_poison_q[acc];
-      end
+      last_line |= acc_line_q[acc] & {($bits(last_line)){last_hit[acc]}};
+      last_ctl  |= acc_ctl_q[acc] & {($bits(red_ctl_t)){last_hit[acc]}};
     end
     for (int word = 0; word < BEAT_WORDS; word++) begin
       if (lanes_alc_result.word_valid[word]) begin
