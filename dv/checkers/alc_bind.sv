@@ -31,6 +31,8 @@ bind lhn_alc lhn_alc_chk alc_chk (
     .slot_poisoned_q      (slot_poisoned_q),
     .ops_idle             (!u_issue.stage_valid_q && !u_issue.queue_valid &&
                            u_issue.pending_q == '0 && !finish_valid && !reduce_busy),
+    .reduce_due_hit       (u_reduce.due_q[0]),
+    .reduce_last_hit      (u_reduce.last_hit),
     .trk_alc_install_valid(trk_alc_install_valid),
     .alc_trk_install_ready(alc_trk_install_ready),
     .trk_alc_install      (trk_alc_install),

@@ -40,6 +40,8 @@ module lhn_alc_chk
     input logic                               last_pin_flush,
     input logic      [         ALC_LINES-1:0] slot_poisoned_q,
     input logic                               ops_idle,
+    input logic      [                   2:0] reduce_due_hit,
+    input logic      [                   2:0] reduce_last_hit,
 
     input logic         trk_alc_install_valid,
     input logic         alc_trk_install_ready,
@@ -277,6 +279,23 @@ module lhn_alc_chk
   row_counts_drain :
   assert property (@(posedge clk) disable iff (!rst_n) ops_idle |-> !rows_counted)
   else $error("alc: a row counts queued operations while the queue and engines are empty");
+
+  // A reduction's Comp is queued in the cycle before its last result, for the line
+  // register that the result then lands in
+  logic [2:0] due_hit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      due_hit_q <= '0;
+    end else begin
+      due_hit_q <= reduce_due_hit;
+    end
+  end
+
+  reduce_comp_before_last_result :
+  assert property (@(posedge clk) disable iff (!rst_n) reduce_last_hit == due_hit_q)
+  else $error("alc: reduction Comp queued for line registers %b, last result hit %b",
+              due_hit_q, reduce_last_hit);
 
   one_hold_source :
   assert property (@(posedge clk) disable iff (!rst_n) !(error_flush && last_pin_flush))

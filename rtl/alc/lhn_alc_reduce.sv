@@ -227,6 +227,7 @@ module lhn_alc_reduce
   logic     [ACCS-1:0]                  acc_busy_q;
   logic     [ACCS-1:0]                  acc_write_q;
   logic     [ACCS-1:0]                  acc_poison_q;
+  logic     [ACCS-1:0]                  acc_operand_bad_q;
   red_ctl_t                             acc_ctl_q    [ACCS];
   word_t    [LINE_WORDS-1:0]            acc_line_q   [ACCS];
   logic     [ACC_W-1:0]                 acc_next_q;
@@ -251,15 +252,15 @@ module lhn_alc_reduce
   red_ctl_t                             exec_ctl_q;
   logic                                 exec_chained_q;
   logic     [ACC_W-1:0]                 exec_chain_acc_q;
+  logic     [ACC_W-1:0]                 exec_acc_q;
   logic     [1:0]                       step_q;
   word_t    [LINE_WORDS-1:0]            old_line_q;
   logic                                 read_m1_q;
-  logic     [ACC_W-1:0]                 read_acc_m1_q;
 
   red_ctl_t                             head_ctl;
+  logic                                 head_valid;
   logic                                 head_ready;
   logic                                 head_poisoned;
-  logic                                 head_operand_bad;
   logic                                 head_skip;
   logic                                 head_chained;
   logic                                 exec_free;
@@ -276,14 +277,14 @@ module lhn_alc_reduce
   assign acc_any_busy = |acc_busy_q;
 
   always_comb begin
-    head_ctl         = '0;
-    head_ready       = 1'b0;
-    head_operand_bad = 1'b0;
+    head_ctl   = '0;
+    head_valid = 1'b0;
+    head_ready = 1'b0;
     for (int index = 0; index < BUFFERS; index++) begin
       if (exec_ptr_q == BUFFER_W'(index)) begin
-        head_ctl         = buf_ctl_q[index];
-        head_ready       = buf_valid_q[index] && buf_ready_q[index];
-        head_operand_bad = buf_poison_q[index];
+        head_ctl   = buf_ctl_q[index];
+        head_valid = buf_valid_q[index];
+        head_ready = buf_valid_q[index] && buf_ready_q[index];
       end
     end
   end
@@ -312,7 +313,7 @@ module lhn_alc_reduce
     assign acc_row_busy[acc] = acc_busy_q[acc] && acc_ctl_q[acc].row == head_ctl.row;
   end
 
-  assign head_skip = head_ctl.void_end || head_poisoned || head_operand_bad;
+  assign head_skip = head_ctl.void_end || head_poisoned;
   assign head_chained = chain_valid_q && chain_row_q == head_ctl.row;
   assign exec_free = exec_state_q == EXEC_IDLE || (issue_fire && issue_last);
   assign answer_room = int'(answer_count) + int'(acc_count) < ANSWER_DEPTH;
@@ -321,9 +322,12 @@ module lhn_alc_reduce
   // that executes waits for a free line register. Without a chain, the store read must
   // come after the last write of the row. A skip also waits out the row count step of
   // the last scalar operation, because the count takes one finish per cycle.
+  // An execution starts while its operand read is still in flight, so the line read
+  // overlaps it, and the issue waits for the operand. A skip waits for the read to
+  // return, because it frees the buffer.
   assign start_skip = head_ready && head_skip && exec_free && scalar_idle && !scalar_finish &&
       !acc_any_busy && answer_room;
-  assign start_exec = head_ready && !head_skip && exec_free && scalar_idle && answer_room &&
+  assign start_exec = head_valid && !head_skip && exec_free && scalar_idle && answer_room &&
       !line_rd_blocked && next_acc_open &&
       (head_chained || acc_row_busy == '0);
   assign start = start_skip || start_exec;
@@ -370,9 +374,9 @@ module lhn_alc_reduce
       exec_buf_q       <= exec_ptr_q;
       exec_chained_q   <= head_chained;
       exec_chain_acc_q <= chain_acc_q;
+      exec_acc_q       <= acc_next_q;
       chain_row_q      <= head_ctl.row;
       chain_acc_q      <= acc_next_q;
-      read_acc_m1_q    <= acc_next_q;
     end
     if (exec_state_q == EXEC_WAIT) begin
       old_line_q <= rd_data;
@@ -382,14 +386,20 @@ module lhn_alc_reduce
   // Operand of the reduction in execution, still in its buffer
   beat_data_t [BEATS-1:0] exec_operand;
   select_t    [BEATS-1:0] exec_select;
+  logic                   exec_ready;
+  logic                   exec_operand_bad;
 
   always_comb begin
-    exec_operand = '0;
-    exec_select  = '0;
+    exec_operand     = '0;
+    exec_select      = '0;
+    exec_ready       = 1'b0;
+    exec_operand_bad = 1'b0;
     for (int index = 0; index < BUFFERS; index++) begin
       if (exec_buf_q == BUFFER_W'(index)) begin
-        exec_operand = buf_operand_q[index];
-        exec_select  = buf_select_q[index];
+        exec_operand     = buf_operand_q[index];
+        exec_select      = buf_select_q[index];
+        exec_ready       = buf_ready_q[index];
+        exec_operand_bad = buf_poison_q[index];
       end
     end
   end
@@ -437,7 +447,7 @@ module lhn_alc_reduce
     end
   end
 
-  assign issue_fire = exec_state_q == EXEC_ISSUE && !fadd_hold &&
+  assign issue_fire = exec_state_q == EXEC_ISSUE && exec_ready && !fadd_hold &&
       !(one_stage && lanes_alc_short_block);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -484,7 +494,9 @@ module lhn_alc_reduce
     alc_lanes_op.beat    = step_beat;
     alc_lanes_op.half    = step_half;
     alc_lanes_op.last    = issue_last;
-    alc_lanes_op.select  = exec_select[step_beat];
+    // An operand that turned poisoned in the line buffer selects nothing, so its line
+    // register still holds the old line for a chained reduction behind it
+    alc_lanes_op.select  = exec_operand_bad ? '0 : exec_select[step_beat];
     alc_lanes_op.old     = old_beat;
     for (int word = 0; word < BEAT_WORDS; word++) begin
       alc_lanes_op.operand[word] = exec_operand[step_beat][word*64+:64];
@@ -500,7 +512,10 @@ module lhn_alc_reduce
 
     assign result_hit[acc] = lanes_alc_result_valid && acc_busy_q[acc] &&
         !acc_write_q[acc] && acc_ctl_q[acc].trk == lanes_alc_result.trk;
+    logic issue_here;
+
     assign start_here = start_exec && acc_next_q == ACC_W'(acc);
+    assign issue_here = issue_fire && exec_acc_q == ACC_W'(acc);
     assign write_here = acc_write_q[acc];
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -515,13 +530,20 @@ module lhn_alc_reduce
       end
     end
 
-    // An uncorrectable word in the line read spoils the result, which is not written
+    // An uncorrectable word in the line read, or a poisoned operand, spoils the result,
+    // which is not written
     always_ff @(posedge clk) begin
       if (start_here) begin
-        acc_ctl_q[acc]    <= head_ctl;
-        acc_poison_q[acc] <= 1'b0;
-      end else if (read_m1_q && read_acc_m1_q == ACC_W'(acc) && (|rd_uncorrectable)) begin
-        acc_poison_q[acc] <= 1'b1;
+        acc_ctl_q[acc]         <= head_ctl;
+        acc_poison_q[acc]      <= 1'b0;
+        acc_operand_bad_q[acc] <= 1'b0;
+      end else begin
+        if (read_m1_q && exec_acc_q == ACC_W'(acc) && (|rd_uncorrectable)) begin
+          acc_poison_q[acc] <= 1'b1;
+        end
+        if (issue_here && exec_operand_bad) begin
+          acc_operand_bad_q[acc] <= 1'b1;
+        end
       end
       if (result_hit[acc]) begin
         for (int word = 0; word < BEAT_WORDS; word++) begin
@@ -534,8 +556,8 @@ module lhn_alc_reduce
     end
   end
 
-  // Whole-line write, and the answer, in the cycle after the last result. At most one
-  // line register writes in a cycle, because the lanes give one result per cycle.
+  // Whole-line write in the cycle after the last result. At most one line register
+  // writes in a cycle, because the lanes give one result per cycle.
   // The written line is merged into its own register with the last result, so the
   // store's check bits are encoded from a flop and not behind the line register select.
   logic                                 write_valid;
@@ -543,7 +565,7 @@ module lhn_alc_reduce
   logic                                 last_valid;
   word_t    [LINE_WORDS-1:0]            last_line;
   red_ctl_t                             last_ctl;
-  logic                                 last_poison;
+  logic                                 last_spoiled;
   logic                                 store_valid_q;
   logic     [ROW_W-1:0]                 store_row_q;
   word_t    [LINE_WORDS-1:0]            store_line_q;
@@ -552,7 +574,7 @@ module lhn_alc_reduce
   // registers it hits.
   assign last_hit    = result_hit & {ACCS{lanes_alc_result.last}};
   assign last_valid  = |last_hit;
-  assign last_poison = |(last_hit & acc_poison_q);
+  assign last_spoiled = |(last_hit & (acc_poison_q | acc_operand_bad_q));
 
   always_comb begin
     last_line = '0;
@@ -572,7 +594,7 @@ module lhn_alc_reduce
     if (!rst_n) begin
       store_valid_q <= 1'b0;
     end else begin
-      store_valid_q <= last_valid && !last_poison;
+      store_valid_q <= last_valid && !last_spoiled;
     end
   end
 
@@ -604,33 +626,73 @@ module lhn_alc_reduce
   // A void reduction answers error and logs nothing, the tracker has logged it. A line
   // that is poisoned, or read with an uncorrectable word, answers poisoned, and an
   // operand that turned poisoned in the line buffer answers error. Both are logged here.
-  red_ctl_t    end_ctl;
-  status_e     end_status;
-  logic        end_log;
-  reduce_cause_e end_cause;
-  logic        answer_push;
-  rsp_t        answer_in;
-  logic        answer_push_ready;
+  // The lanes return the last result a fixed time after its issue, two cycles for a
+  // one-stage op and four for an FP add, so the Comp is queued in the cycle before and
+  // is offered with the last result. The line write in the cycle after can no longer be
+  // refused. The row is released only with the write, so a flush or a drop of the line
+  // reads it after the store has it.
+  localparam int DUE_STEPS = 3;
 
-  always_comb begin
-    if (last_valid) begin
-      end_ctl    = last_ctl;
-      end_status = last_poison ? STATUS_POISON : STATUS_OK;
-      end_log    = last_poison;
-      end_cause  = REDUCE_CAUSE_LINE_POISON;
+  logic          [ACCS-1:0] due_q    [DUE_STEPS];
+  logic          [ACCS-1:0] exec_acc_onehot;
+  logic                     due_now;
+  red_ctl_t                 due_ctl;
+  logic                     due_poison;
+  logic                     due_operand_bad;
+  red_ctl_t                 end_ctl;
+  status_e                  end_status;
+  logic                     end_log;
+  reduce_cause_e            end_cause;
+  logic                     answer_push;
+  rsp_t                     answer_in;
+  logic                     answer_push_ready;
+
+  for (genvar acc = 0; acc < ACCS; acc++) begin : gen_exec_acc
+    assign exec_acc_onehot[acc] = exec_acc_q == ACC_W'(acc);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int step = 0; step < DUE_STEPS; step++) begin
+        due_q[step] <= '0;
+      end
     end else begin
-      end_ctl    = head_ctl;
-      end_status = head_ctl.void_end ? STATUS_ERROR : head_poisoned ? STATUS_POISON :
-          STATUS_ERROR;
-      end_log    = !head_ctl.void_end;
-      end_cause  = head_poisoned ? REDUCE_CAUSE_LINE_POISON : REDUCE_CAUSE_OPERAND_POISON;
+      due_q[DUE_STEPS-1] <= issue_fire && issue_last && !one_stage ? exec_acc_onehot : '0;
+      for (int step = 0; step < DUE_STEPS - 1; step++) begin
+        due_q[step] <= due_q[step+1];
+      end
+      if (issue_fire && issue_last && one_stage) begin
+        due_q[0] <= exec_acc_onehot;
+      end
     end
   end
 
-  // The Comp is queued with the last result, as the line write in the next cycle can
-  // no longer be refused. The row is released only with the write, so a flush or a
-  // drop of the line reads it after the store has it.
-  assign answer_push = last_valid || start_skip;
+  assign due_now         = |due_q[0];
+  assign due_poison      = |(due_q[0] & acc_poison_q);
+  assign due_operand_bad = |(due_q[0] & acc_operand_bad_q);
+
+  always_comb begin
+    due_ctl = '0;
+    for (int acc = 0; acc < ACCS; acc++) begin
+      due_ctl |= acc_ctl_q[acc] & {($bits(red_ctl_t)){due_q[0][acc]}};
+    end
+  end
+
+  always_comb begin
+    if (due_now) begin
+      end_ctl    = due_ctl;
+      end_status = due_poison ? STATUS_POISON : due_operand_bad ? STATUS_ERROR : STATUS_OK;
+      end_log    = due_poison || due_operand_bad;
+      end_cause  = due_poison ? REDUCE_CAUSE_LINE_POISON : REDUCE_CAUSE_OPERAND_POISON;
+    end else begin
+      end_ctl    = head_ctl;
+      end_status = head_ctl.void_end ? STATUS_ERROR : STATUS_POISON;
+      end_log    = !head_ctl.void_end;
+      end_cause  = REDUCE_CAUSE_LINE_POISON;
+    end
+  end
+
+  assign answer_push = due_now || start_skip;
 
   assign answer_in = '{
           op: RSP_COMP,
