@@ -45,6 +45,9 @@ rtl/alc/lhn_alc_head.sv
 rtl/alc/lhn_alc_issue.sv
 rtl/alc/lhn_alc_install.sv
 rtl/alc/lhn_alc_writeback.sv
+rtl/alc/lhn_alc_slots.sv
+rtl/alc/lhn_alc_reduce_pkg.sv
+rtl/alc/lhn_alc_reduce_operand.sv
 rtl/alc/lhn_alc_reduce.sv
 rtl/alc/lhn_alc.sv
 rtl/axi/lhn_axi_read.sv

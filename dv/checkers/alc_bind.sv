@@ -26,8 +26,8 @@ bind lhn_alc lhn_alc_chk alc_chk (
     .reduce_wr_data       (reduce_wr_data),
     .slot_pinned          (slot_pinned),
     .alc_haz_drop         (alc_haz_drop),
-    .error_flush          (error_flush),
-    .last_pin_flush       (last_pin_flush),
+    .error_flush          (u_slots.error_flush),
+    .last_pin_flush       (u_slots.last_pin_flush),
     .slot_poisoned_q      (slot_poisoned_q),
     .ops_idle             (!u_issue.stage_valid_q && !u_issue.queue_valid &&
                            u_issue.pending_q == '0 && !finish_valid && !reduce_busy),

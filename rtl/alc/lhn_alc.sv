@@ -140,9 +140,7 @@ module lhn_alc
   logic      [       ROWS-1:0][BEATS-1:0] row_poison_q;
   logic      [    COUNT_W-1:0]            row_count_q          [      ROWS];
   logic                                   evict_valid_q;
-  line_t                                  evict_line_q;
   logic      [  ALC_LINES-1:0]            slot_poisoned_q;
-  logic      [    COUNT_W-1:0]            pin_count_q          [ALC_LINES];
   logic      [  ALC_LINES-1:0]            slot_pinned;
 
   // Install
@@ -237,24 +235,6 @@ module lhn_alc
   logic      [            7:0]            ecc_syndrome;
   trk_t                                   ecc_trk;
 
-  // Tags seen by the hazard unit
-  always_comb begin
-    for (int slot = 0; slot < ALC_LINES; slot++) begin
-      alc_haz_tags[slot] = '{
-          valid: slot_valid_q[slot],
-          flushing: slot_flushing_q[slot],
-          poisoned: slot_poisoned_q[slot],
-          line: slot_line_q[slot]
-      };
-    end
-    alc_haz_tags[ALC_EVICT_TAG] = '{
-        valid: evict_valid_q,
-        flushing: 1'b1,
-        poisoned: 1'b0,
-        line: evict_line_q
-    };
-  end
-
   // The install takes the cycle in which its slot becomes valid. While an install picks
   // its slot the slot states must hold still, so no new operation or flush can reach a
   // victim. A staged sync request that waits for its lookup holds the pick as well.
@@ -305,7 +285,7 @@ module lhn_alc
   assign install_lb_return = lb_alc_read_valid && !reduce_lb_r2_q;
   assign reduce_lb_return  = lb_alc_read_valid && reduce_lb_r2_q;
 
-  // A whole-line read of a reduction waits for the writeback engine's
+  // The writeback engine's whole-line read goes ahead of a reduction's
   assign line_rd_valid = wb_line_rd_valid || reduce_rd_valid;
   assign line_rd_row   = wb_line_rd_valid ? job_row : reduce_rd_row;
 
@@ -403,169 +383,63 @@ module lhn_alc
       .alc_haz_drop         (alc_haz_drop)
   );
 
-  // Pins: reductions granted by the hazard unit, the staged one, and those queued
-  logic [ALC_LINES-1:0] stage_pin;
-
-  for (genvar slot = 0; slot < ALC_LINES; slot++) begin : gen_pin
-    logic               stage_here;
-    logic               finish_here;
-    logic [COUNT_W-1:0] count_up;
-    logic [COUNT_W-1:0] count_down;
-
-    assign stage_here = stage_reduce && stage_row == ROW_W'(slot);
-    assign finish_here = reduce_finish_valid && reduce_finish_row == ROW_W'(slot);
-    assign count_up = pin_count_q[slot] + COUNT_W'(1);
-    assign count_down = pin_count_q[slot] - COUNT_W'(1);
-    assign stage_pin[slot] = stage_here;
-    assign slot_pinned[slot] = haz_alc_slot_pinned[slot] || stage_here || pin_count_q[slot] != '0;
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        pin_count_q[slot] <= '0;
-      end else if (stage_here != finish_here) begin
-        pin_count_q[slot] <= stage_here ? count_up : count_down;
-      end
-    end
-  end
-
-  // Slot state
-  // An uncorrectable error found by an operation drops its line like a flush, with
-  // that operation's tracker writing it, unless the line is already leaving. On a pinned
-  // line it holds the line poisoned instead, and the last reduction to leave the line
-  // writes it when its pin ends.
-  logic      error_found;
-  alc_slot_t error_slot;
-  logic      error_flush;
-  logic      error_hold;
-  logic      reduce_read_m1_q;
+  // Slot state and pins
+  logic             reduce_read_m1_q;
   logic [ROW_W-1:0] reduce_row_m1_q;
-  logic      reduce_uncorrectable;
-  logic      last_pin_flush;
-  alc_slot_t finish_slot;
+  logic             reduce_uncorrectable;
 
   assign reduce_uncorrectable = reduce_read_m1_q && (|rd_uncorrectable);
-  assign error_found = (ecc_valid && ecc_uncorrectable && ecc_row < ROW_W'(ALC_LINES)) ||
-      reduce_uncorrectable;
-  assign error_slot = reduce_uncorrectable ? alc_slot_t'(reduce_row_m1_q) : alc_slot_t'(ecc_row);
-  assign error_hold = error_found && slot_valid_q[error_slot] && !slot_flushing_q[error_slot] &&
-      slot_pinned[error_slot];
-  assign error_flush = error_found && !reduce_uncorrectable && slot_valid_q[error_slot] &&
-      !slot_flushing_q[error_slot] && !slot_pinned[error_slot] &&
-      !(haz_alc_flush_valid && haz_alc_slot == error_slot);
 
-  assign finish_slot = alc_slot_t'(reduce_finish_row);
-  assign last_pin_flush = reduce_finish_valid && slot_poisoned_q[finish_slot] &&
-      !slot_flushing_q[finish_slot] && pin_count_q[finish_slot] == COUNT_W'(1) &&
-      !haz_alc_slot_pinned[finish_slot] && !stage_pin[finish_slot];
-
-  assign alc_trk_hold_valid = error_flush || last_pin_flush;
-  assign alc_trk_hold_trk = error_flush ? ecc_trk : reduce_finish_trk;
-
-  for (genvar slot = 0; slot < ALC_LINES; slot++) begin : gen_slot
-    logic install_here;
-    logic flush_request;
-    logic evict_here;
-    logic drop_here;
-    logic flush_taken;
-
-    assign install_here = install_push && install_row == ROW_W'(slot);
-    assign flush_request = (haz_alc_flush_valid && haz_alc_slot == ALC_SLOT_W'(slot)) ||
-        (error_flush && error_slot == ALC_SLOT_W'(slot)) ||
-        (last_pin_flush && finish_slot == ALC_SLOT_W'(slot));
-    assign evict_here = evict_start && job_start_row == ROW_W'(slot);
-    assign drop_here = flush_drop && job_row == ROW_W'(slot);
-    assign flush_taken = flush_start && job_start_row == ROW_W'(slot);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        slot_valid_q[slot]    <= 1'b0;
-        slot_flushing_q[slot] <= 1'b0;
-        flush_pending_q[slot] <= 1'b0;
-        slot_poisoned_q[slot] <= 1'b0;
-      end else begin
-        if ((error_hold && error_slot == ALC_SLOT_W'(slot)) || install_here || drop_here) begin
-          slot_poisoned_q[slot] <= !(install_here || drop_here);
-        end
-        if (install_here || evict_here || drop_here) begin
-          slot_valid_q[slot] <= install_here;
-        end
-        if (flush_request || drop_here) begin
-          slot_flushing_q[slot] <= flush_request;
-        end
-        if (flush_request || flush_taken) begin
-          flush_pending_q[slot] <= flush_request;
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (install_here) begin
-        slot_line_q[slot] <= install_line;
-      end
-      if (flush_request) begin
-        flush_trk_q[slot] <= error_flush ? ecc_trk : last_pin_flush ? reduce_finish_trk :
-            haz_alc_trk;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      evict_valid_q <= 1'b0;
-    end else if (evict_start || evict_drop) begin
-      evict_valid_q <= evict_start;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (evict_start) begin
-      evict_line_q <= job_start_line;
-    end
-  end
-
-  // Row poison and operation counts
-  // Only the hazard unit's pick pushes, and it is late, so each row compares the pick's
-  // slot on its own and both count steps are ready early.
-  for (genvar row = 0; row < ROWS; row++) begin : gen_row
-    logic               install_here;
-    logic               push_here;
-    logic               finish_here;
-    logic               ecc_here;
-    logic               reduce_ecc_here;
-    logic [COUNT_W-1:0] count_up;
-    logic [COUNT_W-1:0] count_down;
-
-    assign install_here = install_push && install_row == ROW_W'(row);
-    assign push_here = haz_alc_enqueue_valid && ROW_W'(haz_alc_slot) == ROW_W'(row);
-    assign finish_here = (finish_valid && finish_row == ROW_W'(row)) ||
-        (reduce_finish_valid && reduce_finish_row == ROW_W'(row));
-    assign ecc_here = ecc_valid && ecc_uncorrectable && ecc_row == ROW_W'(row);
-    assign reduce_ecc_here = reduce_uncorrectable && reduce_row_m1_q == ROW_W'(row);
-    assign count_up = row_count_q[row] + COUNT_W'(1);
-    assign count_down = row_count_q[row] - COUNT_W'(1);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        row_poison_q[row] <= '0;
-        row_count_q[row]  <= '0;
-      end else begin
-        if (install_here) begin
-          row_poison_q[row] <= install_poison;
-        end else if (ecc_here) begin
-          row_poison_q[row][ecc_word[LINE_WORD_W-1]] <= 1'b1;
-        end else if (reduce_ecc_here) begin
-          for (int beat = 0; beat < BEATS; beat++) begin
-            if (|rd_uncorrectable[beat*(LINE_WORDS/BEATS)+:(LINE_WORDS/BEATS)]) begin
-              row_poison_q[row][beat] <= 1'b1;
-            end
-          end
-        end
-        if (push_here != finish_here) begin
-          row_count_q[row] <= push_here ? count_up : count_down;
-        end
-      end
-    end
-  end
+  lhn_alc_slots #(
+      .ROWS(ROWS)
+  ) u_slots (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .alc_haz_tags         (alc_haz_tags),
+      .haz_alc_enqueue_valid(haz_alc_enqueue_valid),
+      .haz_alc_flush_valid  (haz_alc_flush_valid),
+      .haz_alc_trk          (haz_alc_trk),
+      .haz_alc_slot         (haz_alc_slot),
+      .haz_alc_slot_pinned  (haz_alc_slot_pinned),
+      .install_push         (install_push),
+      .install_row          (install_row),
+      .install_line         (install_line),
+      .install_poison       (install_poison),
+      .evict_start          (evict_start),
+      .flush_start          (flush_start),
+      .job_start_row        (job_start_row),
+      .job_start_line       (job_start_line),
+      .flush_drop           (flush_drop),
+      .evict_drop           (evict_drop),
+      .job_row              (job_row),
+      .stage_reduce         (stage_reduce),
+      .stage_row            (stage_row),
+      .finish_valid         (finish_valid),
+      .finish_row           (finish_row),
+      .reduce_finish_valid  (reduce_finish_valid),
+      .reduce_finish_row    (reduce_finish_row),
+      .reduce_finish_trk    (reduce_finish_trk),
+      .ecc_valid            (ecc_valid),
+      .ecc_uncorrectable    (ecc_uncorrectable),
+      .ecc_row              (ecc_row),
+      .ecc_word             (ecc_word),
+      .ecc_trk              (ecc_trk),
+      .reduce_error_valid   (reduce_uncorrectable),
+      .reduce_error_row     (reduce_row_m1_q),
+      .rd_uncorrectable     (rd_uncorrectable),
+      .slot_valid           (slot_valid_q),
+      .slot_flushing        (slot_flushing_q),
+      .slot_line            (slot_line_q),
+      .flush_pending        (flush_pending_q),
+      .flush_trk            (flush_trk_q),
+      .row_poison           (row_poison_q),
+      .row_count            (row_count_q),
+      .evict_valid          (evict_valid_q),
+      .slot_poisoned        (slot_poisoned_q),
+      .slot_pinned          (slot_pinned),
+      .alc_trk_hold_valid   (alc_trk_hold_valid),
+      .alc_trk_hold_trk     (alc_trk_hold_trk)
+  );
 
   // Data store and issue
   lhn_alc_data #(
@@ -748,9 +622,7 @@ module lhn_alc
   lanes_result_t lanes_alc_result;
   logic          lanes_alc_short_block;
 
-  lhn_alc_reduce #(
-      .ROWS(ROWS)
-  ) u_reduce (
+  lhn_alc_reduce u_reduce (
       .clk                     (clk),
       .rst_n                   (rst_n),
       .take_valid              (reduce_take_valid),

@@ -1,19 +1,19 @@
 // Reduction engine of the atomic line cache.
 // A reduction taken from the head of the operation queue reads its operand beats and
 // byte masks from its tracker's line buffer into one of three operand buffers. Once the
-// ALU has drained it reads its whole line from the data store, issues the line into the
-// lanes one beat per cycle (half a beat for an FP32 add), gathers the results in one of
-// three line registers and writes the line back whole in the cycle after the last one.
-// A reduction that follows an executed one on the same line takes that line register
-// as its old line, and the lanes forward the results still on their way, so a hot line
-// never waits for the data store.
+// ALU has drained it reads its whole line from the data store, while the operand read
+// may still be on its way, issues the line into the lanes one beat per cycle (half a
+// beat for an FP32 add), gathers the results in one of three line registers and writes
+// the line back whole in the cycle after the last one. A reduction that follows an
+// executed one on the same line takes that line register as its old line, and the
+// lanes forward the results still on their way, so a hot line never waits for the
+// data store.
 
 module lhn_alc_reduce
   import lhn_pkg::*;
   import lhn_cfg_pkg::*;
-#(
-    parameter int ROWS = ALC_LINES + 1
-) (
+  import lhn_alc_reduce_pkg::*;
+(
     input logic clk,
     input logic rst_n,
 
@@ -21,7 +21,7 @@ module lhn_alc_reduce
     input  logic                    take_valid,
     output logic                    take_ready,
     input  trk_t                    take_trk,
-    input  logic [$clog2(ROWS)-1:0] take_row,
+    input  logic [REDUCE_ROW_W-1:0] take_row,
     input  amo_op_e                 take_op,
     input  logic                    take_size64,
     input  agent_t                  take_src,
@@ -33,9 +33,9 @@ module lhn_alc_reduce
     input  logic                    chain_break,
 
     // slot state
-    input line_t                               slot_line    [ALC_LINES],
-    input logic  [     ROWS-1:0][   BEATS-1:0] row_poison,
-    input logic  [ALC_LINES-1:0]               slot_poisoned,
+    input line_t                                slot_line    [ALC_LINES],
+    input logic  [REDUCE_ROWS-1:0][   BEATS-1:0] row_poison,
+    input logic  [  ALC_LINES-1:0]               slot_poisoned,
 
     // operand read from the line buffer, answered two cycles later
     output logic                   lb_read_valid,
@@ -48,12 +48,12 @@ module lhn_alc_reduce
 
     // data store
     output logic                             line_rd_valid,
-    output logic  [        $clog2(ROWS)-1:0] line_rd_row,
+    output logic  [REDUCE_ROW_W-1:0] line_rd_row,
     input  logic                             line_rd_blocked,
     input  word_t [          LINE_WORDS-1:0] rd_data,
     input  logic  [          LINE_WORDS-1:0] rd_uncorrectable,
     output logic                             line_wr_valid,
-    output logic  [        $clog2(ROWS)-1:0] line_wr_row,
+    output logic  [REDUCE_ROW_W-1:0] line_wr_row,
     output word_t [          LINE_WORDS-1:0] line_wr_data,
 
     // lanes
@@ -70,7 +70,7 @@ module lhn_alc_reduce
 
     // a reduction has left the engine, executed or not
     output logic                    finish_valid,
-    output logic [$clog2(ROWS)-1:0] finish_row,
+    output logic [REDUCE_ROW_W-1:0] finish_row,
     output trk_t                    finish_trk,
 
     // reduction events
@@ -79,59 +79,31 @@ module lhn_alc_reduce
     output logic        alc_ras_reduce_done
 );
 
-  localparam int ROW_W = $clog2(ROWS);
+  localparam int ROW_W = REDUCE_ROW_W;
   localparam int BEAT_WORDS = LINE_WORDS / BEATS;
-  localparam int BUFFERS = 3;
-  localparam int BUFFER_W = 2;
   localparam int ACCS = 3;
-  localparam int ACC_W = 2;
+  localparam int ACC_COUNT_W = $clog2(ACCS + 1);
   localparam int ANSWER_DEPTH = 4;
   localparam int ANSWER_COUNT_W = $clog2(ANSWER_DEPTH + 1);
 
-  typedef logic [LANE_ELEMS-1:0] select_t;
+  typedef logic [ACCS-1:0] acc_set_t;
 
-  typedef struct packed {
-    trk_t             trk;
-    logic [ROW_W-1:0] row;
-    amo_op_e          op;
-    logic             size64;
-    agent_t           src;
-    txn_t             txn;
-    logic             void_end;
-  } red_ctl_t;
-
-  // Element selects of one beat: an element is taken when its bytes are set. The
-  // tracker has already turned away partly masked elements.
-  function automatic select_t beat_select(beat_mask_t mask, logic size64);
-    select_t select;
-    for (int element = 0; element < LANE_ELEMS; element++) begin
-      select[element] = size64 ? &mask[(element/2)*8+:8] : &mask[element*4+:4];
-    end
-    return select;
-  endfunction
+  logic     start_skip;
+  logic     start_exec;
+  logic     issue_fire;
+  logic     issue_last;
+  red_ctl_t take_ctl;
 
   // Operand buffers
-  logic       [ BUFFERS-1:0]             buf_valid_q;
-  logic       [ BUFFERS-1:0]             buf_ready_q;
-  red_ctl_t                              buf_ctl_q    [BUFFERS];
-  beat_data_t [   BEATS-1:0]             buf_operand_q[BUFFERS];
-  select_t    [   BEATS-1:0]             buf_select_q [BUFFERS];
-  logic       [ BUFFERS-1:0]             buf_poison_q;
-  logic       [BUFFER_W-1:0]             take_ptr_q;
-  logic       [BUFFER_W-1:0]             exec_ptr_q;
-  logic       [BUFFER_W-1:0]             exec_buf_q;
-  logic       [         1:0]             return_valid_q;
-  logic       [BUFFER_W-1:0]             return_ptr_q   [2];
-  logic                                    take_void;
-  logic                                    take_fire;
-  logic                                    start;
-  logic                                    start_skip;
-  logic                                    start_exec;
-  logic                                    issue_fire;
-  logic                                    issue_last;
-  red_ctl_t                                take_ctl;
+  red_ctl_t                         head_ctl;
+  logic                             head_valid;
+  logic                             head_ready;
+  beat_data_t [BEATS-1:0]           exec_operand;
+  select_t    [BEATS-1:0]           exec_select;
+  logic                             exec_ready;
+  logic                             exec_operand_bad;
+  logic                             buffers_busy;
 
-  assign take_void = trk_alc_reduce_void[take_trk];
   assign take_ctl = '{
           trk: take_trk,
           row: take_row,
@@ -139,107 +111,52 @@ module lhn_alc_reduce
           size64: take_size64,
           src: take_src,
           txn: take_txn,
-          void_end: take_void
+          void_end: trk_alc_reduce_void[take_trk]
       };
 
-  // The operand read leaves with the take, so a reduction that cannot read stays in the
-  // queue. A void reduction reads nothing.
-  function automatic logic [BUFFER_W-1:0] buffer_next(logic [BUFFER_W-1:0] index);
-    return index == BUFFER_W'(BUFFERS - 1) ? '0 : index + BUFFER_W'(1);
-  endfunction
+  lhn_alc_reduce_operand u_operand (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .take_valid    (take_valid),
+      .take_ready    (take_ready),
+      .take_ctl      (take_ctl),
+      .lb_read_valid (lb_read_valid),
+      .lb_read_ready (lb_read_ready),
+      .lb_read_line  (lb_read_line),
+      .lb_read_return(lb_read_return),
+      .lb_read_data  (lb_read_data),
+      .lb_read_mask  (lb_read_mask),
+      .lb_read_poison(lb_read_poison),
+      .head_ctl      (head_ctl),
+      .head_valid    (head_valid),
+      .head_ready    (head_ready),
+      .head_skip     (start_skip),
+      .head_start    (start_exec),
+      .exec_operand  (exec_operand),
+      .exec_select   (exec_select),
+      .exec_ready    (exec_ready),
+      .exec_poison   (exec_operand_bad),
+      .exec_done     (issue_fire && issue_last),
+      .any_valid     (buffers_busy)
+  );
 
-  // The pointers are two bits wide over three entries, so every read by pointer is a
-  // select that gives zero past the end.
-  logic take_buffer_busy;
-
-  always_comb begin
-    take_buffer_busy = 1'b0;
-    for (int index = 0; index < BUFFERS; index++) begin
-      if (take_ptr_q == BUFFER_W'(index)) begin
-        take_buffer_busy = buf_valid_q[index];
-      end
-    end
-  end
-
-  assign lb_read_valid = take_valid && !take_buffer_busy && !take_void;
-  assign lb_read_line = OWNER_W'(take_trk);
-  assign take_ready = !take_buffer_busy && (take_void || lb_read_ready);
-  assign take_fire = take_valid && take_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      take_ptr_q     <= '0;
-      return_valid_q <= '0;
-    end else begin
-      if (take_fire) begin
-        take_ptr_q <= buffer_next(take_ptr_q);
-      end
-      return_valid_q <= {return_valid_q[0], take_fire && !take_void};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    return_ptr_q[0] <= take_ptr_q;
-    return_ptr_q[1] <= return_ptr_q[0];
-  end
-
-  for (genvar index = 0; index < BUFFERS; index++) begin : gen_buffer
-    logic take_here;
-    logic return_here;
-    logic leave_here;
-
-    assign take_here = take_fire && take_ptr_q == BUFFER_W'(index);
-    assign return_here = lb_read_return && return_valid_q[1] &&
-        return_ptr_q[1] == BUFFER_W'(index);
-    assign leave_here = (start_skip && exec_ptr_q == BUFFER_W'(index)) ||
-        (issue_fire && issue_last && exec_buf_q == BUFFER_W'(index));
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        buf_valid_q[index] <= 1'b0;
-        buf_ready_q[index] <= 1'b0;
-      end else begin
-        if (take_here || leave_here) begin
-          buf_valid_q[index] <= take_here;
-        end
-        if (take_here || return_here) begin
-          buf_ready_q[index] <= take_here ? take_void : 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (take_here) begin
-        buf_ctl_q[index]    <= take_ctl;
-        buf_poison_q[index] <= 1'b0;
-      end
-      if (return_here) begin
-        buf_operand_q[index] <= lb_read_data;
-        buf_poison_q[index]  <= |lb_read_poison;
-        for (int beat = 0; beat < BEATS; beat++) begin
-          buf_select_q[index][beat] <= beat_select(lb_read_mask[beat], buf_ctl_q[index].size64);
-        end
-      end
-    end
-  end
-
-  // Line registers and their writes
-  logic     [ACCS-1:0]                  acc_busy_q;
-  logic     [ACCS-1:0]                  acc_write_q;
-  logic     [ACCS-1:0]                  acc_poison_q;
-  logic     [ACCS-1:0]                  acc_operand_bad_q;
+  // Line registers and their writes, with one-hot pointers
+  acc_set_t                             acc_busy_q;
+  acc_set_t                             acc_write_q;
+  acc_set_t                             acc_poison_q;
+  acc_set_t                             acc_operand_bad_q;
   red_ctl_t                             acc_ctl_q    [ACCS];
   word_t    [LINE_WORDS-1:0]            acc_line_q   [ACCS];
-  logic     [ACC_W-1:0]                 acc_next_q;
-  logic     [ACC_W-1:0]                 acc_count;
+  acc_set_t                             acc_next_q;
+  logic     [ACC_COUNT_W-1:0]           acc_count;
   logic                                 acc_any_busy;
-  logic     [ACCS-1:0]                  acc_row_busy;
+  acc_set_t                             acc_row_busy;
 
   // Chain: the line register of the last reduction that executed, while the store has
   // seen no other write of its row
   logic                                 chain_valid_q;
   logic     [ROW_W-1:0]                 chain_row_q;
-  logic     [ACC_W-1:0]                 chain_acc_q;
+  acc_set_t                             chain_acc_q;
 
   // Execution
   typedef enum logic [1:0] {
@@ -251,15 +168,12 @@ module lhn_alc_reduce
   exec_state_e                          exec_state_q;
   red_ctl_t                             exec_ctl_q;
   logic                                 exec_chained_q;
-  logic     [ACC_W-1:0]                 exec_chain_acc_q;
-  logic     [ACC_W-1:0]                 exec_acc_q;
+  acc_set_t                             exec_chain_acc_q;
+  acc_set_t                             exec_acc_q;
   logic     [1:0]                       step_q;
   word_t    [LINE_WORDS-1:0]            old_line_q;
   logic                                 read_m1_q;
 
-  red_ctl_t                             head_ctl;
-  logic                                 head_valid;
-  logic                                 head_ready;
   logic                                 head_poisoned;
   logic                                 head_skip;
   logic                                 head_chained;
@@ -270,36 +184,16 @@ module lhn_alc_reduce
   always_comb begin
     acc_count = '0;
     for (int acc = 0; acc < ACCS; acc++) begin
-      acc_count = acc_count + ACC_W'(acc_busy_q[acc]);
+      acc_count = acc_count + ACC_COUNT_W'(acc_busy_q[acc]);
     end
   end
 
   assign acc_any_busy = |acc_busy_q;
 
-  always_comb begin
-    head_ctl   = '0;
-    head_valid = 1'b0;
-    head_ready = 1'b0;
-    for (int index = 0; index < BUFFERS; index++) begin
-      if (exec_ptr_q == BUFFER_W'(index)) begin
-        head_ctl   = buf_ctl_q[index];
-        head_valid = buf_valid_q[index];
-        head_ready = buf_valid_q[index] && buf_ready_q[index];
-      end
-    end
-  end
-
   // Line register of the next execution
   logic next_acc_open;
 
-  always_comb begin
-    next_acc_open = 1'b0;
-    for (int acc = 0; acc < ACCS; acc++) begin
-      if (acc_next_q == ACC_W'(acc)) begin
-        next_acc_open = !acc_busy_q[acc] || acc_write_q[acc];
-      end
-    end
-  end
+  assign next_acc_open = |(acc_next_q & (~acc_busy_q | acc_write_q));
 
   // The row index type reaches past the scratch row, which never holds a reduction
   always_comb begin
@@ -330,27 +224,22 @@ module lhn_alc_reduce
   assign start_exec = head_valid && !head_skip && exec_free && scalar_idle && answer_room &&
       !line_rd_blocked && next_acc_open &&
       (head_chained || acc_row_busy == '0);
-  assign start = start_skip || start_exec;
 
   assign line_rd_valid = start_exec;
   assign line_rd_row = head_ctl.row;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      exec_ptr_q    <= '0;
       exec_state_q  <= EXEC_IDLE;
-      acc_next_q    <= '0;
+      acc_next_q    <= acc_set_t'(1);
       chain_valid_q <= 1'b0;
       read_m1_q     <= 1'b0;
       step_q        <= '0;
     end else begin
-      if (start) begin
-        exec_ptr_q <= buffer_next(exec_ptr_q);
-      end
       read_m1_q <= start_exec;
       if (start_exec) begin
         exec_state_q <= head_chained ? EXEC_ISSUE : EXEC_WAIT;
-        acc_next_q   <= acc_next_q == ACC_W'(ACCS - 1) ? '0 : acc_next_q + ACC_W'(1);
+        acc_next_q   <= {acc_next_q[ACCS-2:0], acc_next_q[ACCS-1]};
         step_q       <= '0;
       end else if (exec_state_q == EXEC_WAIT) begin
         exec_state_q <= EXEC_ISSUE;
@@ -371,7 +260,6 @@ module lhn_alc_reduce
   always_ff @(posedge clk) begin
     if (start_exec) begin
       exec_ctl_q       <= head_ctl;
-      exec_buf_q       <= exec_ptr_q;
       exec_chained_q   <= head_chained;
       exec_chain_acc_q <= chain_acc_q;
       exec_acc_q       <= acc_next_q;
@@ -380,27 +268,6 @@ module lhn_alc_reduce
     end
     if (exec_state_q == EXEC_WAIT) begin
       old_line_q <= rd_data;
-    end
-  end
-
-  // Operand of the reduction in execution, still in its buffer
-  beat_data_t [BEATS-1:0] exec_operand;
-  select_t    [BEATS-1:0] exec_select;
-  logic                   exec_ready;
-  logic                   exec_operand_bad;
-
-  always_comb begin
-    exec_operand     = '0;
-    exec_select      = '0;
-    exec_ready       = 1'b0;
-    exec_operand_bad = 1'b0;
-    for (int index = 0; index < BUFFERS; index++) begin
-      if (exec_buf_q == BUFFER_W'(index)) begin
-        exec_operand     = buf_operand_q[index];
-        exec_select      = buf_select_q[index];
-        exec_ready       = buf_ready_q[index];
-        exec_operand_bad = buf_poison_q[index];
-      end
     end
   end
 
@@ -474,9 +341,7 @@ module lhn_alc_reduce
   always_comb begin
     chain_line = '0;
     for (int acc = 0; acc < ACCS; acc++) begin
-      if (exec_chain_acc_q == ACC_W'(acc)) begin
-        chain_line = acc_line_q[acc];
-      end
+      chain_line |= acc_line_q[acc] & {($bits(chain_line)){exec_chain_acc_q[acc]}};
     end
     for (int word = 0; word < BEAT_WORDS; word++) begin
       old_beat[word] = exec_chained_q ? chain_line[int'(step_beat)*BEAT_WORDS+word] :
@@ -508,14 +373,13 @@ module lhn_alc_reduce
 
   for (genvar acc = 0; acc < ACCS; acc++) begin : gen_acc
     logic start_here;
+    logic issue_here;
     logic write_here;
 
     assign result_hit[acc] = lanes_alc_result_valid && acc_busy_q[acc] &&
         !acc_write_q[acc] && acc_ctl_q[acc].trk == lanes_alc_result.trk;
-    logic issue_here;
-
-    assign start_here = start_exec && acc_next_q == ACC_W'(acc);
-    assign issue_here = issue_fire && exec_acc_q == ACC_W'(acc);
+    assign start_here = start_exec && acc_next_q[acc];
+    assign issue_here = issue_fire && exec_acc_q[acc];
     assign write_here = acc_write_q[acc];
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -538,7 +402,7 @@ module lhn_alc_reduce
         acc_poison_q[acc]      <= 1'b0;
         acc_operand_bad_q[acc] <= 1'b0;
       end else begin
-        if (read_m1_q && exec_acc_q == ACC_W'(acc) && (|rd_uncorrectable)) begin
+        if (read_m1_q && exec_acc_q[acc] && (|rd_uncorrectable)) begin
           acc_poison_q[acc] <= 1'b1;
         end
         if (issue_here && exec_operand_bad) begin
@@ -633,8 +497,7 @@ module lhn_alc_reduce
   // reads it after the store has it.
   localparam int DUE_STEPS = 3;
 
-  logic          [ACCS-1:0] due_q    [DUE_STEPS];
-  logic          [ACCS-1:0] exec_acc_onehot;
+  acc_set_t                 due_q    [DUE_STEPS];
   logic                     due_now;
   red_ctl_t                 due_ctl;
   logic                     due_poison;
@@ -647,22 +510,18 @@ module lhn_alc_reduce
   rsp_t                     answer_in;
   logic                     answer_push_ready;
 
-  for (genvar acc = 0; acc < ACCS; acc++) begin : gen_exec_acc
-    assign exec_acc_onehot[acc] = exec_acc_q == ACC_W'(acc);
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int step = 0; step < DUE_STEPS; step++) begin
         due_q[step] <= '0;
       end
     end else begin
-      due_q[DUE_STEPS-1] <= issue_fire && issue_last && !one_stage ? exec_acc_onehot : '0;
+      due_q[DUE_STEPS-1] <= issue_fire && issue_last && !one_stage ? exec_acc_q : '0;
       for (int step = 0; step < DUE_STEPS - 1; step++) begin
         due_q[step] <= due_q[step+1];
       end
       if (issue_fire && issue_last && one_stage) begin
-        due_q[0] <= exec_acc_onehot;
+        due_q[0] <= exec_acc_q;
       end
     end
   end
@@ -725,7 +584,7 @@ module lhn_alc_reduce
   assign finish_trk   = write_valid ? write_ctl.trk : head_ctl.trk;
 
   // The engine holds the queue's scalar operations until every answer is out
-  assign busy = buf_valid_q != '0 || exec_state_q != EXEC_IDLE ||
+  assign busy = buffers_busy || exec_state_q != EXEC_IDLE ||
       acc_any_busy || answer_valid;
 
   // Events
