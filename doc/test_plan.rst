@@ -986,11 +986,15 @@ line address, and overflow when a second error followed.
        the barrier answers are checked by the lock and barrier workloads' reference.
    * - ``reduce_rd1_victim_w_held``
      - Review case RD-1. Sixteen lines that reductions left in the line cache fill it,
-       and a head reduction on a line owned dirty elsewhere must evict one. AXI W is held
-       for 0 to 250 cycles. No DBID may leave while W is held, the DBID must follow the
-       cycle in which the memory port took both beats of the victim, exactly one filled
-       line is written, and it must reach memory as its own reductions left it. The
-       operand selects only some elements, so masks left from the merge would show.
+       and a head reduction on a line owned dirty elsewhere must evict one. In four of
+       six rounds AXI W is held from the request on. The memory port has taken a write
+       once both beats are in its W buffer (see Memory port), so the DBID may leave while
+       W is held. The operand is then sent at once, and W stays held until it has landed
+       and 12 to 250 cycles more. Exactly one filled line is written, once, with every
+       strobe, no poison and the data its own reductions left. A beat that waits on W
+       must not change until memory takes it. The head reduction's line is not written,
+       and it reads back with the operand applied to the selected elements only, so
+       masks left from the merge would show.
    * - ``reduce_rd2_pinned_double_flip``
      - Review case RD-2. A two-bit flip in one word of a cached line is read by a scalar
        add while a reduction 1 to 5 cycles behind it decides its DBID, or by a reduction

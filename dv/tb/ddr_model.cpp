@@ -152,6 +152,7 @@ void Ddr::sample(const AxiFromHome& in, const AxiToHome& out) {
             if (txn.ready_at <= now_) ++ddr_read_stats.due_queue;
     if (out.rvalid) ++ddr_read_stats.r_valid_cycles;
     if (out.rvalid && !in.rready) ++ddr_read_stats.r_refused_cycles;
+    if (on_sample) on_sample(in, out);
 }
 
 void Ddr::update() {

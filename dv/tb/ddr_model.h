@@ -81,6 +81,8 @@ public:
     std::function<void(uint64_t line)> on_read;
     std::function<void(uint64_t line)> on_read_done;
     std::function<void(uint64_t line, int resp)> on_write_error;  // at the B response
+    // both sides of the port in every cycle, before the handshakes are applied
+    std::function<void(const AxiFromHome& in, const AxiToHome& out)> on_sample;
 
     // Every read burst has a serial number, from its address to its last beat, so that
     // the hooks can name the read: the newest address taken, and the burst on R.

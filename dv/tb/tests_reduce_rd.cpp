@@ -180,17 +180,66 @@ void read_back(Env& env, const Ledger& ledger, const std::map<uint64_t, LineData
 
 // RD-1
 
+// AXI W as the home shows it. A beat that waits for WREADY must stay as it is, data,
+// strobes, poison and WLAST, and WVALID must stay up, until memory takes it.
+class WriteChannel {
+public:
+    explicit WriteChannel(Env& env) : env_(env) {
+        env.ddr.on_sample = [this](const AxiFromHome& in, const AxiToHome& out) {
+            sample(in, out);
+        };
+    }
+    ~WriteChannel() { env_.ddr.on_sample = nullptr; }
+
+    uint64_t held_cycles = 0;
+    int faults = 0;
+
+private:
+    void sample(const AxiFromHome& in, const AxiToHome& out) {
+        if (waiting_) {
+            const bool same = in.wvalid && in.wdata == shown_.wdata && in.wstrb == shown_.wstrb &&
+                              in.wuser == shown_.wuser && in.wlast == shown_.wlast;
+            if (!same && faults++ < 4)
+                env_.report.error("AXI W changed while it waited for WREADY: valid %d strobes "
+                                  "%08x poison %d last %d, shown as strobes %08x poison %d "
+                                  "last %d", in.wvalid, in.wstrb, in.wuser, in.wlast,
+                                  shown_.wstrb, shown_.wuser, shown_.wlast);
+        }
+        waiting_ = in.wvalid && !out.wready;
+        if (waiting_) {
+            shown_ = in;
+            ++held_cycles;
+        }
+    }
+
+    Env& env_;
+    bool waiting_ = false;
+    AxiFromHome shown_;
+};
+
+// the operand of a reduction has left its agent, both beats
+bool operand_sent(Env& env, const Ledger& ledger, int call) {
+    if (!has_dbid(ledger, call)) return false;
+    const Agent& agent = env.agent(ledger.entry(call).agent);
+    return std::none_of(agent.din_out.begin(), agent.din_out.end(), [&](const OutDin& out) {
+        return out.handle == ledger.entry(call).handle;
+    });
+}
+
 // The line cache is full of lines that reductions left in it, so the install of a head
 // reduction on a line owned dirty elsewhere evicts one of them through its own line
-// buffer. AXI W is held while the install waits for the victim's write. The DBID must
-// not leave before the memory port has taken both beats of that write, and the victim
-// must reach memory as it was, not overwritten by the operand. The operand selects only
-// some elements, so masks left over from the merge would show in the result.
+// buffer, and AXI W is held meanwhile. The memory port has taken the victim's write once
+// both beats are in its W buffer, so the DBID may leave while W is still held. The
+// operand then goes at once and lands in the same line buffer before memory has taken
+// the victim from W. The victim must still reach memory whole and as it was, once, and
+// W must not change while it waits. The operand selects only some elements, so masks
+// left over from the merge would show in the line read back.
 void test_rd1_victim_w_held(Env& env) {
     Lines lines;
     lines.base_set = 400;
     const int holds[] = {0, 12, 60, 250, 40, 0};
     const uint32_t selects[] = {0x0f, 0x81, 0x3c, 0x55, 0xf0, 0x01};
+    int under_hold = 0;
     for (int round = 0; round < 6; ++round) {
         Ledger ledger(env);
         Polling polling(env, ledger);
@@ -211,23 +260,32 @@ void test_rd1_victim_w_held(Env& env) {
         const uint64_t target = lines.fresh();
         const int owner = 20 + round % 8, requester = 28 + round % 4;
         own(env, owner, target, true, WAIT);
-        env.run(10);
+        env.quiesce();
         starts[target] = env.golden.get(target);
 
         Writes writes(env);
+        WriteChannel channel(env);
         const uint64_t from = env.now;
         const int hold = holds[round];
         if (hold) env.ddr.config.w_stall = 1.0;
         const int call = ledger.issue(requester, target, AMO_CODE_ADD, true,
                                       random_operand(env.rng, AMO_CODE_ADD, true),
                                       select(true, selects[round]));
+        uint64_t operand_cycle = 0;
+        polling.also = [&] {
+            if (!operand_cycle && operand_sent(env, ledger, call)) operand_cycle = env.now;
+        };
         if (hold) {
-            // the install has had time to pick its victim
+            // W stays held until the operand is in and `hold` cycles more
             env.run_until([&] { return ledger.request(call).stage != Agent::QUEUED; }, WAIT,
                           "the head reduction at the request port");
-            env.run(120 + static_cast<uint64_t>(hold));
-            check(env, !has_dbid(ledger, call), "round %d: DBID with AXI W held for %d cycles "
-                  "and the victim's write not taken", round, hold);
+            const uint64_t limit = 120 + static_cast<uint64_t>(hold);
+            const uint64_t taken = env.now;
+            while (env.now < taken + limit && !operand_cycle && !ledger.done(call)) env.run(1);
+            if (operand_cycle) {
+                env.run(static_cast<uint64_t>(hold));
+                ++under_hold;
+            }
             env.ddr.config.w_stall = 0.0;
         }
         env.run_until([&] { return ledger.done(call); }, WAIT, "the head reduction");
@@ -239,29 +297,42 @@ void test_rd1_victim_w_held(Env& env) {
             return false;
         };
         env.run_until(victim_written, WAIT, "the victim's write");
+        env.quiesce();
+        polling.also = nullptr;
 
-        // exactly one filled line went to memory, before the DBID, as it was
+        // exactly one filled line went to memory, once, whole and as it was
         int victims = 0;
         for (uint64_t fill : fills) {
-            for (const MemWrite* write : writes.of(fill, from)) {
-                ++victims;
-                check(env, request.dbid_cycle > write->cycle, "round %d: DBID at cycle %llu, "
-                      "the victim's write was taken at cycle %llu", round,
-                      hex(request.dbid_cycle), hex(write->cycle));
-                const LineData expected = ledger.expected(fill, starts[fill]);
-                check(env, write->strb == full_mask() && write->data.bytes == expected.bytes &&
-                               !write->data.poison[0] && !write->data.poison[1],
-                      "round %d: the victim line 0x%llx went to memory as %s, expected %s",
-                      round, hex(fill), hex_line(write->data).c_str(),
-                      hex_line(expected).c_str());
-            }
+            const auto written = writes.of(fill, from);
+            if (written.empty()) continue;
+            ++victims;
+            check(env, written.size() == 1, "round %d: the victim line 0x%llx was written %zu "
+                  "times", round, hex(fill), written.size());
+            const MemWrite& write = *written.front();
+            const LineData expected = ledger.expected(fill, starts[fill]);
+            check(env, write.strb == full_mask() && !write.data.poison[0] &&
+                           !write.data.poison[1],
+                  "round %d: the victim line 0x%llx was written with strobes %08x/%08x and "
+                  "poison %d/%d, expected every strobe and no poison", round, hex(fill),
+                  write.strb[1], write.strb[0], write.data.poison[1], write.data.poison[0]);
+            check(env, write.data.bytes == expected.bytes, "round %d: the victim line 0x%llx "
+                  "went to memory as %s, expected %s", round, hex(fill),
+                  hex_line(write.data).c_str(), hex_line(expected).c_str());
         }
         check(env, victims == 1, "round %d: %d of the filled lines were written while the head "
               "reduction ran, expected one victim", round, victims);
+        check(env, writes.of(target, from).empty(), "round %d: the head reduction's line was "
+              "written to memory, though it was installed", round);
+        check(env, channel.faults == 0, "round %d: AXI W changed %d times while it waited",
+              round, channel.faults);
         read_back(env, ledger, starts, "after the head reduction");
-        env.report.info("round %d: W held %d cycles, DBID %llu cycles after acceptance", round,
-                        hold, hex(request.dbid_cycle - request.accept_cycle));
+        env.report.info("round %d: W held %d cycles (%llu with a beat waiting), DBID %llu "
+                        "cycles after acceptance, operand %s", round, hold,
+                        hex(channel.held_cycles), hex(request.dbid_cycle - request.accept_cycle),
+                        hold && operand_cycle ? "in while W was held" : "in after W moved");
     }
+    env.report.info("%d of the 4 rounds with W held took the operand before the victim's W",
+                    under_hold);
     flush_atomic_lines(env);
 }
 
