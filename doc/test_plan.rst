@@ -284,9 +284,14 @@ matched. A quarantine takes
 effect in the table at the cycle the home acts on it (one timeout after the harness loses
 the last attempt), and ``SYNC_CANCEL`` at the cycle the test writes it.
 
-The ports show no execution that parks. The model takes a request that has had no Retry
-for 32 cycles, or that a later request of its line has passed, as accepted, and executes a
-head that will park once its snoop answers and memory read are in. A woken waiter's answer
+The ports show no execution that parks. The model takes a request as accepted once a
+later request of its line has passed it, or once it has had no Retry for 32 open cycles
+of the response channel. An open cycle carries no response while the home holds at least
+two response credits (one more than it needs, because the home may see a returned credit
+a cycle late). A Retry waits in the round robin behind the other sources and for
+credits, so a busy or starved response channel holds it back for as long as that lasts,
+and those cycles do not count. The model executes a head that will park once its snoop
+answers and memory read are in. A woken waiter's answer
 may leave before the answer of the request that woke it, so an answer that reaches the port
 before the model has woken its waiter is held until it has, and is matched after the waking
 execution has written its word. The waking request must have been taken by the request port

@@ -526,6 +526,7 @@ void Env::process() {
     if (in_reset) return;
     ddr.update();
 
+    const int response_credits = rsp_fabric.available;
     if (rsp_seen_) {
         const Rsp& rsp = rsp_msg_.rsp;
         last_progress = now;
@@ -714,6 +715,7 @@ void Env::process() {
     }
 
     for (auto& agent : agents) agent->tick();
+    model.response_port(rsp_seen_, response_credits);
     model.tick();
     check_invariants();
 }

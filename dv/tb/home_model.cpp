@@ -61,6 +61,7 @@ void HomeModel::reset() {
     cache_ram_errors_.clear();
     reduce_by_home_id_.clear();
     sync_reset();
+    response_open_ = 0;
 }
 
 bool HomeModel::dir_coarse(uint64_t line) const {
@@ -102,6 +103,7 @@ void HomeModel::on_req(const Req& req, const ReqMeta& meta) {
     txn->line = line_of(req.addr);
     txn->cls = req_class(req.op);
     txn->accept_cycle = now_;
+    txn->open_at_accept = response_open_;
     by_key_[key] = std::move(owned);
     if (executes_at_home(req.op)) atomic_lines_.insert(txn->line);
     if (req.op == REQ_SYNC) sync_lines_.insert(txn->line);

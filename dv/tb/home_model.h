@@ -165,6 +165,8 @@ public:
     void reclaim_credit(int agent, int cls);
     // retires heads whose hold or lost write ends without a port event
     void tick();
+    // the response port in this cycle, with the credits the home held at its start
+    void response_port(bool sent, int credits);
     // A CompAck whose wait the watchdog has recovered is unexpected when it comes. The
     // harness asks before the CompAck crosses the port, and each answer is used once.
     bool compack_recovered(int agent, int home_id);
@@ -237,6 +239,7 @@ private:
         uint64_t line = 0;
         int cls = 0;
         uint64_t accept_cycle = 0;
+        uint64_t open_at_accept = 0;  // response_open_ when the port took it
         bool decided = false;
         bool misuse = false;
         bool must_retry = false;
@@ -517,6 +520,8 @@ private:
     std::set<int> sync_quarantine_applied_;
     uint64_t sync_order_ = 0;
     bool sync_full_forced_ = false;
+    // cycles in which the response channel could have carried a Retry and carried nothing
+    uint64_t response_open_ = 0;
     bool sync_quarantined(int agent, uint64_t cycle) const;
     void sync_apply_quarantines(uint64_t cycle);
     void sync_quarantine(int agent);

@@ -10,9 +10,15 @@ namespace {
 
 constexpr uint64_t DONE = 1ull << 63;
 constexpr uint64_t LOW63 = ~DONE;
-// An accepted request is answered with Retry within a few cycles, so one that has had
-// none for this long holds its place in the line.
+// A retried request gets its Retry within a few cycles in which the response channel
+// could carry it. Cycles that carry another response or find the home short of credits
+// do not count, because the round robin and the credits may hold the Retry back for as
+// long as they last. A request that has had no Retry for this many open cycles holds
+// its place in the line.
 constexpr uint64_t RETRY_WINDOW = 32;
+// The home may see a returned credit a cycle after the pulse, so a cycle counts as open
+// only while the receiver's count leaves the home at least this many.
+constexpr int OPEN_CREDITS = 2;
 // The model sees an execution only when its answer leaves, so a cancel this close to a
 // lock handover on its word may have taken effect on either side of it.
 constexpr uint64_t ORDER_WINDOW = 24;
@@ -111,9 +117,13 @@ bool HomeModel::sync_accepted(LineRec& line, Txn& txn) {
         for (size_t i = 1; i < line.order.size() && dest >= 0; ++i)
             if (line.order[i]->req.src == dest && line.order[i]->req.txn == id) later = true;
     }
-    if (!later && now_ < txn.accept_cycle + RETRY_WINDOW) return false;
+    if (!later && response_open_ < txn.open_at_accept + RETRY_WINDOW) return false;
     txn.decided = true;
     return true;
+}
+
+void HomeModel::response_port(bool sent, int credits) {
+    if (!sent && credits >= OPEN_CREDITS) ++response_open_;
 }
 
 // A head whose word is complete and that will park is executed now, because no answer
