@@ -1038,9 +1038,15 @@ line address, and overflow when a second error followed.
        installs the line again and invalidates the reader. A reduction one to four cycles
        behind a flush waits for it and installs the line again.
    * - ``reduce_all_slots_pinned``
-     - Every slot of the line cache is pinned, and a head reduction and a head atomic on
-       new lines must wait. The reduction's DBID must come after the first pinning
-       operand.
+     - Every slot of the line cache is pinned by a reduction whose operand comes 300
+       cycles or more after its DBID, and a head reduction and a head atomic (posted in
+       the second round) on two new lines follow. The reduction's DBID must come after
+       the first pinning operand. The atomic finds no line it could evict, so it is not
+       installed. It must be answered before the first pinning operand, with the old word
+       when it returns one, and its line must be written once, whole, without poison and
+       with the add applied. A later ReadNoSnp must return that line without a flush.
+       Only one cached line is written, for the head reduction's install, and only after
+       its own pinning operand, and every pinned reduction completes with status OK.
    * - ``reduce_requester_quarantined_in_chain``
      - Agent 4 loses the operand of a reduction and is quarantined on another line. The
        reduction ends with Comp status error after the quarantine and within the settle

@@ -940,14 +940,20 @@ void test_flush_while_waiting(Env& env) {
     flush_atomic_lines(env);
 }
 
-// Every slot of the line cache is pinned, so a head reduction and a head atomic on new
-// lines must wait for a pin to end before they install. The reduction's DBID must come
-// after the first pinning operand.
+// Every slot of the line cache is pinned, so a head reduction on a new line must wait
+// for a pin to end before it installs, and its DBID comes after the first pinning
+// operand. A head atomic on another new line finds no line it could evict, so its line
+// is not installed: the merged line with the add applied goes to memory once, whole, and
+// a later ReadNoSnp returns it without a flush. The pinned lines keep their slots, and
+// only a line whose pin has ended is evicted for the head reduction.
 void test_all_slots_pinned(Env& env) {
     env.random_arbitration = false;
     Lines lines;
     lines.base_set = 640;
+    constexpr int ATOMIC_OFFSET = 16;
+    constexpr uint64_t ATOMIC_OPERAND = 5;
     for (int round = 0; round < 2; ++round) {
+        const bool posted = round == 1;
         Ledger ledger(env);
         Polling polling(env, ledger);
         std::map<uint64_t, LineData> starts;
@@ -957,19 +963,27 @@ void test_all_slots_pinned(Env& env) {
             starts[cached.back()] = fresh_value(env, cached.back(), AMO_CODE_ADD, true);
             install(env, ledger, cached.back(), k);
         }
+        const uint64_t fresh = lines.fresh(), other = lines.fresh();
+        starts[fresh] = fresh_value(env, fresh, AMO_CODE_ADD, true);
+        LineData merged = fresh_value(env, other, AMO_CODE_ADD, true);
+        const uint64_t old = word_of(merged, ATOMIC_OFFSET / WORD_BYTES);
+        set_element(merged, ATOMIC_OFFSET / WORD_BYTES, true, old + ATOMIC_OPERAND);
+
         std::vector<int> pins;
         for (int k = 0; k < ALC_LINES; ++k)
             pins.push_back(pinned(env, ledger, k, cached[k], 300 + 10 * k));
         for (int call : pins) wait_dbid(env, ledger, call, "a pinning reduction");
 
-        const uint64_t fresh = lines.fresh(), other = lines.fresh();
-        starts[fresh] = fresh_value(env, fresh, AMO_CODE_ADD, true);
+        Writes writes(env);
+        const uint64_t from = env.now;
         const int head = ledger.issue(20, fresh, AMO_CODE_ADD, true,
                                       random_operand(env.rng, AMO_CODE_ADD, true), full_mask());
         const int atomic = start(env, 21, REQ_ATOMIC, other,
-                                 amo(AMO_CODE_ADD, true, round == 1, 16, 5));
+                                 amo(AMO_CODE_ADD, true, posted, ATOMIC_OFFSET, ATOMIC_OPERAND));
         env.run_until([&] { return ledger.all_done() && env.agent(21).done(atomic); }, WAIT,
                       "every reduction and the atomic");
+        env.quiesce();
+
         uint64_t first_operand = ~0ull;
         for (int call : pins) first_operand = std::min(first_operand, operand_in(env, ledger, call));
         const Agent::Request& request = ledger.request(head);
@@ -977,10 +991,56 @@ void test_all_slots_pinned(Env& env) {
         check(env, request.dbid_cycle > first_operand, "round %d: the head reduction had its "
               "DBID at cycle %llu, before any pin could end (first operand at %llu)", round,
               hex(request.dbid_cycle), hex(first_operand));
-        expect_ok(env, env.agent(21).request(atomic), "head atomic while every slot is pinned");
         check(env, ledger.failed() == 0, "round %d: %d reductions failed", round, ledger.failed());
+
+        // the atomic, not installed
+        const Agent::Request& answer = env.agent(21).request(atomic);
+        expect_ok(env, answer, "head atomic while every slot is pinned");
+        if (!posted)
+            check(env, answer.result == old, "round %d: the head atomic returned 0x%llx, "
+                  "expected 0x%llx", round, hex(answer.result), hex(old));
+        check(env, answer.done_cycle < first_operand, "round %d: the head atomic was answered "
+              "at cycle %llu, after the first pinning operand at %llu, so it waited for a slot",
+              round, hex(answer.done_cycle), hex(first_operand));
+        const auto atomic_writes = writes.of(other, from);
+        check(env, atomic_writes.size() == 1, "round %d: the head atomic's line was written %zu "
+              "times, expected once", round, atomic_writes.size());
+        for (const MemWrite* write : atomic_writes)
+            check(env, write->strb == full_mask() && !write->data.poison[0] &&
+                           !write->data.poison[1] && write->data.bytes == merged.bytes,
+                  "round %d: the head atomic's line went to memory with strobes %08x/%08x, "
+                  "poison %d/%d and %s, expected every strobe, no poison and %s", round,
+                  write->strb[1], write->strb[0], write->data.poison[1], write->data.poison[0],
+                  hex_line(write->data).c_str(), hex_line(merged).c_str());
+
+        // the pinned lines kept their slots, and only one whose pin had ended left
+        int evicted = 0;
+        for (size_t k = 0; k < cached.size(); ++k) {
+            for (const MemWrite* write : writes.of(cached[k], from)) {
+                ++evicted;
+                const LineData expected = ledger.expected(cached[k], starts[cached[k]]);
+                check(env, write->cycle > operand_in(env, ledger, pins[k]), "round %d: line "
+                      "0x%llx was written at cycle %llu, before its pinning operand at %llu",
+                      round, hex(cached[k]), hex(write->cycle),
+                      hex(operand_in(env, ledger, pins[k])));
+                check(env, write->strb == full_mask() && write->data.bytes == expected.bytes,
+                      "round %d: the evicted line 0x%llx went to memory as %s, expected %s",
+                      round, hex(cached[k]), hex_line(write->data).c_str(),
+                      hex_line(expected).c_str());
+            }
+        }
+        check(env, evicted == 1, "round %d: %d of the pinned lines were written, expected the "
+              "one victim of the head reduction", round, evicted);
         read_back(env, ledger, starts, "after the pins");
-        complete(env, READER, REQ_READ_NOSNP, other, {}, WAIT);
+
+        // the atomic's line is in memory only
+        const size_t before = writes.of(other).size();
+        const LineData seen = read_line(env, other, READER, WAIT);
+        check(env, writes.of(other).size() == before, "round %d: the ReadNoSnp of the head "
+              "atomic's line flushed it", round);
+        check(env, seen.bytes == merged.bytes && !seen.poison[0] && !seen.poison[1],
+              "round %d: the head atomic's line reads back as %s, expected %s", round,
+              hex_line(seen).c_str(), hex_line(merged).c_str());
     }
     flush_atomic_lines(env);
 }
