@@ -1007,7 +1007,12 @@ line address, and overflow when a second error followed.
        adds on the broken beat complete with status error, every reduction with Comp
        status poisoned (with or without its DBID), the line is written with that beat
        poisoned and the other as it was, not before the pinned operand came, and reads
-       back so. ``REDUCE_ERR_LOG`` holds cause 3.
+       back so. ``REDUCE_ERR_LOG`` holds cause 3. In a last round a reduction finds the
+       error while a second one pins the line, and a third comes while the line is held
+       poisoned. The third gets no DBID and completes poisoned after the drop. It reads
+       the line from memory after the drop and writes it whole with the beat poisoned,
+       and a ReadNoSnp then returns the poisoned beat without a flush. A fourth
+       reduction on the dropped line does the same.
    * - ``reduce_rd3_scalar_then_reduce_int``, ``_fp64``, ``_fp32``,
        ``reduce_rd3_reduce_then_scalar_int``, ``_fp64``, ``_fp32``
      - Review case RD-3. A value-returning scalar atomic and a reduction of the same

@@ -112,6 +112,32 @@ private:
     std::function<void(const MemWrite&)> previous_;
 };
 
+// Memory reads as the memory port issues them, line and cycle
+class Reads {
+public:
+    explicit Reads(Env& env) : env_(env) {
+        previous_ = env.ddr.on_read;
+        env.ddr.on_read = [this](uint64_t line) {
+            seen.push_back({line, env_.now});
+            if (previous_) previous_(line);
+        };
+    }
+    ~Reads() { env_.ddr.on_read = previous_; }
+
+    // the first read of the line issued after `after`, or 0
+    uint64_t first(uint64_t line, uint64_t after) const {
+        for (const auto& [address, cycle] : seen)
+            if (address == line && cycle > after) return cycle;
+        return 0;
+    }
+
+    std::vector<std::pair<uint64_t, uint64_t>> seen;
+
+private:
+    Env& env_;
+    std::function<void(uint64_t)> previous_;
+};
+
 // The ledger of a test is polled every cycle, beside anything else the test does then.
 struct Polling {
     Polling(Env& env, Ledger& ledger) : env_(env) {
@@ -348,6 +374,113 @@ struct RoundTwo {
     bool reduction_hit;  // a reduction held back by its operand finds the error instead
 };
 
+// A reduction finds a two-bit error while a second reduction pins the line, so the line
+// is held poisoned until the second one's operand comes. A third reduction that comes
+// meanwhile gets no DBID. It waits for the drop, is served from memory and finds the
+// poison there, so it completes poisoned without a DBID, and its line is not installed
+// but written whole with the beat poisoned. A ReadNoSnp afterwards returns that beat
+// poisoned without a flush, and so does one after a fourth reduction on the dropped line.
+void rd2_reduction_after_hold(Env& env, Lines& lines, int bad_word, uint32_t& failed_total) {
+    const uint64_t line = lines.fresh();
+    Ledger ledger(env);
+    Polling polling(env, ledger);
+    const LineData initial = fresh_value(env, line, AMO_CODE_ADD, true);
+    install(env, ledger, line);
+    const int bad_beat = bad_word * WORD_BYTES / BEAT_BYTES;
+    Writes writes(env);
+    Reads reads(env);
+
+    const int finder = pinned(env, ledger, 3, line, 100);
+    wait_dbid(env, ledger, finder, "the reduction that finds the error");
+    const int holder = pinned(env, ledger, 6, line, 300);
+    wait_dbid(env, ledger, holder, "the reduction that pins the line");
+    FlipPlan plan;
+    plan.ram = RAM_ALC_WORD0 + bad_word;
+    plan.addr = -1;
+    plan.bits = {11, 40};
+    const size_t finished = flip_plans.finished.size();
+    flip_plans.plans.push_back(plan);
+    env.model.cache_ram_error(line, bad_word);
+    env.run_until([&] { return ledger.done(finder); }, WAIT, "the reduction that finds the error");
+    if (flip_plans.finished.size() != finished + 1) {
+        flip_plans.plans.clear();
+        throw TestAbort("the word with the planted error was never read");
+    }
+    expect_comp(env, ledger.request(finder), STATUS_POISON, "reduction that found the error");
+    check(env, !ledger.done(holder), "the pinning reduction finished before its operand");
+
+    const int late = ledger.issue(5, line, AMO_CODE_ADD, true,
+                                  random_operand(env.rng, AMO_CODE_ADD, true), full_mask());
+    env.run_until([&] { return ledger.all_done(); }, WAIT, "the reductions");
+    env.quiesce();
+    expect_comp(env, ledger.request(holder), STATUS_POISON, "pinning reduction on the line held "
+                "poisoned");
+    expect_comp(env, ledger.request(late), STATUS_POISON, "reduction that came while the line "
+                "was held poisoned");
+    check(env, !has_dbid(ledger, late), "the reduction that came while the line was held "
+          "poisoned got a DBID at cycle %llu", hex(ledger.request(late).dbid_cycle));
+
+    auto expect_written = [&](const MemWrite& write, const char* what) {
+        check(env, write.strb == full_mask() && write.data.poison[bad_beat] &&
+                       !write.data.poison[1 - bad_beat],
+              "%s: written at cycle %llu with poison %d/%d and strobes %08x/%08x, expected "
+              "beat %d poisoned and every strobe", what, hex(write.cycle), write.data.poison[1],
+              write.data.poison[0], write.strb[1], write.strb[0], bad_beat);
+        for (int word = 0; word < LINE_WORDS; ++word)
+            if (word * WORD_BYTES / BEAT_BYTES != bad_beat)
+                check(env, word_of(write.data, word) == word_of(initial, word), "%s: word %d "
+                      "written as 0x%llx, expected 0x%llx", what, word,
+                      hex(word_of(write.data, word)), hex(word_of(initial, word)));
+    };
+    auto expect_read_back = [&](size_t writes_before, const char* what) {
+        const LineData seen = read_line(env, line, READER, WAIT);
+        check(env, writes.of(line).size() == writes_before, "%s: the ReadNoSnp flushed the "
+              "line, so it was installed", what);
+        check(env, seen.poison[bad_beat] && !seen.poison[1 - bad_beat], "%s: the line reads "
+              "back with poison %d/%d, expected beat %d only", what, seen.poison[1],
+              seen.poison[0], bad_beat);
+        for (int word = 0; word < LINE_WORDS; ++word)
+            if (word * WORD_BYTES / BEAT_BYTES != bad_beat)
+                check(env, word_of(seen, word) == word_of(initial, word), "%s: word %d reads "
+                      "back 0x%llx, expected 0x%llx", what, word, hex(word_of(seen, word)),
+                      hex(word_of(initial, word)));
+    };
+
+    // the drop once the pin has ended, then the late reduction's read and its own write
+    const auto written = writes.of(line);
+    check(env, written.size() == 2, "the line was written %zu times, expected the drop and "
+          "the late reduction's line, which is not installed", written.size());
+    for (const MemWrite* write : written) expect_written(*write, "the held line");
+    if (written.size() == 2) {
+        check(env, written[0]->cycle > operand_in(env, ledger, holder), "the line was dropped "
+              "at cycle %llu, before the pinning operand came at %llu", hex(written[0]->cycle),
+              hex(operand_in(env, ledger, holder)));
+        const uint64_t served = reads.first(line, written[0]->cycle);
+        check(env, served != 0 && served < written[1]->cycle, "the late reduction read the line "
+              "at cycle %llu, expected a read between the drop at %llu and its own write at "
+              "%llu", hex(served), hex(written[0]->cycle), hex(written[1]->cycle));
+    }
+    expect_read_back(writes.of(line).size(), "after the drop");
+
+    // a reduction on the dropped line is a head reduction on poisoned memory
+    const size_t before = writes.of(line).size();
+    const int after = ledger.issue(7, line, AMO_CODE_ADD, true,
+                                   random_operand(env.rng, AMO_CODE_ADD, true), full_mask());
+    env.run_until([&] { return ledger.done(after); }, WAIT, "the reduction after the drop");
+    env.quiesce();
+    expect_comp(env, ledger.request(after), STATUS_POISON, "reduction after the drop");
+    check(env, !has_dbid(ledger, after), "the reduction after the drop got a DBID at cycle "
+          "%llu", hex(ledger.request(after).dbid_cycle));
+    const auto again = writes.of(line);
+    check(env, again.size() == before + 1, "the reduction after the drop wrote the line %zu "
+          "times, expected once", again.size() - before);
+    if (again.size() > before) expect_written(*again.back(), "the line after the drop");
+    expect_read_back(again.size(), "after the reduction on the dropped line");
+    failed_total += 4;
+    expect_reduce_log(env, CAUSE_LINE_POISON, 3, ledger.request(finder).txn, line,
+                      "after the reductions behind the drop", true);
+}
+
 void test_rd2_pinned_double_flip(Env& env) {
     env.check_irq = false;
     flip_plans.clock = &env.now;
@@ -463,6 +596,8 @@ void test_rd2_pinned_double_flip(Env& env) {
     }
     env.report.info("%d of the reductions behind the failing atomic held their DBID",
                     with_dbid);
+    rd2_reduction_after_hold(env, lines, 5, failed_total);
+    executed_total += 1;
     expect_counts(env, executed_total, failed_total, "after the rounds");
 }
 
