@@ -284,9 +284,14 @@ matched. A quarantine takes
 effect in the table at the cycle the home acts on it (one timeout after the harness loses
 the last attempt), and ``SYNC_CANCEL`` at the cycle the test writes it.
 
-The ports show no execution that parks. The model takes a request that has had no Retry
-for 32 cycles, or that a later request of its line has passed, as accepted, and executes a
-head that will park once its snoop answers and memory read are in. A woken waiter's answer
+The ports show no execution that parks. The model takes a request as accepted once a
+later request of its line has passed it, or once it has had no Retry for 32 open cycles
+of the response channel. An open cycle carries no response while the home holds at least
+two response credits (one more than it needs, because the home may see a returned credit
+a cycle late). A Retry waits in the round robin behind the other sources and for
+credits, so a busy or starved response channel holds it back for as long as that lasts,
+and those cycles do not count. The model executes a head that will park once its snoop
+answers and memory read are in. A woken waiter's answer
 may leave before the answer of the request that woke it, so an answer that reaches the port
 before the model has woken its waiter is held until it has, and is matched after the waking
 execution has written its word. The waking request must have been taken by the request port
@@ -986,11 +991,15 @@ line address, and overflow when a second error followed.
        the barrier answers are checked by the lock and barrier workloads' reference.
    * - ``reduce_rd1_victim_w_held``
      - Review case RD-1. Sixteen lines that reductions left in the line cache fill it,
-       and a head reduction on a line owned dirty elsewhere must evict one. AXI W is held
-       for 0 to 250 cycles. No DBID may leave while W is held, the DBID must follow the
-       cycle in which the memory port took both beats of the victim, exactly one filled
-       line is written, and it must reach memory as its own reductions left it. The
-       operand selects only some elements, so masks left from the merge would show.
+       and a head reduction on a line owned dirty elsewhere must evict one. In four of
+       six rounds AXI W is held from the request on. The memory port has taken a write
+       once both beats are in its W buffer (see Memory port), so the DBID may leave while
+       W is held. The operand is then sent at once, and W stays held until it has landed
+       and 12 to 250 cycles more. Exactly one filled line is written, once, with every
+       strobe, no poison and the data its own reductions left. A beat that waits on W
+       must not change until memory takes it. The head reduction's line is not written,
+       and it reads back with the operand applied to the selected elements only, so
+       masks left from the merge would show.
    * - ``reduce_rd2_pinned_double_flip``
      - Review case RD-2. A two-bit flip in one word of a cached line is read by a scalar
        add while a reduction 1 to 5 cycles behind it decides its DBID, or by a reduction
@@ -998,7 +1007,12 @@ line address, and overflow when a second error followed.
        adds on the broken beat complete with status error, every reduction with Comp
        status poisoned (with or without its DBID), the line is written with that beat
        poisoned and the other as it was, not before the pinned operand came, and reads
-       back so. ``REDUCE_ERR_LOG`` holds cause 3.
+       back so. ``REDUCE_ERR_LOG`` holds cause 3. In a last round a reduction finds the
+       error while a second one pins the line, and a third comes while the line is held
+       poisoned. The third gets no DBID and completes poisoned after the drop. It reads
+       the line from memory after the drop and writes it whole with the beat poisoned,
+       and a ReadNoSnp then returns the poisoned beat without a flush. A fourth
+       reduction on the dropped line does the same.
    * - ``reduce_rd3_scalar_then_reduce_int``, ``_fp64``, ``_fp32``,
        ``reduce_rd3_reduce_then_scalar_int``, ``_fp64``, ``_fp32``
      - Review case RD-3. A value-returning scalar atomic and a reduction of the same
@@ -1029,9 +1043,15 @@ line address, and overflow when a second error followed.
        installs the line again and invalidates the reader. A reduction one to four cycles
        behind a flush waits for it and installs the line again.
    * - ``reduce_all_slots_pinned``
-     - Every slot of the line cache is pinned, and a head reduction and a head atomic on
-       new lines must wait. The reduction's DBID must come after the first pinning
-       operand.
+     - Every slot of the line cache is pinned by a reduction whose operand comes 300
+       cycles or more after its DBID, and a head reduction and a head atomic (posted in
+       the second round) on two new lines follow. The reduction's DBID must come after
+       the first pinning operand. The atomic finds no line it could evict, so it is not
+       installed. It must be answered before the first pinning operand, with the old word
+       when it returns one, and its line must be written once, whole, without poison and
+       with the add applied. A later ReadNoSnp must return that line without a flush.
+       Only one cached line is written, for the head reduction's install, and only after
+       its own pinning operand, and every pinned reduction completes with status OK.
    * - ``reduce_requester_quarantined_in_chain``
      - Agent 4 loses the operand of a reduction and is quarantined on another line. The
        reduction ends with Comp status error after the quarantine and within the settle

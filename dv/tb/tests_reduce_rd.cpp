@@ -112,6 +112,32 @@ private:
     std::function<void(const MemWrite&)> previous_;
 };
 
+// Memory reads as the memory port issues them, line and cycle
+class Reads {
+public:
+    explicit Reads(Env& env) : env_(env) {
+        previous_ = env.ddr.on_read;
+        env.ddr.on_read = [this](uint64_t line) {
+            seen.push_back({line, env_.now});
+            if (previous_) previous_(line);
+        };
+    }
+    ~Reads() { env_.ddr.on_read = previous_; }
+
+    // the first read of the line issued after `after`, or 0
+    uint64_t first(uint64_t line, uint64_t after) const {
+        for (const auto& [address, cycle] : seen)
+            if (address == line && cycle > after) return cycle;
+        return 0;
+    }
+
+    std::vector<std::pair<uint64_t, uint64_t>> seen;
+
+private:
+    Env& env_;
+    std::function<void(uint64_t)> previous_;
+};
+
 // The ledger of a test is polled every cycle, beside anything else the test does then.
 struct Polling {
     Polling(Env& env, Ledger& ledger) : env_(env) {
@@ -180,17 +206,66 @@ void read_back(Env& env, const Ledger& ledger, const std::map<uint64_t, LineData
 
 // RD-1
 
+// AXI W as the home shows it. A beat that waits for WREADY must stay as it is, data,
+// strobes, poison and WLAST, and WVALID must stay up, until memory takes it.
+class WriteChannel {
+public:
+    explicit WriteChannel(Env& env) : env_(env) {
+        env.ddr.on_sample = [this](const AxiFromHome& in, const AxiToHome& out) {
+            sample(in, out);
+        };
+    }
+    ~WriteChannel() { env_.ddr.on_sample = nullptr; }
+
+    uint64_t held_cycles = 0;
+    int faults = 0;
+
+private:
+    void sample(const AxiFromHome& in, const AxiToHome& out) {
+        if (waiting_) {
+            const bool same = in.wvalid && in.wdata == shown_.wdata && in.wstrb == shown_.wstrb &&
+                              in.wuser == shown_.wuser && in.wlast == shown_.wlast;
+            if (!same && faults++ < 4)
+                env_.report.error("AXI W changed while it waited for WREADY: valid %d strobes "
+                                  "%08x poison %d last %d, shown as strobes %08x poison %d "
+                                  "last %d", in.wvalid, in.wstrb, in.wuser, in.wlast,
+                                  shown_.wstrb, shown_.wuser, shown_.wlast);
+        }
+        waiting_ = in.wvalid && !out.wready;
+        if (waiting_) {
+            shown_ = in;
+            ++held_cycles;
+        }
+    }
+
+    Env& env_;
+    bool waiting_ = false;
+    AxiFromHome shown_;
+};
+
+// the operand of a reduction has left its agent, both beats
+bool operand_sent(Env& env, const Ledger& ledger, int call) {
+    if (!has_dbid(ledger, call)) return false;
+    const Agent& agent = env.agent(ledger.entry(call).agent);
+    return std::none_of(agent.din_out.begin(), agent.din_out.end(), [&](const OutDin& out) {
+        return out.handle == ledger.entry(call).handle;
+    });
+}
+
 // The line cache is full of lines that reductions left in it, so the install of a head
 // reduction on a line owned dirty elsewhere evicts one of them through its own line
-// buffer. AXI W is held while the install waits for the victim's write. The DBID must
-// not leave before the memory port has taken both beats of that write, and the victim
-// must reach memory as it was, not overwritten by the operand. The operand selects only
-// some elements, so masks left over from the merge would show in the result.
+// buffer, and AXI W is held meanwhile. The memory port has taken the victim's write once
+// both beats are in its W buffer, so the DBID may leave while W is still held. The
+// operand then goes at once and lands in the same line buffer before memory has taken
+// the victim from W. The victim must still reach memory whole and as it was, once, and
+// W must not change while it waits. The operand selects only some elements, so masks
+// left over from the merge would show in the line read back.
 void test_rd1_victim_w_held(Env& env) {
     Lines lines;
     lines.base_set = 400;
     const int holds[] = {0, 12, 60, 250, 40, 0};
     const uint32_t selects[] = {0x0f, 0x81, 0x3c, 0x55, 0xf0, 0x01};
+    int under_hold = 0;
     for (int round = 0; round < 6; ++round) {
         Ledger ledger(env);
         Polling polling(env, ledger);
@@ -211,23 +286,32 @@ void test_rd1_victim_w_held(Env& env) {
         const uint64_t target = lines.fresh();
         const int owner = 20 + round % 8, requester = 28 + round % 4;
         own(env, owner, target, true, WAIT);
-        env.run(10);
+        env.quiesce();
         starts[target] = env.golden.get(target);
 
         Writes writes(env);
+        WriteChannel channel(env);
         const uint64_t from = env.now;
         const int hold = holds[round];
         if (hold) env.ddr.config.w_stall = 1.0;
         const int call = ledger.issue(requester, target, AMO_CODE_ADD, true,
                                       random_operand(env.rng, AMO_CODE_ADD, true),
                                       select(true, selects[round]));
+        uint64_t operand_cycle = 0;
+        polling.also = [&] {
+            if (!operand_cycle && operand_sent(env, ledger, call)) operand_cycle = env.now;
+        };
         if (hold) {
-            // the install has had time to pick its victim
+            // W stays held until the operand is in and `hold` cycles more
             env.run_until([&] { return ledger.request(call).stage != Agent::QUEUED; }, WAIT,
                           "the head reduction at the request port");
-            env.run(120 + static_cast<uint64_t>(hold));
-            check(env, !has_dbid(ledger, call), "round %d: DBID with AXI W held for %d cycles "
-                  "and the victim's write not taken", round, hold);
+            const uint64_t limit = 120 + static_cast<uint64_t>(hold);
+            const uint64_t taken = env.now;
+            while (env.now < taken + limit && !operand_cycle && !ledger.done(call)) env.run(1);
+            if (operand_cycle) {
+                env.run(static_cast<uint64_t>(hold));
+                ++under_hold;
+            }
             env.ddr.config.w_stall = 0.0;
         }
         env.run_until([&] { return ledger.done(call); }, WAIT, "the head reduction");
@@ -239,29 +323,42 @@ void test_rd1_victim_w_held(Env& env) {
             return false;
         };
         env.run_until(victim_written, WAIT, "the victim's write");
+        env.quiesce();
+        polling.also = nullptr;
 
-        // exactly one filled line went to memory, before the DBID, as it was
+        // exactly one filled line went to memory, once, whole and as it was
         int victims = 0;
         for (uint64_t fill : fills) {
-            for (const MemWrite* write : writes.of(fill, from)) {
-                ++victims;
-                check(env, request.dbid_cycle > write->cycle, "round %d: DBID at cycle %llu, "
-                      "the victim's write was taken at cycle %llu", round,
-                      hex(request.dbid_cycle), hex(write->cycle));
-                const LineData expected = ledger.expected(fill, starts[fill]);
-                check(env, write->strb == full_mask() && write->data.bytes == expected.bytes &&
-                               !write->data.poison[0] && !write->data.poison[1],
-                      "round %d: the victim line 0x%llx went to memory as %s, expected %s",
-                      round, hex(fill), hex_line(write->data).c_str(),
-                      hex_line(expected).c_str());
-            }
+            const auto written = writes.of(fill, from);
+            if (written.empty()) continue;
+            ++victims;
+            check(env, written.size() == 1, "round %d: the victim line 0x%llx was written %zu "
+                  "times", round, hex(fill), written.size());
+            const MemWrite& write = *written.front();
+            const LineData expected = ledger.expected(fill, starts[fill]);
+            check(env, write.strb == full_mask() && !write.data.poison[0] &&
+                           !write.data.poison[1],
+                  "round %d: the victim line 0x%llx was written with strobes %08x/%08x and "
+                  "poison %d/%d, expected every strobe and no poison", round, hex(fill),
+                  write.strb[1], write.strb[0], write.data.poison[1], write.data.poison[0]);
+            check(env, write.data.bytes == expected.bytes, "round %d: the victim line 0x%llx "
+                  "went to memory as %s, expected %s", round, hex(fill),
+                  hex_line(write.data).c_str(), hex_line(expected).c_str());
         }
         check(env, victims == 1, "round %d: %d of the filled lines were written while the head "
               "reduction ran, expected one victim", round, victims);
+        check(env, writes.of(target, from).empty(), "round %d: the head reduction's line was "
+              "written to memory, though it was installed", round);
+        check(env, channel.faults == 0, "round %d: AXI W changed %d times while it waited",
+              round, channel.faults);
         read_back(env, ledger, starts, "after the head reduction");
-        env.report.info("round %d: W held %d cycles, DBID %llu cycles after acceptance", round,
-                        hold, hex(request.dbid_cycle - request.accept_cycle));
+        env.report.info("round %d: W held %d cycles (%llu with a beat waiting), DBID %llu "
+                        "cycles after acceptance, operand %s", round, hold,
+                        hex(channel.held_cycles), hex(request.dbid_cycle - request.accept_cycle),
+                        hold && operand_cycle ? "in while W was held" : "in after W moved");
     }
+    env.report.info("%d of the 4 rounds with W held took the operand before the victim's W",
+                    under_hold);
     flush_atomic_lines(env);
 }
 
@@ -276,6 +373,113 @@ struct RoundTwo {
     int gap;             // cycles from the atomic to the reduction
     bool reduction_hit;  // a reduction held back by its operand finds the error instead
 };
+
+// A reduction finds a two-bit error while a second reduction pins the line, so the line
+// is held poisoned until the second one's operand comes. A third reduction that comes
+// meanwhile gets no DBID. It waits for the drop, is served from memory and finds the
+// poison there, so it completes poisoned without a DBID, and its line is not installed
+// but written whole with the beat poisoned. A ReadNoSnp afterwards returns that beat
+// poisoned without a flush, and so does one after a fourth reduction on the dropped line.
+void rd2_reduction_after_hold(Env& env, Lines& lines, int bad_word, uint32_t& failed_total) {
+    const uint64_t line = lines.fresh();
+    Ledger ledger(env);
+    Polling polling(env, ledger);
+    const LineData initial = fresh_value(env, line, AMO_CODE_ADD, true);
+    install(env, ledger, line);
+    const int bad_beat = bad_word * WORD_BYTES / BEAT_BYTES;
+    Writes writes(env);
+    Reads reads(env);
+
+    const int finder = pinned(env, ledger, 3, line, 100);
+    wait_dbid(env, ledger, finder, "the reduction that finds the error");
+    const int holder = pinned(env, ledger, 6, line, 300);
+    wait_dbid(env, ledger, holder, "the reduction that pins the line");
+    FlipPlan plan;
+    plan.ram = RAM_ALC_WORD0 + bad_word;
+    plan.addr = -1;
+    plan.bits = {11, 40};
+    const size_t finished = flip_plans.finished.size();
+    flip_plans.plans.push_back(plan);
+    env.model.cache_ram_error(line, bad_word);
+    env.run_until([&] { return ledger.done(finder); }, WAIT, "the reduction that finds the error");
+    if (flip_plans.finished.size() != finished + 1) {
+        flip_plans.plans.clear();
+        throw TestAbort("the word with the planted error was never read");
+    }
+    expect_comp(env, ledger.request(finder), STATUS_POISON, "reduction that found the error");
+    check(env, !ledger.done(holder), "the pinning reduction finished before its operand");
+
+    const int late = ledger.issue(5, line, AMO_CODE_ADD, true,
+                                  random_operand(env.rng, AMO_CODE_ADD, true), full_mask());
+    env.run_until([&] { return ledger.all_done(); }, WAIT, "the reductions");
+    env.quiesce();
+    expect_comp(env, ledger.request(holder), STATUS_POISON, "pinning reduction on the line held "
+                "poisoned");
+    expect_comp(env, ledger.request(late), STATUS_POISON, "reduction that came while the line "
+                "was held poisoned");
+    check(env, !has_dbid(ledger, late), "the reduction that came while the line was held "
+          "poisoned got a DBID at cycle %llu", hex(ledger.request(late).dbid_cycle));
+
+    auto expect_written = [&](const MemWrite& write, const char* what) {
+        check(env, write.strb == full_mask() && write.data.poison[bad_beat] &&
+                       !write.data.poison[1 - bad_beat],
+              "%s: written at cycle %llu with poison %d/%d and strobes %08x/%08x, expected "
+              "beat %d poisoned and every strobe", what, hex(write.cycle), write.data.poison[1],
+              write.data.poison[0], write.strb[1], write.strb[0], bad_beat);
+        for (int word = 0; word < LINE_WORDS; ++word)
+            if (word * WORD_BYTES / BEAT_BYTES != bad_beat)
+                check(env, word_of(write.data, word) == word_of(initial, word), "%s: word %d "
+                      "written as 0x%llx, expected 0x%llx", what, word,
+                      hex(word_of(write.data, word)), hex(word_of(initial, word)));
+    };
+    auto expect_read_back = [&](size_t writes_before, const char* what) {
+        const LineData seen = read_line(env, line, READER, WAIT);
+        check(env, writes.of(line).size() == writes_before, "%s: the ReadNoSnp flushed the "
+              "line, so it was installed", what);
+        check(env, seen.poison[bad_beat] && !seen.poison[1 - bad_beat], "%s: the line reads "
+              "back with poison %d/%d, expected beat %d only", what, seen.poison[1],
+              seen.poison[0], bad_beat);
+        for (int word = 0; word < LINE_WORDS; ++word)
+            if (word * WORD_BYTES / BEAT_BYTES != bad_beat)
+                check(env, word_of(seen, word) == word_of(initial, word), "%s: word %d reads "
+                      "back 0x%llx, expected 0x%llx", what, word, hex(word_of(seen, word)),
+                      hex(word_of(initial, word)));
+    };
+
+    // the drop once the pin has ended, then the late reduction's read and its own write
+    const auto written = writes.of(line);
+    check(env, written.size() == 2, "the line was written %zu times, expected the drop and "
+          "the late reduction's line, which is not installed", written.size());
+    for (const MemWrite* write : written) expect_written(*write, "the held line");
+    if (written.size() == 2) {
+        check(env, written[0]->cycle > operand_in(env, ledger, holder), "the line was dropped "
+              "at cycle %llu, before the pinning operand came at %llu", hex(written[0]->cycle),
+              hex(operand_in(env, ledger, holder)));
+        const uint64_t served = reads.first(line, written[0]->cycle);
+        check(env, served != 0 && served < written[1]->cycle, "the late reduction read the line "
+              "at cycle %llu, expected a read between the drop at %llu and its own write at "
+              "%llu", hex(served), hex(written[0]->cycle), hex(written[1]->cycle));
+    }
+    expect_read_back(writes.of(line).size(), "after the drop");
+
+    // a reduction on the dropped line is a head reduction on poisoned memory
+    const size_t before = writes.of(line).size();
+    const int after = ledger.issue(7, line, AMO_CODE_ADD, true,
+                                   random_operand(env.rng, AMO_CODE_ADD, true), full_mask());
+    env.run_until([&] { return ledger.done(after); }, WAIT, "the reduction after the drop");
+    env.quiesce();
+    expect_comp(env, ledger.request(after), STATUS_POISON, "reduction after the drop");
+    check(env, !has_dbid(ledger, after), "the reduction after the drop got a DBID at cycle "
+          "%llu", hex(ledger.request(after).dbid_cycle));
+    const auto again = writes.of(line);
+    check(env, again.size() == before + 1, "the reduction after the drop wrote the line %zu "
+          "times, expected once", again.size() - before);
+    if (again.size() > before) expect_written(*again.back(), "the line after the drop");
+    expect_read_back(again.size(), "after the reduction on the dropped line");
+    failed_total += 4;
+    expect_reduce_log(env, CAUSE_LINE_POISON, 3, ledger.request(finder).txn, line,
+                      "after the reductions behind the drop", true);
+}
 
 void test_rd2_pinned_double_flip(Env& env) {
     env.check_irq = false;
@@ -392,6 +596,8 @@ void test_rd2_pinned_double_flip(Env& env) {
     }
     env.report.info("%d of the reductions behind the failing atomic held their DBID",
                     with_dbid);
+    rd2_reduction_after_hold(env, lines, 5, failed_total);
+    executed_total += 1;
     expect_counts(env, executed_total, failed_total, "after the rounds");
 }
 
@@ -869,14 +1075,20 @@ void test_flush_while_waiting(Env& env) {
     flush_atomic_lines(env);
 }
 
-// Every slot of the line cache is pinned, so a head reduction and a head atomic on new
-// lines must wait for a pin to end before they install. The reduction's DBID must come
-// after the first pinning operand.
+// Every slot of the line cache is pinned, so a head reduction on a new line must wait
+// for a pin to end before it installs, and its DBID comes after the first pinning
+// operand. A head atomic on another new line finds no line it could evict, so its line
+// is not installed: the merged line with the add applied goes to memory once, whole, and
+// a later ReadNoSnp returns it without a flush. The pinned lines keep their slots, and
+// only a line whose pin has ended is evicted for the head reduction.
 void test_all_slots_pinned(Env& env) {
     env.random_arbitration = false;
     Lines lines;
     lines.base_set = 640;
+    constexpr int ATOMIC_OFFSET = 16;
+    constexpr uint64_t ATOMIC_OPERAND = 5;
     for (int round = 0; round < 2; ++round) {
+        const bool posted = round == 1;
         Ledger ledger(env);
         Polling polling(env, ledger);
         std::map<uint64_t, LineData> starts;
@@ -886,19 +1098,27 @@ void test_all_slots_pinned(Env& env) {
             starts[cached.back()] = fresh_value(env, cached.back(), AMO_CODE_ADD, true);
             install(env, ledger, cached.back(), k);
         }
+        const uint64_t fresh = lines.fresh(), other = lines.fresh();
+        starts[fresh] = fresh_value(env, fresh, AMO_CODE_ADD, true);
+        LineData merged = fresh_value(env, other, AMO_CODE_ADD, true);
+        const uint64_t old = word_of(merged, ATOMIC_OFFSET / WORD_BYTES);
+        set_element(merged, ATOMIC_OFFSET / WORD_BYTES, true, old + ATOMIC_OPERAND);
+
         std::vector<int> pins;
         for (int k = 0; k < ALC_LINES; ++k)
             pins.push_back(pinned(env, ledger, k, cached[k], 300 + 10 * k));
         for (int call : pins) wait_dbid(env, ledger, call, "a pinning reduction");
 
-        const uint64_t fresh = lines.fresh(), other = lines.fresh();
-        starts[fresh] = fresh_value(env, fresh, AMO_CODE_ADD, true);
+        Writes writes(env);
+        const uint64_t from = env.now;
         const int head = ledger.issue(20, fresh, AMO_CODE_ADD, true,
                                       random_operand(env.rng, AMO_CODE_ADD, true), full_mask());
         const int atomic = start(env, 21, REQ_ATOMIC, other,
-                                 amo(AMO_CODE_ADD, true, round == 1, 16, 5));
+                                 amo(AMO_CODE_ADD, true, posted, ATOMIC_OFFSET, ATOMIC_OPERAND));
         env.run_until([&] { return ledger.all_done() && env.agent(21).done(atomic); }, WAIT,
                       "every reduction and the atomic");
+        env.quiesce();
+
         uint64_t first_operand = ~0ull;
         for (int call : pins) first_operand = std::min(first_operand, operand_in(env, ledger, call));
         const Agent::Request& request = ledger.request(head);
@@ -906,10 +1126,56 @@ void test_all_slots_pinned(Env& env) {
         check(env, request.dbid_cycle > first_operand, "round %d: the head reduction had its "
               "DBID at cycle %llu, before any pin could end (first operand at %llu)", round,
               hex(request.dbid_cycle), hex(first_operand));
-        expect_ok(env, env.agent(21).request(atomic), "head atomic while every slot is pinned");
         check(env, ledger.failed() == 0, "round %d: %d reductions failed", round, ledger.failed());
+
+        // the atomic, not installed
+        const Agent::Request& answer = env.agent(21).request(atomic);
+        expect_ok(env, answer, "head atomic while every slot is pinned");
+        if (!posted)
+            check(env, answer.result == old, "round %d: the head atomic returned 0x%llx, "
+                  "expected 0x%llx", round, hex(answer.result), hex(old));
+        check(env, answer.done_cycle < first_operand, "round %d: the head atomic was answered "
+              "at cycle %llu, after the first pinning operand at %llu, so it waited for a slot",
+              round, hex(answer.done_cycle), hex(first_operand));
+        const auto atomic_writes = writes.of(other, from);
+        check(env, atomic_writes.size() == 1, "round %d: the head atomic's line was written %zu "
+              "times, expected once", round, atomic_writes.size());
+        for (const MemWrite* write : atomic_writes)
+            check(env, write->strb == full_mask() && !write->data.poison[0] &&
+                           !write->data.poison[1] && write->data.bytes == merged.bytes,
+                  "round %d: the head atomic's line went to memory with strobes %08x/%08x, "
+                  "poison %d/%d and %s, expected every strobe, no poison and %s", round,
+                  write->strb[1], write->strb[0], write->data.poison[1], write->data.poison[0],
+                  hex_line(write->data).c_str(), hex_line(merged).c_str());
+
+        // the pinned lines kept their slots, and only one whose pin had ended left
+        int evicted = 0;
+        for (size_t k = 0; k < cached.size(); ++k) {
+            for (const MemWrite* write : writes.of(cached[k], from)) {
+                ++evicted;
+                const LineData expected = ledger.expected(cached[k], starts[cached[k]]);
+                check(env, write->cycle > operand_in(env, ledger, pins[k]), "round %d: line "
+                      "0x%llx was written at cycle %llu, before its pinning operand at %llu",
+                      round, hex(cached[k]), hex(write->cycle),
+                      hex(operand_in(env, ledger, pins[k])));
+                check(env, write->strb == full_mask() && write->data.bytes == expected.bytes,
+                      "round %d: the evicted line 0x%llx went to memory as %s, expected %s",
+                      round, hex(cached[k]), hex_line(write->data).c_str(),
+                      hex_line(expected).c_str());
+            }
+        }
+        check(env, evicted == 1, "round %d: %d of the pinned lines were written, expected the "
+              "one victim of the head reduction", round, evicted);
         read_back(env, ledger, starts, "after the pins");
-        complete(env, READER, REQ_READ_NOSNP, other, {}, WAIT);
+
+        // the atomic's line is in memory only
+        const size_t before = writes.of(other).size();
+        const LineData seen = read_line(env, other, READER, WAIT);
+        check(env, writes.of(other).size() == before, "round %d: the ReadNoSnp of the head "
+              "atomic's line flushed it", round);
+        check(env, seen.bytes == merged.bytes && !seen.poison[0] && !seen.poison[1],
+              "round %d: the head atomic's line reads back as %s, expected %s", round,
+              hex_line(seen).c_str(), hex_line(merged).c_str());
     }
     flush_atomic_lines(env);
 }
