@@ -226,6 +226,7 @@ void Agent::store(uint64_t line, int offset, const std::vector<uint8_t>& bytes) 
     set_state(line, M);
     entry.dirty = dirty;
     env_.golden.set(line, entry.data);
+    env_.golden.define(line);
 }
 
 void Agent::store_random(uint64_t line) {
@@ -242,6 +243,7 @@ void Agent::poison_copy(uint64_t line, int beat) {
     set_state(line, M);
     entry.dirty = dirty;
     env_.golden.set(line, entry.data);
+    env_.golden.define(line);
 }
 
 void Agent::forget(uint64_t line) { set_state(line, I); }

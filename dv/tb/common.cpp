@@ -85,6 +85,51 @@ void Golden::write(uint64_t line, const LineData& data, const LineMask& mask,
     LineData value = get(line);
     apply_write(value, data, mask, poison);
     lines_[line] = value;
+
+    // written bytes are defined
+    auto tags = tags_.find(line);
+    if (tags == tags_.end()) return;
+    bool any = false;
+    for (int i = 0; i < LINE_BYTES; ++i) {
+        if ((mask[i / BEAT_BYTES] >> (i % BEAT_BYTES)) & 1u) tags->second[i] = 0;
+        any = any || tags->second[i];
+    }
+    if (!any) tags_.erase(tags);
+}
+
+uint64_t Golden::forget(uint64_t line, const LineMask& bytes) {
+    if (mask_empty(bytes)) return 0;
+    auto& tags = tags_.try_emplace(line).first->second;
+    ++last_tag_;
+    for (int i = 0; i < LINE_BYTES; ++i)
+        if ((bytes[i / BEAT_BYTES] >> (i % BEAT_BYTES)) & 1u) tags[i] = last_tag_;
+    return last_tag_;
+}
+
+bool Golden::unknown(uint64_t line, int beat) const {
+    auto tags = tags_.find(line);
+    if (tags == tags_.end()) return false;
+    for (int i = 0; i < BEAT_BYTES; ++i)
+        if (tags->second[beat * BEAT_BYTES + i]) return true;
+    return false;
+}
+
+// Bytes that a later write has defined, or that another loose write has taken over
+// since, carry another tag and keep their value.
+void Golden::adopt(uint64_t line, uint64_t tag, const LineData& written, const LineMask& strb) {
+    auto tags = tags_.find(line);
+    if (!tag || tags == tags_.end()) return;
+    LineData value = get(line);
+    bool any = false;
+    for (int i = 0; i < LINE_BYTES; ++i) {
+        if (tags->second[i] == tag && ((strb[i / BEAT_BYTES] >> (i % BEAT_BYTES)) & 1u)) {
+            value.bytes[i] = written.bytes[i];
+            tags->second[i] = 0;
+        }
+        any = any || tags->second[i];
+    }
+    lines_[line] = value;
+    if (!any) tags_.erase(tags);
 }
 
 bool Golden::check(uint64_t line, const LineData& data, const char* who, int agent, int txn) {

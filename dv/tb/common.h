@@ -87,6 +87,12 @@ inline bool mask_empty(const LineMask& mask) { return mask[0] == 0 && mask[1] ==
 
 inline LineMask full_mask() { return {0xffffffffu, 0xffffffffu}; }
 
+inline LineMask whole_beat(int beat) {
+    LineMask mask{};
+    mask[beat] = 0xffffffffu;
+    return mask;
+}
+
 // Initial memory contents, a function of the address so untouched lines need no storage.
 uint8_t pattern_byte(uint64_t line, int index);
 LineData pattern_line(uint64_t line);
@@ -108,6 +114,15 @@ public:
     void set(uint64_t line, const LineData& data) { lines_[line] = data; }
     void write(uint64_t line, const LineData& data, const LineMask& mask,
                const std::array<bool, BEATS>& poison);
+
+    // Bytes that no request defined, such as those of a beat poisoned by a line cache RAM
+    // error, hold whatever memory is given for them. Each carries the tag of the write
+    // that will give them, and that write, once seen, puts its bytes into the value. A
+    // later write or an owner's store defines them first.
+    uint64_t forget(uint64_t line, const LineMask& bytes);
+    bool unknown(uint64_t line, int beat) const;
+    void adopt(uint64_t line, uint64_t tag, const LineData& written, const LineMask& strb);
+    void define(uint64_t line) { tags_.erase(line); }
 
     // a line whose copies may carry poison the value does not have (injected errors)
     void taint(uint64_t line) { tainted_.insert(line); }
@@ -138,6 +153,7 @@ public:
 
     void reset() {
         lines_.clear();
+        tags_.clear();
         tainted_.clear();
         later_.clear();
         exact_poison_.clear();
@@ -158,6 +174,8 @@ private:
 
     Report& report_;
     std::unordered_map<uint64_t, LineData> lines_;
+    std::unordered_map<uint64_t, std::array<uint64_t, LINE_BYTES>> tags_;
+    uint64_t last_tag_ = 0;
     std::unordered_set<uint64_t> tainted_;
     std::map<std::pair<int, int>, LineData> later_;
     std::map<std::pair<int, int>, std::array<bool, BEATS>> exact_poison_;

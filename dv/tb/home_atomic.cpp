@@ -168,6 +168,7 @@ void HomeModel::begin_flush(LineRec& line, const Txn& txn) {
         if (!same_as_cache(*it, value))
             report_.error("line cache flush of line 0x%llx wrote %s, expected %s",
                           hex(line.address), hex_line(it->data).c_str(), hex_line(value).c_str());
+        take_dropped_bytes(line, *it);
         line.exits.erase(it);
         return;
     }
@@ -233,6 +234,8 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
             --rows[txn.row];
             txn.row = "Atomic/I";
             ++rows[txn.row];
+            take_drop_before(line, own_read);
+            value = golden_.get(txn.line);
             report_.debug("model: %s reached line 0x%llx after the RAM error dropped it, read "
                           "from memory at cycle %llu", name(txn).c_str(), hex(txn.line),
                           hex(own_read));
@@ -297,6 +300,7 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
         line.closing = true;
         line.closed_cycle = end_cycle;
         line.closed_beat = beat;
+        line.closed_tag = golden_.forget(txn.line, whole_beat(beat));
         line.last_served_read = 0;
     }
 
@@ -366,7 +370,11 @@ void HomeModel::expect_merged_write(LineRec& line, Txn& txn, const LineData& val
     merged.data = value;
     merged.data.poison = poison;
     merged.strb = full_mask();
-    if (line.closing) merged.loose_beat = line.closed_beat;
+
+    // The beat of the RAM error is loose until the drop write gives its bytes, which the
+    // memory read of a request served after the drop returns.
+    if (line.closing && (read.error || golden_.unknown(txn.line, line.closed_beat)))
+        merged.loose_beat = line.closed_beat;
     if (read.error && !line.closing) {
         // memory bytes of a beat poisoned by the read are not defined
         if (read.poison[0] && read.poison[1])
@@ -378,13 +386,15 @@ void HomeModel::expect_merged_write(LineRec& line, Txn& txn, const LineData& val
         golden_.set(txn.line, poisoned);
     }
     for (int b = 0; b < BEATS; ++b) {
-        if (!line.lost_bytes || !poison[b] || merged.loose_beat == b) continue;
+        if (!line.lost_bytes || !poison[b] || merged.loose_beat == b ||
+            !golden_.unknown(txn.line, b))
+            continue;
         if (merged.loose_beat >= 0) merged.any_bytes = true;
         merged.loose_beat = b;
     }
     // the bytes of a line lost with its owner are whatever memory held
     if (txn.lost_line && poison[0] && poison[1]) merged.any_bytes = true;
-    line.expected_writes.push_back(merged);
+    expect_write(line, merged);
     match_writes(txn.line);
 }
 
@@ -410,7 +420,7 @@ void HomeModel::lost_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
     write.any_bytes = true;
     write.not_before = txn.lost_after;
     write.due = settle_due(txn, end_cycle);
-    line.expected_writes.push_back(write);
+    expect_write(line, write);
     LineData lost = golden_.get(txn.line);
     lost.poison = {true, true};
     golden_.set(txn.line, lost);
@@ -542,6 +552,7 @@ bool HomeModel::absorb_cache_write(LineRec& line) {
                 report_.error("line cache flush of line 0x%llx wrote %s, expected %s",
                               hex(line.address), hex_line(write.data).c_str(),
                               hex_line(line.flush_value).c_str());
+            take_dropped_bytes(line, write);
         } else {
             line.exits.push_back(write);
             settle_exits(line);
@@ -549,6 +560,23 @@ bool HomeModel::absorb_cache_write(LineRec& line) {
         return true;
     }
     return false;
+}
+
+// The cache writes a beat poisoned by a RAM error with whatever its RAM held, and
+// memory keeps those bytes for the requests served after the drop.
+void HomeModel::take_dropped_bytes(LineRec& line, const MemWrite& write) {
+    LineMask strb{};
+    for (int beat = 0; beat < BEATS; ++beat)
+        if (write.data.poison[beat]) strb[beat] = write.strb[beat];
+    golden_.adopt(line.address, line.closed_tag, write.data, strb);
+}
+
+void HomeModel::take_drop_before(LineRec& line, uint64_t read_cycle) {
+    for (auto it = line.exits.rbegin(); it != line.exits.rend(); ++it)
+        if (it->cycle < read_cycle) {
+            take_dropped_bytes(line, *it);
+            return;
+        }
 }
 
 void HomeModel::settle_exits(LineRec& line) {
@@ -580,6 +608,8 @@ void HomeModel::settle_exits(LineRec& line) {
                              hex(line.versions[i].completion_cycle),
                              hex_line(line.versions[i].value).c_str());
         }
+        take_dropped_bytes(line, write);
+
         // the line left the cache here unless a later atomic installed it again
         if (line.last_install_accept < write.cycle && line.reinstall_read < write.cycle)
             line.cached = false;

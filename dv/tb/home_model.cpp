@@ -1638,7 +1638,7 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         line.lost_bytes = true;
     }
     if (writes) {
-        line.expected_writes.push_back(write);
+        expect_write(line, write);
         match_writes(txn->line);
     }
     count_resends(*txn);
@@ -1696,6 +1696,16 @@ void HomeModel::count_resends(Txn& txn) {
     }
 }
 
+// Memory keeps the bytes of a loose beat like any others, so from here on the golden
+// line takes them from the write once it is seen.
+void HomeModel::expect_write(LineRec& line, ExpectedWrite write) {
+    LineMask loose{};
+    for (int beat = 0; beat < BEATS; ++beat)
+        if (write.any_bytes || beat == write.loose_beat) loose[beat] = write.strb[beat];
+    write.tag = golden_.forget(line.address, loose);
+    line.expected_writes.push_back(write);
+}
+
 void HomeModel::match_writes(uint64_t line_addr) {
     LineRec& line = rec(line_addr);
     while (true) {
@@ -1746,6 +1756,7 @@ void HomeModel::match_writes(uint64_t line_addr) {
                 }
             }
         }
+        golden_.adopt(line_addr, expected.tag, seen.data, seen.strb);
     }
 }
 

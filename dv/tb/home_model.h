@@ -340,6 +340,7 @@ private:
         std::string cause;
         bool any_bytes = false;  // a poisoned line whose bytes are not defined
         int loose_beat = -1;     // a beat poisoned by a RAM error, its bytes not defined
+        uint64_t tag = 0;        // the golden bytes that this write defines when seen
         uint64_t not_before = 0;  // a write of a lost line waits for the last timeout
         uint64_t due = 0;         // and one of a job lost to a quarantine comes by then
     };
@@ -393,6 +394,7 @@ private:
         bool closing = false;
         uint64_t closed_cycle = 0;      // response of the atomic that found the error
         int closed_beat = -1;           // the beat the error poisoned
+        uint64_t closed_tag = 0;        // its bytes, defined by the drop write
         uint64_t last_served_read = 0;  // memory read of the last atomic served from memory
         // A lost line was written whole with poison, so its poisoned beats hold bytes that
         // no request defined.
@@ -423,6 +425,7 @@ private:
     void complete_late(Txn* txn, const Event& event);
     void retire(LineRec& rec, Txn* txn);
     void match_writes(uint64_t line);
+    void expect_write(LineRec& line, ExpectedWrite write);
 
     // victim entries and broadcast lookups
     bool victim_at_front(LineRec& line);
@@ -450,6 +453,8 @@ private:
                             uint64_t cycle);
     void atomic_response(Txn& txn, const Rsp& rsp, uint64_t cycle);
     bool absorb_cache_write(LineRec& line);
+    void take_dropped_bytes(LineRec& line, const MemWrite& write);
+    void take_drop_before(LineRec& line, uint64_t read_cycle);
     void settle_exits(LineRec& line);
     void defer_behind_atomic(uint64_t line, int agent, int txn);
     void atomic_final_check();

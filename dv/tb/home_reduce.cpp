@@ -148,6 +148,8 @@ void HomeModel::execute_reduce(LineRec& line, Txn& txn, uint64_t end_cycle) {
             --rows[txn.row];
             txn.row = "ReduceLine/I";
             ++rows[txn.row];
+            take_drop_before(line, own_read);
+            value = golden_.get(txn.line);
             report_.debug("model: %s reached line 0x%llx after the RAM error dropped it, read "
                           "from memory at cycle %llu", name(txn).c_str(), hex(txn.line),
                           hex(own_read));
@@ -272,6 +274,7 @@ void HomeModel::execute_reduce(LineRec& line, Txn& txn, uint64_t end_cycle) {
         line.closing = true;
         line.closed_cycle = end_cycle;
         line.closed_beat = beat;
+        line.closed_tag = golden_.forget(txn.line, whole_beat(beat));
         line.last_served_read = 0;
     }
     if (value.poison[0] || value.poison[1]) {

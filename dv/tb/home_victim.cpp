@@ -239,7 +239,7 @@ void HomeModel::retire_victim(LineRec& line, Txn* victim) {
         write.not_before = victim->lost_after;
         write.due = settle_due(*victim, now_);
         write.cause = "lost line of a victim";
-        line.expected_writes.push_back(write);
+        expect_write(line, write);
         line.lost_bytes = true;
         LineData lost = golden_.get(line.address);
         lost.poison = {true, true};
@@ -250,7 +250,7 @@ void HomeModel::retire_victim(LineRec& line, Txn* victim) {
         write.data = victim->dirty.data;
         write.strb = victim->dirty.mask;
         write.cause = "dirty bytes of a victim";
-        line.expected_writes.push_back(write);
+        expect_write(line, write);
         match_writes(line.address);
         ++victims_dirty;
     }
@@ -285,7 +285,7 @@ bool HomeModel::lost_victim(LineRec& line) {
     write.any_bytes = true;
     write.not_before = quarantine_effect(line.owner);
     write.cause = "lost line of a victim";
-    line.expected_writes.push_back(write);
+    expect_write(line, write);
     line.lost_bytes = true;
     LineData lost = golden_.get(line.address);
     lost.poison = {true, true};
