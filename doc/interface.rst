@@ -470,13 +470,16 @@ Memory port
 
 The AXI4 master has a 6-bit ID, 48-bit addresses and 256-bit data. Every transfer is
 one full line: ``ARLEN``/``AWLEN`` 1, ``ARSIZE``/``AWSIZE`` 5, ``INCR`` bursts, the
-address aligned to 64 bytes. ``WSTRB`` carries the bytes to write, which may be none
-in a beat. ``WUSER`` (one bit) marks a poisoned beat, and ``RUSER`` (one bit) returns
-it. Memory keeps one poison bit per beat. It stores the bytes of a poisoned beat like any others, whatever the home wrote there, so a later read returns them with the poison, and a whole-line write of a line read from memory writes them back unchanged. A beat written with all 32 strobes takes
-``WUSER`` as its poison, and a beat written with fewer keeps its poison and adds
-``WUSER``, so the bytes that a partial write leaves in place keep theirs. At most 32 reads and 16 writes are outstanding. ``RRESP`` or ``BRESP`` of
-``SLVERR`` or ``DECERR`` is an error (see Errors). Responses with different IDs may
-come back in any order.
+address aligned to 64 bytes. ``WSTRB`` carries the bytes to write, which may be none in
+a beat. ``WUSER`` (one bit) marks a poisoned beat, and ``RUSER`` (one bit) returns it.
+Memory keeps one poison bit per beat. It stores the bytes of a poisoned beat like any
+others, whatever the home wrote there, so a later read returns them with the poison,
+and a whole-line write of a line read from memory writes them back unchanged. A beat
+written with all 32 strobes takes ``WUSER`` as its poison, and a beat written with
+fewer keeps its poison and adds ``WUSER``, so the bytes that a partial write leaves in
+place keep theirs. At most 32 reads and 16 writes are outstanding. ``RRESP`` or
+``BRESP`` of ``SLVERR`` or ``DECERR`` is an error (see Errors). Responses with
+different IDs may come back in any order.
 
 The home takes one R beat per cycle into a queue of two, and ``RREADY`` is low only
 while that queue is full. Each beat is then written into its line buffer bank, where a
