@@ -367,7 +367,8 @@ specification (see the protocol models document).
      - A pinned line stays in its slot marked poisoned until its last pin ends, every
        operation on it completes as on a poisoned word and writes nothing, and only
        then is it written out and dropped.
-     - ``reduce_rd2_pinned_double_flip`` and the model's poisoned-line run
+     - ``reduce_rd2_pinned_double_flip``, the model's poisoned-line run, and the line
+       cache checker's ``held_line_flushed_when_unpinned`` and ``row_counts_drain``
    * - RD-3
      - Word 0 holds 5, a scalar add of 1 is followed by a reduction adding 1 to every
        element, and the reduction reads the line before the scalar result is written,
@@ -387,9 +388,9 @@ specification (see the protocol models document).
      - The pin is set in the cycle the DBID is decided, the victim choice sees pins
        of the same cycle, and a line chosen as a victim, flushing or dropped counts as
        not in the cache.
-     - ``reduce_rd4_after_victim_choice`` and the model's variant that counts a victim
-       as present. The checker assertion that no pinned line leaves comes with the
-       line cache's reduction logic
+     - ``reduce_rd4_after_victim_choice``, the model's variant that counts a victim as
+       present, and the line cache checker's ``pinned_slot_not_evicted`` and
+       ``pinned_slot_not_dropped``
    * - RD-5
      - After a plain load flushes the result line, 32 reductions chain on it, and each
        gets its DBID only when the one ahead joins the operation queue, so the line runs
