@@ -260,8 +260,13 @@ module lhn_linebuf
       alc_turn_q <= alc_lb_read_valid && !lb_alc_read_ready;
     end
   end
-  assign read_line = send_fire ? trk_lb_send.line_index :
-      wread_fire ? axi_lb_wread.owner : alc_lb_read_line;
+
+  // The banks look up the line cache's line apart from the send or W read line and
+  // pick it when neither fires, so its late request meets only that pick
+  logic read_alc;
+
+  assign read_alc  = !(send_fire || wread_fire);
+  assign read_line = send_fire ? trk_lb_send.line_index : axi_lb_wread.owner;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,6 +340,8 @@ module lhn_linebuf
         .merge_busy          (merge_busy[b]),
         .read_valid          (read_valid),
         .read_line           (read_line),
+        .read_alc_line       (alc_lb_read_line),
+        .read_alc            (read_alc),
         .read_data_r2        (read_data_r2[b]),
         .read_strb_r2        (read_strb_r2[b]),
         .read_mask_r2        (read_mask_r2[b]),

@@ -45,10 +45,13 @@ module lhn_linebuf_bank
     input logic       apply_poison,
     input logic       apply_poison_force,
 
-    // read port, a merge in the skid register takes it first
+    // read port, a merge in the skid register takes it first. The line cache's line is
+    // looked up on its own and picked by read_alc, which does not depend on its valid.
     output logic   merge_busy,
     input  logic   read_valid,
     input  owner_t read_line,
+    input  owner_t read_alc_line,
+    input  logic   read_alc,
 
     // read result, two cycles after read_valid
     output beat_data_t read_data_r2,
@@ -80,11 +83,8 @@ module lhn_linebuf_bank
   logic       [    OWNERS-1:0] dirty_full;
   logic       [    OWNERS-1:0] spoiled_q;
   logic       [    OWNERS-1:0] apply_hit;
-  logic       [    OWNERS-1:0] read_hit;
   logic       [    RANK_W-1:0] rank_apply_pick [OWNERS];
-  logic       [    RANK_W-1:0] rank_read_pick  [OWNERS];
   logic       [    RANK_W-1:0] rank_apply_bits;
-  logic       [    RANK_W-1:0] rank_read_bits;
 
   // Pipeline registers
   logic                        valid_i_q;
@@ -179,9 +179,7 @@ module lhn_linebuf_bank
     logic [BEAT_BYTES-1:0] dirty_bytes;
 
     assign apply_hit[line] = apply_line == owner_t'(line);
-    assign read_hit[line] = read_line == owner_t'(line);
     assign rank_apply_pick[line] = apply_hit[line] ? RANK_W'(rank_q[line]) : '0;
-    assign rank_read_pick[line] = read_hit[line] ? RANK_W'(rank_q[line]) : '0;
 
     assign clear_hit = (clear_valid && (clear_line == owner_t'(line))) ||
         (flush_clear_valid && (flush_clear_line == owner_t'(line))) ||
@@ -245,10 +243,8 @@ module lhn_linebuf_bank
   // Line lookups as AND-OR trees, so a line index past the last line reads as nothing
   always_comb begin
     rank_apply_bits = '0;
-    rank_read_bits  = '0;
     for (int line = 0; line < OWNERS; line++) begin
       rank_apply_bits |= rank_apply_pick[line];
-      rank_read_bits |= rank_read_pick[line];
     end
   end
 
@@ -280,9 +276,12 @@ module lhn_linebuf_bank
     end
   end
 
+  owner_t read_line_r0;
+
+  assign read_line_r0 = read_alc ? read_alc_line : read_line;
   assign merge_busy  = valid_i_q && op_i_q.merge;
   assign ram_rd_en   = merge_busy || read_valid;
-  assign ram_rd_addr = RAM_ADDR_W'(merge_busy ? op_i_q.line : read_line);
+  assign ram_rd_addr = RAM_ADDR_W'(merge_busy ? op_i_q.line : read_line_r0);
 
   lhn_ram_1r1w #(
       .WIDTH (CODE_W),
@@ -400,42 +399,75 @@ module lhn_linebuf_bank
 
   // Read issue. A write in the skid register reaches M2 two cycles later, which is
   // when the read result is formed, so that case is resolved late.
-  fwd_e       fwd_r0;
-  beat_rank_t rank_r0;
-  word_vec_t  word_valid_r0;
-  beat_mask_t strb_r0;
-  beat_mask_t mask_r0;
-  logic       gap_r0;
-  logic       hole_r0;
+  fwd_e fwd_r0;
 
   always_comb begin
-    if (valid_i_q && (op_i_q.line == read_line)) begin
+    if (valid_i_q && (op_i_q.line == read_line_r0)) begin
       fwd_r0 = FWD_LATE;
-    end else if (valid_m1_q && (op_m1_q.line == read_line)) begin
+    end else if (valid_m1_q && (op_m1_q.line == read_line_r0)) begin
       fwd_r0 = FWD_M2;
-    end else if (valid_m2_q && (line_m2_q == read_line)) begin
+    end else if (valid_m2_q && (line_m2_q == read_line_r0)) begin
       fwd_r0 = FWD_M3;
     end else begin
       fwd_r0 = FWD_RAM;
     end
   end
 
-  assign rank_r0 = beat_rank_t'(rank_read_bits);
+  // Read lookups, one for sends and W reads and one for the line cache, picked after
+  // the lookup. The line cache's line comes late from its queue head, so it must not
+  // wait for the port arbitration before its line decode.
+  localparam int LOOKUPS = 2;
 
-  assign gap_r0  = |((gaps | whole) & read_hit);
-  assign hole_r0 = |(gaps & ~dirty_full & read_hit);
+  owner_t     lookup_line          [LOOKUPS];
+  word_vec_t  lookup_word_valid    [LOOKUPS];
+  beat_mask_t lookup_strb          [LOOKUPS];
+  beat_mask_t lookup_mask          [LOOKUPS];
+  logic       lookup_poison        [LOOKUPS];
+  logic       lookup_written_poison[LOOKUPS];
 
-  for (genvar i = 0; i < BEAT_BYTES; i++) begin : gen_byte_r0
-    assign strb_r0[i] = rank_r0[i] >= RANK_SNOOP || |(spoiled_q & read_hit) || gap_r0;
-    assign mask_r0[i] = rank_r0[i] == RANK_WRITE;
-  end
+  assign lookup_line[0] = read_line;
+  assign lookup_line[1] = read_alc_line;
 
-  for (genvar w = 0; w < WORDS; w++) begin : gen_word_r0
-    logic [WORD_BYTES-1:0] held;
-    for (genvar i = 0; i < WORD_BYTES; i++) begin : gen_held
-      assign held[i] = rank_r0[w*WORD_BYTES+i] != RANK_NONE;
+  for (genvar p = 0; p < LOOKUPS; p++) begin : gen_lookup
+    logic       [OWNERS-1:0] read_hit;
+    logic       [RANK_W-1:0] rank_read_pick[OWNERS];
+    logic       [RANK_W-1:0] rank_read_bits;
+    beat_rank_t              rank_r0;
+    logic                    gap_r0;
+    logic                    hole_r0;
+
+    for (genvar line = 0; line < OWNERS; line++) begin : gen_line
+      assign read_hit[line] = lookup_line[p] == owner_t'(line);
+      assign rank_read_pick[line] = read_hit[line] ? RANK_W'(rank_q[line]) : '0;
     end
-    assign word_valid_r0[w] = |held;
+
+    always_comb begin
+      rank_read_bits = '0;
+      for (int line = 0; line < OWNERS; line++) begin
+        rank_read_bits |= rank_read_pick[line];
+      end
+    end
+
+    assign rank_r0 = beat_rank_t'(rank_read_bits);
+
+    assign gap_r0  = |((gaps | whole) & read_hit);
+    assign hole_r0 = |(gaps & ~dirty_full & read_hit);
+
+    for (genvar i = 0; i < BEAT_BYTES; i++) begin : gen_byte_r0
+      assign lookup_strb[p][i] = rank_r0[i] >= RANK_SNOOP || |(spoiled_q & read_hit) || gap_r0;
+      assign lookup_mask[p][i] = rank_r0[i] == RANK_WRITE;
+    end
+
+    for (genvar w = 0; w < WORDS; w++) begin : gen_word_r0
+      logic [WORD_BYTES-1:0] held;
+      for (genvar i = 0; i < WORD_BYTES; i++) begin : gen_held
+        assign held[i] = rank_r0[w*WORD_BYTES+i] != RANK_NONE;
+      end
+      assign lookup_word_valid[p][w] = |held;
+    end
+
+    assign lookup_poison[p] = |(line_poison & read_hit) || hole_r0;
+    assign lookup_written_poison[p] = |((poison_q | (line_poison & whole)) & read_hit) || hole_r0;
   end
 
   // Stage R1: RAM data or a forwarded beat
@@ -450,14 +482,16 @@ module lhn_linebuf_bank
     end
   end
 
+  // The read tags load in every cycle without a merge read, because read_valid holds
+  // the line cache's late valid. Only valid_r1_q says whether they hold a read.
   always_ff @(posedge clk) begin
-    if (read_valid) begin
-      line_r1_q       <= read_line;
+    if (!merge_busy) begin
+      line_r1_q       <= read_line_r0;
       fwd_r1_q        <= fwd_r0;
-      word_valid_r1_q <= word_valid_r0;
-      strb_r1_q       <= strb_r0;
-      mask_r1_q       <= mask_r0;
-      poison_r1_q     <= |(line_poison & read_hit) || hole_r0;
+      word_valid_r1_q <= lookup_word_valid[read_alc];
+      strb_r1_q       <= lookup_strb[read_alc];
+      mask_r1_q       <= lookup_mask[read_alc];
+      poison_r1_q     <= lookup_poison[read_alc];
     end
   end
 
@@ -507,8 +541,8 @@ module lhn_linebuf_bank
   logic written_poison_r2_q;
 
   always_ff @(posedge clk) begin
-    if (read_valid) begin
-      written_poison_r1_q <= |((poison_q | (line_poison & whole)) & read_hit) || hole_r0;
+    if (!merge_busy) begin
+      written_poison_r1_q <= lookup_written_poison[read_alc];
     end
     if (valid_r1_q) begin
       written_poison_r2_q <= written_poison_r1_q;
