@@ -330,6 +330,8 @@ module lhn_linebuf
         .apply_valid         (apply_valid),
         .apply_line          (din_here ? din_a.owner : rbeat_here ? rbeat_owner :
                               alc_lb_copy.line),
+        .apply_lookup_line   (din_here ? din_a.owner : rbeat_owner),
+        .apply_copy          (!din_here && !rbeat_here),
         .apply_rank          (din_here ? din_rank_a : rbeat_here ? RANK_MEMORY : RANK_WRITE),
         .apply_mask          (din_here ? din_a.mask : '1),
         .apply_data          (din_here ? din_a.data : rbeat_here ? rbeat_data :

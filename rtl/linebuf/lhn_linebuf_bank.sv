@@ -36,9 +36,12 @@ module lhn_linebuf_bank
     input logic   read_error_valid,
     input owner_t read_error_line,
 
-    // beat to rank and write
+    // beat to rank and write. A line copy is written whole and looks up no ranks, so
+    // the lookup takes only the data-in or memory beat's line.
     input logic       apply_valid,
     input owner_t     apply_line,
+    input owner_t     apply_lookup_line,
+    input logic       apply_copy,
     input rank_e      apply_rank,
     input beat_mask_t apply_mask,
     input beat_data_t apply_data,
@@ -83,6 +86,7 @@ module lhn_linebuf_bank
   logic       [    OWNERS-1:0] dirty_full;
   logic       [    OWNERS-1:0] spoiled_q;
   logic       [    OWNERS-1:0] apply_hit;
+  logic       [    OWNERS-1:0] apply_lookup_hit;
   logic       [    RANK_W-1:0] rank_apply_pick [OWNERS];
   logic       [    RANK_W-1:0] rank_apply_bits;
 
@@ -133,7 +137,7 @@ module lhn_linebuf_bank
   logic                        memory_a;
   wr_op_t                      op_a;
 
-  assign rank_a = beat_rank_t'(rank_apply_bits);
+  assign rank_a = apply_copy ? '{default: RANK_NONE} : beat_rank_t'(rank_apply_bits);
 
   for (genvar i = 0; i < BEAT_BYTES; i++) begin : gen_byte_a
     assign write_mask_a[i] = apply_mask[i] && (apply_rank >= rank_a[i]);
@@ -173,19 +177,25 @@ module lhn_linebuf_bank
   for (genvar line = 0; line < OWNERS; line++) begin : gen_line
     logic clear_hit;
     logic write_hit;
+    logic rank_hit;
     logic poison_hit;
     logic memory_hit;
     logic error_hit;
     logic [BEAT_BYTES-1:0] dirty_bytes;
 
     assign apply_hit[line] = apply_line == owner_t'(line);
-    assign rank_apply_pick[line] = apply_hit[line] ? RANK_W'(rank_q[line]) : '0;
+    assign apply_lookup_hit[line] = apply_lookup_line == owner_t'(line);
+    assign rank_apply_pick[line] = apply_lookup_hit[line] ? RANK_W'(rank_q[line]) : '0;
 
     assign clear_hit = (clear_valid && (clear_line == owner_t'(line))) ||
         (flush_clear_valid && (flush_clear_line == owner_t'(line))) ||
         (victim_clear_valid && (victim_clear_line == owner_t'(line))) ||
         (operand_clear_valid && (operand_clear_line == owner_t'(line)));
     assign write_hit = enter_a && apply_hit[line];
+
+    // The ranks load on any applied beat of the line, because a beat that wins no byte
+    // gives back the ranks it looked up. This keeps the rank OR tree off the enable.
+    assign rank_hit = apply_valid && apply_hit[line];
     assign poison_hit = (poison_a && apply_hit[line])
         || (valid_m1_q && flag_m1 && (op_m1_q.line == owner_t'(line)))
         || spoil[line];
@@ -205,7 +215,7 @@ module lhn_linebuf_bank
         rank_q[line] <= '{default: RANK_NONE};
       end else if (clear_hit) begin
         rank_q[line] <= '{default: RANK_NONE};
-      end else if (write_hit) begin
+      end else if (rank_hit) begin
         rank_q[line] <= rank_next_a;
       end
     end
