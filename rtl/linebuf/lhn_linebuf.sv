@@ -207,6 +207,26 @@ module lhn_linebuf
   assign lb_axi_rlast_skid = rskid_load[1];
   assign lb_axi_rlast_release = rskid_drain[1];
 
+  // Operand line clears are registered, because they come from the tracker's response
+  // grant too late for the rank enables. A bank reads the line as cleared in the next
+  // cycle and clears its flops then, so the delay cannot be seen.
+  logic   operand_clear_valid_q;
+  owner_t operand_clear_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operand_clear_valid_q <= 1'b0;
+    end else begin
+      operand_clear_valid_q <= trk_lb_clear_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_lb_clear_valid) begin
+      operand_clear_line_q <= trk_lb_clear_line;
+    end
+  end
+
   // Line cache copies take a bank only when no data-in or memory beat wants it
   logic copy_fire;
 
@@ -320,8 +340,8 @@ module lhn_linebuf
         .flush_clear_line    (alc_lb_clear_line),
         .victim_clear_valid  (vic_lb_clear_valid),
         .victim_clear_line   (vic_lb_clear_line),
-        .operand_clear_valid (trk_lb_clear_valid),
-        .operand_clear_line  (trk_lb_clear_line),
+        .operand_clear_valid (operand_clear_valid_q),
+        .operand_clear_line  (operand_clear_line_q),
         .spoil               (trk_lb_poison),
         .gaps                (trk_lb_gaps),
         .whole               (trk_lb_whole),

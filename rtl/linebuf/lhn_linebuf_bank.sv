@@ -22,6 +22,7 @@ module lhn_linebuf_bank
     input owner_t flush_clear_line,
     input logic   victim_clear_valid,
     input owner_t victim_clear_line,
+    // operand line cleared in the cycle before, whose flops are cleared now
     input logic   operand_clear_valid,
     input owner_t operand_clear_line,
 
@@ -85,6 +86,9 @@ module lhn_linebuf_bank
   logic       [    OWNERS-1:0] memory_poison_q;
   logic       [    OWNERS-1:0] dirty_full;
   logic       [    OWNERS-1:0] spoiled_q;
+  logic       [    OWNERS-1:0] stale;
+  logic       [    OWNERS-1:0] spoiled_live;
+  logic       [    OWNERS-1:0] poison_live;
   logic       [    OWNERS-1:0] apply_hit;
   logic       [    OWNERS-1:0] apply_lookup_hit;
   logic       [    RANK_W-1:0] rank_apply_pick [OWNERS];
@@ -173,7 +177,10 @@ module lhn_linebuf_bank
   logic flag_m1;
 
   // Per-line ranks and poison. The allocation clear wins over a beat landing in the
-  // same cycle, because that beat can only belong to the previous owner.
+  // same cycle, because that beat can only belong to the previous owner. A line whose
+  // operand clear was registered in the cycle before is stale. Its flops read as
+  // cleared and are cleared unless a beat, poison or spoil of this cycle updates them
+  // from that cleared state, which is what an immediate clear would have given.
   for (genvar line = 0; line < OWNERS; line++) begin : gen_line
     logic clear_hit;
     logic write_hit;
@@ -185,12 +192,13 @@ module lhn_linebuf_bank
 
     assign apply_hit[line] = apply_line == owner_t'(line);
     assign apply_lookup_hit[line] = apply_lookup_line == owner_t'(line);
-    assign rank_apply_pick[line] = apply_lookup_hit[line] ? RANK_W'(rank_q[line]) : '0;
+    assign rank_apply_pick[line] = apply_lookup_hit[line] && !stale[line] ?
+        RANK_W'(rank_q[line]) : '0;
 
+    assign stale[line] = operand_clear_valid && (operand_clear_line == owner_t'(line));
     assign clear_hit = (clear_valid && (clear_line == owner_t'(line))) ||
         (flush_clear_valid && (flush_clear_line == owner_t'(line))) ||
-        (victim_clear_valid && (victim_clear_line == owner_t'(line))) ||
-        (operand_clear_valid && (operand_clear_line == owner_t'(line)));
+        (victim_clear_valid && (victim_clear_line == owner_t'(line)));
     assign write_hit = enter_a && apply_hit[line];
 
     // The ranks load on any applied beat of the line, because a beat that wins no byte
@@ -205,8 +213,8 @@ module lhn_linebuf_bank
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         spoiled_q[line] <= 1'b0;
-      end else if (clear_hit || spoil[line]) begin
-        spoiled_q[line] <= !clear_hit;
+      end else if (clear_hit || spoil[line] || stale[line]) begin
+        spoiled_q[line] <= !clear_hit && spoil[line];
       end
     end
 
@@ -217,6 +225,8 @@ module lhn_linebuf_bank
         rank_q[line] <= '{default: RANK_NONE};
       end else if (rank_hit) begin
         rank_q[line] <= rank_next_a;
+      end else if (stale[line]) begin
+        rank_q[line] <= '{default: RANK_NONE};
       end
     end
 
@@ -225,8 +235,8 @@ module lhn_linebuf_bank
         poison_q[line] <= 1'b0;
       end else if (clear_hit) begin
         poison_q[line] <= 1'b0;
-      end else if (poison_hit) begin
-        poison_q[line] <= 1'b1;
+      end else if (poison_hit || stale[line]) begin
+        poison_q[line] <= poison_hit;
       end
     end
 
@@ -240,6 +250,8 @@ module lhn_linebuf_bank
         memory_poison_q[line] <= 1'b0;
       end else if (memory_hit || error_hit) begin
         memory_poison_q[line] <= error_hit || apply_poison;
+      end else if (stale[line]) begin
+        memory_poison_q[line] <= 1'b0;
       end
     end
 
@@ -247,8 +259,11 @@ module lhn_linebuf_bank
       assign dirty_bytes[i] = rank_q[line][i] >= RANK_SNOOP;
     end
 
-    assign dirty_full[line] = &dirty_bytes;
+    assign dirty_full[line] = &dirty_bytes && !stale[line];
   end
+
+  assign spoiled_live = spoiled_q & ~stale;
+  assign poison_live  = poison_q & ~stale;
 
   // Line lookups as AND-OR trees, so a line index past the last line reads as nothing
   always_comb begin
@@ -448,7 +463,7 @@ module lhn_linebuf_bank
 
     for (genvar line = 0; line < OWNERS; line++) begin : gen_line
       assign read_hit[line] = lookup_line[p] == owner_t'(line);
-      assign rank_read_pick[line] = read_hit[line] ? RANK_W'(rank_q[line]) : '0;
+      assign rank_read_pick[line] = read_hit[line] && !stale[line] ? RANK_W'(rank_q[line]) : '0;
     end
 
     always_comb begin
@@ -464,7 +479,7 @@ module lhn_linebuf_bank
     assign hole_r0 = |(gaps & ~dirty_full & read_hit);
 
     for (genvar i = 0; i < BEAT_BYTES; i++) begin : gen_byte_r0
-      assign lookup_strb[p][i] = rank_r0[i] >= RANK_SNOOP || |(spoiled_q & read_hit) || gap_r0;
+      assign lookup_strb[p][i] = rank_r0[i] >= RANK_SNOOP || |(spoiled_live & read_hit) || gap_r0;
       assign lookup_mask[p][i] = rank_r0[i] == RANK_WRITE;
     end
 
@@ -477,7 +492,8 @@ module lhn_linebuf_bank
     end
 
     assign lookup_poison[p] = |(line_poison & read_hit) || hole_r0;
-    assign lookup_written_poison[p] = |((poison_q | (line_poison & whole)) & read_hit) || hole_r0;
+    assign lookup_written_poison[p] = |((poison_live | (line_poison & whole)) & read_hit) ||
+        hole_r0;
   end
 
   // Stage R1: RAM data or a forwarded beat
@@ -601,7 +617,7 @@ module lhn_linebuf_bank
   assign ecc_uncorrectable_m1 = |uncorrectable_words;
   assign ecc_line_m1          = merge_read_m1 ? op_m1_q.line : line_r1_q;
   assign ecc_syndrome_m1      = ram_syndrome[ecc_word_m1];
-  assign line_poison          = poison_q | (memory_poison_q & ~dirty_full);
+  assign line_poison          = (poison_q | (memory_poison_q & ~dirty_full)) & ~stale;
   assign line_dirty_full      = dirty_full;
 
   // The one-hot form of the pick is not needed
