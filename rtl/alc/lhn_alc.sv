@@ -265,8 +265,9 @@ module lhn_alc
 
   assign reduce_lb_first = reduce_lb_waiting_q || !install_lb_read_valid;
   assign alc_lb_read_valid = install_lb_read_valid || reduce_lb_read_valid;
-  assign alc_lb_read_line = reduce_lb_first && reduce_lb_read_valid ? reduce_lb_read_line :
-      install_lb_read_line;
+  // The line is picked without the reduction's valid, which comes late from the queue
+  // head. With neither read valid the line is unused.
+  assign alc_lb_read_line = reduce_lb_first ? reduce_lb_read_line : install_lb_read_line;
   assign reduce_lb_read_ready = lb_alc_read_ready && reduce_lb_first;
   assign install_lb_ready = lb_alc_read_ready && !(reduce_lb_waiting_q && reduce_lb_read_valid);
 
