@@ -207,6 +207,26 @@ module lhn_linebuf
   assign lb_axi_rlast_skid = rskid_load[1];
   assign lb_axi_rlast_release = rskid_drain[1];
 
+  // Operand line clears are registered, because they come from the tracker's response
+  // grant too late for the rank enables. A bank reads the line as cleared in the next
+  // cycle and clears its flops then, so the delay cannot be seen.
+  logic   operand_clear_valid_q;
+  owner_t operand_clear_line_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operand_clear_valid_q <= 1'b0;
+    end else begin
+      operand_clear_valid_q <= trk_lb_clear_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trk_lb_clear_valid) begin
+      operand_clear_line_q <= trk_lb_clear_line;
+    end
+  end
+
   // Line cache copies take a bank only when no data-in or memory beat wants it
   logic copy_fire;
 
@@ -260,8 +280,13 @@ module lhn_linebuf
       alc_turn_q <= alc_lb_read_valid && !lb_alc_read_ready;
     end
   end
-  assign read_line = send_fire ? trk_lb_send.line_index :
-      wread_fire ? axi_lb_wread.owner : alc_lb_read_line;
+
+  // The banks look up the line cache's line apart from the send or W read line and
+  // pick it when neither fires, so its late request meets only that pick
+  logic read_alc;
+
+  assign read_alc  = !(send_fire || wread_fire);
+  assign read_line = send_fire ? trk_lb_send.line_index : axi_lb_wread.owner;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,8 +340,8 @@ module lhn_linebuf
         .flush_clear_line    (alc_lb_clear_line),
         .victim_clear_valid  (vic_lb_clear_valid),
         .victim_clear_line   (vic_lb_clear_line),
-        .operand_clear_valid (trk_lb_clear_valid),
-        .operand_clear_line  (trk_lb_clear_line),
+        .operand_clear_valid (operand_clear_valid_q),
+        .operand_clear_line  (operand_clear_line_q),
         .spoil               (trk_lb_poison),
         .gaps                (trk_lb_gaps),
         .whole               (trk_lb_whole),
@@ -325,6 +350,8 @@ module lhn_linebuf
         .apply_valid         (apply_valid),
         .apply_line          (din_here ? din_a.owner : rbeat_here ? rbeat_owner :
                               alc_lb_copy.line),
+        .apply_lookup_line   (din_here ? din_a.owner : rbeat_owner),
+        .apply_copy          (!din_here && !rbeat_here),
         .apply_rank          (din_here ? din_rank_a : rbeat_here ? RANK_MEMORY : RANK_WRITE),
         .apply_mask          (din_here ? din_a.mask : '1),
         .apply_data          (din_here ? din_a.data : rbeat_here ? rbeat_data :
@@ -335,6 +362,8 @@ module lhn_linebuf
         .merge_busy          (merge_busy[b]),
         .read_valid          (read_valid),
         .read_line           (read_line),
+        .read_alc_line       (alc_lb_read_line),
+        .read_alc            (read_alc),
         .read_data_r2        (read_data_r2[b]),
         .read_strb_r2        (read_strb_r2[b]),
         .read_mask_r2        (read_mask_r2[b]),

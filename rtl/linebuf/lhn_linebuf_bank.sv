@@ -22,6 +22,7 @@ module lhn_linebuf_bank
     input owner_t flush_clear_line,
     input logic   victim_clear_valid,
     input owner_t victim_clear_line,
+    // operand line cleared in the cycle before, whose flops are cleared now
     input logic   operand_clear_valid,
     input owner_t operand_clear_line,
 
@@ -36,19 +37,25 @@ module lhn_linebuf_bank
     input logic   read_error_valid,
     input owner_t read_error_line,
 
-    // beat to rank and write
+    // beat to rank and write. A line copy is written whole and looks up no ranks, so
+    // the lookup takes only the data-in or memory beat's line.
     input logic       apply_valid,
     input owner_t     apply_line,
+    input owner_t     apply_lookup_line,
+    input logic       apply_copy,
     input rank_e      apply_rank,
     input beat_mask_t apply_mask,
     input beat_data_t apply_data,
     input logic       apply_poison,
     input logic       apply_poison_force,
 
-    // read port, a merge in the skid register takes it first
+    // read port, a merge in the skid register takes it first. The line cache's line is
+    // looked up on its own and picked by read_alc, which does not depend on its valid.
     output logic   merge_busy,
     input  logic   read_valid,
     input  owner_t read_line,
+    input  owner_t read_alc_line,
+    input  logic   read_alc,
 
     // read result, two cycles after read_valid
     output beat_data_t read_data_r2,
@@ -79,12 +86,13 @@ module lhn_linebuf_bank
   logic       [    OWNERS-1:0] memory_poison_q;
   logic       [    OWNERS-1:0] dirty_full;
   logic       [    OWNERS-1:0] spoiled_q;
+  logic       [    OWNERS-1:0] stale;
+  logic       [    OWNERS-1:0] spoiled_live;
+  logic       [    OWNERS-1:0] poison_live;
   logic       [    OWNERS-1:0] apply_hit;
-  logic       [    OWNERS-1:0] read_hit;
+  logic       [    OWNERS-1:0] apply_lookup_hit;
   logic       [    RANK_W-1:0] rank_apply_pick [OWNERS];
-  logic       [    RANK_W-1:0] rank_read_pick  [OWNERS];
   logic       [    RANK_W-1:0] rank_apply_bits;
-  logic       [    RANK_W-1:0] rank_read_bits;
 
   // Pipeline registers
   logic                        valid_i_q;
@@ -133,7 +141,7 @@ module lhn_linebuf_bank
   logic                        memory_a;
   wr_op_t                      op_a;
 
-  assign rank_a = beat_rank_t'(rank_apply_bits);
+  assign rank_a = apply_copy ? '{default: RANK_NONE} : beat_rank_t'(rank_apply_bits);
 
   for (genvar i = 0; i < BEAT_BYTES; i++) begin : gen_byte_a
     assign write_mask_a[i] = apply_mask[i] && (apply_rank >= rank_a[i]);
@@ -169,25 +177,33 @@ module lhn_linebuf_bank
   logic flag_m1;
 
   // Per-line ranks and poison. The allocation clear wins over a beat landing in the
-  // same cycle, because that beat can only belong to the previous owner.
+  // same cycle, because that beat can only belong to the previous owner. A line whose
+  // operand clear was registered in the cycle before is stale. Its flops read as
+  // cleared and are cleared unless a beat, poison or spoil of this cycle updates them
+  // from that cleared state, which is what an immediate clear would have given.
   for (genvar line = 0; line < OWNERS; line++) begin : gen_line
     logic clear_hit;
     logic write_hit;
+    logic rank_hit;
     logic poison_hit;
     logic memory_hit;
     logic error_hit;
     logic [BEAT_BYTES-1:0] dirty_bytes;
 
     assign apply_hit[line] = apply_line == owner_t'(line);
-    assign read_hit[line] = read_line == owner_t'(line);
-    assign rank_apply_pick[line] = apply_hit[line] ? RANK_W'(rank_q[line]) : '0;
-    assign rank_read_pick[line] = read_hit[line] ? RANK_W'(rank_q[line]) : '0;
+    assign apply_lookup_hit[line] = apply_lookup_line == owner_t'(line);
+    assign rank_apply_pick[line] = apply_lookup_hit[line] && !stale[line] ?
+        RANK_W'(rank_q[line]) : '0;
 
+    assign stale[line] = operand_clear_valid && (operand_clear_line == owner_t'(line));
     assign clear_hit = (clear_valid && (clear_line == owner_t'(line))) ||
         (flush_clear_valid && (flush_clear_line == owner_t'(line))) ||
-        (victim_clear_valid && (victim_clear_line == owner_t'(line))) ||
-        (operand_clear_valid && (operand_clear_line == owner_t'(line)));
+        (victim_clear_valid && (victim_clear_line == owner_t'(line)));
     assign write_hit = enter_a && apply_hit[line];
+
+    // The ranks load on any applied beat of the line, because a beat that wins no byte
+    // gives back the ranks it looked up. This keeps the rank OR tree off the enable.
+    assign rank_hit = apply_valid && apply_hit[line];
     assign poison_hit = (poison_a && apply_hit[line])
         || (valid_m1_q && flag_m1 && (op_m1_q.line == owner_t'(line)))
         || spoil[line];
@@ -197,8 +213,8 @@ module lhn_linebuf_bank
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         spoiled_q[line] <= 1'b0;
-      end else if (clear_hit || spoil[line]) begin
-        spoiled_q[line] <= !clear_hit;
+      end else if (clear_hit || spoil[line] || stale[line]) begin
+        spoiled_q[line] <= !clear_hit && spoil[line];
       end
     end
 
@@ -207,8 +223,10 @@ module lhn_linebuf_bank
         rank_q[line] <= '{default: RANK_NONE};
       end else if (clear_hit) begin
         rank_q[line] <= '{default: RANK_NONE};
-      end else if (write_hit) begin
+      end else if (rank_hit) begin
         rank_q[line] <= rank_next_a;
+      end else if (stale[line]) begin
+        rank_q[line] <= '{default: RANK_NONE};
       end
     end
 
@@ -217,8 +235,8 @@ module lhn_linebuf_bank
         poison_q[line] <= 1'b0;
       end else if (clear_hit) begin
         poison_q[line] <= 1'b0;
-      end else if (poison_hit) begin
-        poison_q[line] <= 1'b1;
+      end else if (poison_hit || stale[line]) begin
+        poison_q[line] <= poison_hit;
       end
     end
 
@@ -232,6 +250,8 @@ module lhn_linebuf_bank
         memory_poison_q[line] <= 1'b0;
       end else if (memory_hit || error_hit) begin
         memory_poison_q[line] <= error_hit || apply_poison;
+      end else if (stale[line]) begin
+        memory_poison_q[line] <= 1'b0;
       end
     end
 
@@ -239,16 +259,17 @@ module lhn_linebuf_bank
       assign dirty_bytes[i] = rank_q[line][i] >= RANK_SNOOP;
     end
 
-    assign dirty_full[line] = &dirty_bytes;
+    assign dirty_full[line] = &dirty_bytes && !stale[line];
   end
+
+  assign spoiled_live = spoiled_q & ~stale;
+  assign poison_live  = poison_q & ~stale;
 
   // Line lookups as AND-OR trees, so a line index past the last line reads as nothing
   always_comb begin
     rank_apply_bits = '0;
-    rank_read_bits  = '0;
     for (int line = 0; line < OWNERS; line++) begin
       rank_apply_bits |= rank_apply_pick[line];
-      rank_read_bits |= rank_read_pick[line];
     end
   end
 
@@ -280,9 +301,12 @@ module lhn_linebuf_bank
     end
   end
 
+  owner_t read_line_r0;
+
+  assign read_line_r0 = read_alc ? read_alc_line : read_line;
   assign merge_busy  = valid_i_q && op_i_q.merge;
   assign ram_rd_en   = merge_busy || read_valid;
-  assign ram_rd_addr = RAM_ADDR_W'(merge_busy ? op_i_q.line : read_line);
+  assign ram_rd_addr = RAM_ADDR_W'(merge_busy ? op_i_q.line : read_line_r0);
 
   lhn_ram_1r1w #(
       .WIDTH (CODE_W),
@@ -400,42 +424,76 @@ module lhn_linebuf_bank
 
   // Read issue. A write in the skid register reaches M2 two cycles later, which is
   // when the read result is formed, so that case is resolved late.
-  fwd_e       fwd_r0;
-  beat_rank_t rank_r0;
-  word_vec_t  word_valid_r0;
-  beat_mask_t strb_r0;
-  beat_mask_t mask_r0;
-  logic       gap_r0;
-  logic       hole_r0;
+  fwd_e fwd_r0;
 
   always_comb begin
-    if (valid_i_q && (op_i_q.line == read_line)) begin
+    if (valid_i_q && (op_i_q.line == read_line_r0)) begin
       fwd_r0 = FWD_LATE;
-    end else if (valid_m1_q && (op_m1_q.line == read_line)) begin
+    end else if (valid_m1_q && (op_m1_q.line == read_line_r0)) begin
       fwd_r0 = FWD_M2;
-    end else if (valid_m2_q && (line_m2_q == read_line)) begin
+    end else if (valid_m2_q && (line_m2_q == read_line_r0)) begin
       fwd_r0 = FWD_M3;
     end else begin
       fwd_r0 = FWD_RAM;
     end
   end
 
-  assign rank_r0 = beat_rank_t'(rank_read_bits);
+  // Read lookups, one for sends and W reads and one for the line cache, picked after
+  // the lookup. The line cache's line comes late from its queue head, so it must not
+  // wait for the port arbitration before its line decode.
+  localparam int LOOKUPS = 2;
 
-  assign gap_r0  = |((gaps | whole) & read_hit);
-  assign hole_r0 = |(gaps & ~dirty_full & read_hit);
+  owner_t     lookup_line          [LOOKUPS];
+  word_vec_t  lookup_word_valid    [LOOKUPS];
+  beat_mask_t lookup_strb          [LOOKUPS];
+  beat_mask_t lookup_mask          [LOOKUPS];
+  logic       lookup_poison        [LOOKUPS];
+  logic       lookup_written_poison[LOOKUPS];
 
-  for (genvar i = 0; i < BEAT_BYTES; i++) begin : gen_byte_r0
-    assign strb_r0[i] = rank_r0[i] >= RANK_SNOOP || |(spoiled_q & read_hit) || gap_r0;
-    assign mask_r0[i] = rank_r0[i] == RANK_WRITE;
-  end
+  assign lookup_line[0] = read_line;
+  assign lookup_line[1] = read_alc_line;
 
-  for (genvar w = 0; w < WORDS; w++) begin : gen_word_r0
-    logic [WORD_BYTES-1:0] held;
-    for (genvar i = 0; i < WORD_BYTES; i++) begin : gen_held
-      assign held[i] = rank_r0[w*WORD_BYTES+i] != RANK_NONE;
+  for (genvar p = 0; p < LOOKUPS; p++) begin : gen_lookup
+    logic       [OWNERS-1:0] read_hit;
+    logic       [RANK_W-1:0] rank_read_pick[OWNERS];
+    logic       [RANK_W-1:0] rank_read_bits;
+    beat_rank_t              rank_r0;
+    logic                    gap_r0;
+    logic                    hole_r0;
+
+    for (genvar line = 0; line < OWNERS; line++) begin : gen_line
+      assign read_hit[line] = lookup_line[p] == owner_t'(line);
+      assign rank_read_pick[line] = read_hit[line] && !stale[line] ? RANK_W'(rank_q[line]) : '0;
     end
-    assign word_valid_r0[w] = |held;
+
+    always_comb begin
+      rank_read_bits = '0;
+      for (int line = 0; line < OWNERS; line++) begin
+        rank_read_bits |= rank_read_pick[line];
+      end
+    end
+
+    assign rank_r0 = beat_rank_t'(rank_read_bits);
+
+    assign gap_r0  = |((gaps | whole) & read_hit);
+    assign hole_r0 = |(gaps & ~dirty_full & read_hit);
+
+    for (genvar i = 0; i < BEAT_BYTES; i++) begin : gen_byte_r0
+      assign lookup_strb[p][i] = rank_r0[i] >= RANK_SNOOP || |(spoiled_live & read_hit) || gap_r0;
+      assign lookup_mask[p][i] = rank_r0[i] == RANK_WRITE;
+    end
+
+    for (genvar w = 0; w < WORDS; w++) begin : gen_word_r0
+      logic [WORD_BYTES-1:0] held;
+      for (genvar i = 0; i < WORD_BYTES; i++) begin : gen_held
+        assign held[i] = rank_r0[w*WORD_BYTES+i] != RANK_NONE;
+      end
+      assign lookup_word_valid[p][w] = |held;
+    end
+
+    assign lookup_poison[p] = |(line_poison & read_hit) || hole_r0;
+    assign lookup_written_poison[p] = |((poison_live | (line_poison & whole)) & read_hit) ||
+        hole_r0;
   end
 
   // Stage R1: RAM data or a forwarded beat
@@ -450,14 +508,16 @@ module lhn_linebuf_bank
     end
   end
 
+  // The read tags load in every cycle without a merge read, because read_valid holds
+  // the line cache's late valid. Only valid_r1_q says whether they hold a read.
   always_ff @(posedge clk) begin
-    if (read_valid) begin
-      line_r1_q       <= read_line;
+    if (!merge_busy) begin
+      line_r1_q       <= read_line_r0;
       fwd_r1_q        <= fwd_r0;
-      word_valid_r1_q <= word_valid_r0;
-      strb_r1_q       <= strb_r0;
-      mask_r1_q       <= mask_r0;
-      poison_r1_q     <= |(line_poison & read_hit) || hole_r0;
+      word_valid_r1_q <= lookup_word_valid[read_alc];
+      strb_r1_q       <= lookup_strb[read_alc];
+      mask_r1_q       <= lookup_mask[read_alc];
+      poison_r1_q     <= lookup_poison[read_alc];
     end
   end
 
@@ -507,8 +567,8 @@ module lhn_linebuf_bank
   logic written_poison_r2_q;
 
   always_ff @(posedge clk) begin
-    if (read_valid) begin
-      written_poison_r1_q <= |((poison_q | (line_poison & whole)) & read_hit) || hole_r0;
+    if (!merge_busy) begin
+      written_poison_r1_q <= lookup_written_poison[read_alc];
     end
     if (valid_r1_q) begin
       written_poison_r2_q <= written_poison_r1_q;
@@ -557,7 +617,7 @@ module lhn_linebuf_bank
   assign ecc_uncorrectable_m1 = |uncorrectable_words;
   assign ecc_line_m1          = merge_read_m1 ? op_m1_q.line : line_r1_q;
   assign ecc_syndrome_m1      = ram_syndrome[ecc_word_m1];
-  assign line_poison          = poison_q | (memory_poison_q & ~dirty_full);
+  assign line_poison          = (poison_q | (memory_poison_q & ~dirty_full)) & ~stale;
   assign line_dirty_full      = dirty_full;
 
   // The one-hot form of the pick is not needed
