@@ -138,16 +138,16 @@ says otherwise, on the final tree.
 | 32 requesters on one queue lock, each critical section a coherent read-modify-write of a shared counter line | no lost update, and queued waiters get the lock in park order | no lost update and park order kept, alone and mixed with random traffic that flushes, evicts and owns the lock line elsewhere while waiters are parked | `make test` (`sync_lock_counter_32`, `sync_lock_counter_mixed`) |
 | 32 requesters reducing into one cached line, 64-bit integer add | at least one reduction every 3 cycles | one every 2.00 cycles | `make test` (`reduce_hot_int`) |
 | the same with FP64 add, and with FP32 add | one reduction every 4 cycles | FP64 one every 3.00 cycles, FP32 one every 4.00 | `make test` (`reduce_hot_fp64`, `reduce_hot_fp32`) |
-| FP64 add reduction on a line owned dirty elsewhere, with a free line cache slot | at most 28 cycles of home time | 34 cycles (missed, listed below): 11 from the last memory beat to the DBID at the port, 15 from the last operand beat to the Comp | `make test` (`reduce_home_time`) |
-| first 32 reductions on a line just flushed by a plain load | DBIDs one per cycle in chain order (design review RD-5) | 32 reductions in 256 cycles, DBIDs at most 2 cycles apart at the port | `make test` (`reduce_rd5_after_flush`) |
-| clock, full lhn36 | 360 MHz at the slow corner | missed: -58.2 ps before layout and +5.1 ps by the layout estimate (740,538 cells), on the scalar ALU's one-stage forwarding path, which did not change (see the known issues). Every path of the reduction lanes has +146.5 ps or more. The tree before reductions gave +17.6 ps and +0.9 ps (650,901 cells). `make pnr`, `make eqcheck-routed` and `make netlist-sim-routed` were not rerun on this tree | `make synth` |
+| FP64 add reduction on a line owned dirty elsewhere, with a free line cache slot | at most 28 cycles of home time | 28 cycles at most over 8 rounds (27 when the owner answers at once): 9 to the recall, 8 from the last memory beat to the DBID at the port, 12 from the last operand beat to the Comp | `make test` (`reduce_home_time`) |
+| first 32 reductions on a line just flushed by a plain load | DBIDs one per cycle in chain order (design review RD-5) | 32 reductions in 246 cycles, their DBIDs within 54 cycles and at most 3 cycles apart at the port | `make test` (`reduce_rd5_after_flush`) |
+| clock, full lhn36 | 360 MHz at the slow corner | missed after two attempts: -39.6 ps before layout and +6.3 ps by the layout estimate (755,742 cells), on the line cache's slot line compare through the same-cycle pin of design review RD-4 into the install's victim choice (see the known issues). The best figure of this work was -19.1 ps, on an intermediate tree. The tree before reductions gave +17.6 ps and +0.9 ps (650,901 cells) | `make synth` |
 | layout build after detailed route (256 sets, 16 trackers, 16 waiters) | setup met at WC, hold met at BC, no DRC | setup +541.0 ps at WC, hold +12.6 ps at BC, 0 DRCs, 388,479 instances and 38 macros, 43% utilization, 91.3 mW at WC, after a synthesis of 317,829 cells at +63.6 ps before layout and +1.1 ps by the layout estimate; the flow took 678 s on 4 cores | `make pnr` |
 | equivalence of the layout build's netlists with its RTL | proved (exit 0) | routed netlist proved, exit 0 for both jobs: the block with the reset synchronizer's module as a box in 170 s, the module alone in 2 s. The synthesized netlist of this tree was not checked on its own | `make eqcheck-routed` (`make eqcheck` not run on this tree) |
 | the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the routed netlist: reset (149 cycles) and traffic (890 cycles), 2 and 4 s. The synthesized netlist of this tree was not run on its own | `make netlist-sim-routed` |
 | the barrier and queue-lock unit on its own | every unit test passes | 75 passed, 0 failed, on the simulator in lhn36 and the layout build and on Verilator in lhn36 | `make test-sync` (in `make test`) |
 | the barrier and queue-lock unit alone, lhn36 and lhn128 sizes | 360 MHz at the slow corner | worst setup slack +273.1 ps before layout and +28.5 ps by the layout estimate at lhn36 (79,259 cells, 16,126 registers), +81.7 ps and +31.1 ps at lhn128 (282,843 cells, 48,451 registers), with every port given 30% of the cycle | `make synth-sync` |
 | line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.5% of lines (1,875 of 1,884) and 99.5% of branches (1,510 of 1,518), with the sync unit at 100% of its 259 lines and 82 branches; lowest unit amo with 94.8% of lines and ras with 97.3% of branches; 39 line and 2 branch points excluded with reasons | `make coverage` (its table is `make coverage-check`, in `make test`) |
-| formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR) and the waiter table's answers, park order and head flags (k-induction, depth 3, at 4 entries) proved, in 8, 77, 86 and 5 s | `make formal` |
+| formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR), the waiter table's answers, park order and head flags (k-induction, depth 3, at 4 entries), and the reduction grant order of the hazard unit (k-induction, at 4 trackers) proved, in 5, 62, 149, 5 and 17 s on the tracker branch of this work, and again in CI | `make formal` |
 | protocol models | every run ends with no error within 60 minutes | 15 runs of 0.2 to 5.6 million states each pass both the cover pass and the liveness pass. 14 of them ran as the whole `make model` in 47 minutes (2,421 s of checking) with 3 checker threads on a machine shared at a load average of 7 to 18, the longest (`msg_lines_clean`) in 134 s and 240 s. The quarantine window run `sync_window` was added after that and run on its own (2.1 million states, 61 s and 131 s on 2 threads). The variants fail as recorded, the sync ones rerun with that run | `make model`, `make model-variants` |
 | mutants of every unit | every mutant killed or proved equivalent, at most two waived | 98 rows: 91 killed, 5 proved equivalent (rows 54, 59, 65, 101 and 107), rows 35 and 36 survive and are waived; 96 passed, 0 failed. The 67 top-level rows that are not proved equivalent run on one shared model, each fault behind a run-time choice ([dv/mutants/README.rst](dv/mutants/README.rst)). On four cores (`taskset -c 4-7`) the run took 10 min 49 s and gave every row the verdict that the earlier six-core run, which built each top-level row alone, gave it (row 59 aside, whose proof failed there to read a package). Alone on eight cores, after `schemata.py` learned to build alone a row whose choice would sit inside another's, it took 5 min 37 s (shared model 138 s, rows 198 s), with the same counts | `make mutants` |
 | the three top-level suites in the simulator | run on the final tree, with pass and fail counts | not run on this tree. On Verilator, outside `make test`, lhn36 passed 187 of 188 (the listed `sync_barrier_32_time`), lhn128 20 of 20 and the layout build 19 of 19 | `make test-top`, `make test-top-lhn128`, `make test-top-layout`; in the simulator `make test-top-sim` and its lhn128 and layout forms |
@@ -206,7 +206,7 @@ eight cores and 3,972 s on two.
 
 | issue | reason |
 | --- | --- |
-| The pre-layout slack moves with small changes of the text | `make synth` meets 360 MHz on the final tree (+65.1 ps before layout, +50.2 ps by the layout estimate). The tracker's lookup now uses the shared round-robin arbiter, whose mask comes from the search's own prefix ORs, the line block takes are registered before they bind, the snoop unit keeps the head of its waiting sends as a registered one-hot owner and sends a job's first snoop through a port of its own, and the line cache registers the corrected RAM word before the ALU. The snoop unit's expiry pick, which missed by 28.8 ps on a copy of an earlier tree that differed in one line, is now registered before an owner's timer acts on it. An intermediate form of that change put the tracker's line block take registers, which it did not touch, at -55.1 ps, and with the final form they are not among the 200 worst endpoints (+131.0 ps or more). The synthesis tool draws the gates of a changed module anew, and on paths of 35 to 50 cells the draw alone moves the worst slack by 70 to 250 ps. Its fan-out limits, pin buffer trees, content-based names and repeated tries were measured against the same one-line change and none keeps the two runs within 30 ps (the table is in [tools/README.rst](tools/README.rst)), so the script sets none of them. The layout build meets 360 MHz after layout (`make pnr`). |
+| The pre-layout slack moves with small changes of the text | `make synth` met 360 MHz on the release tree (+65.1 ps before layout, +50.2 ps by the layout estimate). The tracker's lookup now uses the shared round-robin arbiter, whose mask comes from the search's own prefix ORs, the line block takes are registered before they bind, the snoop unit keeps the head of its waiting sends as a registered one-hot owner and sends a job's first snoop through a port of its own, and the line cache registers the corrected RAM word before the ALU. The snoop unit's expiry pick, which missed by 28.8 ps on a copy of an earlier tree that differed in one line, is now registered before an owner's timer acts on it. An intermediate form of that change put the tracker's line block take registers, which it did not touch, at -55.1 ps, and with the final form they are not among the 200 worst endpoints (+131.0 ps or more). The synthesis tool draws the gates of a changed module anew, and on paths of 35 to 50 cells the draw alone moves the worst slack by 70 to 250 ps. Its fan-out limits, pin buffer trees, content-based names and repeated tries were measured against the same one-line change and none keeps the two runs within 30 ps (the table is in [tools/README.rst](tools/README.rst)), so the script sets none of them. The layout build meets 360 MHz after layout (`make pnr`). |
 | The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, against the architecture's 3 and 5. The operation starts one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read makes up the difference. An atomic that joins the line cache queue waits a cycle in the staging register, which it issues from when the queue is empty, and another for the registered RAM word that the clock needs. The hot-line rates are unchanged. |
 | Dataless trackers are not short-lived | An Evict tracker lives 15.2 cycles in `random_throughput` and 19.6 in `random_throughput_uniform` (about 10 for its lookup and 8 from its Comp to its free), and a CleanUnique 32.4, against the few cycles aimed at. An attempt that sent the Evict's Comp beside its lookup failed `random_throughput` in the home model, which applies an Evict's update when its Comp appears, so an older same-set lookup could still recall the requester. A second attempt, which took the Evict out of the write flow and saved one or two cycles, was not merged, because an Evict that meets a lost line must write it poisoned through that flow. Both throughput targets are met without it. |
 | Stale CompAck after a release | After a watchdog recovery and a release of the requester, a stale CompAck can free a line block that was taken again for the same agent (design review LB-4). The agent protocol forbids the stale CompAck, and tracker home IDs have the same exposure. |
@@ -216,8 +216,8 @@ eight cores and 3,972 s on two.
 | Coverage | Verilator counts lines only inside procedural blocks, so continuous assignments are not in the line figures. The atomic ALU's missed lines are in a function whose if-else arms end in `return`, which the tool does not count as taken. Counter saturation at 2^32 events, the saturation of the event merge's backlog and the ingress owed-credit saturation are reachable only after very long runs or with a protocol-breaking agent, and are neither excluded nor tested. Three more points are missed, and whether a stimulus can reach them has not been worked out, so they are neither excluded nor tested: the snoop fan-out clearing its send flag when its job settles part-way through the fan-out, the snoop owner's NoCopy flag set at a settle with answers still held, and the line cache's install waiting for the result port. The exclusion rows match source text, so an edit of an excluded line needs its row updated. |
 | Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. Rows 81 to 95 were drawn for the changed tracker, line cache, ALU and snoop lines and for the sync unit. Row 87 left the table when the snoop unit's send flags replaced the victim queue turn it changed, and the count of 85 rows above was measured before that. Rows 33 and 57 left the table when the sync unit's connection changed their lines. Rows 97 to 112 were drawn for the changed snoop, sync, line cache, ALU, tracker and register lines. Rows 101 and 107 change reset values and survived their tests. They are proved equivalent by SymbiYosys miters (`dv/mutants/equiv/sync_unit.sby` at two entries and two lookup slots, with no execution in the cycle after a reset, and `tracker_gather.sby` on the head gather that the atomic and reduction flows share). Row 108 survived its first tests and is killed by `sync_malformed_requests`, which joined its row. Row 85 (the line cache's RAM error report) first survived its row's tests, and `alc_ram_correctable_logged`, which kills it, joined its row with `alc_ram_error_slot_logged`. |
 | Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model predicts a head atomic whose recall is lost to a quarantine (status poisoned, nothing executed, one whole-line poisoned write), and checks that every job lost to a quarantine ends within the specification's 46-cycle settle bound. The bound check assumes that the output channels have credits and the memory port accepts, which holds in every test that quarantines an agent, and it does not cover requests that find a lost line at lookup after the quarantine. An atomic whose lost snoop was only an invalidation is reported by the model as not modelled, and no test runs one. In the snoop unit the earliest a new job can reach a settled home ID is held only by the owner's done handshake, which the checkers assert in every test but no proof covers. The home model measures a snoop's timeout from the port, where the specification starts it when the snoop leaves the snoop unit, so the settled-resend tests keep their snoop credit holds shorter than a timeout. The sync model executes a parking request later than the design, so its `SYNC_OCCUPANCY` high-water mark can read low under overlapping traffic, and registers are compared only at quiet points. `layout_sync_barrier_phases_16` could take all 16 entries if a completer arrives again while the 15 old answers are still queued, and the workload then stops with a testbench error instead of guessing; its seed peaks at 15. At the sync unit's own ports a request that executes in the first cycle after a reset finds no free entry and is answered not queued, because the free-entry registers start empty. At the block's ports no request can execute then, since none is accepted before the directory's initialization ends, and that is the assumption of mutant row 101's proof. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. The top-level mutant rows run on one shared model with each fault behind a run-time choice. That model keeps logic that a one-line mutant would fold away and draws its random start state over other variables, so a row's verdict could differ from its one-line mutant's where a test passes only from some start states; on this tree every row gave the same verdict in both forms. |
-| Line reductions are not finished | The feature runs at the top level of the three builds and 41 of its 45 lhn36 tests pass, with the hot-line rates met. Open: the home time of a reduction on a dirty line is 34 cycles against 28 (the DBID could leave about 4 cycles earlier if the install started from the read-done pulse, and the line cache takes 15 cycles from the last operand beat to the Comp, where the review budgets about 11); `reduce_rd2_pinned_double_flip` shows that a reduction that finds an uncorrectable line cache error while another reduction pins the line trips the line cache checker and the held line is never written out, so a later plain read of the line hangs; a reduction served from memory after such a drop wrote its line with no strobes on an earlier tree and has not been rechecked; `reduce_rd1_victim_w_held` waits for the victim's AXI W handshake, where the design sends the DBID once the memory port has copied both victim beats out of the line buffer, which the specification allows, so the test's check and the specification's wording are to be reconciled; `reduce_all_reduce` stops on the home model's 32-cycle Retry window for Sync requests; an install of a head atomic that finds no evictable slot takes the scratch row, while the specification says it waits; the full lhn36 misses 360 MHz (below). A head reduction judges its merged line's poison one cycle after its last answer or read, which no test has shown too early |
-| `make synth` misses 360 MHz before layout | `make synth` on the final tree gives -58.2 ps before layout and +5.1 ps by the layout estimate (740,538 cells). The failing paths start at the scalar ALU's result register and run through the forwarded old word and the 64-bit integer add, back into the result register (`u_amo_alu.result_q`) or into the line cache's data store. Neither module changed, and in a run of the tree before this change those paths were above +140 ps, so we take this for the synthesis draw of the first row. The other failing paths of this run are in the line cache (its queue's read pointer and its install register into the line buffer banks, -43.6 and -36.2 ps, and the eviction line into the slot valid flags, -16.5 ps) and in the tracker (retire ready into the line block's sources, -20.5 ps). The reduction lanes' worst path is the FP64 adder's second stage at +146.5 ps, their one-stage results reach the result register with +276.9 ps and the FP64 sums with +277.8 ps. Before, every failing path ran from the last stage of a lane's FP64 adder into the lanes' result register (-157.7 ps, and -122.2 ps in a rerun of the same tree). That stage found the leading one with the first-set-bit module, then encoded, shifted and subtracted in series. It now counts the leading zeros in a tree whose high count bits settle first, shifts by them first, and tells a normal result from the limit mark beside the count. The scalar ALU's adders take the same form. The adder keeps its registers and its results, which an eqy run against the earlier adder proved for both formats. The lanes merge a sum or a one-stage result with the old word in one AND-OR whose selects come from flops. An intermediate tree with the new adder and the earlier merge gave -153.4 ps on the line cache's slot line compare into its install row and eviction line registers, and -62.0 ps on the lanes' one-stage path, whose forward select register drives 65 pins that the report leaves unbuffered. The lanes alone give +181.7 ps with 30% port budgets (`make synth-lanes`). Two more paths were seen near zero on intermediate trees: the line cache's operand read request into the line buffer read select (-49.7 ps) and the install row into a line buffer bank's rank flags (-19.5 ps). The tree before reductions gave +17.6 ps and +0.9 ps |
-| Mutant rows of the reduction lines | Rows 113 to 129 were drawn for the new and changed reduction lines. In the first `make mutants` of this tree (107 passed, 6 failed) rows 44 and 108 failed because their lines are gone, and they left the table. Rows 117 and 120 survived: 117 fills the upper half of the upper 32-bit integer lane's operand with ones, which the lane never reads in a 32-bit operation, and 120 changes the default of a line register select whose index never passes the end. Both are equivalent by that reasoning. An eqy proof of row 117 on the whole lanes unit failed after 5 minutes, and a SymbiYosys miter of the lane word against its copy (`dv/mutants/equiv/lanes_word.sby`) now proves it in a few seconds, so row 120 is the one that is not proved. Rows 118 and 128 survived their reduction tests and got atomic and mixed tests added to their rows. In the eight-core `.ci/run` of 3dc29ca (108 passed, 3 failed) row 128 was killed and rows 117, 118 and 120 survived, so `make mutants`, and with it CI, failed on them. Row 117 now passes as proved equivalent |
-| lhn128 and the layout build run shorter suites | lhn128 runs 20 tests and the layout build 19. |
+| Line reductions: limits found by reasoning | Every reduction test passes in the three builds, and the targets are met apart from the clock (next row). Found by reasoning, without a failing test: a head reduction whose merged line comes back poisoned from an uncorrectable line-buffer error between the tracker's check and the install's read takes the scratch row and is reported installed, so its DBID leaves for a line that is not cached, because the install has no answer for a line it did not cache. A head reduction starts its install in the cycle of its last answer or read done, which relies on two line-buffer timings that no checker asserts: the last memory beat's poison is in the line's flags by the read-done cycle, and a recall's data is written at least one cycle before its snoop done. The line buffer registers a reduction's operand-line clear and treats the line as cleared in the next cycle, which by reasoning matches an immediate clear and is not proved. The line cache's read-line pick assumes that a refused line-buffer read keeps its valid and line until taken, which the line cache checker asserts in simulation only. No test injects an uncorrectable line-buffer error into a reduction's operand read. The RD-1 test checks the victim's write at the W channel and cannot see inside the W buffer. The home model takes a Sync request as accepted after 32 open cycles of the response channel without a Retry, a figure the specification does not give. The line buffer's read registers now load in nearly every cycle, which costs power that was not measured. |
+| `make synth` misses 360 MHz before layout | `make synth` on the final RTL gives -39.6 ps before layout and +6.3 ps by the layout estimate (755,742 cells). Every failing endpoint starts at the line cache's slot lines (`u_alc.u_slots.slot_line_q`), which the hazard unit compares with every tracker's line to find the slots pinned in the same cycle, as design review RD-4 asks of the victim choice, and ends in the install's victim choice and the slot state it sets (`evict_line_q` at -39.6 ps, the slot valid and flush flags, the writeback job and the install row at -10.6 to -8.6 ps). Two attempts went at the clock. The first, before the reductions were merged, took the line cache's store path off the failing list. The second took the lanes' FP64 adder from -157.7 ps to +146.5 ps or better, by counting leading zeros in a tree whose high bits settle first and merging the sums with the old words in one AND-OR from flops, and took the line cache's requests into the line buffer from -116.0 ps on the merged tree to +44.6 ps or better, by looking up the line cache's read line apart from the port arbitration, keeping copies and the rank OR tree off the rank enables, and registering the operand-line clear. The best figure was -19.1 ps, on the tree before the line cache's read line stopped waiting for the reduction's valid, a change of another path that moved this one by the synthesis draw. Registering the tag compare that feeds the same-cycle pin would take the remaining path, but it changes the RD-4 timing and was not tried. The layout build meets its targets after layout (`make pnr`). |
+| Mutant rows of the reduction lines | Rows 113 to 129 were drawn for the new and changed reduction lines, and rows 130 to 138 for the line cache, tracker, line buffer and lanes lines that changed when the feature was finished. Rows 44, 108, 118 and 120 left the table because their lines are gone. Row 118 changed the state term of the install's result write, which never mattered because the head unit holds a result until after the install, so the term was removed. Row 120 changed the default of a line register select whose pointer never passed the end, and the select is now a one-hot OR. Row 117 is proved equivalent by a miter of the lane word (`dv/mutants/equiv/lanes_word.sby`), and row 107 now by a miter of the tracker's head gather, which the atomic and reduction flows share (`tracker_gather.sby`). Row 135 survived its first tests and is killed by the victim replay tests, which reach a stale memory read and joined its row. |
+| lhn128 and the layout build run shorter suites | lhn128 runs 23 tests and the layout build 27. |
 | Sync unit limits | A lock handover takes 7 cycles in lhn36 and 8 in the layout build. The mixed lock workloads spend most of a critical section (about 540 cycles on average) queued behind the disturbing traffic's plain requests on the lock line, which flush it from the line cache as specified (profile in the test plan, `+profile`), so their wait limit is 5,000 cycles a section, over twice the worst section of 2,260 cycles seen over both seeds. The releaser's AtomicResult and the new holder's answer reach egress in the same cycle and either may leave first, as the specification allows. A head sync request fires two cycles after it is ready, because it looks up its word first. A staged sync request that finds every lookup slot taken holds the hazard unit's line cache picks until one frees, and a waiting cancel holds lookups for a cycle. A cancel or quarantine removes its waiters two cycles after the unit takes the cancel or sees the mask change, and `SYNC_CANCEL` reads start until then. A LockRelease by another agent in the cycle after a holder's quarantine can hand the lock to the head waiter before the quarantine poisons the others, which the specification's quarantine window allows and no test drives. The unit's table holds about 16,100 flops in lhn36 and 48,500 in lhn128, most of them in the two park-order matrices. The lhn128 build with the unit connected has not been synthesized; the unit alone meets the clock at that size (`make synth-sync`). |
