@@ -141,9 +141,9 @@ says otherwise, on the final tree.
 | FP64 add reduction on a line owned dirty elsewhere, with a free line cache slot | at most 28 cycles of home time | 28 cycles at most over 8 rounds (27 when the owner answers at once): 9 to the recall, 8 from the last memory beat to the DBID at the port, 12 from the last operand beat to the Comp | `make test` (`reduce_home_time`) |
 | first 32 reductions on a line just flushed by a plain load | DBIDs one per cycle in chain order (design review RD-5) | 32 reductions in 246 cycles, their DBIDs within 54 cycles and at most 3 cycles apart at the port | `make test` (`reduce_rd5_after_flush`) |
 | clock, full lhn36 | 360 MHz at the slow corner | missed after two attempts: -39.6 ps before layout and +6.3 ps by the layout estimate (755,742 cells), on the line cache's slot line compare through the same-cycle pin of design review RD-4 into the install's victim choice (see the known issues). The best figure of this work was -19.1 ps, on an intermediate tree. The tree before reductions gave +17.6 ps and +0.9 ps (650,901 cells) | `make synth` |
-| layout build after detailed route (256 sets, 16 trackers, 16 waiters) | setup met at WC, hold met at BC, no DRC | setup +541.0 ps at WC, hold +12.6 ps at BC, 0 DRCs, 388,479 instances and 38 macros, 43% utilization, 91.3 mW at WC, after a synthesis of 317,829 cells at +63.6 ps before layout and +1.1 ps by the layout estimate; the flow took 678 s on 4 cores | `make pnr` |
-| equivalence of the layout build's netlists with its RTL | proved (exit 0) | routed netlist proved, exit 0 for both jobs: the block with the reset synchronizer's module as a box in 170 s, the module alone in 2 s. The synthesized netlist of this tree was not checked on its own | `make eqcheck-routed` (`make eqcheck` not run on this tree) |
-| the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the routed netlist: reset (149 cycles) and traffic (890 cycles), 2 and 4 s. The synthesized netlist of this tree was not run on its own | `make netlist-sim-routed` |
+| layout build after detailed route (256 sets, 16 trackers, 16 waiters) | setup met at WC, hold met at BC, no DRC | setup +646.0 ps at WC, hold +18.5 ps at BC, 0 DRCs, 466,310 instances (18,201 of them taps) and 38 macros, 43% utilization, 95.2 mW at WC, after a synthesis of 391,991 cells at -125.0 ps before layout and +44.1 ps by the layout estimate; the flow took 852 s on 2 cores | `make pnr` |
+| equivalence of the layout build's netlists with its RTL | proved (exit 0) | routed netlist proved, exit 0 for both jobs: the block with the reset synchronizer's module as a box in 433 s, the module alone in 4 s. The synthesized netlist of this tree was not checked on its own | `make eqcheck-routed` (`make eqcheck` not run on this tree) |
+| the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the routed netlist: reset (149 cycles) and traffic (890 cycles), 2 and 6 s. The synthesized netlist of this tree was not run on its own | `make netlist-sim-routed` |
 | the barrier and queue-lock unit on its own | every unit test passes | 75 passed, 0 failed, on the simulator in lhn36 and the layout build and on Verilator in lhn36 | `make test-sync` (in `make test`) |
 | the barrier and queue-lock unit alone, lhn36 and lhn128 sizes | 360 MHz at the slow corner | worst setup slack +273.1 ps before layout and +28.5 ps by the layout estimate at lhn36 (79,259 cells, 16,126 registers), +81.7 ps and +31.1 ps at lhn128 (282,843 cells, 48,451 registers), with every port given 30% of the cycle | `make synth-sync` |
 | line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.5% of lines (1,875 of 1,884) and 99.5% of branches (1,510 of 1,518), with the sync unit at 100% of its 259 lines and 82 branches; lowest unit amo with 94.8% of lines and ras with 97.3% of branches; 39 line and 2 branch points excluded with reasons | `make coverage` (its table is `make coverage-check`, in `make test`) |
