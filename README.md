@@ -149,9 +149,9 @@ says otherwise, on the final tree.
 | line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.5% of lines (1,875 of 1,884) and 99.5% of branches (1,510 of 1,518), with the sync unit at 100% of its 259 lines and 82 branches; lowest unit amo with 94.8% of lines and ras with 97.3% of branches; 39 line and 2 branch points excluded with reasons | `make coverage` (its table is `make coverage-check`, in `make test`) |
 | formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR), the waiter table's answers, park order and head flags (k-induction, depth 3, at 4 entries), and the reduction grant order of the hazard unit (k-induction, at 4 trackers) proved, in 5, 62, 149, 5 and 17 s on the tracker branch of this work, and again in CI | `make formal` |
 | protocol models | every run ends with no error within 60 minutes | 15 runs of 0.2 to 5.6 million states each pass both the cover pass and the liveness pass. 14 of them ran as the whole `make model` in 47 minutes (2,421 s of checking) with 3 checker threads on a machine shared at a load average of 7 to 18, the longest (`msg_lines_clean`) in 134 s and 240 s. The quarantine window run `sync_window` was added after that and run on its own (2.1 million states, 61 s and 131 s on 2 threads). The variants fail as recorded, the sync ones rerun with that run | `make model`, `make model-variants` |
-| mutants of every unit | every mutant killed or proved equivalent, at most two waived | 98 rows: 91 killed, 5 proved equivalent (rows 54, 59, 65, 101 and 107), rows 35 and 36 survive and are waived; 96 passed, 0 failed. The 67 top-level rows that are not proved equivalent run on one shared model, each fault behind a run-time choice ([dv/mutants/README.rst](dv/mutants/README.rst)). On four cores (`taskset -c 4-7`) the run took 10 min 49 s and gave every row the verdict that the earlier six-core run, which built each top-level row alone, gave it (row 59 aside, whose proof failed there to read a package). Alone on eight cores, after `schemata.py` learned to build alone a row whose choice would sit inside another's, it took 5 min 37 s (shared model 138 s, rows 198 s), with the same counts | `make mutants` |
+| mutants of every unit | every mutant killed or proved equivalent, at most two waived | 120 rows: 112 killed, 6 proved equivalent (rows 54, 59, 65, 101, 107 and 117), rows 35 and 36 survive and are waived; 118 passed, 0 failed, in the eight-core `.ci/run` of the final tree (shared model of 86 top-level rows in 206 s, rows 409 s on 8 jobs, beside the other steps). The top-level rows that are not proved equivalent run on one shared model, each fault behind a run-time choice ([dv/mutants/README.rst](dv/mutants/README.rst)) | `make mutants` |
 | the three top-level suites in the simulator | run on the final tree, with pass and fail counts | not run on this tree. On Verilator, outside `make test`, lhn36 passed 187 of 188 (the listed `sync_barrier_32_time`), lhn128 20 of 20 and the layout build 19 of 19 | `make test-top`, `make test-top-lhn128`, `make test-top-layout`; in the simulator `make test-top-sim` and its lhn128 and layout forms |
-| CI time | under 35 minutes on this machine, and under 120 on two cores | eight cores, clean clone of 3dc29ca (env -i, empty HOME): 1,763 s (29.4 min), exit 1. Lint, elaboration and the five proofs passed, `make test` 619 passed and 6 listed failures (coverage per unit passed), the mutants 108 passed and 3 failed (rows 117, 118, 120). Two cores were not measured on this tree; the previous tree took 4,938 s | `bash .ci/run` on a clean clone |
+| CI time | under 35 minutes on this machine, and under 120 on two cores | eight cores, clean clone of the final tree before its last README rows (env -i, empty HOME): 1,512 s (25.2 min), exit 0. Lint, elaboration and the five proofs passed, `make test` 625 passed and 0 failed (coverage per unit passed), the mutants 118 passed and 0 failed. For its first 20 minutes the layout flow, its routed equivalence and a simulator build ran beside it on two more cores. Two cores were not measured on this tree; the tree before reductions took 4,938 s | `bash .ci/run` on a clean clone |
 
 The ten worst endpoints of `make synth` on the final tree are below. Depth counts the
 cells of the path, its launching register included, and no path of the snoop unit is
