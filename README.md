@@ -146,7 +146,7 @@ says otherwise, on the final tree.
 | the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the routed netlist: reset (149 cycles) and traffic (890 cycles), 2 and 6 s. The synthesized netlist of this tree was not run on its own | `make netlist-sim-routed` |
 | the barrier and queue-lock unit on its own | every unit test passes | 75 passed, 0 failed, on the simulator in lhn36 and the layout build and on Verilator in lhn36 | `make test-sync` (in `make test`) |
 | the barrier and queue-lock unit alone, lhn36 and lhn128 sizes | 360 MHz at the slow corner | worst setup slack +273.1 ps before layout and +28.5 ps by the layout estimate at lhn36 (79,259 cells, 16,126 registers), +81.7 ps and +31.1 ps at lhn128 (282,843 cells, 48,451 registers), with every port given 30% of the cycle | `make synth-sync` |
-| line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.5% of lines (1,875 of 1,884) and 99.5% of branches (1,510 of 1,518), with the sync unit at 100% of its 259 lines and 82 branches; lowest unit amo with 94.8% of lines and ras with 97.3% of branches; 39 line and 2 branch points excluded with reasons | `make coverage` (its table is `make coverage-check`, in `make test`) |
+| line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.6% of lines (2,157 of 2,166) and 99.5% of branches (1,799 of 1,808), with the sync unit at 100% of its 259 lines and 82 branches; lowest unit amo with 96.6% of lines and ras with 97.0% of branches; 39 line and 2 branch points excluded with reasons, in the `.ci/run` of the final tree | `make coverage` (its table is `make coverage-check`, in `make test`) |
 | formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR), the waiter table's answers, park order and head flags (k-induction, depth 3, at 4 entries), and the reduction grant order of the hazard unit (k-induction, at 4 trackers) proved, in 5, 62, 149, 5 and 17 s on the tracker branch of this work, and again in CI | `make formal` |
 | protocol models | every run ends with no error within 60 minutes | 15 runs of 0.2 to 5.6 million states each pass both the cover pass and the liveness pass. 14 of them ran as the whole `make model` in 47 minutes (2,421 s of checking) with 3 checker threads on a machine shared at a load average of 7 to 18, the longest (`msg_lines_clean`) in 134 s and 240 s. The quarantine window run `sync_window` was added after that and run on its own (2.1 million states, 61 s and 131 s on 2 threads). The variants fail as recorded, the sync ones rerun with that run | `make model`, `make model-variants` |
 | mutants of every unit | every mutant killed or proved equivalent, at most two waived | 120 rows: 112 killed, 6 proved equivalent (rows 54, 59, 65, 101, 107 and 117), rows 35 and 36 survive and are waived; 118 passed, 0 failed, in the eight-core `.ci/run` of the final tree (shared model of 86 top-level rows in 206 s, rows 409 s on 8 jobs, beside the other steps). The top-level rows that are not proved equivalent run on one shared model, each fault behind a run-time choice ([dv/mutants/README.rst](dv/mutants/README.rst)) | `make mutants` |
