@@ -150,7 +150,7 @@ says otherwise, on the final tree.
 | formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR), the waiter table's answers, park order and head flags (k-induction, depth 3, at 4 entries), and the reduction grant order of the hazard unit (k-induction, at 4 trackers) proved, in 5, 62, 149, 5 and 17 s on the tracker branch of this work, and again in CI | `make formal` |
 | protocol models | every run ends with no error within 60 minutes | 15 runs of 0.2 to 5.6 million states each pass both the cover pass and the liveness pass. 14 of them ran as the whole `make model` in 47 minutes (2,421 s of checking) with 3 checker threads on a machine shared at a load average of 7 to 18, the longest (`msg_lines_clean`) in 134 s and 240 s. The quarantine window run `sync_window` was added after that and run on its own (2.1 million states, 61 s and 131 s on 2 threads). The variants fail as recorded, the sync ones rerun with that run | `make model`, `make model-variants` |
 | mutants of every unit | every mutant killed or proved equivalent, at most two waived | 120 rows: 112 killed, 6 proved equivalent (rows 54, 59, 65, 101, 107 and 117), rows 35 and 36 survive and are waived; 118 passed, 0 failed, in the eight-core `.ci/run` of the final tree (shared model of 86 top-level rows in 206 s, rows 409 s on 8 jobs, beside the other steps). The top-level rows that are not proved equivalent run on one shared model, each fault behind a run-time choice ([dv/mutants/README.rst](dv/mutants/README.rst)) | `make mutants` |
-| the three top-level suites in the simulator | run on the final tree, with pass and fail counts | not run on this tree. On Verilator, outside `make test`, lhn36 passed 187 of 188 (the listed `sync_barrier_32_time`), lhn128 20 of 20 and the layout build 19 of 19 | `make test-top`, `make test-top-lhn128`, `make test-top-layout`; in the simulator `make test-top-sim` and its lhn128 and layout forms |
+| the three top-level suites in the simulator | run on the final tree, with pass and fail counts | lhn36 233 passed, 0 failed; lhn128 23 passed, 0 failed; the layout build 27 passed, 0 failed, on the final RTL and testbench | `make test-top`, `make test-top-lhn128`, `make test-top-layout`; in the simulator `make test-top-sim` and its lhn128 and layout forms |
 | CI time | under 35 minutes on this machine, and under 120 on two cores | eight cores, clean clone of the final tree before its last README rows (env -i, empty HOME): 1,512 s (25.2 min), exit 0. Lint, elaboration and the five proofs passed, `make test` 625 passed and 0 failed (coverage per unit passed), the mutants 118 passed and 0 failed. For its first 20 minutes the layout flow, its routed equivalence and a simulator build ran beside it on two more cores. Two cores were not measured on this tree; the tree before reductions took 4,938 s | `bash .ci/run` on a clean clone |
 
 The ten worst endpoints of `make synth` on the final tree are below. Depth counts the
