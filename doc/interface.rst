@@ -552,8 +552,11 @@ snoop-response and data-in channels and generates parity on its outputs.
      - The answer is dropped, logged and counted. The snoop it answered is recovered
        by the timeout and resend.
    * - Data-in header parity
-     - The beat is dropped, logged and counted. A lost snoop-data answer is recovered
-       by the timeout and resend; lost write data by the tracker watchdog.
+     - The beat is dropped, logged and counted. The bytes of a lost snoop-data beat
+       cannot be recovered, because the agent gave up its copy when it answered, so
+       the snoop is marked lost (see Timeouts and resends) and the line reaches the
+       requester and memory poisoned. Lost write data is recovered by the tracker
+       watchdog.
    * - Data-in payload parity
      - The beat is taken and marked poisoned. The event is logged and counted.
 
@@ -951,14 +954,17 @@ A snoop goes to one agent per message, with the home ID of its tracker or victim
 entry and an attempt number that starts at 0. Every answer returns both. The snoop
 unit keeps, per home ID, the agents still pending, the latest attempt sent, and how
 many snoops of each attempt are still unanswered. A snoop-data answer counts when its
-beat 1 arrives.
+beat 1 arrives. If no beat 0 of the job's snoop data was taken before it, the answer
+still counts and the snoop is marked lost.
 
 An answer is taken when its agent is pending for the home ID and its attempt is at
-most the latest one sent. It is a duplicate when the home ID's job is still running
-and the attempt still has unanswered snoops, but the agent is no longer pending (it
-has already given its final answer). A duplicate is dropped, logged and counted, and
-it still counts as the answer to its attempt. Every other answer is unexpected: it is
-logged with its agent and type, counted and dropped, and data in it is never written.
+most the latest one sent. It is a duplicate when the home ID's job is still running,
+the job snooped the agent and the attempt still has unanswered snoops, but the agent
+is no longer pending (it has already given its final answer). A duplicate is dropped,
+logged and counted, and it still counts as the answer to its attempt. An answer from
+an agent that the job did not snoop is unexpected. Every other answer is unexpected
+too: it is logged with its agent and type, counted and dropped, and data in it is
+never written.
 A CompAck that no tracker or line block is waiting for is logged and dropped the same
 way.
 
@@ -966,8 +972,10 @@ Timeouts and resends
 ^^^^^^^^^^^^^^^^^^^^
 
 A programmable timeout per home ID (``SNOOP_TIMEOUT``) starts when the job's last
-snoop of an attempt leaves the snoop unit. When it expires with snoops of any attempt
-still unanswered, the snoop is resent as the same type, with the same line and
+snoop of an attempt is queued for the snoop channel, so it also runs while that snoop
+waits for snoop-channel credit. At most two snoops wait for credit, and a snoop or
+resend behind them starts no timer until it is queued. When it expires with snoops of
+any attempt still unanswered, the snoop is resent as the same type, with the same line and
 forward fields, to the agents still pending that have not answered at all, with the
 next attempt number. This happens up to three times, so attempts 0 to 3 can be sent.
 The resend leaves between ``SNOOP_TIMEOUT`` and ``SNOOP_TIMEOUT`` + 17 cycles after
@@ -977,7 +985,10 @@ expires counts one snoop timeout, and each resend of a job counts one resend. Wi
 
 A NoCopy answer to a forward that was sent once makes the home read memory and send
 the data. After a resend, the home sends data only when every attempt has been
-answered or the last timeout has expired, and no attempt was answered with a forward.
+answered or the last timeout has expired, no attempt was answered with a forward, and
+the requester's CompAck for the forward (with the tracker's home ID) has not arrived.
+That CompAck shows that the owner served the forward, even when its FwdDone or
+snoop-forward data was lost.
 
 Resends follow three rules, which the message model showed to be needed:
 
@@ -996,18 +1007,30 @@ Resends follow three rules, which the message model showed to be needed:
   only the ID is not enough, because a late attempt could still act on a line its
   agent has taken again.
 
-A timeout that expires when no agent is silent but an answer is held sends nothing.
-The attempt number still advances and the timer restarts, up to the timeout of
-attempt 3, so the job waits at most as long as with three resends. This covers an
-answer that is slower than the timeout: a NoCopy to attempt 0 that is held while the
-FwdDone to attempt 1 is still on its way must not make the home send the line again.
-A timeout that expires when no agent is silent and no answer is held settles the job,
-even if earlier attempts are still unanswered.
+A timeout that expires when no agent is silent, but an attempt still has unanswered
+snoops, sends nothing. This is the case when an answer is held, and when an agent
+answered a resend while its answer to an earlier attempt is still on its way. The
+attempt number advances and the timer restarts, up to the timeout of attempt 3, so
+the job waits at most as long as with three resends. A NoCopy to attempt 0 that is
+held while the FwdDone to attempt 1 is still on its way must therefore not make the
+home send the line again, and an InvAck slower than the timeout is never taken by a
+later job of the home ID. When the timeout of attempt 3 expires with nobody silent,
+the job settles and its held answers become final. The home takes the answers still
+missing then as lost. For a recall or forward, whose agent may have sent dirty data
+that the home never took, the snoop is marked lost. For an invalidation it is not,
+because a sharer holds no dirty data.
+
+A snoop marked lost is handled as under Quarantine: the requester and memory get the
+line poisoned. A forward marked lost whose requester's CompAck has arrived is not
+served again by the home, which only writes the line to memory poisoned.
 
 The snoop unit therefore reports a job done when no agent is pending and no attempt
-has unanswered snoops, at an expiry as above, or at a quarantine (below). An answer to
-the old job that arrives after that is unexpected, or is taken by the next job of the
-home ID only when it matches that job's agent and attempt.
+has unanswered snoops, when the timeout of attempt 3 expires, or at a quarantine
+(below). So a home ID whose job resent a snoop, or still waits for an answer to an
+earlier attempt, is not reused until every attempt is answered or the timeout of
+attempt 3 expires (design review R-5). Agents' answers must arrive before that
+timeout, because the home cannot tell a later one from an answer to the next job of
+the home ID.
 
 A job sends nothing more once it has settled. A resend that is still waiting to be
 sent when its job settles, for example because a quarantine settled the job, is
@@ -1059,7 +1082,8 @@ Every waiter on a quarantined agent completes with poison:
   on both beats), because the owner may have held the line dirty. A WriteNoSnp whose
   recall is marked lost is written the same way, its own bytes poisoned with the rest,
   and its Comp has status poisoned. A forward marked
-  lost is served by the home from memory, poisoned, like a NoCopy.
+  lost is served by the home from memory, poisoned, like a NoCopy, unless the
+  requester's CompAck for the forward has arrived.
 * A head atomic whose recall is marked lost executes nothing. It is answered with
   status poisoned and ``result`` zero (a posted atomic with Comp of status poisoned),
   its line is not installed in the atomic line cache, and the line is written to
@@ -1145,8 +1169,8 @@ Patrol scrubber
 ^^^^^^^^^^^^^^^
 
 While ``CTRL`` bit 0 is set, the scrubber reads one directory set every
-``SCRUB_INTERVAL`` cycles, in increasing set order, wrapping to set 0 after the last.
-It uses a directory slot that no lookup wants, so it never delays a lookup, and a
+``SCRUB_INTERVAL`` + 1 cycles, in increasing set order, wrapping to set 0 after the
+last. It uses a directory slot that no lookup wants, so it never delays a lookup, and a
 scrub that finds no free slot waits for one. A scrub reads every way and the pLRU
 field of the set. A correctable error is corrected and the row written back, and an
 uncorrectable one is handled as in a lookup. Both are logged and counted with the
@@ -1709,9 +1733,11 @@ the rules below still apply as written.
 Answers
 ^^^^^^^
 
-Every sync request receives exactly one AtomicResult. Its ``home_id`` is the tracker
-that accepted the request for an answer sent when the request executes, and 0 for the
-answer of a parked waiter, whose tracker has retired by then. With status OK,
+Every sync request receives exactly one AtomicResult. A request of an agent that is
+quarantined when it is accepted gets Comp with status error instead, as any request of
+a quarantined agent. The AtomicResult's ``home_id`` is the tracker that accepted the
+request for an answer sent when the request executes, and 0 for the answer of a
+parked waiter, whose tracker has retired by then. With status OK,
 ``result[63]`` is the done flag and ``result[62:0]`` is bits 62:0 of the word as the
 request's own operation found it. For a parked waiter this is the word when it
 parked. With status error or poisoned, ``result`` is zero.
