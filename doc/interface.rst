@@ -2768,8 +2768,9 @@ The README gives the measured values with the make target that ran them.
    * - Random traffic, 32 requesters, 40-cycle memory
      - at least 0.45 line requests per cycle
      - ``random_throughput`` in ``make test``
-   * - Random traffic, 32 requesters, lines uniform over every set
-     - at most 5 Retry responses per 100 completed requests
+   * - Random traffic, 32 requesters, 40-cycle memory, lines uniform over every set
+     - at least 0.45 line requests per cycle, and our own limit of at most 5 Retry
+       responses per 100 completed requests
      - ``random_throughput_uniform`` in ``make test``
    * - Same-set burst of hits
      - one lookup per cycle

@@ -1083,7 +1083,7 @@ void test_throughput(Env& env) {
 constexpr int UNIFORM_OWN_LINES = 160;
 constexpr int UNIFORM_SHARED_LINES = 256;
 constexpr int UNIFORM_CAPACITY = 48;
-constexpr double UNIFORM_RETRY_LIMIT = 5.0;  // per 100 completed requests
+constexpr double UNIFORM_RETRY_LIMIT = 5.0;  // our own limit, per 100 completed requests
 
 using RowCounts = std::map<std::string, int>;
 
@@ -1146,6 +1146,8 @@ void test_throughput_uniform(Env& env) {
                 rate.line_requests, rate.dout_lines,
                 env.model.victims - victims_before, forwards, invalidations, clean_uniques,
                 writebacks, evicts);
+    check(env, rate.line_requests >= THROUGHPUT_TARGET, "throughput %.3f line requests per "
+          "cycle is below the target of %.2f", rate.line_requests, THROUGHPUT_TARGET);
     check(env, forwards > 0 && invalidations > 0 && clean_uniques > 0 && writebacks > 0 &&
                    evicts > 0,
           "the traffic missed a kind of request: %d forwards, %d invalidating lookups, %d "
