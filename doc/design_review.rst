@@ -316,7 +316,7 @@ specification (see the protocol models document).
        no test drives it
    * - SY-5
      - The lhn128 lookup compared 128 entries of 45-bit addresses and reduced them to
-       a head waiter, flags and a free entry in one 2.78 ns stage, beside an ALU path
+       a head waiter, flags and a free entry in one cycle at 360 MHz, beside an ALU path
        that already misses at full size.
      - medium
      - The compare is registered in the line cache's staging cycle and kept in a

@@ -1,6 +1,6 @@
 # lhn36 timing constraints, in the ps units of the ASAP7 libraries
 
-set clock_period 2780
+set clock_period [expr {1.0e6 / 360.0}]
 
 # Port budgets as shares of the period. The fabric and the memory controller
 # get 30% of the cycle on each side. The earliest an input can change is one

@@ -1,6 +1,6 @@
 # Line hazard unit alone, at the lhn36 clock, in the ps units of the ASAP7 libraries
 
-set clock_period 2780
+set clock_period [expr {1.0e6 / 360.0}]
 
 # Out of the block every port gets the block's own port budgets, 30% of the cycle on
 # each side, although the line cache tags and the retire vectors leave flops at once.

@@ -1,7 +1,7 @@
 # Layout build timing constraints, in the ps units of the ASAP7 libraries.
 # Clock, port delays and the reset exception are those of lhn36.sdc.
 
-set clock_period 2780
+set clock_period [expr {1.0e6 / 360.0}]
 
 # port budgets as shares of the period
 set input_delay_max [expr {0.30 * $clock_period}]

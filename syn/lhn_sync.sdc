@@ -1,6 +1,6 @@
 # Sync unit alone, at the lhn36 clock, in the ps units of the ASAP7 libraries
 
-set clock_period 2780
+set clock_period [expr {1.0e6 / 360.0}]
 
 # Until the unit is placed in the line cache, its neighbours are not known, so every
 # port gets the block's own port budgets: 30% of the cycle on each side.
