@@ -3,13 +3,14 @@
 set clock_period [expr {1.0e6 / 360.0}]
 
 # Port budgets as shares of the period. The fabric and the memory controller
-# get 30% of the cycle on each side. The earliest an input can change is one
-# flop delay after the edge, and the receivers of our outputs need a little
-# hold margin.
+# get 30% of the cycle on each side, and the receivers of our outputs need a
+# little hold margin.
 set input_delay_max [expr {0.30 * $clock_period}]
-set input_delay_min [expr {0.05 * $clock_period}]
 set output_delay_max [expr {0.30 * $clock_period}]
 set output_delay_min [expr {-0.02 * $clock_period}]
+
+# DFFHQNx1 CLK to QN fall at BC (FF), least slew and load, as no fabric flop launches sooner
+set input_delay_min 32
 
 create_clock -name clk -period $clock_period [get_ports clk]
 

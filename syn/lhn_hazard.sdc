@@ -5,9 +5,11 @@ set clock_period [expr {1.0e6 / 360.0}]
 # Out of the block every port gets the block's own port budgets, 30% of the cycle on
 # each side, although the line cache tags and the retire vectors leave flops at once.
 set input_delay_max [expr {0.30 * $clock_period}]
-set input_delay_min [expr {0.05 * $clock_period}]
 set output_delay_max [expr {0.30 * $clock_period}]
 set output_delay_min [expr {-0.02 * $clock_period}]
+
+# DFFHQNx1 CLK to QN fall at BC (FF), least slew and load, as no fabric flop launches sooner
+set input_delay_min 32
 
 create_clock -name clk -period $clock_period [get_ports clk]
 
