@@ -3,8 +3,9 @@
 
 Usage: layout_summary.py WORK_HOME [PLATFORM/DESIGN/VARIANT]
 
-Exits 1 when a stage result, a report or a section of one is missing, or when
-a line of a section cannot be read.
+Exits 1 when a target is missed (negative slack, a router DRC violation or an
+open net), when a stage result, a report or a section of one is missing, or
+when a line of a section cannot be read.
 """
 
 import re
@@ -197,8 +198,19 @@ def main():
     ]
     for name, value in rows:
         print(f"{name:44} {value}")
-    met = setup_worst >= 0 and hold_worst >= 0 and violations == 0 and opens == 0
-    print("layout summary:", "targets met" if met else "targets missed")
+    missed = []
+    if setup_worst < 0 or setup_total < 0:
+        missed.append("setup at WC")
+    if hold_worst < 0 or hold_total < 0:
+        missed.append("hold at BC")
+    if violations:
+        missed.append("router DRC")
+    if opens:
+        missed.append("open nets")
+    if missed:
+        print("layout summary: targets missed:", ", ".join(missed))
+        return 1
+    print("layout summary: targets met")
     return 0
 
 
