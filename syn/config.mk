@@ -20,8 +20,8 @@ export ADDITIONAL_LIBS = $(foreach macro,$(LHN_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 # The macros have no layout of their own in the platform.
 export GDS_ALLOW_EMPTY = fake.*
 
-# Setup is signed off at WC and hold at BC. The macro libraries exist at one
-# corner only, so both corners share them.
+# Setup and hold are both signed off at WC and at BC. The macro libraries
+# exist at one corner only, so both corners share them.
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)

@@ -3,15 +3,17 @@
 
 Usage: layout_summary.py WORK_HOME [PLATFORM/DESIGN/VARIANT]
 
-Exits 1 when a target is missed (negative slack, a router DRC violation or an
-open net), when a stage result, a report or a section of one is missing, or
-when a line of a section cannot be read.
+Exits 1 when a target is missed (negative setup or hold slack at WC or BC, a
+router DRC violation or an open net), when a stage result, a report or a
+section of one is missing, or when a line of a section cannot be read.
 """
 
 import re
 import sys
 from pathlib import Path
 
+CHECKS = ("setup", "hold")
+CORNERS = ("WC", "BC")
 SLACK_ROW = re.compile(r"^(\S+) \(\S+\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+) \((MET|VIOLATED)\)$")
 
 
@@ -155,10 +157,12 @@ def main():
             if not (results / stage).is_file():
                 raise Missing(f"{results / stage} is missing, so a stage of the flow failed")
 
-        setup = endpoint_slacks(reports / "6_setup_WC_worst.rpt", False)
-        setup_failing = endpoint_slacks(reports / "6_setup_WC_failing.rpt", True)
-        hold = endpoint_slacks(reports / "6_hold_BC_worst.rpt", False)
-        hold_failing = endpoint_slacks(reports / "6_hold_BC_failing.rpt", True)
+        slacks = {}
+        for check in CHECKS:
+            for corner in CORNERS:
+                worst = endpoint_slacks(reports / f"6_{check}_{corner}_worst.rpt", False)
+                failing = endpoint_slacks(reports / f"6_{check}_{corner}_failing.rpt", True)
+                slacks[check, corner] = (min(worst), sum(slack for slack in failing if slack < 0))
         finish = read(reports / "6_finish.rpt")
         final_log = read(logs / "6_report.log")
         route_log = read(logs / "5_2_route.log")
@@ -174,17 +178,15 @@ def main():
         print(f"layout summary: FAILED, {error}")
         return 1
 
-    setup_worst = min(setup)
-    setup_total = sum(slack for slack in setup_failing if slack < 0)
-    hold_worst = min(hold)
-    hold_total = sum(slack for slack in hold_failing if slack < 0)
     macros = cells.get("Macro", 0)
 
-    rows = [
-        ("setup WC worst slack (ps)", f"{setup_worst:.2f}"),
-        ("setup WC total negative slack (ps)", f"{setup_total:.2f}"),
-        ("hold BC worst slack (ps)", f"{hold_worst:.2f}"),
-        ("hold BC total negative slack (ps)", f"{hold_total:.2f}"),
+    rows = []
+    for check in CHECKS:
+        for corner in CORNERS:
+            worst, total = slacks[check, corner]
+            rows.append((f"{check} {corner} worst slack (ps)", f"{worst:.2f}"))
+            rows.append((f"{check} {corner} total negative slack (ps)", f"{total:.2f}"))
+    rows += [
         ("instances without fill cells", f"{cells['Total'] - cells.get('Fill cell', 0)}"),
         ("of which taps", f"{cells.get('Tap cell', 0)}"),
         ("macros", f"{macros}"),
@@ -198,11 +200,8 @@ def main():
     ]
     for name, value in rows:
         print(f"{name:44} {value}")
-    missed = []
-    if setup_worst < 0 or setup_total < 0:
-        missed.append("setup at WC")
-    if hold_worst < 0 or hold_total < 0:
-        missed.append("hold at BC")
+    missed = [f"{check} at {corner}" for (check, corner), (worst, total) in slacks.items()
+              if worst < 0 or total < 0]
     if violations:
         missed.append("router DRC")
     if opens:
