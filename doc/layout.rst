@@ -3,11 +3,11 @@ Layout
 
 We take the layout build (lhn36 with 256 directory sets and 16 trackers,
 ``rtl/lhn_layout.f``) through the OpenROAD flow on the ASAP7 platform at
-360 MHz, one clock of 2,780 ps. The RAM wrappers map every array over 4,096
+360 MHz, one clock of 2,777.8 ps. The RAM wrappers map every array over 4,096
 bits to the platform's fakeram7 and fakeregfile macros, and the rest is
-standard cells of the RVT library. Setup is signed off at the slow corner
-(WC) and hold at the fast corner (BC). The tools behind each step are listed
-in `tools/README.rst <../tools/README.rst>`_.
+standard cells of the RVT library. Setup and hold are both signed off at the
+slow corner (WC) and at the fast corner (BC). The tools behind each step are
+listed in `tools/README.rst <../tools/README.rst>`_.
 
 Running the flow
 ----------------
@@ -63,11 +63,28 @@ Variable                  Value
 keeps new ports off kept modules (see ``tools/README.rst``).
 
 The constraints in ``syn/lhn_layout.sdc`` have the clock, the input and output
-delays (minimum and maximum on every port) and the ``rst_n`` exception of
-``syn/lhn36.sdc``, which ``make synth`` uses. They add one exception. The
-synchronized reset reaches over 10,000 flops on a single net, which synthesis
-leaves unbuffered, so its recovery and removal checks would fail by tens of
-nanoseconds until placement buffers it. The constraints therefore cut the
+delays and the ``rst_n`` exception of ``syn/lhn36.sdc``, which ``make synth``
+uses. Every data port gets the same delays:
+
+=================== ============================================================
+Constraint          Value
+=================== ============================================================
+clock period        2,777.8 ps (360 MHz), written as ``1.0e6 / 360.0``
+input delay, max    30% of the period (833.3 ps)
+input delay, min    32 ps
+output delay, max   30% of the period (833.3 ps)
+output delay, min   -2% of the period (-55.6 ps)
+=================== ============================================================
+
+The minimum input delay is the fastest clock-to-output of the platform's
+DFFHQNx1 at the fast corner (CLK to QN falling, 32.2 ps at the smallest slew
+and load), because a flop in the fabric cannot change an input any sooner
+after the edge. A larger figure would time the input hold paths optimistically.
+
+The layout constraints add one exception. The synchronized reset reaches over
+10,000 flops on a single net, which synthesis leaves unbuffered, so its
+recovery and removal checks would fail by tens of nanoseconds until placement
+buffers it. The constraints therefore cut the
 paths to the flops' asynchronous pins, so that the floorplan's timing repair
 works on data paths alone, and ``time_resets.tcl`` takes the cut back at the
 end of the floorplan. From macro placement on, every stage times the reset
@@ -77,19 +94,25 @@ Reading the results
 -------------------
 
 ``syn/layout_summary.py`` reads the flow's reports and prints the figures
-below. It fails when a stage result, a report or a section of one is missing,
-or when a line it needs cannot be read. The slacks by corner come from
-``final_checks.tcl``, which runs after the final report on the extracted
-parasitics of the routed design. Power is the flow's estimate at its default
+below, then ``targets met`` or the list of targets missed. It exits 1, and
+``make pnr`` fails, when setup or hold slack is negative at either corner,
+when the router leaves a DRC violation or an open net, when a stage result, a
+report or a section of one is missing, or when a line it needs cannot be read.
+The slacks come from ``final_checks.tcl``, which runs after the final report
+on the extracted parasitics of the routed design and writes, for setup and
+for hold at each corner, the worst path of every group and every failing
+endpoint. Power is the flow's estimate at its default
 switching activity.
 
 ========================================== ====================================
 Figure                                     Source
 ========================================== ====================================
-setup worst and total negative slack, WC   ``6_setup_WC_worst.rpt``,
-                                           ``6_setup_WC_failing.rpt``
-hold worst and total negative slack, BC    ``6_hold_BC_worst.rpt``,
-                                           ``6_hold_BC_failing.rpt``
+setup worst and total negative slack      ``6_setup_WC_worst.rpt``,
+                                           ``6_setup_WC_failing.rpt`` and
+                                           the same for BC
+hold worst and total negative slack        ``6_hold_WC_worst.rpt``,
+                                           ``6_hold_WC_failing.rpt`` and
+                                           the same for BC
 instances and macros                       cell usage in ``6_report.log``
 core area                                  floorplan log
 instance area and utilization              design area in ``6_report.log``
