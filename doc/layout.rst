@@ -123,36 +123,45 @@ power at WC and BC                         ``6_finish.rpt``
 Results
 -------
 
-The figures below are from ``make pnr`` on the final tree, with the barrier and
-queue-lock unit in the build (16 waiters) and the synchronizer kept as a module
-through layout, which met every target after detailed route. The run had four cores
-(``NUM_CORES=4``) on a machine that shared them with mutant and test runs.
+The figures below are from one ``make pnr`` with the constraints above, on a
+tree with the barrier and queue-lock unit in the build (16 waiters) and the
+synchronizer kept as a module through layout. The run had four cores
+(``NUM_CORES=4``) on a machine that shared them with other runs, and it met
+every target after detailed route.
 
 =================================== ===================== =================
 Figure                              Target                ``make pnr``
 =================================== ===================== =================
-setup worst slack, WC               0 ps or more          +541.0 ps
+setup worst slack, WC               0 ps or more          +360.0 ps
 setup total negative slack, WC      0 ps                  0 ps
-hold worst slack, BC                0 ps or more          +12.6 ps
+setup worst slack, BC               0 ps or more          +1,031.2 ps
+setup total negative slack, BC      0 ps                  0 ps
+hold worst slack, WC                0 ps or more          +47.3 ps
+hold total negative slack, WC       0 ps                  0 ps
+hold worst slack, BC                0 ps or more          +8.4 ps
 hold total negative slack, BC       0 ps                  0 ps
 routing DRC violations              0                     0
 route warnings of open nets         0                     0
-instances without fill cells                              388,479 (22,345 taps)
+instances without fill cells                              460,099 (16,959 taps)
 RAM macros                                                38
-core area                                                 194,783 um2
-instance area and utilization                             83,043 um2, 43%
-power (default activity)                                  91 mW at WC,
-                                                          113 mW at BC
-run time (NUM_CORES=4)                                    74 s synthesis,
-                                                          678 s flow
+core area                                                 218,334 um2
+instance area and utilization                             92,806 um2, 43%
+power (default activity)                                  96 mW at WC,
+                                                          120 mW at BC
+run time (NUM_CORES=4)                                    71 s synthesis,
+                                                          610 s flow
 =================================== ===================== =================
 
-The netlist had 317,829 cells and 63,233 registers before layout, with a worst setup
-slack of +63.6 ps by the synthesis timer and +1.1 ps by its layout estimate. The
-flow's repair and sizing close that gap. The count of open nets comes from the
-router's warnings, and no separate connectivity check was run. The reset
-synchronizer is kept in a module of its own through synthesis and layout (see
-Equivalence below).
+The netlist had 388,295 cells and 73,753 registers before layout, with a worst setup
+slack of +6.5 ps by the synthesis timer and +20.9 ps by its layout estimate. The
+flow's repair and sizing close that gap. The worst hold endpoint at BC is a write
+data pin of a line buffer register file macro. The input hold paths start 32 ps
+after the edge, and a report of the paths from the inputs of the routed design
+gave +35.5 ps or more at BC (``req_msg`` into the ingress registers), behind the
+buffers that the flow's hold repair put on them. The count
+of open nets comes from the router's warnings, and no separate connectivity check
+was run. The reset synchronizer is kept in a module of its own through synthesis
+and layout (see Equivalence below).
 
 Equivalence
 -----------
@@ -194,9 +203,10 @@ routed (``eqcheck-routed``)         ``block``   0      170 s
 routed (``eqcheck-routed``)         ``sync``    0      2 s
 =================================== =========== ====== ==========
 
-These runs are on the layout of the run above, with three threads
-(``EQCHECK_THREADS=3``, the default). ``make eqcheck`` on the synthesized netlist
-was not run on this tree. On the tree before the sync unit joined, it proved the
+These runs are on the layout of an earlier ``make pnr``, with a clock of
+2,780 ps and a minimum input delay of 139 ps, and were not repeated on the
+layout above. They had three threads (``EQCHECK_THREADS=3``, the default).
+``make eqcheck`` on the synthesized netlist was not run on this tree. On the tree before the sync unit joined, it proved the
 block in 389 s and the module in 3 s, and the routed check took 419 s. On an earlier tree, on a machine loaded about threefold,
 the block jobs took 905 s and 930 s. With the earlier flow,
 which cut the synchronizer out of the netlist by a script, they took from
@@ -229,7 +239,8 @@ RTL with the macros        ``traffic`` pass   891          1 s
 
 The times are wall-clock seconds of each run, the build of the simulation
 included. The rows are from the final tree's ``make netlist-sim``, ``make netlist-sim-routed``
-and ``make netlist-sim-rtl``, after the ``make pnr`` above. In every design the readys rose 65 cycles after the first
+and ``make netlist-sim-rtl``, after the earlier ``make pnr`` that the equivalence
+runs used. In every design the readys rose 65 cycles after the first
 cycle out of reset, the 64 rows of each directory bank and one cycle more.
 
 The runs have zero delay, so they check function and reset, not timing, which
