@@ -101,18 +101,19 @@ report or a section of one is missing, or when a line it needs cannot be read.
 The slacks come from ``final_checks.tcl``, which runs after the final report
 on the extracted parasitics of the routed design and writes, for setup and
 for hold at each corner, the worst path of every group and every failing
-endpoint. Power is the flow's estimate at its default
-switching activity.
+endpoint. Power is the flow's estimate at its default switching activity.
 
 ========================================== ====================================
 Figure                                     Source
 ========================================== ====================================
-setup worst and total negative slack      ``6_setup_WC_worst.rpt``,
-                                           ``6_setup_WC_failing.rpt`` and
-                                           the same for BC
-hold worst and total negative slack        ``6_hold_WC_worst.rpt``,
-                                           ``6_hold_WC_failing.rpt`` and
-                                           the same for BC
+setup worst and total negative slack, WC   ``6_setup_WC_worst.rpt``,
+                                           ``6_setup_WC_failing.rpt``
+setup worst and total negative slack, BC   ``6_setup_BC_worst.rpt``,
+                                           ``6_setup_BC_failing.rpt``
+hold worst and total negative slack, WC    ``6_hold_WC_worst.rpt``,
+                                           ``6_hold_WC_failing.rpt``
+hold worst and total negative slack, BC    ``6_hold_BC_worst.rpt``,
+                                           ``6_hold_BC_failing.rpt``
 instances and macros                       cell usage in ``6_report.log``
 core area                                  floorplan log
 instance area and utilization              design area in ``6_report.log``
