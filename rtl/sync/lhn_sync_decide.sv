@@ -189,6 +189,8 @@ module lhn_sync_decide
   assign park_valid = park_wanted && free_found;
 
   // Outcome toward the line cache
+  // An outcome that writes nothing carries the old word, because the ALU forwards
+  // this word to the operations behind it whether or not it is written.
   always_comb begin
     result_next = '{
         trk: trk,
@@ -196,7 +198,7 @@ module lhn_sync_decide
         status: STATUS_OK,
         result: '0,
         write: write,
-        word: word_next
+        word: write ? word_next : old_word
     };
     case (answer_kind)
       ANSWER_DONE: begin
