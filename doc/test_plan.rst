@@ -1348,7 +1348,13 @@ Unit testbenches
        (``sync_poison``), reset with waiters parked and a request in the first cycle
        after it (``sync_reset``), 3,000 random requests with egress backpressure,
        cancels, quarantines and stores (``sync_random``), and the same with requests
-       that may execute in the cycle after their lookup (``sync_random_fast``). The
+       that may execute in the cycle after their lookup (``sync_random_fast``). Like
+       the ALU, the bench hands the unit the outcome word of the last three cycles on
+       the same word whether or not it was written, and it checks the word of every
+       outcome, so an outcome that writes nothing must carry the old word. A release
+       error, on a free lock without waiters and on a lock held by another agent with
+       a waiter, is followed 1 to 4 cycles later by a request on the same word, which
+       must find the word unchanged (``sync_release_forward``). The
        rate tests execute one request per cycle, each in the cycle after its lookup: a
        barrier of 32 (17 in the layout build) whose waiters must leave one per cycle
        from the cycle after the completing arrival, eight releases in a row each

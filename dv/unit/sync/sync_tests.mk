@@ -19,7 +19,7 @@ SYNC_TESTS_SEED ?= 1
 SYNC_TESTS_JOBS ?= 3
 
 sync_tests := sync_lock sync_barrier sync_full sync_cancel sync_quarantine sync_poison \
-  sync_reset sync_random sync_rate sync_window sync_random_fast
+  sync_reset sync_random sync_rate sync_window sync_random_fast sync_release_forward
 sync_model_tests := sync_model_lock sync_model_barrier sync_model_full sync_model_cancel \
   sync_model_quarantine sync_model_poison sync_model_reset sync_model_mixed \
   sync_model_random1 sync_model_random2 sync_model_random_full sync_model_lookup_barrier \

@@ -462,7 +462,7 @@ module tb_sync;
         if (got.trk != result_next.trk || got.answer != result_next.answer ||
             (got.answer && (got.status != result_next.status ||
                             got.result != result_next.result)) ||
-            got.write != result_next.write || (got.write && got.word != result_next.word)) begin
+            got.write != result_next.write || got.word != result_next.word) begin
           fail($sformatf(
                "result trk %0d answer %b status %0d result %h write %b word %h, expected %0d %b %0d %h %b %h",
                got.trk,
@@ -518,6 +518,34 @@ module tb_sync;
   word_addr_t cancel_wanted_addr;
   txn_t       next_txn;
   longint     wake_cycles        [$];
+
+  // Stand-in for the ALU's forwarding. As the ALU does, we hand the unit the word of
+  // the youngest outcome on the same word from the last ALU_FWD_DEPTH cycles, written
+  // or not. An entry that a store or poison of the bench has since overtaken gives way
+  // to the model's memory.
+  typedef struct {
+    bit         valid;
+    word_addr_t addr;
+    word_t      word;
+    word_t      stored;
+    bit         poisoned;
+  } forward_t;
+
+  forward_t   forward_history    [$];
+
+  function automatic void forward_old_word(word_addr_t addr);
+    old_word   = model.read(addr);
+    old_poison = model.is_poisoned(addr);
+    foreach (forward_history[depth]) begin
+      if (forward_history[depth].valid && forward_history[depth].addr == addr) begin
+        if (forward_history[depth].stored == old_word &&
+            forward_history[depth].poisoned == old_poison) begin
+          old_word = forward_history[depth].word;
+        end
+        return;
+      end
+    end
+  endfunction
 
   function automatic request_t issue(sync_op_e op, int src, word_addr_t addr, int participants = 0,
                                      int gap = 2);
@@ -581,8 +609,7 @@ module tb_sync;
           txn: executing.txn,
           participants: executing.participants
       };
-      old_word = model.read(executing.addr);
-      old_poison = model.is_poisoned(executing.addr);
+      forward_old_word(executing.addr);
     end
     egress       = ($urandom_range(99) < egress_pct);
     rsp_ready    = egress;
@@ -599,6 +626,17 @@ module tb_sync;
     @(posedge clk);
     #1;
     model.check_registered(result_valid, result, evt, err_valid, err, high_water);
+    forward_history.push_front('{valid: 1'b0, addr: '0, word: '0, stored: '0, poisoned: 1'b0});
+    if (exec && result_valid) begin
+      forward_history[0] = '{
+          valid: 1'b1,
+          addr: executing.addr,
+          word: result.word,
+          stored: model.read(executing.addr),
+          poisoned: model.is_poisoned(executing.addr)
+      };
+    end
+    if (forward_history.size() > ALU_FWD_DEPTH) void'(forward_history.pop_back());
     high_water_clear = 1'b0;
     schedule = schedule.find() with (item.exec_at > now);
     now++;
@@ -641,6 +679,7 @@ module tb_sync;
     high_water_clear = 1'b0;
     rsp_ready = 1'b0;
     schedule.delete();
+    forward_history.delete();
     cancel_wanted = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1179,6 +1218,50 @@ module tb_sync;
     model.memory.delete();
   endtask
 
+  // A release error followed, 1 to ALU_FWD_DEPTH + 1 cycles later, by a request on the
+  // same word, which must find the word that the error left unchanged. First a free
+  // lock without waiters, then a lock held by agent 1 with agent 5 parked on it.
+  task automatic release_error_forward();
+    request_t failed;
+    request_t follower;
+    egress_pct = 100;
+    for (int spacing = 1; spacing <= ALU_FWD_DEPTH + 1; spacing++) begin
+      model.memory[WORD_X] = '0;
+      failed = issue(SYNC_LOCK_RELEASE, 1, WORD_X);
+      follower = issue(SYNC_LOCK_ACQUIRE, 2, WORD_X, 0, spacing + 1);
+      run(spacing + 6);
+      if (follower.exec_at != failed.exec_at + spacing) model.fail("acquire not at its spacing");
+      expect_own("release of a free lock without waiters", failed, STATUS_ERROR, 0);
+      expect_own("acquire behind a release error", follower, STATUS_OK, 1);
+      if (model.own[follower.trk].result != done_result('0)) begin
+        model.fail($sformatf("acquire %0d cycles behind a release error found %h", spacing,
+                             model.own[follower.trk].result));
+      end
+      void'(issue(SYNC_LOCK_RELEASE, 2, WORD_X));
+      settle();
+
+      model.memory[WORD_X] = lock_word(1);
+      void'(issue(SYNC_LOCK_ACQUIRE, 5, WORD_X));
+      run(6);
+      failed = issue(SYNC_LOCK_RELEASE, 16, WORD_X);
+      follower = issue(SYNC_LOCK_RELEASE, 1, WORD_X, 0, spacing + 1);
+      run(spacing + 6);
+      if (follower.exec_at != failed.exec_at + spacing) model.fail("release not at its spacing");
+      expect_own("release of a lock held by another agent", failed, STATUS_ERROR, 0);
+      expect_own("holder's release behind a release error", follower, STATUS_OK, 1);
+      if (model.own[follower.trk].result != done_result(lock_word(1))) begin
+        model.fail($sformatf("release %0d cycles behind a release error found %h", spacing,
+                             model.own[follower.trk].result));
+      end
+      expect_wakes("handover behind a release error", '{5});
+      if (model.read(WORD_X) != lock_word(5)) model.fail("lock not handed to agent 5");
+      void'(issue(SYNC_LOCK_RELEASE, 5, WORD_X));
+      settle();
+      model.wakes.delete();
+    end
+    model.memory.delete();
+  endtask
+
   // Random traffic on three words with backpressure, cancels, quarantines and stores
   task automatic random_traffic(int requests, int min_gap = 2);
     word_addr_t words[3];
@@ -1269,6 +1352,7 @@ module tb_sync;
         removal_around_handovers(1);
       end
       "sync_random_fast": random_traffic(3000, 1);
+      "sync_release_forward": release_error_forward();
       default: begin
         $display("unknown test %s", test_name);
         model.errors++;
