@@ -144,7 +144,7 @@ says otherwise, on the final tree.
 | layout build after detailed route (256 sets, 16 trackers, 16 waiters) | setup met at WC, hold met at BC, no DRC | setup +646.0 ps at WC, hold +18.5 ps at BC, 0 DRCs, 466,310 instances (18,201 of them taps) and 38 macros, 43% utilization, 95.2 mW at WC, after a synthesis of 391,991 cells at -125.0 ps before layout and +44.1 ps by the layout estimate; the flow took 852 s on 2 cores | `make pnr` |
 | equivalence of the layout build's netlists with its RTL | proved (exit 0) | routed netlist proved, exit 0 for both jobs: the block with the reset synchronizer's module as a box in 433 s, the module alone in 4 s. The synthesized netlist of this tree was not checked on its own | `make eqcheck-routed` (`make eqcheck` not run on this tree) |
 | the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the routed netlist: reset (149 cycles) and traffic (890 cycles), 2 and 6 s. The synthesized netlist of this tree was not run on its own | `make netlist-sim-routed` |
-| the barrier and queue-lock unit on its own | every unit test passes | 75 passed, 0 failed, on the simulator in lhn36 and the layout build and on Verilator in lhn36 | `make test-sync` (in `make test`) |
+| the barrier and queue-lock unit on its own | every unit test passes | 78 passed, 0 failed, on the simulator in lhn36 and the layout build and on Verilator in lhn36 | `make test-sync` (in `make test`) |
 | the barrier and queue-lock unit alone, lhn36 and lhn128 sizes | 360 MHz at the slow corner | worst setup slack +273.1 ps before layout and +28.5 ps by the layout estimate at lhn36 (79,259 cells, 16,126 registers), +81.7 ps and +31.1 ps at lhn128 (282,843 cells, 48,451 registers), with every port given 30% of the cycle | `make synth-sync` |
 | line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.6% of lines (2,157 of 2,166) and 99.5% of branches (1,799 of 1,808), with the sync unit at 100% of its 259 lines and 82 branches; lowest unit amo with 96.6% of lines and ras with 97.0% of branches; 39 line and 2 branch points excluded with reasons, in the `.ci/run` of the final tree | `make coverage` (its table is `make coverage-check`, in `make test`) |
 | formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR), the waiter table's answers, park order and head flags (k-induction, depth 3, at 4 entries), and the reduction grant order of the hazard unit (k-induction, at 4 trackers) proved, in 5, 62, 149, 5 and 17 s on the tracker branch of this work, and again in CI | `make formal` |
