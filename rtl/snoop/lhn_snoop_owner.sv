@@ -1,10 +1,11 @@
-// Snoop state of one home ID: the agents still pending, the agents whose no-data
-// answer is held until every attempt is answered, the latest attempt, the number of
-// unanswered snoops per attempt and the timeout. The job is settled when no agent is
-// silent and no attempt has unanswered snoops, when a pending agent was quarantined,
-// or at an expiry that finds nobody silent. An expiry that finds nobody silent but a
-// held answer sends nothing, and advances the attempt and restarts the timer instead,
-// up to attempt 3, because the held agent's data may still be on its way.
+// Snoop state of one home ID: the job's targets, the agents still pending, the agents
+// whose no-data answer is held until every attempt is answered, the latest attempt,
+// the number of unanswered snoops per attempt and the timeout. The job is settled when
+// no agent is silent and no attempt has unanswered snoops, when a pending agent was
+// quarantined, or when the timeout of attempt 3 expires. An earlier expiry that finds
+// nobody silent but an answer held or an attempt unanswered sends nothing, and
+// advances the attempt and restarts the timer instead, because an answer may still be
+// on its way and must not reach the next job of the home ID.
 module lhn_snoop_owner
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -81,6 +82,10 @@ module lhn_snoop_owner
   logic              fwd_done_q;
   logic              no_copy_q;
   logic              lost_q;
+  logic              quarantined_q;
+  agent_vec_t        targets_q;
+  logic              first_beat_q;
+  logic              outstanding_q;
 
   logic              data_job;
   logic              forward_job;
@@ -88,6 +93,8 @@ module lhn_snoop_owner
   logic              din_pending;
   logic              srsp_in_range;
   logic              din_in_range;
+  logic              srsp_target;
+  logic              din_target;
   logic              srsp_no_data;
   logic              srsp_final;
   logic              din_final;
@@ -100,6 +107,9 @@ module lhn_snoop_owner
   logic              settle;
   logic              expire_settle;
   logic              expire_wait;
+  logic              first_beat_next;
+  logic              beat_missing;
+  logic              answer_missing;
 
   assign data_job = op_q inside {SNP_RECALL, SNP_FWD_SHARED, SNP_FWD_UNIQUE};
   assign forward_job = op_q inside {SNP_FWD_SHARED, SNP_FWD_UNIQUE};
@@ -111,8 +121,12 @@ module lhn_snoop_owner
   assign din_pending = |(pending_q & din_agent);
   assign srsp_taken = srsp_valid && srsp_in_range && srsp_pending;
   assign din_taken = din_valid && din_in_range && din_pending;
-  assign srsp_duplicate = srsp_valid && srsp_in_range && !srsp_pending && out_q[srsp_attempt] != '0;
-  assign din_duplicate = din_valid && din_in_range && !din_pending && out_q[din_attempt] != '0;
+  assign srsp_target = |(targets_q & srsp_agent);
+  assign din_target = |(targets_q & din_agent);
+  assign srsp_duplicate = srsp_valid && srsp_in_range && srsp_target && !srsp_pending &&
+      out_q[srsp_attempt] != '0;
+  assign din_duplicate = din_valid && din_in_range && din_target && !din_pending &&
+      out_q[din_attempt] != '0;
 
   // A no-data answer to a recall or forward after a resend is held, because an
   // earlier attempt may still bring the dirty data.
@@ -142,10 +156,22 @@ module lhn_snoop_owner
     end
   end
 
+  // A quarantined agent never answers, so its job settles without the missing answers.
   assign settle = active_q && !done_ready_q && (pending_next & ~held_next) == '0 &&
-      (!outstanding_next || lost_q || quarantine_hit != '0);
-  assign expire_wait = expire_grant && silent == '0 && held_q != '0 && attempt_q != LAST_ATTEMPT;
+      (!outstanding_next || quarantined_q || quarantine_hit != '0);
+  assign expire_wait = expire_grant && silent == '0 && (held_q != '0 || outstanding_q) &&
+      attempt_q != LAST_ATTEMPT;
   assign expire_settle = expire_grant && !expire_resend && !expire_wait;
+
+  // Missing snoop data
+  // The owner gave its copy up when it answered, so a data answer without its beat 0,
+  // or with a beat 0 whose beat 1 never came, leaves bytes that nobody can resend. A
+  // recall or forward still unanswered at its last expiry may have sent such data too.
+  // One flag serves all agents of the job, so interleaved answers count as missing.
+  assign first_beat_next = din_taken ? !din_beat : first_beat_q;
+  assign beat_missing = (din_final && !first_beat_q) ||
+      ((settle || expire_settle) && first_beat_next);
+  assign answer_missing = expire_settle && data_job && outstanding_next;
 
   // Job state
   always_ff @(posedge clk) begin
@@ -161,6 +187,7 @@ module lhn_snoop_owner
       held_q    <= '0;
       attempt_q <= '0;
       for (int index = 0; index < ATTEMPTS; index++) out_q[index] <= '0;
+      outstanding_q <= 1'b0;
     end else if (job_write) begin
       // A job may send its first snoop in the cycle it arrives.
       active_q  <= 1'b1;
@@ -169,6 +196,7 @@ module lhn_snoop_owner
       attempt_q <= '0;
       for (int index = 0; index < ATTEMPTS; index++) out_q[index] <= '0;
       out_q[0] <= out_count_t'(job_send || send_valid);
+      outstanding_q <= job_send || send_valid;
     end else begin
       if (done_grant) active_q <= 1'b0;
       if (expire_settle || settle) begin
@@ -180,6 +208,13 @@ module lhn_snoop_owner
       end
       if (expire_grant && (expire_resend || expire_wait)) attempt_q <= attempt_q + attempt_t'(1);
       for (int index = 0; index < ATTEMPTS; index++) out_q[index] <= out_next[index];
+      outstanding_q <= outstanding_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_write) begin
+      targets_q <= job_targets;
     end
   end
 
@@ -211,31 +246,41 @@ module lhn_snoop_owner
   // Summary
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      done_ready_q <= 1'b0;
-      got_data_q   <= 1'b0;
-      fwd_done_q   <= 1'b0;
-      no_copy_q    <= 1'b0;
-      lost_q       <= 1'b0;
+      done_ready_q  <= 1'b0;
+      got_data_q    <= 1'b0;
+      fwd_done_q    <= 1'b0;
+      no_copy_q     <= 1'b0;
+      lost_q        <= 1'b0;
+      quarantined_q <= 1'b0;
+      first_beat_q  <= 1'b0;
     end else if (job_write) begin
-      done_ready_q <= job_targets == '0;
-      got_data_q   <= 1'b0;
-      fwd_done_q   <= 1'b0;
-      no_copy_q    <= 1'b0;
-      lost_q       <= 1'b0;
+      done_ready_q  <= job_targets == '0;
+      got_data_q    <= 1'b0;
+      fwd_done_q    <= 1'b0;
+      no_copy_q     <= 1'b0;
+      lost_q        <= 1'b0;
+      quarantined_q <= 1'b0;
+      first_beat_q  <= 1'b0;
     end else begin
       if (done_grant) begin
         done_ready_q <= 1'b0;
       end else if (settle || expire_settle) begin
         done_ready_q <= 1'b1;
       end
-      if (din_final) got_data_q <= 1'b1;
+      // Any beat taken is written home, poisoned if its partner is missing.
+      if (din_taken) got_data_q <= 1'b1;
+      first_beat_q <= first_beat_next;
       if (forward_job && ((din_final && din_kind == DIN_SNOOP_FWD) ||
                           (srsp_final && srsp_op == SRSP_FWD_DONE))) begin
         fwd_done_q <= 1'b1;
       end
       if (data_job && srsp_final && srsp_op == SRSP_NO_COPY) no_copy_q <= 1'b1;
       if (data_job && (settle || expire_settle) && held_next != '0) no_copy_q <= 1'b1;
-      if (quarantine_hit != '0 || (expire_grant && expire_quarantine)) lost_q <= 1'b1;
+      if (quarantine_hit != '0 || (expire_grant && expire_quarantine)) begin
+        quarantined_q <= 1'b1;
+        lost_q        <= 1'b1;
+      end
+      if (beat_missing || answer_missing) lost_q <= 1'b1;
     end
   end
 

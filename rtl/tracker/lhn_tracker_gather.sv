@@ -22,6 +22,7 @@ module lhn_tracker_gather
     input logic         gathering,
 
     input logic snoop_done,
+    input logic snoop_got_data,
     input logic snoop_lost,
     input logic rd_grant,
     input logic rd_done,
@@ -92,8 +93,9 @@ module lhn_tracker_gather
   end
 
   // A lost line or a lost recall poisons the whole line, because the owner's dirty
-  // copy may be gone. A lost invalidation took no data.
-  assign lost_answer = snoop_done && snoop_wait_q && snoop_lost && recall_q;
+  // copy may be gone. A lost invalidation took no data, unless a sharer answered with
+  // data and a beat of it went missing.
+  assign lost_answer = snoop_done && snoop_wait_q && snoop_lost && (recall_q || snoop_got_data);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1,10 +1,11 @@
 // Read-class flow of one tracker entry (ReadShared, ReadUnique, CleanUnique, ReadNoSnp).
 // GATHER waits for the snoop summary and the memory read, then the entry asks
 // for a data send or a completion and sits in CLOSE until every answer is in.
-// A forward that the owner did not complete turns into a home read and send,
-// and dirty data from any snoop answer is written back to memory. A lost line or a
-// lost recall or forward poisons the data sent and writes the whole line to memory
-// poisoned, because the owner's dirty copy may be gone.
+// A forward that the owner did not complete turns into a home read and send, unless
+// the requester's CompAck shows that the owner served it, and dirty data from any
+// snoop answer is written back to memory. A lost line, a lost recall or forward, or a
+// lost answer that brought data poisons the data sent and writes the whole line to
+// memory poisoned, because the owner's dirty copy may be gone.
 module lhn_tracker_read_fsm
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
@@ -88,15 +89,17 @@ module lhn_tracker_read_fsm
   assign result_forward = result.snoop && snoop_is_forward(result.snoop_op);
   assign snoop_answer = snoop_done && snoop_wait_q;
 
-  // The owner did not hand the line to the requester, so the home must.
-  assign home_data = snoop_answer && forward_q && !snoop_fwd_done;
+  // The owner did not hand the line to the requester, so the home must. A forward's
+  // CompAck is never handed to a line block, so the wait is still ours to look at.
+  assign home_data = snoop_answer && forward_q && !snoop_fwd_done && ack_wait_q && !compack;
   assign gather_done = state_q == READ_GATHER && !snoop_wait_q && !rd_wait_q;
 
   assign rd_start = (start && result.mem_read) || (home_data && !rd_used_q);
   assign send_start = gather_done && send_needed_q;
   assign rsp_start = gather_done && !send_needed_q && !forward_q;
   assign lost_answer = snoop_answer && snoop_lost;
-  assign spoil_now = (start && result.lost_line) || (lost_answer && (forward_q || snoop_recall_q));
+  assign spoil_now = (start && result.lost_line) ||
+      (lost_answer && (forward_q || snoop_recall_q || snoop_got_data));
   assign wr_start = (snoop_answer && snoop_got_data) || spoil_now;
 
   // State

@@ -20,6 +20,7 @@ module lhn_tracker_reduce_fsm
 
     // head gather
     input logic             snoop_done,
+    input logic             snoop_got_data,
     input logic             snoop_lost,
     input logic             rd_grant,
     input logic             rd_done,
@@ -179,27 +180,28 @@ module lhn_tracker_reduce_fsm
   // verilator lint_on UNUSEDSIGNAL
 
   lhn_tracker_gather u_gather (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .head_start (head_start),
-      .replay     (replay),
-      .start      (start),
-      .result     (result),
-      .gathering  (state_q == REDUCE_GATHER),
-      .snoop_done (snoop_done),
-      .snoop_lost (snoop_lost),
-      .rd_grant   (rd_grant),
-      .rd_done    (rd_done),
-      .rd_error   (rd_error),
-      .rd_req     (rd_req),
-      .read_queued(read_queued),
-      .read_wait  (rd_wait),
-      .read_stale (rd_stale),
-      .read_error (read_error),
-      .snoop_wait (snoop_wait),
-      .lost       (lost),
-      .lost_answer(lost_answer),
-      .recall_lost(recall_lost)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .head_start    (head_start),
+      .replay        (replay),
+      .start         (start),
+      .result        (result),
+      .gathering     (state_q == REDUCE_GATHER),
+      .snoop_done    (snoop_done),
+      .snoop_got_data(snoop_got_data),
+      .snoop_lost    (snoop_lost),
+      .rd_grant      (rd_grant),
+      .rd_done       (rd_done),
+      .rd_error      (rd_error),
+      .rd_req        (rd_req),
+      .read_queued   (read_queued),
+      .read_wait     (rd_wait),
+      .read_stale    (rd_stale),
+      .read_error    (read_error),
+      .snoop_wait    (snoop_wait),
+      .lost          (lost),
+      .lost_answer   (lost_answer),
+      .recall_lost   (recall_lost)
   );
 
   // Install and victim write

@@ -3,7 +3,8 @@
 // (invalidate every sharer, or recall the owner) a cycle later, writes dirty data
 // from its victim line to memory, and frees once the memory port has taken the
 // write. Until then it is the head of its line. An owned line whose owner is
-// quarantined, at the move or during the recall, is written whole and poisoned.
+// quarantined, at the move or during the recall, and a line whose snoop data lost a
+// beat, are written whole and poisoned.
 // Entries drain independently, one retire per cycle. Lookups replayed for a full
 // buffer queue here in order, and every entry that frees while one waits is held
 // for the oldest.
@@ -107,11 +108,11 @@ module lhn_victim
   // The entry made in the previous cycle, still sending its job or its spoil
   assign start_onehot = (job_valid_q || lost_start_q) ? victim_vec_t'(1) << job_index_q : '0;
 
-  // Owned lines whose dirty copy may be gone: a lost line at the move, a recall
-  // whose owner was quarantined. The spoil comes a cycle after the move, because the
-  // victim line's clear would win over it.
+  // Lines whose dirty copy may be gone: a lost line at the move, a lost recall, or
+  // a lost snoop that brought data. The spoil comes a cycle after the move, because
+  // the victim line's clear would win over it.
   assign spoil_onehot = (lost_start_q ? start_onehot : '0) |
-      (snp_trk_done.lost ? done_onehot & owned_q : '0);
+      (snp_trk_done.lost ? done_onehot & (owned_q | {VICTIMS{snp_trk_done.got_data}}) : '0);
 
   // A held entry is released by its owner's next result unless that lookup
   // took it.
