@@ -46,3 +46,32 @@ bind lhn_snoop_fanout lhn_snoop_fanout_chk snoop_fanout_chk (
     .work_onehot_q      (work_onehot_q),
     .send_hit           (send_hit)
 );
+
+bind lhn_snoop_owner lhn_snoop_owner_chk snoop_owner_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .job_write        (job_write),
+    .job_op           (job_op),
+    .job_targets      (job_targets),
+    .job_send         (job_send),
+    .send_valid       (send_valid),
+    .send_attempt     (send_attempt),
+    .srsp_valid       (srsp_valid),
+    .srsp_agent       (srsp_agent),
+    .srsp_attempt     (srsp_attempt),
+    .din_valid        (din_valid),
+    .din_beat         (din_beat),
+    .din_agent        (din_agent),
+    .din_attempt      (din_attempt),
+    .quarantine       (quarantine),
+    .expire_grant     (expire_grant),
+    .expire_quarantine(expire_quarantine),
+    .done_ready       (done_ready),
+    .pending          (pending),
+    .attempt          (attempt),
+    .srsp_taken       (srsp_taken),
+    .srsp_duplicate   (srsp_duplicate),
+    .din_taken        (din_taken),
+    .din_duplicate    (din_duplicate),
+    .lost             (lost)
+);
