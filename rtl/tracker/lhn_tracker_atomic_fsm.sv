@@ -5,8 +5,8 @@
 // line cache fires the operation. INSTALL then asks the line cache to take the line,
 // which it does once the result is in, and EXEC waits until the answer has left and
 // any line the cache handed back has been written to memory.
-// A recall lost to a quarantine poisons the whole line as a lost line does, and the
-// line cache then answers with status poisoned.
+// A lost recall, or a lost snoop that brought data, poisons the whole line as a lost
+// line does, and the line cache then answers with status poisoned.
 module lhn_tracker_atomic_fsm
   import lhn_cfg_pkg::*;
   import lhn_pkg::*;
