@@ -16,6 +16,7 @@ module lhn_snoop_owner_chk
     input attempt_t   send_attempt,
 
     input logic       srsp_valid,
+    input srsp_op_e   srsp_op,
     input agent_vec_t srsp_agent,
     input attempt_t   srsp_attempt,
     input logic       din_valid,
@@ -56,8 +57,21 @@ module lhn_snoop_owner_chk
   logic       first_beat_q;
   logic       beat_alone_q;
   logic       data_op;
+  agent_vec_t held_q;
+  agent_vec_t held_next;
 
   assign data_op = op_q inside {SNP_RECALL, SNP_FWD_SHARED, SNP_FWD_UNIQUE};
+  // Agents whose no-data answer to a resent recall or forward waits for the earlier
+  // attempts
+  always_comb begin
+    held_next = held_q;
+    if (srsp_taken && data_op && attempt != '0 && srsp_op inside {SRSP_INV_ACK, SRSP_NO_COPY}) begin
+      held_next |= srsp_agent;
+    end
+    if (srsp_taken && srsp_op == SRSP_FWD_DONE) held_next &= ~srsp_agent;
+    if (din_taken && din_beat) held_next &= ~din_agent;
+  end
+
   assign quarantine_now = (pending & quarantine) != '0 || (expire_grant && expire_quarantine);
 
   // Shadow of the unanswered snoops per attempt
@@ -84,6 +98,7 @@ module lhn_snoop_owner_chk
     if (!rst_n) begin
       for (int index = 0; index < ATTEMPTS; index++) unanswered_q[index] <= 0;
       open_after_q   <= 1'b0;
+      held_q         <= '0;
       quarantined_q  <= 1'b0;
       last_expiry_q  <= 1'b0;
       early_expiry_q <= 1'b0;
@@ -97,7 +112,9 @@ module lhn_snoop_owner_chk
         open_after_q    <= job_send || send_valid;
         quarantined_q   <= 1'b0;
         first_beat_q    <= 1'b0;
+        held_q          <= '0;
       end else begin
+        held_q        <= held_next;
         for (int index = 0; index < ATTEMPTS; index++) begin
           unanswered_q[index] <= unanswered_next[index];
         end
@@ -144,8 +161,8 @@ module lhn_snoop_owner_chk
   // Missing snoop data leaves the snoop lost
   unanswered_data_job_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
-    done_ready && !done_prev_q && open_after_q && data_op |-> lost)
-  else $error("snoop owner: recall or forward settled with unanswered snoops but not lost");
+    done_ready && !done_prev_q && open_after_q && data_op && held_q != '0 |-> lost)
+  else $error("snoop owner: recall or forward settled with a held answer and unanswered snoops but not lost");
 
   lone_beat_lost :
   assert property (@(posedge clk) disable iff (!rst_n) beat_alone_q |-> lost)

@@ -57,6 +57,7 @@ bind lhn_snoop_owner lhn_snoop_owner_chk snoop_owner_chk (
     .send_valid       (send_valid),
     .send_attempt     (send_attempt),
     .srsp_valid       (srsp_valid),
+    .srsp_op          (srsp_op),
     .srsp_agent       (srsp_agent),
     .srsp_attempt     (srsp_attempt),
     .din_valid        (din_valid),

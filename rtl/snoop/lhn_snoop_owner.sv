@@ -166,12 +166,15 @@ module lhn_snoop_owner
   // Missing snoop data
   // The owner gave its copy up when it answered, so a data answer without its beat 0,
   // or with a beat 0 whose beat 1 never came, leaves bytes that nobody can resend. A
-  // recall or forward still unanswered at its last expiry may have sent such data too.
+  // recall or forward whose held no-data answer becomes final at its last expiry, with
+  // an earlier attempt still unanswered, may have sent such data too. An agent whose
+  // final answer is data or FwdDone gave nothing away on the attempt still missing,
+  // because the tracker keeps the line from it until the job ends.
   // One flag serves all agents of the job, so interleaved answers count as missing.
   assign first_beat_next = din_taken ? !din_beat : first_beat_q;
   assign beat_missing = (din_final && !first_beat_q) ||
       ((settle || expire_settle) && first_beat_next);
-  assign answer_missing = expire_settle && data_job && outstanding_next;
+  assign answer_missing = expire_settle && data_job && outstanding_next && held_next != '0;
 
   // Job state
   always_ff @(posedge clk) begin
