@@ -1757,8 +1757,24 @@ void test_model_selfcheck(Env& env) {
          },
          [](Bench& b) {
              return b.regs.counter(CNT_UNEXPECTED_ANSWER) == 1 &&
-                    b.regs.counter(CNT_SNOOP_TIMEOUT) == 2 && b.model.late_answers_dropped == 1;
+                    b.regs.counter(CNT_SNOOP_TIMEOUT) == 4 && b.model.late_answers_dropped == 1;
          }},
+        {"next request served after two timeouts, attempt 1 unanswered", false,
+         [&](Bench& b) {
+             b.resent_forward(line);
+             b.at(118);
+             b.srsp(SRSP_FWD_DONE, 1, 7, 0, line);
+             b.at(250);
+             b.req(REQ_READ_SHARED, 2, 5, line);
+             b.at(256);
+             b.data(2, 5, 9, GRANT_S, line, true);
+             b.at(260);
+             b.srsp(SRSP_COMP_ACK, 2, 9, 0, line);
+             b.at(300);
+             b.srsp(SRSP_NO_COPY, 1, 7, 1, line);
+             b.at(320);
+         },
+         nullptr},
         {"next request served during the hold", false,
          [&](Bench& b) {
              b.resent_forward(line);
