@@ -89,6 +89,18 @@ Directed tests
    * - ``snoop_unexpected``
      - Unexpected and duplicate snoop answers and data are dropped and never
        applied.
+   * - ``snoop_stray_answer_unexpected``
+     - A dirty owner's recall data spends 110 cycles in the mesh, so its NoCopy to the
+       resend is held. An InvAck or a data beat pair from an agent that the job never
+       snooped, with the job's home ID and attempt 0, must count as unexpected (log
+       cause 0) and change nothing. A ReadNoSnp and a fetch-add each get the owner's
+       dirty word, and memory ends with it.
+   * - ``review_slow_ack_not_reused``
+     - Review case R-5 with ``SNOOP_TIMEOUT`` at 40. A sharer's InvAck to attempt 0 of
+       a ReadUnique takes 130 cycles, after the resend was answered, and counts as a
+       duplicate of its own job, which keeps its home ID until then. Twelve ReadUniques
+       of lines that the same sharer invalidates 150 cycles late must each get their
+       line after that sharer's own answer.
    * - ``axi_read_errors``, ``axi_write_errors``
      - ``SLVERR`` and ``DECERR`` on either read beat poison the whole line, and
        write errors change nothing visible at the ports.
@@ -304,7 +316,8 @@ handover on the same word within 24 cycles of each other, and settles the order 
 head waiter's answer. It keeps no such choice for a quarantine, and the tests keep
 quarantines away from executions on the words they touch.
 
-The tests are in ``dv/tb/tests_sync.cpp`` and run in the lhn36 suite. Each compares
+The tests are in ``dv/tb/tests_sync.cpp`` and run in the lhn36 suite, except the two
+release error cases of ``dv/tb/tests_directed.cpp``, which lhn128 runs as well. Each compares
 every register with the register model at its quiet points and reads back every line it
 touched at the end.
 
@@ -379,6 +392,14 @@ touched at the end.
      - Review case SY-4. A LockAcquire waits behind a read whose CompAck is withheld,
        its agent is quarantined, and it gets status error when it executes. The holder
        then releases.
+   * - ``sync_release_error_keeps_word``
+     - A LockRelease of a free lock without waiters on a cached line, with a fetch-or
+       of the same word 1 to 4 cycles behind it. The release gets status error, and the
+       fetch-or returns 0 and leaves the word 0 in the cache and in memory.
+   * - ``sync_release_error_then_handover``
+     - A lock held by one agent with a waiter parked. A non-holder's LockRelease gets
+       status error, and the holder's release 1 to 5 cycles later gets done with the
+       word it held and hands the lock to the waiter, which then releases it.
 
 The SY-4 case of a new holder whose answer is still in the wake queue when it is
 quarantined needs the response channel held at that moment, which these tests do not
@@ -1208,6 +1229,10 @@ by Evicts, so it stays S until such a request.
        same cycle, for three or four rounds, with every other round selecting half of the
        elements. Most are retried and resent with their credit, and the line must read
        back as the ledger gives it after every round.
+   * - ``lhn128_sync_release_error_keeps_word``,
+       ``lhn128_sync_release_error_then_handover``,
+       ``lhn128_snoop_stray_answer_unexpected``, ``lhn128_review_slow_ack_not_reused``
+     - The lhn36 cases of the same names with every agent ID moved up by 64.
    * - ``lhn128_quarantine_in_group``
      - An agent inside a coarse group, which holds no copy, loses every attempt of
        the invalidation and is quarantined with a 200-cycle ``SNOOP_TIMEOUT``. The

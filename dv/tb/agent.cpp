@@ -36,6 +36,7 @@ void Agent::reset() {
     free_txns_.clear();
     snoops_seen.clear();
     snoops_received.clear();
+    answers_sent.clear();
     snoop_epochs_.clear();
     held_snoops.clear();
     faults.clear();
@@ -462,6 +463,7 @@ void Agent::queue_compack(Request& request) {
 }
 
 void Agent::on_srsp_sent(const OutSrsp& out) {
+    answers_sent.push_back({env_.now, out.line, out.msg.srsp});
     if (out.handle < 0) return;
     Request& request = requests_[out.handle];
     if (request.stage == WAIT_ACK) release(request);

@@ -208,6 +208,14 @@ public:
     std::vector<Arrival> snoops_received;
     int snoops_received_since(uint64_t cycle, uint64_t line, int owner, int attempt) const;
 
+    // snoop answers and CompAcks as they crossed the port, with the line they were for
+    struct SentAnswer {
+        uint64_t cycle = 0;
+        uint64_t line = 0;
+        Srsp srsp;
+    };
+    std::vector<SentAnswer> answers_sent;
+
     // statistics
     int retries = 0;
     int completed = 0;

@@ -21,6 +21,7 @@ TB_SRCS += $(addprefix $(TB_DIR)/,amo_ref.cpp home_atomic.cpp tests_atomic.cpp h
 TB_SRCS += $(TB_DIR)/tests_sync_load.cpp
 TB_SRCS += $(addprefix $(TB_DIR)/,home_reduce.cpp tests_reduce.cpp)
 TB_SRCS += $(addprefix $(TB_DIR)/,tests_reduce_load.cpp tests_reduce_rd.cpp)
+TB_SRCS += $(TB_DIR)/tests_directed.cpp
 TB_DEPS := $(TB_SRCS) $(wildcard $(TB_DIR)/*.h) $(wildcard rtl/*.f rtl/*.sv rtl/*/*.sv \
   rtl/*/*.f) $(TB_CHECKERS) $(TB_MONITORS)
 

@@ -1379,6 +1379,7 @@ std::vector<TestCase> build_registry() {
     for (const TestCase& test : sync_load_tests()) list.push_back(test);
     for (const TestCase& test : reduce_load_tests()) list.push_back(test);
     for (const TestCase& test : reduce_rd_tests()) list.push_back(test);
+    for (const TestCase& test : directed_tests("")) list.push_back(test);
     return list;
 }
 

@@ -47,6 +47,10 @@ std::vector<TestCase> coverage_tests();
 // lock and barrier workloads and the sync targets, in tests_sync_load.cpp
 std::vector<TestCase> sync_load_tests();
 
+// sync forwarding and snoop answer cases, in tests_directed.cpp, with the suite's prefix
+// on every name
+std::vector<TestCase> directed_tests(const std::string& prefix);
+
 // line reduction workloads and targets, in tests_reduce_load.cpp
 std::vector<TestCase> reduce_load_tests();
 // line reductions against the design review cases and recovery, in tests_reduce_rd.cpp
