@@ -208,10 +208,13 @@ void stray_round(Env& env, uint64_t line, bool atomic, Stray stray) {
           "%s: the model counts %u unexpected and %u duplicate answers, expected %u and 0", what,
           env.regs.counter(CNT_UNEXPECTED_ANSWER) - unexpected,
           env.regs.counter(CNT_DUPLICATE_ANSWER) - duplicates, beats);
+    // the second beat of a stray data pair sets the overflow bit
     const int message = stray == Stray::DATA ? MSG_SNOOP_DATA : MSG_SNOOP_RESPONSE;
-    const int op = stray == Stray::DATA ? DIN_SNOOP : SRSP_INV_ACK;
+    const int op = stray == Stray::DATA ? static_cast<int>(DIN_SNOOP) : SRSP_INV_ACK;
+    const uint32_t overflow = stray == Stray::DATA ? LOG_OVERFLOW : 0;
     check(env, env.regs.read(REG_ANSWER_ERR_LOG) ==
-                   RasRegs::answer_log(ANSWER_UNEXPECTED, message, op, outsider, home_id, 0),
+                   (RasRegs::answer_log(ANSWER_UNEXPECTED, message, op, outsider, home_id, 0) |
+                    overflow),
           "%s: the model logs 0x%08x for the stray answer", what,
           env.regs.read(REG_ANSWER_ERR_LOG));
     expect_registers(env, what);
@@ -249,11 +252,10 @@ void test_slow_ack_not_reused(Env& env) {
         for (uint64_t y : ys) env.agent(agent).snoop_delay_for_line[y] = 0;
     }
     env.agent(slow).faults.delay_snoop(x, 0, 130);
-    // every attempt of a Y invalidation reaches the slow agent about 150 cycles after
-    // attempt 0 left, so all its answers come before the timeout of attempt 3
-    for (uint64_t y : ys)
-        for (int attempt = 0; attempt <= 3; ++attempt)
-            env.agent(slow).faults.hold[{y, attempt}] = static_cast<int>(150 - timeout * attempt);
+    // Only attempt 0 of a Y invalidation is held. Holding every attempt queues about 48
+    // answers of the slow agent on the port at once, and many then miss the timeout of
+    // attempt 3.
+    for (uint64_t y : ys) env.agent(slow).faults.hold[{y, 0}] = 150;
 
     const uint32_t duplicates = env.regs.counter(CNT_DUPLICATE_ANSWER);
     const uint32_t unexpected = env.regs.counter(CNT_UNEXPECTED_ANSWER);
