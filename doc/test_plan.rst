@@ -99,8 +99,8 @@ Directed tests
      - Review case R-5 with ``SNOOP_TIMEOUT`` at 40. A sharer's InvAck to attempt 0 of
        a ReadUnique takes 130 cycles, after the resend was answered, and counts as a
        duplicate of its own job, which keeps its home ID until then. Twelve ReadUniques
-       of lines that the same sharer invalidates 150 cycles late must each get their
-       line after that sharer's own answer.
+       follow, each on a line whose attempt 0 reaches the same sharer 150 cycles late,
+       and each must get its line after that sharer's own answer.
    * - ``axi_read_errors``, ``axi_write_errors``
      - ``SLVERR`` and ``DECERR`` on either read beat poison the whole line, and
        write errors change nothing visible at the ports.
