@@ -27,6 +27,19 @@ const
   FIX_OWNER_HOLD: 1;
   FIX_NOCOPY_WAIT: 1;
   FIX_FORWARD_REPEAT: 1;
+  FIX_LOST_SNOOP: 1;
+  FIX_FORWARD_SERVE: 1;
+  FIX_STRAY_ANSWER: 1;
+  FIX_SETTLE_WAIT: 1;
+
+  -- Faults injected per run: snoop answers and first data beats dropped for
+  -- parity, and answers from agents that the job did not snoop.
+  LOSS_LIMIT: 0;
+  STRAY_LIMIT: 0;
+  -- ACK_BEFORE_TIMEOUT: 1 takes the last snoop timeout of a forward only once
+  -- the line that the owner forwarded and the requester's CompAck are in, as
+  -- for the agents' answers.
+  ACK_BEFORE_TIMEOUT: 0;
 
   -- COMPACK_TABLE: 1 lets a line block wait for the CompAck of data or a
   -- Comp that the home sends, so the tracker can free first.
@@ -48,6 +61,8 @@ type
   ChainLength: 0..TRACKER_COUNT;
   TrackerCount: 0..TRACKER_COUNT;
   OwedCount: 0..OWED_MAX;
+  LossCount: 0..LOSS_LIMIT;
+  StrayCount: 0..STRAY_LIMIT;
 
   CacheState: enum {CacheI, CacheS, CacheE, CacheM};
   Opcode: enum {ReadShared, ReadUnique, CleanUnique, WriteBack, Evict,
@@ -96,10 +111,12 @@ type
     dest: Agent;
   end;
 
+  -- partial: beat 0 of a data answer was dropped
   AnswerSlot: record
     kind: AnswerKind;
     line: Line;
     fresh: boolean;
+    partial: boolean;
   end;
 
   TrackerEntry: record
@@ -111,10 +128,12 @@ type
     looked: boolean;
     job: SnoopKind;
     pending: array [Agent] of boolean;
+    snooped: array [Agent] of boolean;
     open: array [Agent] of array [Attempt] of boolean;
     attempt: Attempt;
     nocopy: boolean;
     served: boolean;
+    lost: boolean;
     grant: CacheState;
     dataless: boolean;
     wait_data: boolean;
@@ -160,6 +179,8 @@ var
   alc_fresh: array [Line] of boolean;
   block: array [Block] of BlockEntry;
   draining: boolean;
+  losses: LossCount;
+  strays: StrayCount;
 
 -- Helpers
 
@@ -241,6 +262,38 @@ end;
 function earlier_open(t: Tracker; a: Agent; k: Attempt): boolean;
 begin
   return exists j: Attempt do j < k & tracker[t].open[a][j] end;
+end;
+
+-- pending with no answer taken, a held NoCopy counting as one
+function silent(t: Tracker; a: Agent): boolean;
+begin
+  return tracker[t].pending[a] & !tracker[t].nocopy;
+end;
+
+function job_in_flight(t: Tracker): boolean;
+begin
+  return exists a: Agent do exists k: Attempt do
+    snoop[t][a][k].kind != SnpNone | answer[t][a][k].kind != AnsNone
+  end end;
+end;
+
+function is_forward(t: Tracker): boolean;
+begin
+  return tracker[t].job = SnpFwdShared | tracker[t].job = SnpFwdUnique;
+end;
+
+function forward_in_flight(t: Tracker): boolean;
+var r: Agent; l: Line;
+begin
+  r := tracker[t].owner;
+  l := tracker[t].line;
+  return is_forward(t) & (response[r][l].kind != RspNone | up[r][l].kind != UpNone);
+end;
+
+-- Old snoops and answers may still hold the slots of a reused home ID.
+function reuse_early(): boolean;
+begin
+  return FIX_OWNER_HOLD = 0 | FIX_SETTLE_WAIT = 0;
 end;
 
 -- Counts for the reserve rule that leave out the retiring tracker x
@@ -395,6 +448,9 @@ begin
     snoop[t][a][k].dest := tracker[t].owner;
   end;
   tracker[t].open[a][k] := true;
+  if STRAY_LIMIT > 0 then
+    tracker[t].snooped[a] := true;
+  end;
 end;
 
 procedure start_job(t: Tracker; kind: SnoopKind);
@@ -468,12 +524,16 @@ begin
   tracker[t].job := SnpNone;
   for b: Agent do
     tracker[t].pending[b] := false;
+    if STRAY_LIMIT > 0 then
+      tracker[t].snooped[b] := false;
+    end;
     for k: Attempt do
       tracker[t].open[b][k] := false;
     end;
   end;
   tracker[t].nocopy := false;
   tracker[t].served := false;
+  tracker[t].lost := false;
   tracker[t].dataless := false;
   tracker[t].wait_data := false;
   tracker[t].wait_ack := false;
@@ -557,10 +617,20 @@ begin
   end;
   l := tracker[t].line;
   r := tracker[t].owner;
+
+  -- A lost snoop writes the line to memory poisoned. Poison counts as
+  -- fresh, because it never returns as good data.
+  if tracker[t].lost then
+    cover "lost snoop poisons the line" true;
+    mem_fresh[l] := true;
+  end;
+
   switch tracker[t].op
   case ReadShared, ReadUnique, CleanUnique:
     if tracker[t].served then
       cover "owner served the forward" true;
+    elsif is_forward(t) & !tracker[t].wait_ack & FIX_FORWARD_SERVE = 1 then
+      cover "CompAck showed the forward served" true;
     elsif tracker[t].dataless then
       send_granted(t, RspComp, CacheE, true);
     else
@@ -571,6 +641,9 @@ begin
     end;
   case ReadNoSnp:
     assert mem_fresh[l] "non-coherent read returns stale data";
+    if tracker[t].lost then
+      cover "non-coherent read returns poison" true;
+    end;
     send_response(r, l, RspData, CacheI, true, t);
   case WriteNoSnp:
     -- partial write merges over recalled dirty bytes or memory
@@ -580,9 +653,13 @@ begin
     send_response(r, l, RspComp, CacheI, true, t);
   case Atomic:
     assert mem_fresh[l] "atomic reads stale data";
-    stale_all(l);
-    alc_valid[l] := true;
-    alc_fresh[l] := true;
+    if tracker[t].lost then
+      cover "atomic on a lost recall executes nothing" true;
+    else
+      stale_all(l);
+      alc_valid[l] := true;
+      alc_fresh[l] := true;
+    end;
     send_response(r, l, RspResult, CacheI, true, t);
   case WriteBack, Evict:
     error "writeback-class tracker left without completion";
@@ -687,6 +764,7 @@ begin
   answer[t][a][k].line := l;
   if kind = AnsData then
     answer[t][a][k].fresh := fresh;
+    answer[t][a][k].partial := false;
   end;
 end;
 
@@ -817,7 +895,7 @@ begin
   if LINE_BLOCK = 1 & line_blocked(tracker[t].line) then
     return false;
   end;
-  return FIX_OWNER_HOLD = 1 | snoop_slots_free(t, 0);
+  return !reuse_early() | snoop_slots_free(t, 0);
 end;
 
 procedure try_lookup(l: Line);
@@ -876,6 +954,8 @@ begin
     block[b].state := BlockFree;
   end;
   draining := false;
+  losses := 0;
+  strays := 0;
 end;
 
 -- L2 agents
@@ -1043,7 +1123,7 @@ end;
 ruleset t: Tracker; a: Agent; k: Attempt do
   rule "agent answers snoop"
     snoop[t][a][k].kind != SnpNone &
-    (FIX_OWNER_HOLD = 0 -> answer[t][a][k].kind = AnsNone)
+    (reuse_early() -> answer[t][a][k].kind = AnsNone)
   ==>
   var s: SnoopSlot; l: Line;
   begin
@@ -1186,20 +1266,57 @@ ruleset t: Tracker do
     lookup(t);
   end;
 
-  -- snoop timeout, resent to the agents still pending
-  rule "home resends snoop"
-    tracker[t].state = TrackerBusy & any_pending(t) &
+  -- Snoop timeout before the last attempt. The snoop is resent to the
+  -- silent agents, and with none silent the job waits one more timeout.
+  rule "snoop timeout expires"
+    tracker[t].state = TrackerBusy & (any_pending(t) | any_open(t)) &
     tracker[t].attempt < ATTEMPT_COUNT - 1 &
-    (FIX_OWNER_HOLD = 0 -> snoop_slots_free(t, tracker[t].attempt + 1))
+    (reuse_early() -> snoop_slots_free(t, tracker[t].attempt + 1))
   ==>
   begin
-    cover "snoop resent" true;
     tracker[t].attempt := tracker[t].attempt + 1;
-    for a: Agent do
-      if tracker[t].pending[a] then
-        send_snoop(t, a, tracker[t].attempt);
+    if exists a: Agent do silent(t, a) end then
+      cover "snoop resent" true;
+      for a: Agent do
+        if silent(t, a) then
+          send_snoop(t, a, tracker[t].attempt);
+        end;
+      end;
+    elsif any_pending(t) then
+      cover "timeout waits for a held answer" true;
+    elsif FIX_SETTLE_WAIT = 1 then
+      cover "timeout waits for an answer in flight" true;
+    else
+      -- before the fix the job settled here and freed its home ID
+      for a: Agent do
+        for k: Attempt do
+          tracker[t].open[a][k] := false;
+        end;
       end;
     end;
+  end;
+
+  -- Timeout of the last attempt. Agents answer before it expires, so it is
+  -- taken only once nothing of the job is in flight, and any attempt still
+  -- open then lost its answer to parity.
+  rule "last snoop timeout expires"
+    tracker[t].state = TrackerBusy & (any_pending(t) | any_open(t)) &
+    tracker[t].attempt = ATTEMPT_COUNT - 1 & !job_in_flight(t) &
+    (ACK_BEFORE_TIMEOUT = 1 -> !forward_in_flight(t))
+  ==>
+  begin
+    assert !(exists a: Agent do silent(t, a) end) "agent silent at the last timeout";
+    cover "job settled at the last timeout" true;
+    if any_open(t) & tracker[t].job != SnpInv & FIX_LOST_SNOOP = 1 then
+      tracker[t].lost := true;
+    end;
+    for a: Agent do
+      tracker[t].pending[a] := false;
+      for k: Attempt do
+        tracker[t].open[a][k] := false;
+      end;
+    end;
+    progress(t);
   end;
 
   -- retire, then hold the tracker for an owed credit or free it
@@ -1268,7 +1385,16 @@ ruleset t: Tracker; a: Agent; k: Attempt do
       tracker[t].pending[a] := false;
 
     case SnpRecall, SnpFwdShared, SnpFwdUnique:
-      if ans.kind = AnsData then
+      -- Without beat 0 the bytes it held are gone, so the snoop is lost.
+      -- Before the fix the answer was written over memory as if whole.
+      if ans.kind = AnsData & ans.partial then
+        cover "snoop data taken without beat 0" true;
+        if FIX_LOST_SNOOP = 1 then
+          tracker[t].lost := true;
+        else
+          mem_fresh[l] := ans.fresh & ans.line = l & mem_fresh[l];
+        end;
+      elsif ans.kind = AnsData then
         mem_fresh[l] := ans.fresh & ans.line = l;
       end;
       if ans.kind = AnsData | ans.kind = AnsFwdDone then
@@ -1300,6 +1426,57 @@ ruleset t: Tracker; a: Agent; k: Attempt do
     end;
 
     progress(t);
+  end;
+end;
+
+-- Home: parity drops and stray answers
+
+ruleset t: Tracker; a: Agent; k: Attempt do
+  rule "home drops snoop answer for parity"
+    answer[t][a][k].kind != AnsNone & losses < LOSS_LIMIT
+  ==>
+  begin
+    cover "snoop answer dropped" true;
+    undefine answer[t][a][k];
+    answer[t][a][k].kind := AnsNone;
+    losses := losses + 1;
+  end;
+
+  rule "home drops first snoop data beat for parity"
+    answer[t][a][k].kind = AnsData & !answer[t][a][k].partial & losses < LOSS_LIMIT
+  ==>
+  begin
+    answer[t][a][k].partial := true;
+    losses := losses + 1;
+  end;
+
+  -- An answer with the home ID and attempt of a running job, from an agent
+  -- that the job never snooped. Before the fix it counted as a duplicate
+  -- and answered one open snoop of its attempt.
+  rule "home takes answer from an agent it did not snoop"
+    strays < STRAY_LIMIT & tracker[t].state = TrackerBusy &
+    (any_pending(t) | any_open(t)) & !tracker[t].snooped[a] &
+    k <= tracker[t].attempt
+  ==>
+  var counted: boolean;
+  begin
+    cover "answer from an agent the job did not snoop" true;
+    strays := strays + 1;
+    if FIX_STRAY_ANSWER = 0 then
+      counted := false;
+      for b: Agent do
+        if !counted & tracker[t].open[b][k] then
+          tracker[t].open[b][k] := false;
+          counted := true;
+        end;
+      end;
+      for b: Agent do
+        if tracker[t].pending[b] & tracker[t].nocopy & !agent_open(t, b) then
+          tracker[t].pending[b] := false;
+        end;
+      end;
+      progress(t);
+    end;
   end;
 end;
 
