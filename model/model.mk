@@ -9,6 +9,7 @@ MODEL_THREADS := 3
 # MODEL_SRC_<run> names the file and MODEL_SET_<run> the changes.
 MODEL_RUNS := msg_agents msg_credit msg_lines msg_lines_unique msg_lines_atomic \
               msg_lines_clean msg_lines_write msg_resend msg_lines_resend \
+              msg_resend_wait msg_resend_loss msg_resend_acked msg_resend_stray \
               msg_agents_table msg_lines_table dirpipe_trackers dirpipe_ways \
               sync_unit sync_window reduce_lines
 
@@ -21,8 +22,17 @@ MODEL_TABLE_COVERS := tracker freed before its CompAck|line blocks all taken|\
   CompAck reached a line block before its tracker retired|\
   CompAck releases a line with every tracker free
 
+# covers that need a third attempt, a dropped answer or a stray answer
+MODEL_WAIT_COVERS := timeout waits for a held answer|timeout waits for an answer in flight
+MODEL_LOSS_COVERS := snoop answer dropped|snoop data taken without beat 0|\
+  job settled at the last timeout|lost snoop poisons the line|\
+  CompAck showed the forward served|non-coherent read returns poison|\
+  atomic on a lost recall executes nothing
+MODEL_STRAY_COVERS := answer from an agent the job did not snoop
+
 # covers that need a resent snoop
-MODEL_RESEND_COVERS := snoop resent|late answer dropped|repeated forward found a shared copy
+MODEL_RESEND_COVERS := snoop resent|late answer dropped|repeated forward found a shared copy|\
+  $(MODEL_WAIT_COVERS)|$(MODEL_LOSS_COVERS)|$(MODEL_STRAY_COVERS)
 
 # One line, every opcode. Requests wait at ingress instead of being
 # retried, and msg_credit checks the retry protocol on its own.
@@ -82,7 +92,32 @@ MODEL_UNHIT_msg_lines_write := forward-unique|unique invalidates sharers|\
 MODEL_SRC_msg_resend := model/lhn_msg.m
 MODEL_SET_msg_resend := AGENT_COUNT=2 ATTEMPT_COUNT=2 REQUEST_LIMIT=2
 MODEL_UNHIT_msg_resend := writeback-class request retried|writeback credit granted|\
-  $(MODEL_TABLE_COVERS)
+  $(MODEL_TABLE_COVERS)|$(MODEL_WAIT_COVERS)|$(MODEL_LOSS_COVERS)|$(MODEL_STRAY_COVERS)
+
+# A job waits at a timeout only from its third attempt on. The retry
+# protocol and WriteNoSnp are left to msg_resend.
+MODEL_SRC_msg_resend_wait := model/lhn_msg.m
+MODEL_SET_msg_resend_wait := AGENT_COUNT=2 ATTEMPT_COUNT=3 REQUEST_LIMIT=2 RETRY=0 USE_WRITE_NOSNP=0
+MODEL_UNHIT_msg_resend_wait := $(MODEL_RETRY_COVERS)|$(MODEL_TABLE_COVERS)|\
+  $(MODEL_LOSS_COVERS)|$(MODEL_STRAY_COVERS)
+
+# One snoop answer or first data beat dropped for parity in the run
+MODEL_SRC_msg_resend_loss := model/lhn_msg.m
+MODEL_SET_msg_resend_loss := $(MODEL_SET_msg_resend) LOSS_LIMIT=1
+MODEL_UNHIT_msg_resend_loss := writeback-class request retried|writeback credit granted|\
+  $(MODEL_TABLE_COVERS)|$(MODEL_WAIT_COVERS)|$(MODEL_STRAY_COVERS)
+
+# msg_resend_loss with the forward's line and CompAck in before the last
+# timeout
+MODEL_SRC_msg_resend_acked := model/lhn_msg.m
+MODEL_SET_msg_resend_acked := $(MODEL_SET_msg_resend_loss) ACK_BEFORE_TIMEOUT=1
+MODEL_UNHIT_msg_resend_acked := $(MODEL_UNHIT_msg_resend_loss)
+
+# One answer from an agent that the job did not snoop
+MODEL_SRC_msg_resend_stray := model/lhn_msg.m
+MODEL_SET_msg_resend_stray := $(MODEL_SET_msg_resend) STRAY_LIMIT=1
+MODEL_UNHIT_msg_resend_stray := writeback-class request retried|writeback credit granted|\
+  $(MODEL_TABLE_COVERS)|$(MODEL_WAIT_COVERS)|$(MODEL_LOSS_COVERS)
 
 MODEL_SRC_msg_lines_resend := model/lhn_msg.m
 MODEL_SET_msg_lines_resend := $(MODEL_LINES_FEW) AGENT_COUNT=2 ATTEMPT_COUNT=2 \
@@ -90,7 +125,8 @@ MODEL_SET_msg_lines_resend := $(MODEL_LINES_FEW) AGENT_COUNT=2 ATTEMPT_COUNT=2 \
 MODEL_UNHIT_msg_lines_resend := atomic hits the line cache|line cache flushed|\
   clean-unique upgrade|clean-unique served as read-unique|\
   non-coherent read recalls the owner|recall met a waiting writeback|\
-  $(MODEL_RETRY_COVERS)|$(MODEL_TABLE_COVERS)
+  $(MODEL_RETRY_COVERS)|$(MODEL_TABLE_COVERS)|$(MODEL_WAIT_COVERS)|\
+  $(MODEL_LOSS_COVERS)|$(MODEL_STRAY_COVERS)
 
 # With line blocks the tracker frees before its CompAck, and the line block
 # holds the line. One line block for two lines fills the table.
@@ -135,6 +171,8 @@ MODEL_UNHIT_reduce_lines :=
 # the message given in MODEL_FAIL_<variant>.
 MODEL_VARIANTS := unfixed_writeback_snoop unfixed_forward_ack \
                   unfixed_nocopy_wait unfixed_forward_repeat unfixed_owner_hold \
+                  unfixed_lost_snoop unfixed_forward_serve unfixed_stray_answer \
+                  unfixed_settle_wait \
                   unfixed_victim_carry partial_victim_carry \
                   unfixed_full_replay unfixed_replay_wake \
                   unblocked_compack_table unfixed_compack_id \
@@ -162,6 +200,22 @@ MODEL_FAIL_unfixed_forward_repeat := second response in flight for one request
 MODEL_SRC_unfixed_owner_hold := model/lhn_msg.m
 MODEL_SET_unfixed_owner_hold := $(MODEL_SET_msg_resend) FIX_OWNER_HOLD=0
 MODEL_FAIL_unfixed_owner_hold := snoop overtook the data at the requester
+
+MODEL_SRC_unfixed_lost_snoop := model/lhn_msg.m
+MODEL_SET_unfixed_lost_snoop := $(MODEL_SET_msg_resend_loss) FIX_LOST_SNOOP=0
+MODEL_FAIL_unfixed_lost_snoop := stale data
+
+MODEL_SRC_unfixed_forward_serve := model/lhn_msg.m
+MODEL_SET_unfixed_forward_serve := $(MODEL_SET_msg_resend_acked) FIX_FORWARD_SERVE=0
+MODEL_FAIL_unfixed_forward_serve := unexpected data
+
+MODEL_SRC_unfixed_stray_answer := model/lhn_msg.m
+MODEL_SET_unfixed_stray_answer := $(MODEL_SET_msg_resend_stray) FIX_STRAY_ANSWER=0
+MODEL_FAIL_unfixed_stray_answer := second response in flight for one request
+
+MODEL_SRC_unfixed_settle_wait := model/lhn_msg.m
+MODEL_SET_unfixed_settle_wait := $(MODEL_SET_msg_resend_wait) FIX_SETTLE_WAIT=0
+MODEL_FAIL_unfixed_settle_wait := snoop overtook the data at the requester
 
 MODEL_SRC_unblocked_compack_table := model/lhn_msg.m
 MODEL_SET_unblocked_compack_table := COMPACK_TABLE=1 LINE_BLOCK=0
