@@ -44,8 +44,12 @@ Hazard chains         one chain per line in acceptance order, only the head
                       acts
 Directory             I, S or O with a presence vector, written by the lookup
 Snoops                invalidate, recall, forward-shared, forward-unique, one
-                      agent per message, owner ID and attempt number, resend
-                      after a timeout
+                      agent per message, owner ID and attempt number, a
+                      timeout that resends to the silent agents or waits, and
+                      the last timeout that settles the job
+Parity drops          with ``LOSS_LIMIT`` set, snoop answers dropped whole and
+                      snoop data that loses beat 0, and with ``STRAY_LIMIT``
+                      set, answers from agents that the job did not snoop
 Atomic line cache     one slot per line, in which the home holds the line
                       while the directory is I, flushed by any other request
                       and evicted at any time when no tracker holds the line
@@ -71,7 +75,10 @@ other copy of the line stale, in caches, writeback buffers, messages, memory
 and the atomic line cache. A stale copy never becomes fresh again, so one bit
 is exact where a small write counter would wrap. Beats and byte masks are not
 modeled: a data message carries the whole line, and a partial write counts as
-a merge over the old line, so it must land on fresh data.
+a merge over the old line, so it must land on fresh data. A poisoned line
+counts as fresh, because it never returns as good data. Poison comes only from
+a snoop marked lost, which writes the line to memory poisoned and poisons the
+data that the home sends for it.
 
 An agent that gets a line in E writes it at once or not at all. Later writes
 change nothing the model tracks, because no other copy exists while the line
@@ -104,7 +111,12 @@ Writeback reserve                      invariant: read-class trackers, busy or
 Exactly-once completion                a second response, CompAck or write
                                        data under one key is an error, and an
                                        agent rejects any response its request
-                                       does not expect
+                                       does not expect, so a requester that
+                                       its owner served may not be served
+                                       again by the home
+Lost answers                           the data checks above, with a dropped
+                                       answer or beat 0 and a lost snoop's
+                                       poison
 Unexpected messages                    a snoop or answer that the receiving
                                        state does not expect is an error
 Snoop never overtakes the data         assertion that no snoop reaches an
@@ -214,6 +226,17 @@ Run                   Agents Lines Trackers  Attempts Retry Requests
                                                             outstanding
 ``msg_resend``        2      1     3 (1)     2        yes   every opcode, at most
                                                             two outstanding
+``msg_resend_wait``   2      1     3 (1)     3        no    as ``msg_resend``
+``msg_resend_loss``   2      1     3 (1)     2        yes   as ``msg_resend``, one
+                                                            answer or beat 0
+                                                            dropped
+``msg_resend_acked``  2      1     3 (1)     2        yes   as ``msg_resend_loss``,
+                                                            forward's line and
+                                                            CompAck in before the
+                                                            last timeout
+``msg_resend_stray``  2      1     3 (1)     2        yes   as ``msg_resend``, one
+                                                            answer from an agent
+                                                            the job did not snoop
 ``msg_lines_resend``  2      2     2 (1)     2        no    ReadShared,
                                                             ReadUnique, WriteBack
                                                             and Evict, at most two
@@ -250,7 +273,23 @@ flag doubles the states.
 
 ``msg_resend`` sends every snoop up to twice, with every answer free to arrive
 late, for the attempt and owner ID rules, and ``msg_lines_resend`` does the
-same with the other line taking the second tracker.
+same with the other line taking the second tracker. A timeout that finds
+nobody silent can only wait from the second attempt on, because before that
+every open attempt has a silent agent, so ``msg_resend_wait`` runs three
+attempts for the timeouts that wait for a held answer or for an answer still
+in flight.
+
+``msg_resend_loss`` lets the home drop one snoop answer, or beat 0 of one snoop
+data answer, for parity anywhere in the run. A dropped answer leaves its
+attempt open, and the last timeout then settles the job with the snoop lost.
+The model takes the last timeout only once no snoop or answer of the job is
+in flight, because agents must answer before it. This run fails on the
+specification as written (see `Known failures`_). ``msg_resend_acked``
+also holds back the last timeout of a forward until the line that the owner
+forwarded and the requester's CompAck are in, and checks everything else
+about lost answers. ``msg_resend_stray`` lets one answer, with the home ID
+and an attempt of a running job, arrive from an agent that the job did not
+snoop.
 
 ``msg_agents_table`` repeats ``msg_agents`` with one line block. In
 ``msg_lines_table`` one line block serves two lines, so the table is full
@@ -260,11 +299,17 @@ can be held for an owed credit at once.
 What the message model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Beats, byte masks, poison and the line buffers. Partial writes are merged
-  whole.
-- Timeouts as time and the third resend. A resend may happen at any moment
-  while an agent is pending, at most once per job, and every snoop is
-  answered in the end.
+- Beats, byte masks and the line buffers. Partial writes are merged whole,
+  and of the two data beats only the loss of beat 0 is modeled. Losing beat 1
+  loses the whole answer, which a dropped answer covers.
+- Timeouts as time and attempts 2 and 3. A timeout may expire at any moment
+  while the job has a pending agent or an open attempt, and the last attempt
+  is attempt 1 (attempt 2 in ``msg_resend_wait``), not attempt 3.
+- More than one dropped answer, or more than one stray answer, per run, and
+  the two together. Snoops, CompAcks, write data and the owner's line to the
+  requester are never dropped, so an agent is never silent at the last
+  timeout, and a stray answer always comes from an agent that the job did not
+  snoop, never a second answer from one that it did.
 - Quarantine and the tracker watchdog. The model has neither, so the release
   of every CompAck wait on a quarantined agent, in trackers and line blocks,
   and the recovery of an overdue CompAck wait are not checked.
@@ -1022,6 +1067,39 @@ Each trace below is the shortest the checker found. The variant names are the
   trace does not reuse T1 at all, so the line must be held as well as the
   ID.
 
+``unfixed_lost_snoop`` (snoop data without beat 0 is taken as whole)
+  A1 gets X in E and writes it. A0's ReadNoSnp X recalls A1, which answers
+  attempt 0 with its dirty data. Beat 0 is dropped for parity, the home takes
+  the answer at beat 1 and writes it over memory as if whole, and A0 gets the
+  old bytes of beat 0 unpoisoned. The same rule lets a last timeout make a
+  held NoCopy final, with the recall's data answer dropped, and no snoop
+  marked lost.
+
+``unfixed_forward_serve`` (the home serves a forward after its CompAck)
+  A1 holds X in E. A0's ReadShared forwards to A1, which sends A0 the line and
+  FwdDone home. A0 takes the line and sends its CompAck. The forward is resent,
+  A1 answers attempt 1 from S with NoCopy, which is held, and the FwdDone is
+  dropped for parity. The CompAck arrives, the last timeout settles the job,
+  and the home sends A0 a second line, which A0 rejects.
+
+``unfixed_stray_answer`` (an answer counts without its agent being snooped)
+  A1 holds X in E. A0's ReadShared forwards to A1, which serves attempt 0 and
+  sends FwdDone. The forward is resent and A1 answers attempt 1 from S with
+  NoCopy, which is held. A0, which the job never snooped, sends an answer with
+  the job's home ID and attempt 0. Counted as the answer of attempt 0, it makes
+  the held NoCopy final, and the home sends A0 memory data while A1's line is
+  still on its way.
+
+``unfixed_settle_wait`` (a timeout with nobody silent settles the job)
+  A1 gets X in E and writes it. A0's ReadNoSnp X (T1) recalls A1, which
+  answers attempt 0 with its data and sends ReadShared X again (T0, behind
+  T1). The timeout of attempt 0 finds A1 silent and resends. The home then
+  takes the data of attempt 0, and the timeout of attempt 1 finds nobody
+  silent and settles the job with attempt 1 still out. T1 retires, T0 sends
+  A1 the line in E, and the old attempt 1 reaches A1 before that data. With
+  an invalidation in place of the recall, the old InvAck is taken by the next
+  job of the home ID, which is the longer trace of design review R-5.
+
 ``unblocked_compack_table`` (the line is released with the tracker)
   This runs line blocks that do not hold their line. A1 and A2 send
   ReadShared X. A1's request takes T0, finds X in I and sends A1 the data in
@@ -1070,6 +1148,34 @@ Each trace below is the shortest the checker found. The variant names are the
   lookup's full-buffer replay reaches D4, which the model found before the
   release counted as a free.
 
+Known failures
+--------------
+
+``msg_resend_loss`` fails with "second response in flight for one request".
+The specification lets a forward marked lost be served by the home unless the
+requester's CompAck has arrived, and asks only the agents' snoop answers to
+arrive before the timeout of attempt 3. The owner's line to the requester and
+the requester's CompAck are two more trips through the mesh, and nothing
+bounds them.
+
+- Stimulus: A1 holds X in E. A0 sends ReadShared X, and the home forwards to
+  A1 (attempt 0). A1 sends A0 the line in S and FwdDone home. The timeout
+  finds A1 silent and resends (attempt 1), A1 answers NoCopy from S, and the
+  home holds it. The FwdDone is dropped for parity. The line to A0 is still
+  on its way when the last timeout expires.
+- Expected: A0 gets exactly one line for its request.
+- Seen: the job settles with attempt 0 open, so the snoop is marked lost. No
+  CompAck has arrived, so the home sends A0 its own poisoned line, the second
+  data response of the request.
+
+At the RTL's figures this needs the line and the CompAck to take longer than
+four snoop timeouts. With ``SNOOP_TIMEOUT`` at 50 and mesh trips of over 100
+cycles, two trips are enough. ``msg_resend_acked``
+runs the same size with the last timeout of a forward held back until the
+line and the CompAck are in, and finds no error. The rule needs either a
+bound on those two trips in the specification or a home that does not serve
+a lost forward before its CompAck or the watchdog.
+
 Results
 -------
 
@@ -1086,73 +1192,92 @@ thread after the search, by sweeping the stored states until no more of them
 can be shown to reach the property, so the second pass is the longer one.
 
 ``make model-variants`` runs each variant on one thread, so that the search
-and its trace repeat. The figures below come from one run of each on the final
-model files, with ``MODEL_THREADS`` at 3, on the 8-core build machine, which
-other jobs shared at a load average between 7 and 18, so a checker
-thread got less than a core. The times are the checker alone, and both passes
-searched the same number of states. The whole ``make model`` took 47
-minutes, of which generating and compiling the 28 checkers took about
-7 minutes. The reduction model was added later and is not in these figures.
-Its run adds about a minute and a half (see `Runs and variants`_), and the
-files of the other runs did not change, so they were not run again.
+and its trace repeat.
+
+The message model figures below come from one ``make -k -j2 MODEL_THREADS=2``
+of every ``model-run-msg_*`` target and every variant of ``model/lhn_msg.m``,
+on the 8-core build
+machine, which other jobs shared at a load average between 6 and 10. The
+times are the checker alone, and both passes searched the same number of
+states.
+
+===================== ========== ========== ============ ================================
+Run                   States     Covers (s) Liveness (s) Result
+===================== ========== ========== ============ ================================
+``msg_agents``        709,550    36         152          no error, listed
+                                                         covers unhit
+``msg_credit``        638,757    27         143          no error, listed
+                                                         covers unhit
+``msg_lines``         600,545    36         109          no error, listed
+                                                         covers unhit
+``msg_lines_unique``  781,326    51         126          no error, listed
+                                                         covers unhit
+``msg_lines_atomic``  625,033    40         107          no error, listed
+                                                         covers unhit
+``msg_lines_clean``   1,476,074  101        255          no error, listed
+                                                         covers unhit
+``msg_lines_write``   729,303    57         112          no error, listed
+                                                         covers unhit
+``msg_resend``        223,543    10         43           no error, listed
+                                                         covers unhit
+``msg_resend_wait``   442,479    26         119          no error, listed
+                                                         covers unhit
+``msg_resend_loss``   18,640     1          not run      second response in
+                                                         flight (see `Known failures`_)
+``msg_resend_acked``  666,372    24         147          no error, listed
+                                                         covers unhit
+``msg_resend_stray``  518,366    31         129          no error, listed
+                                                         covers unhit
+``msg_lines_resend``  300,535    20         42           no error, listed
+                                                         covers unhit
+``msg_agents_table``  771,630    38         172          no error, listed
+                                                         covers unhit
+``msg_lines_table``   1,231,247  76         223          no error, listed
+                                                         covers unhit
+===================== ========== ========== ============ ================================
+
+Every run but ``msg_resend_loss`` reported exactly the covers listed for it
+in ``model/model.mk`` as unhit, and its second pass proved liveness.
+``msg_resend_loss`` stopped at its first error, so its other covers and its
+liveness pass were not reached.
+
+The pipeline figures come from an earlier ``make model`` with
+``MODEL_THREADS`` at 3 and a load average between 7 and 18. Their model
+file has not changed since, and neither have those of the sync and
+reduction models (see their own sections), so they were not run again.
 
 ===================== ========== ========== ============ =====================
 Run                   States     Covers (s) Liveness (s) Result
 ===================== ========== ========== ============ =====================
-``msg_agents``        709,550    59         159          no error, listed
-                                                         covers unhit
-``msg_credit``        638,757    34         120          no error, listed
-                                                         covers unhit
-``msg_lines``         600,545    22         94           no error, listed
-                                                         covers unhit
-``msg_lines_unique``  781,326    32         100          no error, listed
-                                                         covers unhit
-``msg_lines_atomic``  625,033    53         103          no error, listed
-                                                         covers unhit
-``msg_lines_clean``   1,476,074  134        240          no error, listed
-                                                         covers unhit
-``msg_lines_write``   729,303    61         116          no error, listed
-                                                         covers unhit
-``msg_resend``        223,543    10         30           no error, listed
-                                                         covers unhit
-``msg_lines_resend``  300,535    10         30           no error, listed
-                                                         covers unhit
-``msg_agents_table``  771,630    34         136          no error, listed
-                                                         covers unhit
-``msg_lines_table``   1,231,247  95         206          no error, listed
-                                                         covers unhit
 ``dirpipe_trackers``  1,444,309  11         73           no error, listed
                                                          covers unhit
 ``dirpipe_ways``      5,607,414  34         194          no error, listed
                                                          covers unhit
 ===================== ========== ========== ============ =====================
 
-Each run reported exactly the covers listed for it in ``model/model.mk`` as
-unhit, and its second pass proved liveness. Outside ``make model``, the full
-one-line model with every opcode and Retry was also checked once on the final
-model file, at a load average between 7 and 15, and found no error other than
-covers. It had 3,515,488 states and took 84 seconds, and with one line block
-it had 3,922,534 states and took 108 seconds. Both kept covers that their size
-cannot reach (the line block covers without line blocks, and a full line block
-table with one), so their progress property was not tried. These two stay out
-of ``make model``, because the earlier runs of that size (4.1 to 7.9
-million states, with Retry at two lines or with line blocks at one line) took
-36 to 57 minutes each at a load average between 40 and 70. The pipeline runs
-lost about a third of their states when the lookup fields that D4 no longer
-reads were undefined.
+The full one-line message model with every opcode and Retry stays out of
+``make model``, because runs of that size (3.5 to 7.9 million states) took
+from a minute and a half to an hour, depending on the load. It was last
+checked before the timeout and lost-answer rules were added, and not on the
+present model file.
 
 Every variant failed with the message recorded for it in ``model/model.mk``.
 The checker stops at the first error, so the states are those searched
-before the counterexample was found.
+before the counterexample was found. The message variants come from the run
+above and the pipeline variants from the earlier one.
 
 ============================ ======================= ======= ======== ==========================
 Variant                      Configuration           States  Time (s) Fails with
 ============================ ======================= ======= ======== ==========================
-``unfixed_writeback_snoop``  full model, one line    21,504  1        stale data
-``unfixed_forward_ack``      full model, one line    102,781 6        stale data
+``unfixed_writeback_snoop``  full model, one line    21,504  2        stale data
+``unfixed_forward_ack``      full model, one line    102,781 8        stale data
 ``unfixed_nocopy_wait``      ``msg_resend``          4,297   0        second response in flight
-``unfixed_forward_repeat``   ``msg_resend``          3,044   0        second response in flight
+``unfixed_forward_repeat``   ``msg_resend``          3,044   1        second response in flight
 ``unfixed_owner_hold``       ``msg_resend``          20,535  1        snoop overtook the data
+``unfixed_lost_snoop``       ``msg_resend_loss``     3,430   0        stale data
+``unfixed_forward_serve``    ``msg_resend_acked``    57,036  4        unexpected data
+``unfixed_stray_answer``     ``msg_resend_stray``    7,645   0        second response in flight
+``unfixed_settle_wait``      ``msg_resend_wait``     38,374  4        snoop overtook the data
 ``unblocked_compack_table``  full model, line block  1,199   0        snoop overtook the data
 ``unfixed_compack_id``       ``msg_lines_table``     546     0        CompAck matches more than
                                                                       one waiter
@@ -1171,7 +1296,9 @@ lines per set.
 Directed tests from the models
 ------------------------------
 
-Every counterexample above becomes a directed top-level test. Agent names are
+Every counterexample above becomes a directed top-level test. The tests for
+the lost-snoop, forward-serve, stray-answer and settle-wait variants and for
+the known failure are not written yet, so they are not in the table. Agent names are
 L2 models of the testbench, and X and Y are lines of one slice (Y in the same
 directory set as X where the test says so). The tests that need a snoop
 resent set a short snoop timeout.
