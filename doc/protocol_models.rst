@@ -227,6 +227,7 @@ Run                   Agents Lines Trackers  Attempts Retry Requests
 ``msg_resend``        2      1     3 (1)     2        yes   every opcode, at most
                                                             two outstanding
 ``msg_resend_wait``   2      1     3 (1)     3        no    as ``msg_resend``
+                                                            without WriteNoSnp
 ``msg_resend_loss``   2      1     3 (1)     2        yes   as ``msg_resend``, one
                                                             answer or beat 0
                                                             dropped
