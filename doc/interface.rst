@@ -955,7 +955,8 @@ entry and an attempt number that starts at 0. Every answer returns both. The sno
 unit keeps, per home ID, the agents still pending, the latest attempt sent, and how
 many snoops of each attempt are still unanswered. A snoop-data answer counts when its
 beat 1 arrives. If no beat 0 of the job's snoop data was taken before it, the answer
-still counts and the snoop is marked lost.
+still counts and the snoop is marked lost. A job that settles while a beat 0 waits for
+its beat 1 is marked lost too, whatever the snoop type.
 
 An answer is taken when its agent is pending for the home ID and its attempt is at
 most the latest one sent. It is a duplicate when the home ID's job is still running,
@@ -979,8 +980,8 @@ any attempt still unanswered, the snoop is resent as the same type, with the sam
 forward fields, to the agents still pending that have not answered at all, with the
 next attempt number. This happens up to three times, so attempts 0 to 3 can be sent.
 The resend leaves between ``SNOOP_TIMEOUT`` and ``SNOOP_TIMEOUT`` + 17 cycles after
-the attempt's last snoop, when the snoop channel has credits. Each job whose timeout
-expires counts one snoop timeout, and each resend of a job counts one resend. With
+the attempt's last snoop, when the snoop channel has credits. Every expiry counts one
+snoop timeout, also one that only waits (below), and each resend of a job counts one resend. With
 ``SNOOP_TIMEOUT`` at 0 nothing times out and the home waits for every answer.
 
 A NoCopy answer to a forward that was sent once makes the home read memory and send
@@ -1016,9 +1017,14 @@ held while the FwdDone to attempt 1 is still on its way must therefore not make 
 home send the line again, and an InvAck slower than the timeout is never taken by a
 later job of the home ID. When the timeout of attempt 3 expires with nobody silent,
 the job settles and its held answers become final. The home takes the answers still
-missing then as lost. For a recall or forward, whose agent may have sent dirty data
-that the home never took, the snoop is marked lost. For an invalidation it is not,
-because a sharer holds no dirty data.
+missing then as lost. When a held answer of a recall or forward becomes final this
+way, the snoop is marked lost, because its agent may have answered the missing
+attempt with dirty data that the home never took. An agent whose final answer is
+data or FwdDone gave nothing on the missing attempt, because the tracker keeps the
+line from it until the job ends, and an invalidation is never marked lost this way,
+because a sharer holds no dirty data. A sharer that answered an invalidation with
+snoop data and lost a beat of it is the exception: that job is marked lost and the
+line is written to memory whole and poisoned.
 
 A snoop marked lost is handled as under Quarantine: the requester and memory get the
 line poisoned. A forward marked lost whose requester's CompAck has arrived is not
@@ -1030,7 +1036,10 @@ has unanswered snoops, when the timeout of attempt 3 expires, or at a quarantine
 earlier attempt, is not reused until every attempt is answered or the timeout of
 attempt 3 expires (design review R-5). Agents' answers must arrive before that
 timeout, because the home cannot tell a later one from an answer to the next job of
-the home ID.
+the home ID. For a forward the same bound holds for the line that the owner sends to
+the requester and for the requester's CompAck: a forward marked lost whose CompAck
+has not arrived by then is served by the home, and a requester that got the owner's
+line as well would see two lines for one request.
 
 A job sends nothing more once it has settled. A resend that is still waiting to be
 sent when its job settles, for example because a quarantine settled the job, is
@@ -1078,8 +1087,9 @@ Every waiter on a quarantined agent completes with poison:
 * A job whose pending agent is quarantined, by this job or by another one, is reported
   done once no other agent is pending, with its snoop marked lost. Its tracker sends
   its data with every beat poisoned (status poisoned for a dataless Comp). For a
-  recall or forward it also writes the whole line to memory (all 64 strobes, ``WUSER``
-  on both beats), because the owner may have held the line dirty. A WriteNoSnp whose
+  recall or forward, or a snoop that brought data, it also writes the whole line to
+  memory (all 64 strobes, ``WUSER`` on both beats), because the owner may have held
+  the line dirty. A WriteNoSnp whose
   recall is marked lost is written the same way, its own bytes poisoned with the rest,
   and its Comp has status poisoned. A forward marked
   lost is served by the home from memory, poisoned, like a NoCopy, unless the
@@ -1089,7 +1099,8 @@ Every waiter on a quarantined agent completes with poison:
   its line is not installed in the atomic line cache, and the line is written to
   memory whole and poisoned, as for a recall above. An atomic queued behind it on the
   line then finds its operand poisoned in memory (see Atomics). An atomic whose lost
-  snoop was an invalidation executes as usual, because a sharer holds no dirty data.
+  snoop was an invalidation executes as usual, because a sharer holds no dirty data,
+  unless the invalidation brought snoop data, which makes it a lost recall.
 * A tracker that waits for write data from a quarantined agent writes its whole line
   to memory poisoned (all 64 strobes, ``WUSER`` on both beats), sends Comp with status
   error where a Comp is still owed (WriteNoSnp), and retires.
