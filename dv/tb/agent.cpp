@@ -590,6 +590,10 @@ void Agent::answer(const Snp& snp, int op) {
     out.line = snp.line;
     out.ready_at = env_.now + static_cast<uint64_t>(wait + (fault ? fault->delay : 0));
     out.expected = !quarantined;
+    if (fault && fault->bad_parity) {
+        out.msg.parity = !out.msg.parity;
+        out.expected = false;
+    }
     srsp_out.push_back(out);
     if (corrupt_answer_copies) {
         // a corrupted copy that names another answer type, so applying it would show
@@ -627,6 +631,8 @@ void Agent::answer_data(const Snp& snp, int kind, const CacheLine& entry) {
         din.mask = entry.dirty[beat];
         din.data = entry.data.beat(beat);
         out.beats[beat] = make_din_msg(din);
+        if (fault && fault->bad_header_beat == beat)
+            out.beats[beat].header_parity = !out.beats[beat].header_parity;
     }
     out.line = snp.line;
     out.ready_at = env_.now + static_cast<uint64_t>(wait + (fault ? fault->delay : 0));

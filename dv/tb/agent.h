@@ -33,6 +33,7 @@ struct OutSrsp {
 struct OutDin {
     std::array<DinMsg, BEATS> beats;
     std::array<bool, BEATS> bad_payload{};
+    std::array<bool, BEATS> header_dropped{};  // seen at the port with a header parity error
     uint64_t line = 0;
     bool expected = true;
     uint64_t ready_at = 0;

@@ -11,6 +11,8 @@ struct AnswerFault {
     bool lose = false;
     int delay = 0;        // extra cycles before the answer may leave
     int beats = 2;        // write data: beats sent, the rest withheld
+    int bad_header_beat = -1;  // snoop data: this beat goes out with a header parity error
+    bool bad_parity = false;   // snoop response: parity error
 };
 
 struct AnswerFaults {
@@ -48,6 +50,12 @@ struct AnswerFaults {
     void lose_snoop(uint64_t line, int attempt = -1) { snoop[{line, attempt}].lose = true; }
     void delay_snoop(uint64_t line, int attempt, int cycles) {
         snoop[{line, attempt}].delay = cycles;
+    }
+    void break_data_header(uint64_t line, int attempt, int beat) {
+        snoop[{line, attempt}].bad_header_beat = beat;
+    }
+    void break_answer_parity(uint64_t line, int attempt) {
+        snoop[{line, attempt}].bad_parity = true;
     }
     void clear() {
         snoop.clear();

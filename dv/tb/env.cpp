@@ -653,6 +653,8 @@ void Env::process() {
         last_progress = now;
         Agent& agent = *agents[din_agent_];
         OutDin& out = agent.din_out[din_index_];
+        const DinMsg& sent = out.beats[out.next_beat];
+        out.header_dropped[out.next_beat] = din_header_parity(sent.din) != sent.header_parity;
         if (++out.next_beat == BEATS) {
             DinLine line;
             const Din& first = out.beats[0].din;
@@ -665,6 +667,7 @@ void Env::process() {
                 line.data.set_beat(beat, din.data);
                 line.mask[beat] = din.mask;
                 line.data.poison[beat] = din.poison || out.bad_payload[beat];
+                line.dropped[beat] = out.header_dropped[beat];
             }
             const uint64_t address = out.line;
             const bool expected = out.expected;
