@@ -209,7 +209,7 @@ void HomeModel::execute_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
     const int beat = offset / BEAT_BYTES;
     LineData value = golden_.get(txn.line);
     if (!end_cycle) end_cycle = now_;
-    if (txn.waiter_lost && !txn.amo_cached) {
+    if ((txn.waiter_lost || txn.snoop_lost) && !txn.amo_cached) {
         lost_atomic(line, txn, end_cycle);
         return;
     }
@@ -398,9 +398,10 @@ void HomeModel::expect_merged_write(LineRec& line, Txn& txn, const LineData& val
     match_writes(txn.line);
 }
 
-// The owner of the line was quarantined before it answered the recall. Nothing is
-// executed, the line is not installed, and because the owner may have held it dirty the
-// whole line goes to memory with poison on both beats. Its bytes are not defined.
+// The recall was marked lost, because its owner was quarantined before it answered or
+// its answer lost a data beat or an attempt. Nothing is executed, the line is not
+// installed, and because the owner may have held it dirty the whole line goes to memory
+// with poison on both beats. Its bytes are not defined.
 void HomeModel::lost_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
     take_read(line, txn, end_cycle);
     txn.amo_status = LOST_ATOMIC_STATUS;
@@ -410,7 +411,7 @@ void HomeModel::lost_atomic(LineRec& line, Txn& txn, uint64_t end_cycle) {
         return;
     }
     ++lost_atomics;
-    report_.debug("model: %s lost its recall to a quarantine, line 0x%llx written poisoned",
+    report_.debug("model: %s lost its recall, line 0x%llx written poisoned",
                   name(txn).c_str(), hex(txn.line));
 
     ExpectedWrite write;

@@ -346,6 +346,8 @@ void HomeModel::on_srsp(const Srsp& srsp, uint64_t line, bool expected_by_sender
 
 void HomeModel::on_din(const DinLine& din, uint64_t line, bool expected_by_sender) {
     if (!expected_by_sender) return;
+    // Snoop data counts at its beat 1, so without it the attempt stays unanswered.
+    if (din.kind != DIN_WRITE && din.dropped[1]) return;
     if (din.kind == DIN_WRITE && reduce_operand(din)) return;
     if (din.kind != DIN_WRITE) {
         auto orphan = orphans_.find({din.owner, din.src, din.attempt});
@@ -971,12 +973,13 @@ void HomeModel::apply_rsp(Txn& txn, const Rsp& rsp, uint64_t cycle) {
             report_.error("%s for %s, whose write data never came, must carry an error",
                           describe(rsp).c_str(), name(txn).c_str());
         check_lost_timing(txn, cycle, "Comp");
-    } else if (txn.waiter_lost && rsp.op == RSP_COMP &&
-               (txn.kind == K_CU_COMP || recall_lost(txn))) {
+    } else if ((txn.waiter_lost && rsp.op == RSP_COMP &&
+                (txn.kind == K_CU_COMP || recall_lost(txn))) ||
+               (txn.snoop_lost && rsp.op == RSP_COMP && recall_lost(txn))) {
         if (rsp.status != STATUS_POISON)
-            report_.error("%s for %s, which waited on a quarantined agent, must carry poison",
+            report_.error("%s for %s, whose snoop was marked lost, must carry poison",
                           describe(rsp).c_str(), name(txn).c_str());
-        check_lost_timing(txn, cycle, "Comp");
+        if (txn.waiter_lost) check_lost_timing(txn, cycle, "Comp");
     } else if (rsp.status != STATUS_OK && txn.kind != K_ATOMIC &&
                !(txn.waiter_lost && rsp.status == STATUS_POISON)) {
         report_.error("%s for %s has status %d", describe(rsp).c_str(), name(txn).c_str(),
@@ -1060,6 +1063,7 @@ void HomeModel::apply_data(Txn& txn, const DeliveryLine& delivery, bool from_hom
     if (!from_home) {
         if (txn.kind != K_FORWARD)
             report_.error("forwarded data for %s, which was not forwarded", name(txn).c_str());
+        txn.forwarded = true;
     } else {
         bind_home_id(txn, delivery.home_id, "data-out", cycle);
         switch (txn.kind) {
@@ -1078,6 +1082,9 @@ void HomeModel::apply_data(Txn& txn, const DeliveryLine& delivery, bool from_hom
                 else if (answer->second != A_NO_COPY && answer->second != A_LOST)
                     report_.error("data-out for %s although the owner served the forward",
                                   name(txn).c_str());
+                else if (txn.compack_seen)
+                    report_.error("data-out for %s after the requester's CompAck showed that "
+                                  "the owner served the forward", name(txn).c_str());
                 break;
             }
             default:
@@ -1093,7 +1100,7 @@ void HomeModel::apply_data(Txn& txn, const DeliveryLine& delivery, bool from_hom
                       static_cast<unsigned long long>(hold_until(txn) - cycle));
     if (from_home && (txn.waiter_lost || txn.lost_line)) {
         if (!delivery.data.poison[0] || !delivery.data.poison[1])
-            report_.error("data-out for %s, which waited on a quarantined agent, is not poisoned "
+            report_.error("data-out for %s, whose snoop was marked lost, is not poisoned "
                           "in both beats", name(txn).c_str());
         if (txn.waiter_lost) check_lost_timing(txn, cycle, "data-out");
         ++poisoned_waiters;
@@ -1199,9 +1206,25 @@ void HomeModel::apply_din(Txn& txn, const DinLine& din, uint64_t cycle) {
                                       din.owner, din.attempt));
         return;
     }
+    if (din.dropped[0]) {
+        settle(txn, din.src, A_LOST, cycle);
+        lose_snoop(txn, din.src, cycle);
+        return;
+    }
     settle(txn, din.src, A_DATA, cycle);
     txn.have_dirty = true;
     txn.dirty = din;
+}
+
+// A recall or forward whose data lost a beat, or one of whose attempts stayed unanswered,
+// is marked lost without a quarantine. The line goes poisoned to memory and to a requester
+// that the home still serves.
+void HomeModel::lose_snoop(Txn& txn, int agent, uint64_t cycle) {
+    if (!txn.snoop_lost)
+        report_.debug("model: %s marks its snoop to agent %d lost", name(txn).c_str(), agent);
+    txn.snoop_lost = true;
+    txn.lost_line = true;
+    txn.lost_after = std::max(txn.lost_after, cycle);
 }
 
 bool HomeModel::only_completion_missing(const Txn& txn) const {
@@ -1251,11 +1274,28 @@ void HomeModel::complete_late(Txn* txn, const Event& event) {
 // Held answers become final when the timeout of the last attempt expires.
 void HomeModel::expire_holds(Txn& txn) {
     if (txn.rounds == 0 || now_ < hold_until(txn)) return;
+    const uint64_t end = hold_until(txn);
+    const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
+    bool last_timeout = txn.rounds >= 2 &&
+                        end == txn.round_end[txn.rounds - 1] +
+                                   static_cast<uint64_t>(5 - txn.rounds) * timeout;
+    for (auto& [agent, tries] : txn.tries)
+        if (tries.sent > 0 && tries.answered.empty() && !quarantined(agent))
+            last_timeout = false;
     for (auto& [agent, tries] : txn.tries) {
         if (tries.held != A_NONE && txn.answers[agent] == A_NONE) {
             settle(txn, agent, tries.held, now_);
             txn.expired = true;
         }
+        // An attempt of a recall or forward that is still unanswered at the timeout of
+        // attempt 3 may have carried dirty data that the home never took.
+        auto snooped = txn.snoops.find(agent);
+        if (!last_timeout || snooped == txn.snoops.end() || quarantined(agent) ||
+            txn.snoop_lost || static_cast<int>(tries.answered.size()) >= tries.sent ||
+            (!is_forward(snooped->second) && snooped->second != SNP_RECALL))
+            continue;
+        if (txn.answers[agent] == A_NONE) settle(txn, agent, A_LOST, end);
+        lose_snoop(txn, agent, end);
     }
 }
 
@@ -1635,7 +1675,10 @@ void HomeModel::retire(LineRec& line, Txn* txn) {
         LineData lost = golden_.get(txn->line);
         lost.poison = {true, true};
         golden_.set(txn->line, lost);
-        line.lost_bytes = true;
+        // The requester holds the forwarded line, and its copy stays the value that its
+        // stores and a later recall build on. Memory's bytes are only poisoned ones.
+        write.keep_value = txn->kind == K_FORWARD && txn->forwarded && txn->snoop_lost;
+        if (!write.keep_value) line.lost_bytes = true;
     }
     if (writes) {
         expect_write(line, write);
@@ -1702,7 +1745,7 @@ void HomeModel::expect_write(LineRec& line, ExpectedWrite write) {
     LineMask loose{};
     for (int beat = 0; beat < BEATS; ++beat)
         if (write.any_bytes || beat == write.loose_beat) loose[beat] = write.strb[beat];
-    write.tag = golden_.forget(line.address, loose);
+    if (!write.keep_value) write.tag = golden_.forget(line.address, loose);
     line.expected_writes.push_back(write);
 }
 

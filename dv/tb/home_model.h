@@ -38,6 +38,7 @@ struct DinLine {
     int attempt = 0;
     LineData data;
     LineMask mask{};
+    std::array<bool, BEATS> dropped{};  // beats the home dropped for header parity
 };
 
 // what the sender of a request or answer knows and the home cannot
@@ -311,6 +312,8 @@ private:
         bool rejected = false;       // from a quarantined agent, answered with an error
         bool expired = false;        // the last timeout ended the job
         bool settle_bounded = false; // lost while it waited, so it ends within the bound
+        bool snoop_lost = false;     // a recall or forward lost a data beat or an attempt
+        bool forwarded = false;      // the requester got its line from the owner
         uint64_t answered_cycle = 0; // the last answer of any attempt
         std::vector<std::pair<uint64_t, uint64_t>> held_spans;  // cycles with a held answer
 
@@ -343,6 +346,7 @@ private:
         uint64_t tag = 0;        // the golden bytes that this write defines when seen
         uint64_t not_before = 0;  // a write of a lost line waits for the last timeout
         uint64_t due = 0;         // and one of a job lost to a quarantine comes by then
+        bool keep_value = false;  // any_bytes, but a requester holds the line's value
     };
 
     // the memory read of a request, by the poison merge rule
@@ -615,6 +619,7 @@ private:
         return txn.kind == K_WRITE_NOSNP && txn.lost_line && !txn.owner_dropped;
     }
     void mark_lost(Txn& txn, int agent);
+    void lose_snoop(Txn& txn, int agent, uint64_t cycle);
     void count_resends(Txn& txn);
 
     std::set<uint64_t> atomic_lines_;

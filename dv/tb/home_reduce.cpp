@@ -119,7 +119,7 @@ void HomeModel::execute_reduce(LineRec& line, Txn& txn, uint64_t end_cycle) {
         return;
     }
 
-    if (txn.waiter_lost && !txn.amo_cached) {
+    if ((txn.waiter_lost || txn.snoop_lost) && !txn.amo_cached) {
         if (txn.dbid_seen)
             report_.error("%s got a DBID although its recall was lost", name(txn).c_str());
         lost_atomic(line, txn, end_cycle);
