@@ -782,6 +782,42 @@ Those that fail against the current RTL are listed with their reason in
        ``test_model_forward_repeat_shared``, ``test_model_late_answer_owner_reuse``
      - The message-model counterexamples that need a resend, as the protocol models
        document gives them.
+   * - ``snoop_data_beat_lost_fwd_shared_beat0``, ``snoop_data_beat_lost_fwd_unique_beat0``,
+       ``snoop_data_beat_lost_recall_beat0``
+     - Agent 5 holds a line in M with a word stored at byte 0, and agent 6 sends
+       ReadShared, ReadUnique or ReadNoSnp (``SNOOP_TIMEOUT`` 60). Beat 0 of agent 5's
+       snoop data has a header parity error, so the home drops it and takes the answer
+       at beat 1 with the snoop marked lost. The ReadNoSnp gets both beats poisoned. A
+       forward's requester keeps the owner's line, and its CompAck is in before the
+       snoop data, so the home sends it nothing. The line is written whole with
+       ``WUSER`` on both beats, and agent 32's ReadNoSnp returns it poisoned, never
+       with memory's stale word as good. ``DIN_HEADER_PARITY_COUNT`` rises by one,
+       ``ANSWER_ERR_LOG`` holds cause data-in header parity with agent 5 and attempt
+       0, and no timeout is counted.
+   * - ``snoop_data_beat_lost_fwd_shared_beat1``, ``snoop_data_beat_lost_fwd_unique_beat1``,
+       ``snoop_data_beat_lost_recall_beat1``
+     - The same with the word at byte 40 and beat 1 dropped. The answer never counts,
+       agent 5 answers the resend with NoCopy, which is held, and the job ends at the
+       timeout of attempt 3 with the snoop marked lost. One resend and four timeouts
+       are counted, and the line reaches memory and agent 32 poisoned as above.
+   * - ``snoop_data_beat_lost_atomic_beat0``
+     - A value-returning 64-bit add of agent 6 on byte 0 recalls agent 5, whose beat 0
+       is dropped. The atomic gets status poisoned with result zero, is not installed,
+       and the line is written whole with poison.
+   * - ``forward_done_lost_one_line_shared``, ``forward_done_lost_one_line_unique``
+     - Agent 5 holds a line in E, and agent 6's ReadShared or ReadUnique is forwarded
+       to it (``SNOOP_TIMEOUT`` 50). The FwdDone has a parity error and is dropped,
+       and agent 6 sends its CompAck as soon as the line arrives. The resend finds
+       agent 5 without the line, and its NoCopy is held until the timeout of attempt
+       3. Agent 6 must get exactly one line (the agent model and the home model both
+       report a second one), the line is written whole with poison, and agent 32
+       reads it back poisoned. ``SRSP_PARITY_COUNT`` rises by one with one resend and
+       four timeouts.
+   * - ``forward_done_lost_store_no_stale_line``
+     - The ReadUnique case with a store by agent 6 right after its line arrives. No
+       stale line may arrive over the store, agent 6 keeps the line in M with its
+       word, and agent 32's ReadNoSnp recalls it and gets both beats poisoned, because
+       the stored word covers only part of a poisoned beat.
 
 Random tests and measurements
 -----------------------------
@@ -1215,6 +1251,9 @@ by Evicts, so it stays S until such a request.
        quarantine register and the quarantine, resend and timeout counters match the
        register model, a later snoop of its group leaves it out, and the release
        clears its bit.
+   * - ``lhn128_snoop_data_beat_lost_*``, ``lhn128_forward_done_lost_*``
+     - The lhn36 snoop recovery tests of a dropped snoop-data beat or FwdDone, run on
+       the lhn128 build with the same agents.
 
 Layout build
 ^^^^^^^^^^^^

@@ -15,7 +15,8 @@ TB_MONITORS := $(addprefix $(TB_DIR)/,lhn_tracker_profile.sv lhn_linebuf_profile
 
 TB_SRCS := $(addprefix $(TB_DIR)/,tb_main.cpp env.cpp agent.cpp home_model.cpp \
   ddr_model.cpp msg.cpp common.cpp tests.cpp ram_flip.cpp ras_regs.cpp ras_account.cpp \
-  tests_ras.cpp tests_faults.cpp tests_snoop_queue.cpp tracker_profile.cpp tests_coverage.cpp)
+  tests_ras.cpp tests_faults.cpp tests_snoop_queue.cpp tracker_profile.cpp tests_coverage.cpp \
+  tests_snoop_recovery.cpp)
 TB_SRCS += $(addprefix $(TB_DIR)/,amo_ref.cpp home_atomic.cpp tests_atomic.cpp home_sync.cpp \
   tests_sync.cpp)
 TB_SRCS += $(TB_DIR)/tests_sync_load.cpp

@@ -1375,6 +1375,7 @@ std::vector<TestCase> build_registry() {
     for (const TestCase& test : ras_tests()) list.push_back(test);
     for (const TestCase& test : fault_tests()) list.push_back(test);
     for (const TestCase& test : snoop_queue_tests()) list.push_back(test);
+    for (const TestCase& test : snoop_recovery_tests()) list.push_back(test);
     for (const TestCase& test : coverage_tests()) list.push_back(test);
     for (const TestCase& test : sync_load_tests()) list.push_back(test);
     for (const TestCase& test : reduce_load_tests()) list.push_back(test);

@@ -41,6 +41,9 @@ std::vector<TestCase> fault_tests();
 // resends queued behind withheld snoop credits when a quarantine settles their job
 std::vector<TestCase> snoop_queue_tests();
 
+// snoop-data beats and FwdDone answers dropped for parity, in tests_snoop_recovery.cpp
+std::vector<TestCase> snoop_recovery_tests();
+
 // stimulus for code the other suites leave unreached, in tests_coverage.cpp
 std::vector<TestCase> coverage_tests();
 

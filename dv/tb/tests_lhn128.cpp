@@ -680,6 +680,10 @@ std::vector<TestCase> lhn128_tests() {
     for (uint64_t seed : {1, 2})
         list.push_back({"lhn128_random_hot." + std::to_string(seed), seed, 300000,
                         [hot](Env& env) { random_run(env, 30000, hot); }});
+    for (TestCase test : snoop_recovery_tests()) {
+        test.name = "lhn128_" + test.name;
+        list.push_back(test);
+    }
     return list;
 }
 
