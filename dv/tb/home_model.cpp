@@ -1160,14 +1160,10 @@ void HomeModel::apply_srsp(Txn& txn, const Srsp& srsp, uint64_t cycle) {
         settle(txn, srsp.src, answer, cycle);
     } else {
         tries.held = answer;
-        txn.held_spans.push_back({cycle, ~0ull});
     }
 }
 
 void HomeModel::settle(Txn& txn, int agent, Answer answer, uint64_t cycle) {
-    if (txn.tries[agent].held != A_NONE)
-        for (auto& span : txn.held_spans)
-            if (span.second == ~0ull) span.second = cycle;
     txn.tries[agent].held = A_NONE;
     if (answer == A_NO_COPY && is_forward(txn.snoops[agent])) ++forwards_no_copy;
     txn.answers[agent] = answer;
@@ -1275,10 +1271,7 @@ void HomeModel::complete_late(Txn* txn, const Event& event) {
 void HomeModel::expire_holds(Txn& txn) {
     if (txn.rounds == 0 || now_ < hold_until(txn)) return;
     const uint64_t end = hold_until(txn);
-    const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
-    bool last_timeout = txn.rounds >= 2 &&
-                        end == txn.round_end[txn.rounds - 1] +
-                                   static_cast<uint64_t>(5 - txn.rounds) * timeout;
+    bool last_timeout = txn.rounds >= 2;
     for (auto& [agent, tries] : txn.tries)
         if (tries.sent > 0 && tries.answered.empty() && !quarantined(agent))
             last_timeout = false;
@@ -1325,24 +1318,16 @@ bool HomeModel::holding(const Txn& txn) const {
     return open && now_ < hold_until(txn);
 }
 
-// After the last resend, each timeout that finds an answer held sends nothing but
-// advances the attempt, up to the timeout of attempt 3. The first timeout that finds
-// no answer held ends the job, even with earlier attempts unanswered.
+// After the last resend, each timeout that finds nobody silent but an attempt still
+// unanswered sends nothing and advances the attempt, so a job with an open attempt
+// ends at the timeout of attempt 3.
 uint64_t HomeModel::hold_until(const Txn& txn) const {
     const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
     if (!timeout) return ~0ull;
     if (!txn.rounds) return 0;
     const uint64_t last = txn.round_end[txn.rounds - 1];
-    const int left = 4 - (txn.rounds - 1);
-    uint64_t expiry = last;
-    for (int step = 0; step < left; ++step) {
-        expiry += timeout;
-        bool held = false;
-        for (auto& span : txn.held_spans)
-            held = held || (span.first <= expiry && expiry < span.second);
-        if (!held) break;
-    }
-    return expiry;
+    if (txn.rounds == 1) return last + timeout;
+    return last + static_cast<uint64_t>(5 - txn.rounds) * timeout;
 }
 
 int HomeModel::expiries_before(const Txn& txn, uint64_t cycle) const {

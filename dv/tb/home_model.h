@@ -315,7 +315,6 @@ private:
         bool snoop_lost = false;     // a recall or forward lost a data beat or an attempt
         bool forwarded = false;      // the requester got its line from the owner
         uint64_t answered_cycle = 0; // the last answer of any attempt
-        std::vector<std::pair<uint64_t, uint64_t>> held_spans;  // cycles with a held answer
 
         // reductions: the DBID in dbid_seen and the operand in write, write_seen, write_cycle
         uint64_t dbid_cycle = 0;

@@ -794,7 +794,7 @@ void test_late_answer_after_resend(Env& env) {
     const uint64_t line = lines.fresh();
     share(env, {1, 2}, line, WAIT);
     env.agent(1).faults.delay_snoop(line, 0, timeout + 60);
-    // long after the job ends at the timeout of attempt 1
+    // long after the job ends at the timeout of attempt 3
     env.agent(1).faults.delay_snoop(line, 1, 4 * timeout + 100);
     complete(env, 3, REQ_READ_UNIQUE, line, {}, WAIT);
     check(env, env.model.resends == 1, "%d resends, expected one", env.model.resends);
