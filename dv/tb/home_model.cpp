@@ -1277,7 +1277,7 @@ void HomeModel::expire_holds(Txn& txn) {
             last_timeout = false;
     for (auto& [agent, tries] : txn.tries) {
         if (tries.held != A_NONE && txn.answers[agent] == A_NONE) {
-            settle(txn, agent, tries.held, now_);
+            settle(txn, agent, tries.held, end);
             txn.expired = true;
         }
         // An attempt of a recall or forward that is still unanswered at the timeout of
