@@ -9,7 +9,7 @@ MODEL_THREADS := 3
 # MODEL_SRC_<run> names the file and MODEL_SET_<run> the changes.
 MODEL_RUNS := msg_agents msg_credit msg_lines msg_lines_unique msg_lines_atomic \
               msg_lines_clean msg_lines_write msg_resend msg_lines_resend \
-              msg_resend_wait msg_resend_loss msg_resend_acked msg_resend_stray \
+              msg_resend_wait msg_resend_acked msg_resend_stray \
               msg_agents_table msg_lines_table dirpipe_trackers dirpipe_ways \
               sync_unit sync_window reduce_lines
 
@@ -108,7 +108,7 @@ MODEL_UNHIT_msg_resend_loss := writeback-class request retried|writeback credit 
   $(MODEL_TABLE_COVERS)|$(MODEL_WAIT_COVERS)|$(MODEL_STRAY_COVERS)
 
 # msg_resend_loss with the forward's line and CompAck in before the last
-# timeout
+# timeout, as the specification asks
 MODEL_SRC_msg_resend_acked := model/lhn_msg.m
 MODEL_SET_msg_resend_acked := $(MODEL_SET_msg_resend_loss) ACK_BEFORE_TIMEOUT=1
 MODEL_UNHIT_msg_resend_acked := $(MODEL_UNHIT_msg_resend_loss)
@@ -172,7 +172,7 @@ MODEL_UNHIT_reduce_lines :=
 MODEL_VARIANTS := unfixed_writeback_snoop unfixed_forward_ack \
                   unfixed_nocopy_wait unfixed_forward_repeat unfixed_owner_hold \
                   unfixed_lost_snoop unfixed_forward_serve unfixed_stray_answer \
-                  unfixed_settle_wait \
+                  unfixed_settle_wait unbounded_forward_line \
                   unfixed_victim_carry partial_victim_carry \
                   unfixed_full_replay unfixed_replay_wake \
                   unblocked_compack_table unfixed_compack_id \
@@ -208,6 +208,12 @@ MODEL_FAIL_unfixed_lost_snoop := stale data
 MODEL_SRC_unfixed_forward_serve := model/lhn_msg.m
 MODEL_SET_unfixed_forward_serve := $(MODEL_SET_msg_resend_acked) FIX_FORWARD_SERVE=0
 MODEL_FAIL_unfixed_forward_serve := unexpected data
+
+# The forward's line to the requester and its CompAck slower than the last
+# timeout, which the specification rules out
+MODEL_SRC_unbounded_forward_line := model/lhn_msg.m
+MODEL_SET_unbounded_forward_line := $(MODEL_SET_msg_resend_loss)
+MODEL_FAIL_unbounded_forward_line := second response in flight for one request
 
 MODEL_SRC_unfixed_stray_answer := model/lhn_msg.m
 MODEL_SET_unfixed_stray_answer := $(MODEL_SET_msg_resend_stray) FIX_STRAY_ANSWER=0

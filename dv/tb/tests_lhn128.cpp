@@ -681,6 +681,10 @@ std::vector<TestCase> lhn128_tests() {
         list.push_back({"lhn128_random_hot." + std::to_string(seed), seed, 300000,
                         [hot](Env& env) { random_run(env, 30000, hot); }});
     for (const TestCase& test : directed_tests("lhn128_")) list.push_back(test);
+    for (TestCase test : snoop_recovery_tests()) {
+        test.name = "lhn128_" + test.name;
+        list.push_back(test);
+    }
     return list;
 }
 
