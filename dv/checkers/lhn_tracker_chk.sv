@@ -201,15 +201,16 @@ module lhn_tracker_chk
     // Recalled dirty data of an atomic goes to the line cache, and the line cache
     // hands the tracker a line to write when it evicts or does not install.
     // Completion is a Comp, CompDBID or AtomicResult, the last data beat read out for
-    // the requester, an owner's answer that it forwarded the line itself, or the
-    // atomic line cache's answer, or a sync request parking, whose answer the sync unit
-    // sends later.
+    // the requester, an owner's answer that it forwarded the line itself, the
+    // requester's CompAck for a line that the owner forwarded while its answer was
+    // lost, the atomic line cache's answer, or a sync request parking, whose answer the
+    // sync unit sends later.
     assign completion_here = (rsp_here &&
                               trk_egr_rsp.op inside {RSP_COMP, RSP_COMP_DBID, RSP_AMO_RESULT}) ||
         (alc_trk_done_valid && alc_trk_done_trk == TRK_W'(index)) ||
         (alc_trk_parked_valid && alc_trk_parked_trk == TRK_W'(index)) ||
         (lb_trk_send_done_valid && lb_trk_send_done_owner == OWNER) ||
-        (done_here && snp_trk_done.fwd_done);
+        (done_here && snp_trk_done.fwd_done) || (compack_here && !sent_q);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

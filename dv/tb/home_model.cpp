@@ -1212,8 +1212,8 @@ void HomeModel::apply_din(Txn& txn, const DinLine& din, uint64_t cycle) {
     txn.dirty = din;
 }
 
-// A recall or forward whose data lost a beat, or one of whose attempts stayed unanswered,
-// is marked lost without a quarantine. The line goes poisoned to memory and to a requester
+// A recall or forward whose data lost a beat, or whose held answer became final with an
+// attempt still unanswered, is marked lost without a quarantine. The line goes poisoned to memory and to a requester
 // that the home still serves.
 void HomeModel::lose_snoop(Txn& txn, int agent, uint64_t cycle) {
     if (!txn.snoop_lost)
@@ -1276,18 +1276,21 @@ void HomeModel::expire_holds(Txn& txn) {
         if (tries.sent > 0 && tries.answered.empty() && !quarantined(agent))
             last_timeout = false;
     for (auto& [agent, tries] : txn.tries) {
-        if (tries.held != A_NONE && txn.answers[agent] == A_NONE) {
+        const bool held_final = tries.held != A_NONE && txn.answers[agent] == A_NONE;
+        if (held_final) {
             settle(txn, agent, tries.held, end);
             txn.expired = true;
         }
-        // An attempt of a recall or forward that is still unanswered at the timeout of
-        // attempt 3 may have carried dirty data that the home never took.
+        // A held answer of a recall or forward that becomes final with an attempt still
+        // unanswered at the timeout of attempt 3: that attempt may have carried dirty data
+        // that the home never took. An agent whose final answer is data or FwdDone gave
+        // nothing on the missing attempt.
         auto snooped = txn.snoops.find(agent);
-        if (!last_timeout || snooped == txn.snoops.end() || quarantined(agent) ||
-            txn.snoop_lost || static_cast<int>(tries.answered.size()) >= tries.sent ||
+        if (!last_timeout || !held_final || snooped == txn.snoops.end() ||
+            quarantined(agent) || txn.snoop_lost ||
+            static_cast<int>(tries.answered.size()) >= tries.sent ||
             (!is_forward(snooped->second) && snooped->second != SNP_RECALL))
             continue;
-        if (txn.answers[agent] == A_NONE) settle(txn, agent, A_LOST, end);
         lose_snoop(txn, agent, end);
     }
 }

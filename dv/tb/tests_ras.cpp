@@ -330,10 +330,11 @@ void lost_snoops(Env& env, int lost) {
             const auto& request = request_of(env, agent, handle);
             check(env, env.model.resends - resends == lost, "%s: %d resends, expected %d",
                   kind_name(kind), env.model.resends - resends, lost);
-            // a lost attempt is never answered, so data from the home waits for the
-            // timeout after the answered attempt; a forward's line comes from the owner
+            // a lost attempt is never answered, so the job waits for the timeout of
+            // attempt 3 and data from the home waits with it; a forward's line comes
+            // from the owner when it answers the attempt that reached it
             const uint64_t took = request.done_cycle - request.accept_cycle;
-            const uint64_t first = kind == KIND_FORWARD ? lost : lost + 1;
+            const uint64_t first = kind == KIND_FORWARD ? lost : 4;
             check(env, took >= first * timeout, "%s lost %d times completed after %llu cycles, "
                   "under %llu timeouts", kind_name(kind), lost,
                   static_cast<unsigned long long>(took), static_cast<unsigned long long>(first));
