@@ -228,13 +228,11 @@ Run                   Agents Lines Trackers  Attempts Retry Requests
                                                             two outstanding
 ``msg_resend_wait``   2      1     3 (1)     3        no    as ``msg_resend``
                                                             without WriteNoSnp
-``msg_resend_loss``   2      1     3 (1)     2        yes   as ``msg_resend``, one
+``msg_resend_acked``  2      1     3 (1)     2        yes   as ``msg_resend``, one
                                                             answer or beat 0
-                                                            dropped
-``msg_resend_acked``  2      1     3 (1)     2        yes   as ``msg_resend_loss``,
-                                                            forward's line and
-                                                            CompAck in before the
-                                                            last timeout
+                                                            dropped, forward's line
+                                                            and CompAck in before
+                                                            the last timeout
 ``msg_resend_stray``  2      1     3 (1)     2        yes   as ``msg_resend``, one
                                                             answer from an agent
                                                             the job did not snoop
@@ -280,15 +278,14 @@ every open attempt has a silent agent, so ``msg_resend_wait`` runs three
 attempts for the timeouts that wait for a held answer or for an answer still
 in flight.
 
-``msg_resend_loss`` lets the home drop one snoop answer, or beat 0 of one snoop
-data answer, for parity anywhere in the run. A dropped answer leaves its
+``msg_resend_acked`` lets the home drop one snoop answer, or beat 0 of one
+snoop data answer, for parity anywhere in the run. A dropped answer leaves its
 attempt open, and the last timeout then settles the job with the snoop lost.
 The model takes the last timeout only once no snoop or answer of the job is
-in flight, because agents must answer before it. This run fails on the
-specification as written (see `Known failures`_). ``msg_resend_acked``
-also holds back the last timeout of a forward until the line that the owner
-forwarded and the requester's CompAck are in, and checks everything else
-about lost answers. ``msg_resend_stray`` lets one answer, with the home ID
+in flight, because agents must answer before it, and for a forward only once
+the line that the owner forwarded and the requester's CompAck are in, as the
+specification asks. Without that bound the home can serve a forward twice
+(see `The forward's bound`_). ``msg_resend_stray`` lets one answer, with the home ID
 and an attempt of a running job, arrive from an agent that the job did not
 snoop.
 
@@ -1149,15 +1146,15 @@ Each trace below is the shortest the checker found. The variant names are the
   lookup's full-buffer replay reaches D4, which the model found before the
   release counted as a free.
 
-Known failures
---------------
+The forward's bound
+-------------------
 
-``msg_resend_loss`` fails with "second response in flight for one request".
-The specification lets a forward marked lost be served by the home unless the
-requester's CompAck has arrived, and asks only the agents' snoop answers to
-arrive before the timeout of attempt 3. The owner's line to the requester and
-the requester's CompAck are two more trips through the mesh, and nothing
-bounds them.
+The home serves a forward marked lost unless the requester's CompAck has
+arrived. The owner's line to the requester and the requester's CompAck are two
+trips through the mesh beyond the snoop answers, so the specification bounds
+them by the timeout of attempt 3 as well. The variant
+``unbounded_forward_line`` drops that bound and fails with "second response in
+flight for one request":
 
 - Stimulus: A1 holds X in E. A0 sends ReadShared X, and the home forwards to
   A1 (attempt 0). A1 sends A0 the line in S and FwdDone home. The timeout
@@ -1169,13 +1166,9 @@ bounds them.
   CompAck has arrived, so the home sends A0 its own poisoned line, the second
   data response of the request.
 
-At the RTL's figures this needs the line and the CompAck to take longer than
-four snoop timeouts. With ``SNOOP_TIMEOUT`` at 50 and mesh trips of over 100
-cycles, two trips are enough. ``msg_resend_acked``
-runs the same size with the last timeout of a forward held back until the
-line and the CompAck are in, and finds no error. The rule needs either a
-bound on those two trips in the specification or a home that does not serve
-a lost forward before its CompAck or the watchdog.
+With ``SNOOP_TIMEOUT`` at 50 and mesh trips of over 100 cycles, the two trips
+break the bound. ``msg_resend_acked`` runs the same size with the bound and
+finds no error.
 
 Results
 -------
@@ -1223,8 +1216,6 @@ Run                   States     Covers (s) Liveness (s) Result
                                                          covers unhit
 ``msg_resend_wait``   442,479    26         119          no error, listed
                                                          covers unhit
-``msg_resend_loss``   18,640     1          not run      second response in
-                                                         flight (see `Known failures`_)
 ``msg_resend_acked``  666,372    24         147          no error, listed
                                                          covers unhit
 ``msg_resend_stray``  518,366    31         129          no error, listed
@@ -1237,10 +1228,8 @@ Run                   States     Covers (s) Liveness (s) Result
                                                          covers unhit
 ===================== ========== ========== ============ ================================
 
-Every run but ``msg_resend_loss`` reported exactly the covers listed for it
-in ``model/model.mk`` as unhit, and its second pass proved liveness.
-``msg_resend_loss`` stopped at its first error, so its other covers and its
-liveness pass were not reached.
+Every run reported exactly the covers listed for it in ``model/model.mk`` as
+unhit, and its second pass proved liveness.
 
 The pipeline figures come from an earlier ``make model`` with
 ``MODEL_THREADS`` at 3 and a load average between 7 and 18. Their model
@@ -1275,7 +1264,9 @@ Variant                      Configuration           States  Time (s) Fails with
 ``unfixed_nocopy_wait``      ``msg_resend``          4,297   0        second response in flight
 ``unfixed_forward_repeat``   ``msg_resend``          3,044   1        second response in flight
 ``unfixed_owner_hold``       ``msg_resend``          20,535  1        snoop overtook the data
-``unfixed_lost_snoop``       ``msg_resend_loss``     3,430   0        stale data
+``unfixed_lost_snoop``       ``msg_resend`` with one 3,430   0        stale data
+                             answer dropped
+``unbounded_forward_line``   the same                13,058  1        second response in flight
 ``unfixed_forward_serve``    ``msg_resend_acked``    57,036  4        unexpected data
 ``unfixed_stray_answer``     ``msg_resend_stray``    7,645   0        second response in flight
 ``unfixed_settle_wait``      ``msg_resend_wait``     38,374  4        snoop overtook the data

@@ -101,7 +101,8 @@ MODEL_SET_msg_resend_wait := AGENT_COUNT=2 ATTEMPT_COUNT=3 REQUEST_LIMIT=2 RETRY
 MODEL_UNHIT_msg_resend_wait := $(MODEL_RETRY_COVERS)|$(MODEL_TABLE_COVERS)|\
   $(MODEL_LOSS_COVERS)|$(MODEL_STRAY_COVERS)
 
-# One snoop answer or first data beat dropped for parity in the run
+# One snoop answer or first data beat dropped for parity, the base of the runs and
+# variants below
 MODEL_SRC_msg_resend_loss := model/lhn_msg.m
 MODEL_SET_msg_resend_loss := $(MODEL_SET_msg_resend) LOSS_LIMIT=1
 MODEL_UNHIT_msg_resend_loss := writeback-class request retried|writeback credit granted|\
