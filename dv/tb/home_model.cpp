@@ -1321,27 +1321,16 @@ bool HomeModel::holding(const Txn& txn) const {
     return open && now_ < hold_until(txn);
 }
 
-// After the last resend, each timeout that finds an answer held or an attempt still
-// unanswered sends nothing but advances the attempt, up to the timeout of attempt 3.
-// The first timeout that finds neither ends the job.
+// After the last resend, each timeout that finds nobody silent but an attempt still
+// unanswered sends nothing and advances the attempt, so a job with an open attempt
+// ends at the timeout of attempt 3.
 uint64_t HomeModel::hold_until(const Txn& txn) const {
     const uint64_t timeout = regs ? regs->snoop_timeout() : 0;
     if (!timeout) return ~0ull;
     if (!txn.rounds) return 0;
     const uint64_t last = txn.round_end[txn.rounds - 1];
-    const int left = 4 - (txn.rounds - 1);
-    // answers only accumulate, so an attempt was open at an expiry when one is open now
-    // or the last answer came after it
-    const bool open_now = !every_attempt_answered(txn);
-    uint64_t expiry = last;
-    for (int step = 0; step < left; ++step) {
-        expiry += timeout;
-        bool waits = open_now || txn.answered_cycle > expiry;
-        for (auto& span : txn.held_spans)
-            waits = waits || (span.first <= expiry && expiry < span.second);
-        if (!waits) break;
-    }
-    return expiry;
+    if (txn.rounds == 1) return last + timeout;
+    return last + static_cast<uint64_t>(5 - txn.rounds) * timeout;
 }
 
 int HomeModel::expiries_before(const Txn& txn, uint64_t cycle) const {
