@@ -171,8 +171,10 @@ specification (see the protocol models document).
        next user of the same home ID.
      - high
      - A home ID that resent a snoop is not reused until every attempt is answered
-       or the last timeout expires.
-     - ``review_late_answer_after_resend``
+       or the last timeout expires. An expiry that finds nobody silent but an attempt
+       unanswered waits for that answer as for a held one.
+     - ``review_late_answer_after_resend``, and ``review_slow_ack_not_reused`` in the
+       lhn36 and lhn128 suites for an InvAck slower than two timeouts
    * - R-6
      - A failed atomic on a poisoned line dropped the recalled dirty data, so a later
        read returned old memory data as good.

@@ -1213,8 +1213,8 @@ void HomeModel::apply_din(Txn& txn, const DinLine& din, uint64_t cycle) {
 }
 
 // A recall or forward whose data lost a beat, or whose held answer became final with an
-// attempt still unanswered, is marked lost without a quarantine. The line goes poisoned to memory and to a requester
-// that the home still serves.
+// attempt still unanswered, is marked lost without a quarantine. The line goes poisoned
+// to memory and to a requester that the home still serves.
 void HomeModel::lose_snoop(Txn& txn, int agent, uint64_t cycle) {
     if (!txn.snoop_lost)
         report_.debug("model: %s marks its snoop to agent %d lost", name(txn).c_str(), agent);
