@@ -59,7 +59,10 @@ that measured it.
 - The snoop fan-out and collector with programmable timeouts, up to three resends and
   quarantine. Every home ID has one send flag, picked round robin into a registered
   head, so a waiting send can never be lost or made twice, and a job that settles
-  sends nothing more.
+  sends nothing more. A job keeps its home ID until every attempt is answered or the
+  timeout of attempt 3 expires, and an answer that the home could not take whole (a
+  snoop-data beat dropped for header parity, or an attempt unanswered behind a held
+  no-data answer) leaves the line poisoned toward the requester and memory.
 - Line buffers with byte-rank merge and SECDED per 64 bits, a memory-beat skid register
   per bank so that AXI R beats never wait for data-in, the AXI4 port with per-line
   ordering, and credit-based egress.
