@@ -145,8 +145,8 @@ says otherwise, on the final tree.
 | first 32 reductions on a line just flushed by a plain load | DBIDs one per cycle in chain order (design review RD-5) | 32 reductions in 246 cycles, their DBIDs within 54 cycles and at most 3 cycles apart at the port | `make test` (`reduce_rd5_after_flush`) |
 | clock, full lhn36 | 360 MHz at the slow corner | missed after two attempts: -39.6 ps before layout and +6.3 ps by the layout estimate (755,742 cells), on the line cache's slot line compare through the same-cycle pin of design review RD-4 into the install's victim choice (see the known issues). The best figure of this work was -19.1 ps, on an intermediate tree. The tree before reductions gave +17.6 ps and +0.9 ps (650,901 cells) | `make synth` |
 | layout build after detailed route (256 sets, 16 trackers, 16 waiters), 360 MHz | no negative setup or hold slack at WC and at BC, every net routed, no router DRC violation | setup +238.8 ps at WC and +981.4 ps at BC, hold +58.4 ps at WC and +10.4 ps at BC, no total negative slack, 0 DRCs, 0 open-net warnings, 474,191 instances (17,565 of them taps) and 38 macros, 43% utilization, 97 mW at WC and 122 mW at BC, after a synthesis of 391,418 cells at +64.6 ps before layout and +44.6 ps by the layout estimate; the flow took 662 s on 4 cores | `make pnr` |
-| equivalence of the layout build's netlists with its RTL | proved (exit 0) | routed netlist proved, exit 0 for both jobs: the block with the reset synchronizer's module as a box in 433 s, the module alone in 4 s. The synthesized netlist of this tree was not checked on its own | `make eqcheck-routed` (`make eqcheck` not run on this tree) |
-| the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the routed netlist: reset (149 cycles) and traffic (890 cycles), 2 and 6 s. The synthesized netlist of this tree was not run on its own | `make netlist-sim-routed` |
+| equivalence of the layout build's netlists with its RTL | proved (exit 0) | routed netlist proved, exit 0 for both jobs: the block with the reset synchronizer's module as a box in 259 s, the module alone in 3 s. The synthesized netlist of this tree was not checked on its own | `make eqcheck-routed` (`make eqcheck` not run on this tree) |
+| the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the routed netlist: reset (149 cycles) and traffic (890 cycles), 3 and 4 s. The synthesized netlist of this tree was not run on its own | `make netlist-sim-routed` |
 | the barrier and queue-lock unit on its own | every unit test passes | 78 passed, 0 failed, on the simulator in lhn36 and the layout build and on Verilator in lhn36 | `make test-sync` (in `make test`) |
 | the barrier and queue-lock unit alone, lhn36 and lhn128 sizes | 360 MHz at the slow corner | worst setup slack +273.1 ps before layout and +28.5 ps by the layout estimate at lhn36 (79,259 cells, 16,126 registers), +81.7 ps and +31.1 ps at lhn128 (282,843 cells, 48,451 registers), with every port given 30% of the cycle | `make synth-sync` |
 | line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.6% of lines (2,157 of 2,166) and 99.5% of branches (1,799 of 1,808), with the sync unit at 100% of its 259 lines and 82 branches; lowest unit amo with 96.6% of lines and ras with 97.0% of branches; 39 line and 2 branch points excluded with reasons, in the `.ci/run` of the final tree | `make coverage` (its table is `make coverage-check`, in `make test`) |
