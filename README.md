@@ -129,7 +129,7 @@ says otherwise, on the final tree.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | random traffic, 32 requesters, 40-cycle memory, each agent's lines in the same 64 sets (conflict stress) | at least 0.45 line requests per cycle | 0.472 line requests per cycle | `make test` (`random_throughput`) |
-| random traffic, 32 requesters, 40-cycle memory, lines uniform over all 2,048 sets | at most 5 Retry responses per 100 completed requests | 2.61 Retry responses per 100 completed requests in the measurement window, with 0.974 completed requests per cycle (Evict 0.374) and 0.486 line requests per cycle with data from the home | `make test` (`random_throughput_uniform`) |
+| random traffic, 32 requesters, 40-cycle memory, lines uniform over all 2,048 sets | at least 0.45 line requests per cycle, and our own limit of at most 5 Retry responses per 100 completed requests | 0.486 line requests per cycle with data from the home, and 2.61 Retry responses per 100 completed requests in the measurement window, with 0.974 completed requests per cycle (Evict 0.374) | `make test` (`random_throughput_uniform`) |
 | single-bit RAM flips, one per 1,000 reads | no mismatch, under 5% throughput loss | no mismatch, 0.480 with flips against 0.473 without | `make test` (`random_flips`) |
 | same-set burst of directory hits | one lookup per cycle | 1.000 lookups per cycle | `make test` (`dir_same_set_burst` in `test-dir`) |
 | 32 requesters on one fetch-add line, integer | an atomic every two cycles | 1.000 atomics per cycle | `make test` (`atomic_hot_int`) |
@@ -143,7 +143,7 @@ says otherwise, on the final tree.
 | the same with FP64 add, and with FP32 add | one reduction every 4 cycles | FP64 one every 3.00 cycles, FP32 one every 4.00 | `make test` (`reduce_hot_fp64`, `reduce_hot_fp32`) |
 | FP64 add reduction on a line owned dirty elsewhere, with a free line cache slot | at most 28 cycles of home time | 28 cycles at most over 8 rounds (27 when the owner answers at once): 9 to the recall, 8 from the last memory beat to the DBID at the port, 12 from the last operand beat to the Comp | `make test` (`reduce_home_time`) |
 | first 32 reductions on a line just flushed by a plain load | DBIDs one per cycle in chain order (design review RD-5) | 32 reductions in 246 cycles, their DBIDs within 54 cycles and at most 3 cycles apart at the port | `make test` (`reduce_rd5_after_flush`) |
-| clock, full lhn36 | 360 MHz at the slow corner | missed after two attempts: -39.6 ps before layout and +6.3 ps by the layout estimate (755,742 cells), on the line cache's slot line compare through the same-cycle pin of design review RD-4 into the install's victim choice (see the known issues). The best figure of this work was -19.1 ps, on an intermediate tree. The tree before reductions gave +17.6 ps and +0.9 ps (650,901 cells) | `make synth` |
+| clock, full lhn36 | 360 MHz at the slow corner | met: +1.3 ps before layout and +20.2 ps by the layout estimate (758,930 cells, 129,530 registers), worst at the ALU's result register from its result valid and at the line cache's install row from its slot lines. A tree that differed from this one in one line of the snoop unit gave -110.6 ps, at the tracker's lookup register from an entry's state (see the known issues) | `make synth` |
 | layout build after detailed route (256 sets, 16 trackers, 16 waiters), 360 MHz | no negative setup or hold slack at WC and at BC, every net routed, no router DRC violation | setup +238.8 ps at WC and +981.4 ps at BC, hold +58.4 ps at WC and +10.4 ps at BC, no total negative slack, 0 DRCs, 0 open-net warnings, 474,191 instances (17,565 of them taps) and 38 macros, 43% utilization, 97 mW at WC and 122 mW at BC, after a synthesis of 391,418 cells at +64.6 ps before layout and +44.6 ps by the layout estimate; the flow took 662 s on 4 cores | `make pnr` |
 | equivalence of the layout build's netlists with its RTL | proved (exit 0) | routed netlist proved, exit 0 for both jobs: the block with the reset synchronizer's module as a box in 259 s, the module alone in 3 s. The synthesized netlist of this tree was not checked on its own | `make eqcheck-routed` (`make eqcheck` not run on this tree) |
 | the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the routed netlist: reset (149 cycles) and traffic (890 cycles), 3 and 4 s. The synthesized netlist of this tree was not run on its own | `make netlist-sim-routed` |
@@ -162,16 +162,16 @@ among the 200 worst endpoints.
 
 | slack (ps) | depth | start | end |
 | --- | --- | --- | --- |
-| +162.7 | 30 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.u_block.src_q[5][0]` |
-| +162.7 | 30 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.u_block.src_q[5][1]` |
-| +162.7 | 30 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.u_block.src_q[5][2]` |
-| +162.7 | 30 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.u_block.src_q[5][3]` |
-| +162.7 | 30 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.u_block.src_q[5][4]` |
-| +162.7 | 30 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.u_block.src_q[5][5]` |
-| +162.7 | 30 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.u_block.way_q[5][0]` |
-| +162.7 | 30 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.u_block.way_q[5][2]` |
-| +162.7 | 30 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.u_block.set_q[5][0]` |
-| +162.7 | 30 | `u_tracker.gen_entry[32].u_entry.u_read.send_req_q` | `u_tracker.u_block.set_q[5][1]` |
+| +1.3 | 29 | `u_amo_alu.alu_alc_result_valid` | `u_amo_alu.result_q[105]` |
+| +2.1 | 47 | `u_alc.u_slots.slot_line_q[10][29]` | `u_alc.u_install.install_row_q[0]` |
+| +4.7 | 45 | `u_alc.u_slots.slot_line_q[7][30]` | `u_alc.u_slots.flush_pending_q[12]` |
+| +4.7 | 45 | `u_alc.u_slots.slot_line_q[7][30]` | `u_alc.u_slots.slot_flushing_q[12]` |
+| +8.9 | 29 | `u_amo_alu.alu_alc_result_valid` | `u_amo_alu.result_q[115]` |
+| +9.9 | 29 | `u_amo_alu.alu_alc_result_valid` | `u_amo_alu.result_q[112]` |
+| +15.4 | 29 | `u_amo_alu.alu_alc_result_valid` | `u_amo_alu.result_q[117]` |
+| +16.6 | 44 | `u_alc.u_slots.slot_line_q[7][30]` | `u_alc.u_writeback.job_trk_q[5]` |
+| +16.6 | 44 | `u_alc.u_slots.slot_line_q[7][30]` | `u_alc.u_writeback.job_trk_q[1]` |
+| +16.6 | 44 | `u_alc.u_slots.slot_line_q[7][30]` | `u_alc.u_writeback.job_trk_q[2]` |
 
 The CI times are measured on a clean clone of the final tree, with an empty `HOME` and
 the system's search path only:
@@ -209,7 +209,7 @@ eight cores and 3,972 s on two.
 
 | issue | reason |
 | --- | --- |
-| The pre-layout slack moves with small changes of the text | `make synth` met 360 MHz on the release tree (+65.1 ps before layout, +50.2 ps by the layout estimate). The tracker's lookup now uses the shared round-robin arbiter, whose mask comes from the search's own prefix ORs, the line block takes are registered before they bind, the snoop unit keeps the head of its waiting sends as a registered one-hot owner and sends a job's first snoop through a port of its own, and the line cache registers the corrected RAM word before the ALU. The snoop unit's expiry pick, which missed by 28.8 ps on a copy of an earlier tree that differed in one line, is now registered before an owner's timer acts on it. An intermediate form of that change put the tracker's line block take registers, which it did not touch, at -55.1 ps, and with the final form they are not among the 200 worst endpoints (+131.0 ps or more). The synthesis tool draws the gates of a changed module anew, and on paths of 35 to 50 cells the draw alone moves the worst slack by 70 to 250 ps. Its fan-out limits, pin buffer trees, content-based names and repeated tries were measured against the same one-line change and none keeps the two runs within 30 ps (the table is in [tools/README.rst](tools/README.rst)), so the script sets none of them. The layout build meets 360 MHz after layout (`make pnr`). |
+| The pre-layout slack moves with small changes of the text | `make synth` met 360 MHz on the release tree (+65.1 ps before layout, +50.2 ps by the layout estimate). The tracker's lookup now uses the shared round-robin arbiter, whose mask comes from the search's own prefix ORs, the line block takes are registered before they bind, the snoop unit keeps the head of its waiting sends as a registered one-hot owner and sends a job's first snoop through a port of its own, and the line cache registers the corrected RAM word before the ALU. The snoop unit's expiry pick, which missed by 28.8 ps on a copy of an earlier tree that differed in one line, is now registered before an owner's timer acts on it. An intermediate form of that change put the tracker's line block take registers, which it did not touch, at -55.1 ps, and with the final form they are not among the 200 worst endpoints (+131.0 ps or more). The synthesis tool draws the gates of a changed module anew, and on paths of 35 to 50 cells the draw alone moves the worst slack by 70 to 250 ps. Its fan-out limits, pin buffer trees, content-based names and repeated tries were measured against the same one-line change and none keeps the two runs within 30 ps (the table is in [tools/README.rst](tools/README.rst)), so the script sets none of them. On the final tree the full lhn36 meets the clock by +1.3 ps, and a tree that differed from it in one line of the snoop unit's lost mark, whose logic is not on that path, gave -110.6 ps at the tracker's lookup register, whose arbiter was drawn as a ripple chain. The margin is therefore smaller than the draw. The layout build meets 360 MHz after layout (`make pnr`). |
 | The atomic back end runs longer than its budget | The home time of 14 cycles is met, but the result leaves 4 cycles after the last memory beat for integer operations and 6 for FP adds, against the architecture's 3 and 5. The operation starts one or two cycles after the beat, when the tracker hears that its line is complete, and the early memory read makes up the difference. An atomic that joins the line cache queue waits a cycle in the staging register, which it issues from when the queue is empty, and another for the registered RAM word that the clock needs. The hot-line rates are unchanged. |
 | Dataless trackers are not short-lived | An Evict tracker lives 15.2 cycles in `random_throughput` and 19.6 in `random_throughput_uniform` (about 10 for its lookup and 8 from its Comp to its free), and a CleanUnique 32.4, against the few cycles aimed at. An attempt that sent the Evict's Comp beside its lookup failed `random_throughput` in the home model, which applies an Evict's update when its Comp appears, so an older same-set lookup could still recall the requester. A second attempt, which took the Evict out of the write flow and saved one or two cycles, was not merged, because an Evict that meets a lost line must write it poisoned through that flow. Both throughput targets are met without it. |
 | Stale CompAck after a release | After a watchdog recovery and a release of the requester, a stale CompAck can free a line block that was taken again for the same agent (design review LB-4). The agent protocol forbids the stale CompAck, and tracker home IDs have the same exposure. |
@@ -220,7 +220,6 @@ eight cores and 3,972 s on two.
 | Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. Rows 81 to 95 were drawn for the changed tracker, line cache, ALU and snoop lines and for the sync unit. Row 87 left the table when the snoop unit's send flags replaced the victim queue turn it changed, and the count of 85 rows above was measured before that. Rows 33 and 57 left the table when the sync unit's connection changed their lines. Rows 97 to 112 were drawn for the changed snoop, sync, line cache, ALU, tracker and register lines. Rows 101 and 107 change reset values and survived their tests. They are proved equivalent by SymbiYosys miters (`dv/mutants/equiv/sync_unit.sby` at two entries and two lookup slots, with no execution in the cycle after a reset, and `tracker_gather.sby` on the head gather that the atomic and reduction flows share). Row 108 survived its first tests and is killed by `sync_malformed_requests`, which joined its row. Row 85 (the line cache's RAM error report) first survived its row's tests, and `alc_ram_correctable_logged`, which kills it, joined its row with `alc_ram_error_slot_logged`. |
 | Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model predicts a head atomic whose recall is lost to a quarantine (status poisoned, nothing executed, one whole-line poisoned write), and checks that every job lost to a quarantine ends within the specification's 46-cycle settle bound. The bound check assumes that the output channels have credits and the memory port accepts, which holds in every test that quarantines an agent, and it does not cover requests that find a lost line at lookup after the quarantine. An atomic whose lost snoop was only an invalidation is reported by the model as not modelled, and no test runs one. In the snoop unit the earliest a new job can reach a settled home ID is held only by the owner's done handshake, which the checkers assert in every test but no proof covers. The home model measures a snoop's timeout from the port, where the specification starts it when the snoop leaves the snoop unit, so the settled-resend tests keep their snoop credit holds shorter than a timeout. The sync model executes a parking request later than the design, so its `SYNC_OCCUPANCY` high-water mark can read low under overlapping traffic, and registers are compared only at quiet points. `layout_sync_barrier_phases_16` could take all 16 entries if a completer arrives again while the 15 old answers are still queued, and the workload then stops with a testbench error instead of guessing; its seed peaks at 15. At the sync unit's own ports a request that executes in the first cycle after a reset finds no free entry and is answered not queued, because the free-entry registers start empty. At the block's ports no request can execute then, since none is accepted before the directory's initialization ends, and that is the assumption of mutant row 101's proof. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. The top-level mutant rows run on one shared model with each fault behind a run-time choice. That model keeps logic that a one-line mutant would fold away and draws its random start state over other variables, so a row's verdict could differ from its one-line mutant's where a test passes only from some start states; on this tree every row gave the same verdict in both forms. |
 | Line reductions: limits found by reasoning | Every reduction test passes in the three builds, and the targets are met apart from the clock (next row). Found by reasoning, without a failing test: a head reduction whose merged line comes back poisoned from an uncorrectable line-buffer error between the tracker's check and the install's read takes the scratch row and is reported installed, so its DBID leaves for a line that is not cached, because the install has no answer for a line it did not cache. A head reduction starts its install in the cycle of its last answer or read done, which relies on two line-buffer timings that no checker asserts: the last memory beat's poison is in the line's flags by the read-done cycle, and a recall's data is written at least one cycle before its snoop done. The line buffer registers a reduction's operand-line clear and treats the line as cleared in the next cycle, which by reasoning matches an immediate clear and is not proved. The line cache's read-line pick assumes that a refused line-buffer read keeps its valid and line until taken, which the line cache checker asserts in simulation only. No test injects an uncorrectable line-buffer error into a reduction's operand read. The RD-1 test checks the victim's write at the W channel and cannot see inside the W buffer. The home model takes a Sync request as accepted after 32 open cycles of the response channel without a Retry, a figure the specification does not give. The line buffer's read registers now load in nearly every cycle, which costs power that was not measured. |
-| `make synth` misses 360 MHz before layout | `make synth` on the final RTL gives -39.6 ps before layout and +6.3 ps by the layout estimate (755,742 cells). Every failing endpoint starts at the line cache's slot lines (`u_alc.u_slots.slot_line_q`), which the hazard unit compares with every tracker's line to find the slots pinned in the same cycle, as design review RD-4 asks of the victim choice, and ends in the install's victim choice and the slot state it sets (`evict_line_q` at -39.6 ps, the slot valid and flush flags, the writeback job and the install row at -10.6 to -8.6 ps). Two attempts went at the clock. The first, before the reductions were merged, took the line cache's store path off the failing list. The second took the lanes' FP64 adder from -157.7 ps to +146.5 ps or better, by counting leading zeros in a tree whose high bits settle first and merging the sums with the old words in one AND-OR from flops, and took the line cache's requests into the line buffer from -116.0 ps on the merged tree to +44.6 ps or better, by looking up the line cache's read line apart from the port arbitration, keeping copies and the rank OR tree off the rank enables, and registering the operand-line clear. The best figure was -19.1 ps, on the tree before the line cache's read line stopped waiting for the reduction's valid, a change of another path that moved this one by the synthesis draw. Registering the tag compare that feeds the same-cycle pin would take the remaining path, but it changes the RD-4 timing and was not tried. The layout build meets its targets after layout (`make pnr`). |
 | Mutant rows of the reduction lines | Rows 113 to 129 were drawn for the new and changed reduction lines, and rows 130 to 138 for the line cache, tracker, line buffer and lanes lines that changed when the feature was finished. Rows 44, 108, 118 and 120 left the table because their lines are gone. Row 118 changed the state term of the install's result write, which never mattered because the head unit holds a result until after the install, so the term was removed. Row 120 changed the default of a line register select whose pointer never passed the end, and the select is now a one-hot OR. Row 117 is proved equivalent by a miter of the lane word (`dv/mutants/equiv/lanes_word.sby`), and row 107 now by a miter of the tracker's head gather, which the atomic and reduction flows share (`tracker_gather.sby`). Row 135 survived its first tests and is killed by the victim replay tests, which reach a stale memory read and joined its row. |
 | Snoop recovery: limits found by reasoning | The home takes an answer still missing at the timeout of attempt 3 as lost, so the specification asks every snoop answer, and for a forward also the owner's line to the requester and the requester's CompAck, to arrive before that timeout. A later answer can be taken by the next job of its home ID, and a forward whose line and CompAck are slower is served a second time by the home with a poisoned line. The message model shows the second case in its variant `unbounded_forward_line` and checks the bounded protocol in `msg_resend_acked`. The snoop unit keeps one flag per home ID for a snoop-data beat 0 waiting for its beat 1, so two data answers of one job that interleave are marked lost even when both are whole, and a lost beat 1 of the second of them is missed when the job is an invalidation (which needs two dirty sharers, a case the agent protocol rules out). Each home ID keeps its job's target vector, 2,592 flops in lhn36 and 9,216 in lhn128. The home model does not accept a home line for a lost forward whose owner's line reached the requester before the loss and whose CompAck came after it, which the specification allows, so the lost-forward tests delay the owner's snoop data until the CompAck is in. The final form of `review_slow_ack_not_reused`, which holds only attempt 0 of agent 5's invalidations of the Y lines, was not run on the design before the repair. Its first form, which held every attempt, failed there in both builds. |
 | lhn128 and the layout build run shorter suites | lhn128 runs 23 tests and the layout build 27. |
