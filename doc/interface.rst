@@ -981,8 +981,9 @@ forward fields, to the agents still pending that have not answered at all, with 
 next attempt number. This happens up to three times, so attempts 0 to 3 can be sent.
 The resend leaves between ``SNOOP_TIMEOUT`` and ``SNOOP_TIMEOUT`` + 17 cycles after
 the attempt's last snoop, when the snoop channel has credits. Every expiry counts one
-snoop timeout, also one that only waits (below), and each resend of a job counts one resend. With
-``SNOOP_TIMEOUT`` at 0 nothing times out and the home waits for every answer.
+snoop timeout, also one that only waits (below), and each resend of a job counts one
+resend. With ``SNOOP_TIMEOUT`` at 0 nothing times out and the home waits for every
+answer.
 
 A NoCopy answer to a forward that was sent once makes the home read memory and send
 the data. After a resend, the home sends data only when every attempt has been
