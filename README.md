@@ -215,7 +215,7 @@ eight cores and 3,972 s on two.
 | Stale CompAck after a release | After a watchdog recovery and a release of the requester, a stale CompAck can free a line block that was taken again for the same agent (design review LB-4). The agent protocol forbids the stale CompAck, and tracker home IDs have the same exposure. |
 | Equivalence is proved in two parts | No setting of the equivalence checker pairs the reset synchronizer's output flop with the RTL, so `make eqcheck` proves the block with the synchronizer's module as a box, whose output is then a free reset input, and the module alone. The module is kept through synthesis and layout (the flow's hierarchical mode, and a layout hook that bars new ports on kept modules). The block job reads the netlist through the synthesis tool's reference writer, which boxes the module, so that writer is part of what the proof trusts. A check of its findings stops the job on anything but name listings, and the job fails when the netlist holds no such module. Glitches on the synchronized reset net are covered only by the module's own proof and by timing. The layout was not run without the port hook, so it is not known whether the hierarchical mode alone keeps the module's ports. |
 | One head per line is proved at four trackers only | `make formal` proves the one-head property by k-induction on a build of 4 trackers, 2 victim entries and 2 line blocks. At 16 trackers the same harness was undecided after 20 minutes. The property leaves out trackers accepted before a victim entry was made, the atomic line cache as the head of its line, and resets after the first cycle. The harness assumes that a retire which hands its line to a line block is the only retire of its cycle, and that a victim entry and a line block never hold one line, which the directory's busy ways and replays give and the bound checker tests in simulation. The same rules run as assertions in every top-level test. |
-| Protocol models leave parts out | The message model has no quarantine or watchdog, so neither releases a CompAck wait in the models, and each run has at most one line block. Its two-line runs prove only that the system can always become idle. The liveness pass of every run asks that completion stays reachable, so starvation is not checked. The read-grant limit of ingress is not modelled. The line protocol runs let a request that does not fit wait at ingress instead of taking Retry, and Retry is checked in separate runs with fewer opcodes. CleanUnique, ReadNoSnp and WriteNoSnp meet Retry only at two agents, and ReadNoSnp and resends beyond ReadShared, ReadUnique, WriteBack and Evict are not checked at two lines. The sync model leaves out plain loads and stores, poisoned and malformed words, trackers, recalls and the line cache, reset, registers and result values other than the barrier generation. Its quarantine window is checked only in the `sync_window` run, at one waiter entry, because the full size did not finish. |
+| Protocol models leave parts out | The message model has no quarantine or watchdog, so neither releases a CompAck wait in the models, and each run has at most one line block. Its two-line runs prove only that the system can always become idle. The liveness pass of every run asks that completion stays reachable, so starvation is not checked. The read-grant limit of ingress is not modelled. The line protocol runs let a request that does not fit wait at ingress instead of taking Retry, and Retry is checked in separate runs with fewer opcodes. CleanUnique, ReadNoSnp and WriteNoSnp meet Retry only at two agents, and ReadNoSnp and resends beyond ReadShared, ReadUnique, WriteBack and Evict are not checked at two lines. The sync model leaves out plain loads and stores, poisoned and malformed words, trackers, recalls and the line cache, reset, registers and result values other than the barrier generation. Its quarantine window is checked only in the `sync_window` run, at one waiter entry, because the full size did not finish. The message model's resend runs send at most two attempts (three in `msg_resend_wait`, which leaves out Retry and WriteNoSnp to stay under five minutes), and each drops at most one answer or sends at most one stray answer. Snoops, CompAcks, write data and the owner's line to the requester are never dropped, so no agent is silent at the last timeout there. The model marks a recall or forward lost whenever an attempt is still open at its last timeout, where the specification asks for a held answer as well, which is the same in every state the model reaches because it drops no snoop. |
 | Coverage | Verilator counts lines only inside procedural blocks, so continuous assignments are not in the line figures. The atomic ALU's missed lines are in a function whose if-else arms end in `return`, which the tool does not count as taken. Counter saturation at 2^32 events, the saturation of the event merge's backlog and the ingress owed-credit saturation are reachable only after very long runs or with a protocol-breaking agent, and are neither excluded nor tested. Three more points are missed, and whether a stimulus can reach them has not been worked out, so they are neither excluded nor tested: the snoop fan-out clearing its send flag when its job settles part-way through the fan-out, the snoop owner's NoCopy flag set at a settle with answers still held, and the line cache's install waiting for the result port. The exclusion rows match source text, so an edit of an excluded line needs its row updated. |
 | Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. Rows 81 to 95 were drawn for the changed tracker, line cache, ALU and snoop lines and for the sync unit. Row 87 left the table when the snoop unit's send flags replaced the victim queue turn it changed, and the count of 85 rows above was measured before that. Rows 33 and 57 left the table when the sync unit's connection changed their lines. Rows 97 to 112 were drawn for the changed snoop, sync, line cache, ALU, tracker and register lines. Rows 101 and 107 change reset values and survived their tests. They are proved equivalent by SymbiYosys miters (`dv/mutants/equiv/sync_unit.sby` at two entries and two lookup slots, with no execution in the cycle after a reset, and `tracker_gather.sby` on the head gather that the atomic and reduction flows share). Row 108 survived its first tests and is killed by `sync_malformed_requests`, which joined its row. Row 85 (the line cache's RAM error report) first survived its row's tests, and `alc_ram_correctable_logged`, which kills it, joined its row with `alc_ram_error_slot_logged`. |
 | Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model predicts a head atomic whose recall is lost to a quarantine (status poisoned, nothing executed, one whole-line poisoned write), and checks that every job lost to a quarantine ends within the specification's 46-cycle settle bound. The bound check assumes that the output channels have credits and the memory port accepts, which holds in every test that quarantines an agent, and it does not cover requests that find a lost line at lookup after the quarantine. An atomic whose lost snoop was only an invalidation is reported by the model as not modelled, and no test runs one. In the snoop unit the earliest a new job can reach a settled home ID is held only by the owner's done handshake, which the checkers assert in every test but no proof covers. The home model measures a snoop's timeout from the port, where the specification starts it when the snoop leaves the snoop unit, so the settled-resend tests keep their snoop credit holds shorter than a timeout. The sync model executes a parking request later than the design, so its `SYNC_OCCUPANCY` high-water mark can read low under overlapping traffic, and registers are compared only at quiet points. `layout_sync_barrier_phases_16` could take all 16 entries if a completer arrives again while the 15 old answers are still queued, and the workload then stops with a testbench error instead of guessing; its seed peaks at 15. At the sync unit's own ports a request that executes in the first cycle after a reset finds no free entry and is answered not queued, because the free-entry registers start empty. At the block's ports no request can execute then, since none is accepted before the directory's initialization ends, and that is the assumption of mutant row 101's proof. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. The top-level mutant rows run on one shared model with each fault behind a run-time choice. That model keeps logic that a one-line mutant would fold away and draws its random start state over other variables, so a row's verdict could differ from its one-line mutant's where a test passes only from some start states; on this tree every row gave the same verdict in both forms. |
