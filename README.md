@@ -153,7 +153,7 @@ says otherwise, on the final tree.
 | formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR), the waiter table's answers, park order and head flags (k-induction, depth 3, at 4 entries), and the reduction grant order of the hazard unit (k-induction, at 4 trackers) proved, in 5, 62, 149, 5 and 17 s on the tracker branch of this work, and again in CI | `make formal` |
 | protocol models | every run ends with no error within 60 minutes | 19 runs. The 14 runs of the message model, which now drops snoop answers and data beats for parity and sends stray answers, each pass both the cover pass and the liveness pass (0.2 to 1.5 million states, the longest `msg_lines_clean` in 101 s and 255 s, on 2 checker threads at a load average of 6 to 10; `msg_resend_acked` again on the final model file in 23 s and 121 s). The pipeline, sync and reduction runs were not run again, because their model files have not changed since they passed in an earlier whole `make model`. The whole `make model` was not run on this tree. The message variants fail as recorded, `unbounded_forward_line` among them (second response in flight, 13,058 states) | `make model`, `make model-variants` |
 | mutants of every unit | every mutant killed or proved equivalent, at most two waived | 120 rows: 112 killed, 6 proved equivalent (rows 54, 59, 65, 101, 107 and 117), rows 35 and 36 survive and are waived; 118 passed, 0 failed, in the eight-core `.ci/run` of the final tree (shared model of 86 top-level rows in 206 s, rows 409 s on 8 jobs, beside the other steps). The top-level rows that are not proved equivalent run on one shared model, each fault behind a run-time choice ([dv/mutants/README.rst](dv/mutants/README.rst)) | `make mutants` |
-| the three top-level suites in the simulator | run on the final tree, with pass and fail counts | lhn36 233 passed, 0 failed; lhn128 23 passed, 0 failed; the layout build 27 passed, 0 failed, on the final RTL and testbench | `make test-top`, `make test-top-lhn128`, `make test-top-layout`; in the simulator `make test-top-sim` and its lhn128 and layout forms |
+| the three top-level suites in the simulator | run on the final tree, with pass and fail counts | not run on this tree. On Verilator the final RTL and testbench give lhn36 247 passed, 0 failed, and lhn128 37 passed, 0 failed (`make test-top`, `make test-top-lhn128`); the layout build's suite runs in `make test`. The tree before the snoop repairs gave 233, 23 and 27 passed, 0 failed, in the simulator | `make test-top`, `make test-top-lhn128`, `make test-top-layout`; in the simulator `make test-top-sim` and its lhn128 and layout forms |
 | CI time | under 35 minutes on this machine, and under 120 on two cores | eight cores, clean clone of the final tree before its last README rows (env -i, empty HOME): 1,512 s (25.2 min), exit 0. Lint, elaboration and the five proofs passed, `make test` 625 passed and 0 failed (coverage per unit passed), the mutants 118 passed and 0 failed. For its first 20 minutes the layout flow, its routed equivalence and a simulator build ran beside it on two more cores. Two cores were not measured on this tree; the tree before reductions took 4,938 s | `bash .ci/run` on a clean clone |
 
 The ten worst endpoints of `make synth` on the final tree are below. Depth counts the
@@ -222,5 +222,5 @@ eight cores and 3,972 s on two.
 | Line reductions: limits found by reasoning | Every reduction test passes in the three builds, and the targets are met apart from the clock (next row). Found by reasoning, without a failing test: a head reduction whose merged line comes back poisoned from an uncorrectable line-buffer error between the tracker's check and the install's read takes the scratch row and is reported installed, so its DBID leaves for a line that is not cached, because the install has no answer for a line it did not cache. A head reduction starts its install in the cycle of its last answer or read done, which relies on two line-buffer timings that no checker asserts: the last memory beat's poison is in the line's flags by the read-done cycle, and a recall's data is written at least one cycle before its snoop done. The line buffer registers a reduction's operand-line clear and treats the line as cleared in the next cycle, which by reasoning matches an immediate clear and is not proved. The line cache's read-line pick assumes that a refused line-buffer read keeps its valid and line until taken, which the line cache checker asserts in simulation only. No test injects an uncorrectable line-buffer error into a reduction's operand read. The RD-1 test checks the victim's write at the W channel and cannot see inside the W buffer. The home model takes a Sync request as accepted after 32 open cycles of the response channel without a Retry, a figure the specification does not give. The line buffer's read registers now load in nearly every cycle, which costs power that was not measured. |
 | Mutant rows of the reduction lines | Rows 113 to 129 were drawn for the new and changed reduction lines, and rows 130 to 138 for the line cache, tracker, line buffer and lanes lines that changed when the feature was finished. Rows 44, 108, 118 and 120 left the table because their lines are gone. Row 118 changed the state term of the install's result write, which never mattered because the head unit holds a result until after the install, so the term was removed. Row 120 changed the default of a line register select whose pointer never passed the end, and the select is now a one-hot OR. Row 117 is proved equivalent by a miter of the lane word (`dv/mutants/equiv/lanes_word.sby`), and row 107 now by a miter of the tracker's head gather, which the atomic and reduction flows share (`tracker_gather.sby`). Row 135 survived its first tests and is killed by the victim replay tests, which reach a stale memory read and joined its row. |
 | Snoop recovery: limits found by reasoning | The home takes an answer still missing at the timeout of attempt 3 as lost, so the specification asks every snoop answer, and for a forward also the owner's line to the requester and the requester's CompAck, to arrive before that timeout. A later answer can be taken by the next job of its home ID, and a forward whose line and CompAck are slower is served a second time by the home with a poisoned line. The message model shows the second case in its variant `unbounded_forward_line` and checks the bounded protocol in `msg_resend_acked`. The snoop unit keeps one flag per home ID for a snoop-data beat 0 waiting for its beat 1, so two data answers of one job that interleave are marked lost even when both are whole, and a lost beat 1 of the second of them is missed when the job is an invalidation (which needs two dirty sharers, a case the agent protocol rules out). Each home ID keeps its job's target vector, 2,592 flops in lhn36 and 9,216 in lhn128. The home model does not accept a home line for a lost forward whose owner's line reached the requester before the loss and whose CompAck came after it, which the specification allows, so the lost-forward tests delay the owner's snoop data until the CompAck is in. The final form of `review_slow_ack_not_reused`, which holds only attempt 0 of agent 5's invalidations of the Y lines, was not run on the design before the repair. Its first form, which held every attempt, failed there in both builds. |
-| lhn128 and the layout build run shorter suites | lhn128 runs 23 tests and the layout build 27. |
+| lhn128 and the layout build run shorter suites | lhn128 runs 37 tests and the layout build 27. |
 | Sync unit limits | A lock handover takes 7 cycles in lhn36 and 8 in the layout build. The mixed lock workloads spend most of a critical section (about 540 cycles on average) queued behind the disturbing traffic's plain requests on the lock line, which flush it from the line cache as specified (profile in the test plan, `+profile`), so their wait limit is 5,000 cycles a section, over twice the worst section of 2,260 cycles seen over both seeds. The releaser's AtomicResult and the new holder's answer reach egress in the same cycle and either may leave first, as the specification allows. A head sync request fires two cycles after it is ready, because it looks up its word first. A staged sync request that finds every lookup slot taken holds the hazard unit's line cache picks until one frees, and a waiting cancel holds lookups for a cycle. A cancel or quarantine removes its waiters two cycles after the unit takes the cancel or sees the mask change, and `SYNC_CANCEL` reads start until then. A LockRelease by another agent in the cycle after a holder's quarantine can hand the lock to the head waiter before the quarantine poisons the others, which the specification's quarantine window allows and no test drives. The unit's table holds about 16,100 flops in lhn36 and 48,500 in lhn128, most of them in the two park-order matrices. The lhn128 build with the unit connected has not been synthesized; the unit alone meets the clock at that size (`make synth-sync`). |
