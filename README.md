@@ -149,12 +149,12 @@ says otherwise, on the final tree.
 | the layout build's netlists in the four-state simulator | reset from x with every control output known, and one top-level test passing | both parts pass on the routed netlist: reset (149 cycles) and traffic (890 cycles), 3 and 4 s. The synthesized netlist of this tree was not run on its own | `make netlist-sim-routed` |
 | the barrier and queue-lock unit on its own | every unit test passes | 78 passed, 0 failed, on the simulator in lhn36 and the layout build and on Verilator in lhn36 | `make test-sync` (in `make test`) |
 | the barrier and queue-lock unit alone, lhn36 and lhn128 sizes | 360 MHz at the slow corner | worst setup slack +273.1 ps before layout and +28.5 ps by the layout estimate at lhn36 (79,259 cells, 16,126 registers), +81.7 ps and +31.1 ps at lhn128 (282,843 cells, 48,451 registers), with every port given 30% of the cycle | `make synth-sync` |
-| line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.6% of lines (2,157 of 2,166) and 99.5% of branches (1,799 of 1,808), with the sync unit at 100% of its 259 lines and 82 branches; lowest unit amo with 96.6% of lines and ras with 97.0% of branches; 39 line and 2 branch points excluded with reasons, in the `.ci/run` of the final tree | `make coverage` (its table is `make coverage-check`, in `make test`) |
+| line and branch coverage | 90% of lines and of branches, for the design and every unit | design 99.6% of lines (2,166 of 2,175) and 99.5% of branches (1,805 of 1,814), with the sync unit at 100% of its 259 lines and 82 branches; lowest unit amo with 96.6% of lines and ras with 97.0% of branches; 39 line and 2 branch points excluded with reasons, in the `.ci/run` of the final tree | `make coverage` (its table is `make coverage-check`, in `make test`) |
 | formal proofs on reduced builds | every proof passes | exclusive ownership (k-induction, depth 2), one head per line (k-induction, depth 1, at 4 trackers), bounded retirement (PDR), the waiter table's answers, park order and head flags (k-induction, depth 3, at 4 entries), and the reduction grant order of the hazard unit (k-induction, at 4 trackers) proved, in 5, 62, 149, 5 and 17 s on the tracker branch of this work, and again in CI | `make formal` |
 | protocol models | every run ends with no error within 60 minutes | 19 runs. The 14 runs of the message model, which now drops snoop answers and data beats for parity and sends stray answers, each pass both the cover pass and the liveness pass (0.2 to 1.5 million states, the longest `msg_lines_clean` in 101 s and 255 s, on 2 checker threads at a load average of 6 to 10; `msg_resend_acked` again on the final model file in 23 s and 121 s). The pipeline, sync and reduction runs were not run again, because their model files have not changed since they passed in an earlier whole `make model`. The whole `make model` was not run on this tree. The message variants fail as recorded, `unbounded_forward_line` among them (second response in flight, 13,058 states) | `make model`, `make model-variants` |
-| mutants of every unit | every mutant killed or proved equivalent, at most two waived | 120 rows: 112 killed, 6 proved equivalent (rows 54, 59, 65, 101, 107 and 117), rows 35 and 36 survive and are waived; 118 passed, 0 failed, in the eight-core `.ci/run` of the final tree (shared model of 86 top-level rows in 206 s, rows 409 s on 8 jobs, beside the other steps). The top-level rows that are not proved equivalent run on one shared model, each fault behind a run-time choice ([dv/mutants/README.rst](dv/mutants/README.rst)) | `make mutants` |
+| mutants of every unit | every mutant killed or proved equivalent, at most two waived | 120 rows: 112 killed, 6 proved equivalent (rows 54, 59, 65, 101, 107 and 117), rows 35 and 36 survive and are waived; 118 passed, 0 failed, in the eight-core `.ci/run` of the final tree (shared model of 86 top-level rows in 240 s, rows 443 s on 8 jobs, beside the other steps). No rows were drawn for the lines that the snoop repairs changed. The top-level rows that are not proved equivalent run on one shared model, each fault behind a run-time choice ([dv/mutants/README.rst](dv/mutants/README.rst)) | `make mutants` |
 | the three top-level suites in the simulator | run on the final tree, with pass and fail counts | not run on this tree. On Verilator the final RTL and testbench give lhn36 247 passed, 0 failed, and lhn128 37 passed, 0 failed (`make test-top`, `make test-top-lhn128`); the layout build's suite runs in `make test`. The tree before the snoop repairs gave 233, 23 and 27 passed, 0 failed, in the simulator | `make test-top`, `make test-top-lhn128`, `make test-top-layout`; in the simulator `make test-top-sim` and its lhn128 and layout forms |
-| CI time | under 35 minutes on this machine, and under 120 on two cores | eight cores, clean clone of the final tree before its last README rows (env -i, empty HOME): 1,512 s (25.2 min), exit 0. Lint, elaboration and the five proofs passed, `make test` 625 passed and 0 failed (coverage per unit passed), the mutants 118 passed and 0 failed. For its first 20 minutes the layout flow, its routed equivalence and a simulator build ran beside it on two more cores. Two cores were not measured on this tree; the tree before reductions took 4,938 s | `bash .ci/run` on a clean clone |
+| CI time | under 35 minutes on this machine, and under 120 on two cores | eight cores, clean clone of the final tree before its last README rows (env -i, empty HOME): about 1,590 s (26.5 min), with no failed step. Lint, elaboration and the five proofs passed, `make test` 656 passed and 0 failed (coverage per unit passed), the mutants 118 passed and 0 failed. Two cores were not measured on this tree; the tree before reductions took 4,938 s | `bash .ci/run` on a clean clone |
 
 The ten worst endpoints of `make synth` on the final tree are below. Depth counts the
 cells of the path, its launching register included, and no path of the snoop unit is
