@@ -124,42 +124,34 @@ power at WC and BC                         ``6_finish.rpt``
 Results
 -------
 
-The figures below are from one ``make pnr`` with the constraints above, on a
-tree with the barrier and queue-lock unit in the build (16 waiters) and the
-synchronizer kept as a module through layout. The run had four cores
-(``NUM_CORES=4``) on a machine that shared them with other runs, and it met
-every target after detailed route.
+The figures below are from ``make pnr`` on the final tree, with the
+constraints above and four cores (``NUM_CORES=4``). It met every target after
+detailed route.
 
 =================================== ===================== =================
 Figure                              Target                ``make pnr``
 =================================== ===================== =================
-setup worst slack, WC               0 ps or more          +360.0 ps
+setup worst slack, WC               0 ps or more          +238.8 ps
 setup total negative slack, WC      0 ps                  0 ps
-setup worst slack, BC               0 ps or more          +1,031.2 ps
+setup worst slack, BC               0 ps or more          +981.4 ps
 setup total negative slack, BC      0 ps                  0 ps
-hold worst slack, WC                0 ps or more          +47.3 ps
+hold worst slack, WC                0 ps or more          +58.4 ps
 hold total negative slack, WC       0 ps                  0 ps
-hold worst slack, BC                0 ps or more          +8.4 ps
+hold worst slack, BC                0 ps or more          +10.4 ps
 hold total negative slack, BC       0 ps                  0 ps
 routing DRC violations              0                     0
 route warnings of open nets         0                     0
-instances without fill cells                              460,099 (16,959 taps)
+instances without fill cells                              474,191 (17,565 taps)
 RAM macros                                                38
-core area                                                 218,334 um2
-instance area and utilization                             92,806 um2, 43%
-power (default activity)                                  96 mW at WC,
-                                                          120 mW at BC
-run time (NUM_CORES=4)                                    71 s synthesis,
-                                                          610 s flow
+core area                                                 219,825 um2
+instance area and utilization                             94,335 um2, 43%
+power (default activity)                                  97 mW at WC,
+                                                          122 mW at BC
+run time of the flow (NUM_CORES=4)                        662 s
 =================================== ===================== =================
 
-The netlist had 388,295 cells and 73,753 registers before layout, with a worst setup
-slack of +6.5 ps by the synthesis timer and +20.9 ps by its layout estimate. The
-flow's repair and sizing close that gap. The worst hold endpoint at BC is a write
-data pin of a line buffer register file macro. The input hold paths start 32 ps
-after the edge, and a report of the paths from the inputs of the routed design
-gave +35.5 ps or more at BC (``req_msg`` into the ingress registers), behind the
-buffers that the flow's hold repair put on them. The count
+The netlist had 391,418 cells and 74,719 registers before layout, with a worst setup
+slack of +64.6 ps by the synthesis timer and +44.6 ps by its layout estimate. The count
 of open nets comes from the router's warnings, and no separate connectivity check
 was run. The reset synchronizer is kept in a module of its own through synthesis
 and layout (see Equivalence below).
@@ -200,19 +192,13 @@ stays inside the module, as do the tie cells of the two flops.
 =================================== =========== ====== ==========
 Netlist                             Job         Exit   Time
 =================================== =========== ====== ==========
-routed (``eqcheck-routed``)         ``block``   0      170 s
-routed (``eqcheck-routed``)         ``sync``    0      2 s
+routed (``eqcheck-routed``)         ``block``   0      259 s
+routed (``eqcheck-routed``)         ``sync``    0      3 s
 =================================== =========== ====== ==========
 
-These runs are on the layout of an earlier ``make pnr``, with a clock of
-2,780 ps and a minimum input delay of 139 ps, and were not repeated on the
-layout above. They had three threads (``EQCHECK_THREADS=3``, the default).
-``make eqcheck`` on the synthesized netlist was not run on this tree. On the tree before the sync unit joined, it proved the
-block in 389 s and the module in 3 s, and the routed check took 419 s. On an earlier tree, on a machine loaded about threefold,
-the block jobs took 905 s and 930 s. With the earlier flow,
-which cut the synchronizer out of the netlist by a script, they took from
-110 s to 733 s. The ``sync`` job reads the whole netlist to find its module,
-which takes most of its few seconds.
+These runs are on the layout of the Results above. ``make eqcheck`` on the
+synthesized netlist was not run on the final tree. The ``sync`` job reads the
+whole netlist to find its module, which takes most of its few seconds.
 
 The block's job reads no stage of the synthesis as a hint, because the stages
 hold the synchronizer flat, and finds the proof without them.
@@ -230,19 +216,14 @@ are written to ``build/netlist``.
 ========================== =========== ====== ============ =========
 Design                     Part        Result Cycles       Time
 ========================== =========== ====== ============ =========
-synthesized netlist        ``reset``   pass   149          2 s
-synthesized netlist        ``traffic`` pass   891          3 s
-routed netlist             ``reset``   pass   149          2 s
-routed netlist             ``traffic`` pass   891          2 s
-RTL with the macros        ``reset``   pass   149          1 s
-RTL with the macros        ``traffic`` pass   891          1 s
+routed netlist             ``reset``   pass   149          3 s
+routed netlist             ``traffic`` pass   890          4 s
 ========================== =========== ====== ============ =========
 
+The rows are from ``make netlist-sim-routed`` on the layout of the Results above.
 The times are wall-clock seconds of each run, the build of the simulation
-included. The rows are from the final tree's ``make netlist-sim``, ``make netlist-sim-routed``
-and ``make netlist-sim-rtl``, after the earlier ``make pnr`` that the equivalence
-runs used. In every design the readys rose 65 cycles after the first
-cycle out of reset, the 64 rows of each directory bank and one cycle more.
+included. ``make netlist-sim`` and ``make netlist-sim-rtl`` were not run on the
+final tree.
 
 The runs have zero delay, so they check function and reset, not timing, which
 the sign-off above covers. The routed netlist holds the clock tree's buffers and
