@@ -218,7 +218,7 @@ eight cores and 3,972 s on two.
 | Protocol models leave parts out | The message model has no quarantine or watchdog, so neither releases a CompAck wait in the models, and each run has at most one line block. Its two-line runs prove only that the system can always become idle. The liveness pass of every run asks that completion stays reachable, so starvation is not checked. The read-grant limit of ingress is not modelled. The line protocol runs let a request that does not fit wait at ingress instead of taking Retry, and Retry is checked in separate runs with fewer opcodes. CleanUnique, ReadNoSnp and WriteNoSnp meet Retry only at two agents, and ReadNoSnp and resends beyond ReadShared, ReadUnique, WriteBack and Evict are not checked at two lines. The sync model leaves out plain loads and stores, poisoned and malformed words, trackers, recalls and the line cache, reset, registers and result values other than the barrier generation. Its quarantine window is checked only in the `sync_window` run, at one waiter entry, because the full size did not finish. The message model's resend runs send at most two attempts (three in `msg_resend_wait`, which leaves out Retry and WriteNoSnp to stay under five minutes), and each drops at most one answer or sends at most one stray answer. Snoops, CompAcks, write data and the owner's line to the requester are never dropped, so no agent is silent at the last timeout there. The model marks a recall or forward lost whenever an attempt is still open at its last timeout, where the specification asks for a held answer as well, which is the same in every state the model reaches because it drops no snoop. |
 | Coverage | Verilator counts lines only inside procedural blocks, so continuous assignments are not in the line figures. The atomic ALU's missed lines are in a function whose if-else arms end in `return`, which the tool does not count as taken. Counter saturation at 2^32 events, the saturation of the event merge's backlog and the ingress owed-credit saturation are reachable only after very long runs or with a protocol-breaking agent, and are neither excluded nor tested. Three more points are missed, and whether a stimulus can reach them has not been worked out, so they are neither excluded nor tested: the snoop fan-out clearing its send flag when its job settles part-way through the fan-out, the snoop owner's NoCopy flag set at a settle with answers still held, and the line cache's install waiting for the result port. The exclusion rows match source text, so an edit of an excluded line needs its row updated. |
 | Mutants | Victim rows 35 and 36 survive and are waived in `dv/mutants/waivers.tsv`, because their faults change only orders that the specification leaves free. Rows 54, 59 and 65 are proved equivalent (`dv/mutants/equivalent.tsv`): 54 by a SymbiYosys miter, 59 and 65 by eqy. Row 23 left the table because the memory-beat skid registers replaced its line, and row 66 because its fault trips the hazard unit's elaboration check of the pick size and does not build. Rows 64 and 69 first survived; row 64 is killed by the new `dir_scrub_behind_lookup` directed test and row 69 by `atomic_cache_eviction`, which joined its row. Rows 78 to 80 were drawn for the lines of the lost-line WriteNoSnp write, and the new directed tests and `rows_noncoherent` kill them. Rows 81 to 95 were drawn for the changed tracker, line cache, ALU and snoop lines and for the sync unit. Row 87 left the table when the snoop unit's send flags replaced the victim queue turn it changed, and the count of 85 rows above was measured before that. Rows 33 and 57 left the table when the sync unit's connection changed their lines. Rows 97 to 112 were drawn for the changed snoop, sync, line cache, ALU, tracker and register lines. Rows 101 and 107 change reset values and survived their tests. They are proved equivalent by SymbiYosys miters (`dv/mutants/equiv/sync_unit.sby` at two entries and two lookup slots, with no execution in the cycle after a reset, and `tracker_gather.sby` on the head gather that the atomic and reduction flows share). Row 108 survived its first tests and is killed by `sync_malformed_requests`, which joined its row. Row 85 (the line cache's RAM error report) first survived its row's tests, and `alc_ram_correctable_logged`, which kills it, joined its row with `alc_ram_error_slot_logged`. |
-| Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model predicts a head atomic whose recall is lost to a quarantine (status poisoned, nothing executed, one whole-line poisoned write), and checks that every job lost to a quarantine ends within the specification's 46-cycle settle bound. The bound check assumes that the output channels have credits and the memory port accepts, which holds in every test that quarantines an agent, and it does not cover requests that find a lost line at lookup after the quarantine. An atomic whose lost snoop was only an invalidation is reported by the model as not modelled, and no test runs one. In the snoop unit the earliest a new job can reach a settled home ID is held only by the owner's done handshake, which the checkers assert in every test but no proof covers. The home model measures a snoop's timeout from the port, where the specification starts it when the snoop leaves the snoop unit, so the settled-resend tests keep their snoop credit holds shorter than a timeout. The sync model executes a parking request later than the design, so its `SYNC_OCCUPANCY` high-water mark can read low under overlapping traffic, and registers are compared only at quiet points. `layout_sync_barrier_phases_16` could take all 16 entries if a completer arrives again while the 15 old answers are still queued, and the workload then stops with a testbench error instead of guessing; its seed peaks at 15. At the sync unit's own ports a request that executes in the first cycle after a reset finds no free entry and is answered not queued, because the free-entry registers start empty. At the block's ports no request can execute then, since none is accepted before the directory's initialization ends, and that is the assumption of mutant row 101's proof. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. The top-level mutant rows run on one shared model with each fault behind a run-time choice. That model keeps logic that a one-line mutant would fold away and draws its random start state over other variables, so a row's verdict could differ from its one-line mutant's where a test passes only from some start states; on this tree every row gave the same verdict in both forms. |
+| Weaknesses found by reasoning, without a failing test | An uncorrectable line-buffer RAM error in the cycle that merges a head atomic's last data-in beat is not seen by the atomic, whose operand comes from the beats, so its result is right but the line is written poisoned. The hazard unit's own testbench ties the line block ports off, so line blocks are tested at the top level only. The requested ReadUnique case of the poison merge tests cannot occur, because a ReadUnique of a line owned elsewhere is a forward and reads no memory, so those tests use ReadNoSnp. The harness quarantines an agent one timeout before the home does, so a late release is caught only by the watchdog forms of the release tests, and a quarantine that comes while the data is still queued is checked only in the home model's self-check. Random tests run with `WATCHDOG` at 0xFFFF and never recover a wait. The line cache eviction's claim cycle can fall back to placement when the writeback engine starts another job, and its progress is not proved. A tracker held for a credit grant idles until its requester resends, and the conflict test is now limited by replays for a full victim buffer (47 cycles on average) and by the R channel, which carries a beat in 96% of cycles. The home model predicts a head atomic whose recall is lost to a quarantine (status poisoned, nothing executed, one whole-line poisoned write), and checks that every job lost to a quarantine ends within the specification's 46-cycle settle bound. The bound check assumes that the output channels have credits and the memory port accepts, which holds in every test that quarantines an agent, and it does not cover requests that find a lost line at lookup after the quarantine. An atomic whose lost snoop was only an invalidation is reported by the model as not modelled, and no test runs one. In the snoop unit the earliest a new job can reach a settled home ID is held only by the owner's done handshake, which the checkers assert in every test but no proof covers. The home model measures a snoop's timeout from the port, where the specification starts it when the snoop is queued for the snoop channel, so the settled-resend tests keep their snoop credit holds shorter than a timeout. The sync model executes a parking request later than the design, so its `SYNC_OCCUPANCY` high-water mark can read low under overlapping traffic, and registers are compared only at quiet points. `layout_sync_barrier_phases_16` could take all 16 entries if a completer arrives again while the 15 old answers are still queued, and the workload then stops with a testbench error instead of guessing; its seed peaks at 15. At the sync unit's own ports a request that executes in the first cycle after a reset finds no free entry and is answered not queued, because the free-entry registers start empty. At the block's ports no request can execute then, since none is accepted before the directory's initialization ends, and that is the assumption of mutant row 101's proof. The line block checker's retire assertion fires on the random start state before the first reset in two tests (`atomic_hot_int`, `r4_broadcast_atomic_own_dirty`); the harness drops such messages by design, and the mutant runner no longer counts them in a passing test. The top-level mutant rows run on one shared model with each fault behind a run-time choice. That model keeps logic that a one-line mutant would fold away and draws its random start state over other variables, so a row's verdict could differ from its one-line mutant's where a test passes only from some start states; on this tree every row gave the same verdict in both forms. |
 | Line reductions: limits found by reasoning | Every reduction test passes in the three builds, and the targets are met apart from the clock (next row). Found by reasoning, without a failing test: a head reduction whose merged line comes back poisoned from an uncorrectable line-buffer error between the tracker's check and the install's read takes the scratch row and is reported installed, so its DBID leaves for a line that is not cached, because the install has no answer for a line it did not cache. A head reduction starts its install in the cycle of its last answer or read done, which relies on two line-buffer timings that no checker asserts: the last memory beat's poison is in the line's flags by the read-done cycle, and a recall's data is written at least one cycle before its snoop done. The line buffer registers a reduction's operand-line clear and treats the line as cleared in the next cycle, which by reasoning matches an immediate clear and is not proved. The line cache's read-line pick assumes that a refused line-buffer read keeps its valid and line until taken, which the line cache checker asserts in simulation only. No test injects an uncorrectable line-buffer error into a reduction's operand read. The RD-1 test checks the victim's write at the W channel and cannot see inside the W buffer. The home model takes a Sync request as accepted after 32 open cycles of the response channel without a Retry, a figure the specification does not give. The line buffer's read registers now load in nearly every cycle, which costs power that was not measured. |
 | Mutant rows of the reduction lines | Rows 113 to 129 were drawn for the new and changed reduction lines, and rows 130 to 138 for the line cache, tracker, line buffer and lanes lines that changed when the feature was finished. Rows 44, 108, 118 and 120 left the table because their lines are gone. Row 118 changed the state term of the install's result write, which never mattered because the head unit holds a result until after the install, so the term was removed. Row 120 changed the default of a line register select whose pointer never passed the end, and the select is now a one-hot OR. Row 117 is proved equivalent by a miter of the lane word (`dv/mutants/equiv/lanes_word.sby`), and row 107 now by a miter of the tracker's head gather, which the atomic and reduction flows share (`tracker_gather.sby`). Row 135 survived its first tests and is killed by the victim replay tests, which reach a stale memory read and joined its row. |
 | Snoop recovery: limits found by reasoning | The home takes an answer still missing at the timeout of attempt 3 as lost, so the specification asks every snoop answer, and for a forward also the owner's line to the requester and the requester's CompAck, to arrive before that timeout. A later answer can be taken by the next job of its home ID, and a forward whose line and CompAck are slower is served a second time by the home with a poisoned line. The message model shows the second case in its variant `unbounded_forward_line` and checks the bounded protocol in `msg_resend_acked`. The snoop unit keeps one flag per home ID for a snoop-data beat 0 waiting for its beat 1, so two data answers of one job that interleave are marked lost even when both are whole, and a lost beat 1 of the second of them is missed when the job is an invalidation (which needs two dirty sharers, a case the agent protocol rules out). Each home ID keeps its job's target vector, 2,592 flops in lhn36 and 9,216 in lhn128. The home model does not accept a home line for a lost forward whose owner's line reached the requester before the loss and whose CompAck came after it, which the specification allows, so the lost-forward tests delay the owner's snoop data until the CompAck is in. The final form of `review_slow_ack_not_reused`, which holds only attempt 0 of agent 5's invalidations of the Y lines, was not run on the design before the repair. Its first form, which held every attempt, failed there in both builds. |
