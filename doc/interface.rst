@@ -554,9 +554,9 @@ snoop-response and data-in channels and generates parity on its outputs.
    * - Data-in header parity
      - The beat is dropped, logged and counted. The bytes of a lost snoop-data beat
        cannot be recovered, because the agent gave up its copy when it answered, so
-       the snoop is marked lost (see Timeouts and resends) and the line reaches the
-       requester and memory poisoned. Lost write data is recovered by the tracker
-       watchdog.
+       the snoop is marked lost (see Timeouts and resends), and the line is written
+       to memory poisoned, and sent poisoned to the requester where the home serves
+       it. Lost write data is recovered by the tracker watchdog.
    * - Data-in payload parity
      - The beat is taken and marked poisoned. The event is logged and counted.
 
